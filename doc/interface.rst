@@ -1,0 +1,473 @@
+.. ===========================================================================
+.. interface.rst : ports, registers and memory formats
+.. ===========================================================================
+
+==============================
+Comfrey-SCL Interface
+==============================
+
+1. Ports
+========
+
+The block has one clock, one reset, an APB4 register port, an AXI4 master for
+system memory, three AXI4-Stream ports and one interrupt. The ports of
+``cfy_top`` are listed in the table below.
+
+=====================  ===  =====  ==============================================
+Port                   Dir  Width  Description
+=====================  ===  =====  ==============================================
+clk_i                  in   1      Clock, 450 MHz target
+rst_ni                 in   1      Active-low reset, asserted asynchronously
+paddr_i                in   12     APB address
+psel_i                 in   1      APB select
+penable_i              in   1      APB enable
+pwrite_i               in   1      APB write
+pwdata_i               in   32     APB write data
+pstrb_i                in   4      APB byte strobes
+pprot_i                in   3      APB protection (ignored)
+prdata_o               out  32     APB read data
+pready_o               out  1      APB ready
+pslverr_o              out  1      APB error
+m_axi_aw*              out         AXI write address: id 4, addr 40, len 8,
+                                   size 3, burst 2, valid, ready (in)
+m_axi_w*               out         AXI write data: data 128, strb 16, last,
+                                   valid, ready (in)
+m_axi_b*               in          AXI write response: id 4, resp 2, valid,
+                                   ready (out)
+m_axi_ar*              out         AXI read address: id 4, addr 40, len 8,
+                                   size 3, burst 2, valid, ready (in)
+m_axi_r*               in          AXI read data: id 4, data 128, resp 2, last,
+                                   valid, ready (out)
+s_llr_tdata_i          in   128    Sixteen signed 8-bit LLRs, LLR j in bits
+                                   [8j+7:8j]
+s_llr_tlast_i          in   1      Last beat of a candidate's packet
+s_llr_tuser_i          in   9      [0] job-start marker, [8:1] job tag
+s_llr_tvalid_i         in   1      LLR beat valid
+s_llr_tready_o         out  1      LLR beat ready
+s_enc_tdata_i          in   64     Payload bits, bit i of the beat in bit i
+s_enc_tkeep_i          in   8      Byte enables of the payload beat
+s_enc_tlast_i          in   1      Last beat of a job's payload
+s_enc_tvalid_i         in   1      Payload beat valid
+s_enc_tready_o         out  1      Payload beat ready
+m_enc_tdata_o          out  64     Code bits, bit i of the beat in bit i
+m_enc_tkeep_o          out  8      Byte enables of the code beat
+m_enc_tlast_o          out  1      Last beat of a job's code bits
+m_enc_tvalid_o         out  1      Code beat valid
+m_enc_tready_i         in   1      Code beat ready
+irq_o                  out  1      Level interrupt, OR of enabled causes
+=====================  ===  =====  ==============================================
+
+2. Reset
+========
+
+``rst_ni`` is the PRESETn of the APB port and the ARESETn of the AXI4 master
+and of every AXI4-Stream port. The components connected to the block must be
+reset with it, as the AMBA protocols require, so no transfer survives a reset
+on either side. The reset is asserted asynchronously and released through a
+two-flop synchronizer, so internal state leaves reset on the second rising
+edge of ``clk_i`` after ``rst_ni`` rises.
+
+While the block is in reset every ready output (``pready_o`` aside, which is
+high), every valid output and ``irq_o`` are low, and no transfer is accepted.
+An access in the first cycle after the internal reset ends is handled
+normally. The APB port answers from the first cycle in which ``rst_ni`` is
+high, and an access that arrives before the synchronizer has released the
+core is held with ``pready_o`` low until it has. Every register returns to
+its reset value, both rings are disabled with head, tail, fetch and sequence
+indices at zero, and the LLR stream discards beats until a marked beat.
+
+3. APB4 port
+============
+
+Accesses are 32-bit. Writes honour ``pstrb_i`` byte by byte. An access to an
+address not in the register map completes with ``pslverr_o`` high, reads
+return zero and writes have no effect. ``pready_o`` is high in the access
+phase of every transfer, so every access takes two cycles.
+
+4. Registers
+============
+
+4.1 Map
+-------
+
+The registers are listed in the table below. Access types are RW (read and
+write), RO (read only, writes ignored), WO (write only, reads return zero),
+W1C (write one to clear) and WC (any write clears).
+
+==========  ===================  ======  ============  ==============================================
+Offset      Name                 Access  Reset         Fields
+==========  ===================  ======  ============  ==============================================
+0x000       ID                   RO      0x43465901    Block identifier and version
+0x004       CTRL                 RW      0x0           [0] decode ring enable, [1] encode ring enable
+0x008       STATUS               RO      0x0           [0] decode busy, [1] encode busy
+0x00C       ABORT                WO      n/a           [5:0] decode ring index to abort
+0x010       IRQ_ENABLE           RW      0x0           One bit per cause, as IRQ_STATUS
+0x014       IRQ_STATUS           W1C     0x0           [0] decode job done, [1] encode job done,
+                                                       [2] job error, [3] result write error,
+                                                       [4] status word write error, [5] abort missed
+0x018       ERR_CAPTURE          W1C     0x0           [0] valid (W1C), [1] ring (1 = encode),
+                                                       [13:8] ring index
+0x020       DEC_BASE_LO          RW      0x0           Decode ring base [31:6], bits [5:0] read zero
+0x024       DEC_BASE_HI          RW      0x0           Decode ring base [39:32] in [7:0]
+0x028       DEC_SIZE             RW      0x1           [2:0] log2 of slot count, 1 to 6
+0x02C       DEC_HEAD             RO      0x0           [5:0] next slot to complete
+0x030       DEC_TAIL             RW      0x0           [5:0] slot after the last queued job
+0x034       DEC_FETCH            RO      0x0           [5:0] next slot to fetch
+0x038       DEC_SEQ              RO      0x0           [7:0] tag of the next decode job to fetch
+0x040       ENC_BASE_LO          RW      0x0           Encode ring base [31:6]
+0x044       ENC_BASE_HI          RW      0x0           Encode ring base [39:32] in [7:0]
+0x048       ENC_SIZE             RW      0x1           [2:0] log2 of slot count, 1 to 6
+0x04C       ENC_HEAD             RO      0x0           [5:0] next slot to complete
+0x050       ENC_TAIL             RW      0x0           [5:0] slot after the last queued job
+0x054       ENC_FETCH            RO      0x0           [5:0] next slot to fetch
+0x058       ENC_SEQ              RO      0x0           [7:0] tag of the next encode job to fetch
+0x060       DEF_LIST             RW      0x10          [1:0] log2 L, [3:2] log2 M, [8:4] q
+0x064       DEF_CRC_POLY         RW      0x0           CRC generator without the x^c term
+0x068       DEF_CRC_INIT         RW      0x0           CRC initial value
+0x06C       DEF_CRC_LEN          RW      0x0           [5:0] CRC length, 0 to 32
+0x070       DEF_ET               RW      0x0           [19:0] early-termination threshold, 0 = off
+0x080       CNT_DECODED          WC      0x0           Candidates decoded (CRC pass, fail or early
+                                                       termination)
+0x084       CNT_CRC_PASS         WC      0x0           Candidates with the CRC-pass status
+0x088       CNT_CRC_FAIL         WC      0x0           Candidates with the CRC-fail status
+0x08C       CNT_EARLY_TERM       WC      0x0           Candidates stopped early
+0x090       CNT_ABORTED          WC      0x0           Candidates with the aborted status
+0x094       CNT_ERRORS           WC      0x0           Candidates with any error status, plus jobs
+                                                       with a descriptor or list error
+==========  ===================  ======  ============  ==============================================
+
+Counters saturate at 0xFFFFFFFF. A write of a counter in the same cycle as an
+increment clears it, and the increment is lost.
+
+4.2 Rings
+---------
+
+Each ring is an array of 2^size slots of 64 bytes at its base address, which
+must be 64-byte aligned. Firmware writes descriptors into slots from TAIL on
+and then writes TAIL (the doorbell). The block fetches slots from FETCH to
+TAIL in order, completes them in the same order, writes each job's status
+word into its slot, and advances HEAD after that write's response. A ring
+holds at most 2^size - 1 jobs, so it is empty when HEAD equals TAIL. BASE and
+SIZE may be changed only while the ring is disabled and empty. Disabling a
+ring stops fetching, and jobs already fetched complete.
+
+A TAIL write and a HEAD advance in the same cycle both take effect. A TAIL
+write that moves TAIL past HEAD (more than 2^size - 1 jobs) is not detected,
+and the jobs it overwrites are lost.
+
+The job tag carried on the LLR stream is the low 8 bits of a free-running
+decode job number, counted from zero at reset in fetch order. DEC_SEQ reads
+the tag of the next job to fetch. At most 63 jobs are outstanding, so tags
+are compared as signed 8-bit differences (Section 7.2).
+
+4.3 Job defaults
+----------------
+
+The DEF registers hold job defaults. A descriptor defers to them by its flags
+(Section 5.1). All defaults are captured together when the descriptor is
+fetched, so a write to a DEF register affects every job whose descriptor is
+fetched after the write and no earlier one. Firmware that changes the
+defaults while jobs are queued waits until DEC_FETCH equals DEC_TAIL.
+
+4.4 Abort
+---------
+
+A write to ABORT names a decode ring index. If the job in that slot has been
+queued and has not completed, it is aborted whether it is waiting, loading or
+decoding: its current and remaining candidates get the aborted status, its
+LLR packets are drained, and its job status is ABORTED. If the slot holds no
+outstanding job, the abort is ignored and the abort-missed cause is set. When
+an abort and the completion of the named job meet in one cycle, the
+completion wins and the abort is reported as missed.
+
+4.5 Interrupt
+-------------
+
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. The decode and encode done
+causes are set when a job's status word has its write response. The job
+error cause is set with them when the job status is not OK. A cause set in
+the same cycle as a W1C write of that bit stays set.
+
+5. Memory formats
+=================
+
+Every structure is little-endian. Field [b:a] of word w is bits b to a of the
+32-bit word at byte offset 4w. Reserved fields are written as zero and
+ignored on read.
+
+5.1 Decode descriptor
+---------------------
+
+The decode descriptor occupies words 0 to 7 of a ring slot, as listed below.
+
+====  =======  ============================================================
+Word  Bits     Field
+====  =======  ============================================================
+0     [6:0]    Candidate count, 1 to 64
+0     [9:8]    log2 L
+0     [11:10]  log2 M, 0 to 2
+0     [16:12]  q, 1 to 2^M
+0     [22:17]  CRC length, 0 to 32
+0     [24]     Take L, M and q from DEF_LIST
+0     [25]     Take CRC polynomial, initial value and length from the defaults
+0     [26]     Take the early-termination threshold from DEF_ET
+1     [31:0]   CRC polynomial
+2     [31:0]   CRC initial value
+3     [19:0]   Early-termination threshold, 0 = off
+4     [31:0]   Candidate list address [31:0], 16-byte aligned
+5     [7:0]    Candidate list address [39:32]
+====  =======  ============================================================
+
+5.2 Candidate entry
+-------------------
+
+Each candidate entry is 64 bytes, and the list holds the entries back to back.
+The fields are listed below. An address field is 64 bits wide, and bits
+above 39 must be zero.
+
+==========  =======  ======================================================
+Byte        Bits     Field
+==========  =======  ======================================================
+0           [3:0]    log2 N, 5 to 10
+0           [18:8]   K, CRC length + 1 to N
+0           [21:20]  Mode: 0 repetition, 1 puncture, 2 shorten
+0           [23:22]  LLR shift s, 0 to 3
+0           [24]     Combining buffer read
+0           [25]     Combining buffer write-back
+4           [13:0]   E, 1 to 8,192
+4           [31:16]  Identifier
+8           [63:0]   Frozen-set table address, 16-byte aligned
+16          [63:0]   Sub-block map address, 16-byte aligned
+24          [63:0]   Combining buffer address, 16-byte aligned
+32          [63:0]   Result address, 16-byte aligned
+40 to 63             Reserved
+==========  =======  ======================================================
+
+5.3 Tables
+----------
+
+The frozen-set table holds N bits, bit i of byte i/8 being set when u_i is
+frozen. It is read in whole 16-byte beats. The sub-block map is 32 bytes,
+byte j holding order[j] in bits [4:0], and must be a permutation of 0 to 31.
+
+Tables are cached by address within one job, so candidates that name the
+same address read it once. The cache is emptied at every job start, so
+firmware may rewrite a table between jobs. A table must not be written while
+a job that names it is outstanding.
+
+5.4 Combining buffer
+--------------------
+
+A combining buffer holds N signed 16-bit entries in codeword position order.
+A read of the buffer waits until every earlier combining write-back of the
+block has its write response, so a job that reads a buffer written back by an
+earlier candidate sees the written data.
+
+5.5 Result record and payload
+-----------------------------
+
+The result record is 16 bytes at the result address, and the payload follows
+at the result address plus 16. The record is listed below.
+
+====  =======  ============================================================
+Word  Bits     Field
+====  =======  ============================================================
+0     [3:0]    Candidate status (Section 6.1)
+0     [4]      CRC passed
+0     [5]      Early terminated
+0     [6]      Combining buffer updated
+0     [10:8]   Selected list position
+0     [21:11]  Payload length in bits, K - c, or 0 without a payload
+0     [29:24]  Candidate index in the list
+1     [7:0]    Job tag
+1     [27:16]  Path metric of the selected path
+2     [19:0]   Normalization offset
+3              Reserved
+====  =======  ============================================================
+
+Payload bit i is bit i mod 8 of byte i/8. The payload is written in whole
+16-byte beats, and bits past K - c in the last beat are zero. A candidate
+without a payload (every status but CRC pass and CRC fail) writes only the
+record.
+
+5.6 Job status word
+-------------------
+
+The block writes one 16-byte beat at byte 48 of the job's ring slot when
+every other write of the job has its response. Its fields are listed below.
+
+====  =======  ============================================================
+Word  Bits     Field
+====  =======  ============================================================
+0     [3:0]    Job status (Section 6.2)
+0     [4]      Done, always 1
+0     [13:8]   First candidate whose result write failed
+0     [23:16]  Job tag
+1     [6:0]    Candidates completed
+2, 3           Reserved
+====  =======  ============================================================
+
+5.7 Encode descriptor
+---------------------
+
+The encode descriptor occupies words 0 to 11 of an encode ring slot, as
+listed below.
+
+====  =======  ============================================================
+Word  Bits     Field
+====  =======  ============================================================
+0     [3:0]    log2 N, 5 to 10
+0     [18:8]   K, CRC length + 1 to N
+0     [21:20]  Mode: 0 repetition, 1 puncture, 2 shorten
+0     [29:24]  CRC length, 0 to 32
+1     [13:0]   E, 1 to 8,192
+1     [31:16]  Identifier
+2     [31:0]   CRC polynomial
+3     [31:0]   CRC initial value
+4, 5  [39:0]   Frozen-set table address, 16-byte aligned
+6, 7  [39:0]   Sub-block map address, 16-byte aligned
+====  =======  ============================================================
+
+6. Status codes
+===============
+
+6.1 Candidate status
+--------------------
+
+The candidate status codes are listed below.
+
+====  ============  ============================================================
+Code  Name          Meaning
+====  ============  ============================================================
+0     CRC_PASS      Decoded, and the selected path passes the CRC
+1     CRC_FAIL      Decoded, and no path passes the CRC
+2     EARLY_TERM    Stopped by early termination, no payload
+3     MALFORMED     The entry or its tables failed a check, no decode
+4     BUS_ERROR     A table or combining read, or a write-back, failed
+5     LENGTH        The packet was shorter or longer than E
+6     FRAMING       A marked beat arrived inside the packet, or a later job's
+                    tag arrived
+7     ABORTED       The job was aborted
+====  ============  ============================================================
+
+6.2 Job status
+--------------
+
+The job status codes are listed below.
+
+====  ============  ============================================================
+Code  Name          Meaning
+====  ============  ============================================================
+0     OK            Every write of the job completed
+1     DESC_FORMAT   The descriptor failed a check, no candidate was processed
+2     DESC_BUS      The descriptor read failed
+3     LIST_BUS      The candidate list read failed
+4     RESULT_BUS    A result or payload write failed, see the first failing
+                    candidate
+5     ABORTED       The job was aborted
+6     ENC_LENGTH    The encoder payload packet was not K - c bits long
+7     ENC_TABLE     An encoder table read failed or a table failed a check
+====  ============  ============================================================
+
+7. Streams
+==========
+
+7.1 LLR stream
+--------------
+
+Each candidate sends one packet of exactly E LLRs, in list order, sixteen per
+beat, and TLAST marks its final beat. LLR e of the packet is lane e mod 16 of
+beat e/16. Lanes past E in the final beat are ignored. The first beat of the
+first packet of every decode job carries the job-start marker (TUSER[0]) and
+the job tag (TUSER[8:1]). Every other beat has TUSER[0] low.
+
+7.2 Binding packets to jobs
+---------------------------
+
+At the start of every job, and after reset, beats are discarded until a
+marked beat. A marked beat is compared with the expected job's tag as the
+signed 8-bit difference d = tag - expected.
+
+- With d = 0 the beat starts the job's first packet.
+- With d < 0 the beat belongs to an earlier, failed or aborted job, and it
+  and the rest of its packets are discarded up to the next marked beat.
+- With d > 0 the expected job ends with the framing status on its current
+  and remaining candidates, and the beat is kept for the job it names.
+
+A marked beat inside a job ends that job the same way, with the framing
+status, and is then compared as above. A packet whose TLAST comes before E
+LLRs, or which has not ended after E LLRs, gets the length status, and the
+stream realigns after the next TLAST. A candidate that fails its checks, or
+whose table read fails, still consumes its packet, which is discarded. The
+packets of a job whose descriptor or list read fails, or which is aborted,
+are discarded at the next job's start.
+
+7.3 Encoder streams
+-------------------
+
+Each encode job, including one that fails, consumes exactly one input packet
+up to its TLAST. The packet carries K - c payload bits, bit i in bit i mod 64
+of beat i/64, with TKEEP marking whole bytes in the final beat. A packet with
+a different bit count (the count of kept bytes times 8, less the unused bits
+of the final byte, which must be zero) gives the job the ENC_LENGTH status
+and no output. A successful job sends E code bits, bit e in bit e mod 64 of
+beat e/64, with TKEEP marking the bytes that hold code bits and TLAST on the
+final beat.
+
+8. AXI4 master
+==============
+
+Every burst is INCR with a size of 16 bytes, at most 16 beats long, and never
+crosses a 4 KB boundary. Reads and writes carry the IDs listed below, and
+reads with different IDs may be outstanding together. Responses of one ID
+return in order, as AXI4 requires.
+
+==  ==================================================
+ID  Requester
+==  ==================================================
+0   Descriptors and candidate lists
+1   Frozen sets and sub-block maps for the decoder
+2   Combining buffer reads and write-backs
+3   Encoder descriptors and tables
+4   Result records and payloads
+5   Job status words
+==  ==================================================
+
+A read with an SLVERR or DECERR response on any beat fails that read. A write
+with an SLVERR or DECERR response fails that write. The outcome of each
+failure is listed in Section 9.
+
+9. Errors
+=========
+
+Every error ends in an error status for the affected candidate or job only,
+and the queue continues with the next job exact. The outcomes are listed in
+the table below.
+
+==================================================  =====================================================
+Event                                               Outcome
+==================================================  =====================================================
+Descriptor fails a check                            Job status DESC_FORMAT, packets discarded at the next
+                                                    job start
+Descriptor read fails                               Job status DESC_BUS, packets discarded
+Candidate list read fails                           Job status LIST_BUS, packets discarded
+Candidate entry, frozen set or map fails a check    Candidate status MALFORMED, packet discarded
+Table read fails                                    Candidate status BUS_ERROR, packet discarded
+Combining read or write-back fails                  Candidate status BUS_ERROR
+Result or payload write fails                       Job status RESULT_BUS with the first failing candidate,
+                                                    result write error cause
+Status word write fails                             ERR_CAPTURE holds the ring and index, status word write
+                                                    error cause, HEAD still advances
+LLR packet length differs from E                    Candidate status LENGTH
+Marked beat inside a job, or a later tag            Candidate status FRAMING for the rest of the job
+Abort                                               Section 4.4
+==================================================  =====================================================
+
+A candidate entry fails its checks when log2 N is outside 5 to 10, K is not
+in CRC length + 1 to N, E is 0 or above 8,192, the mode is 3, E < N in
+repetition mode, E > N in puncture or shorten mode, an address has bits set
+above bit 39 or below bit 4, the frozen set's non-frozen count is not K, or
+the map is not a permutation. A descriptor fails its checks when the
+candidate count is 0 or above 64, log2 M is 3, q is 0 or above 2^M, the CRC
+length is above 32, or the list address is misaligned. These checks use the
+values after the defaults are applied.

@@ -1,0 +1,121 @@
+.. ===========================================================================
+.. microarchitecture.rst : units, their boundaries and timing contracts
+.. ===========================================================================
+
+=================================
+Comfrey-SCL Microarchitecture
+=================================
+
+1. Units
+========
+
+The block is built from twelve units under ``cfy_top``, which instantiates
+each of them directly. One clock (``clk_i``) and one active-low reset
+(``rst_ni``, asserted asynchronously and released through ``cfy_rst_sync``)
+cover every unit. Types and widths come from ``cfy_pkg``.
+
+The decode core (``cfy_seq``, ``cfy_mpu``, ``cfy_lmem``, ``cfy_mask``,
+``cfy_lpn``, ``cfy_ptr`` inside ``cfy_path``, ``cfy_path`` and ``cfy_crc``)
+runs under ``cfy_seq`` with fixed latencies. Single-cycle pulses cross its
+internal boundaries and no boundary inside the symbol loop has a ready
+signal. Everything around the core uses valid/ready handshakes, and a payload
+is held stable while valid is asserted and ready is low.
+
+2. Candidate flow
+=================
+
+Candidates move through the block in list order, and every candidate,
+including one that fails a check, produces exactly one token at each stage
+and exactly one result record.
+
+1. ``cfy_jobq`` fetches the candidate entry and its sub-block map and sends a
+   ``cand_token_t`` to ``cfy_llrin``. A candidate that failed a check carries
+   its error status and is not received.
+2. ``cfy_jobq`` loads the frozen set into a free half of the ``cfy_mask``
+   table and sends a ``table_token_t`` to ``cfy_seq``, in the same order.
+3. ``cfy_llrin`` receives the packet into a free bank (or drains it), performs
+   any combining write-back, waits for its response, and sends a
+   ``bank_token_t`` to ``cfy_seq``.
+4. ``cfy_seq`` pops one bank token and one table token, starts ``cfy_pcms``
+   on the bank, broadcasts the candidate configuration with ``cand_start``,
+   runs the symbol loop, and ends the candidate at ``cfy_path``. The table
+   half and, through ``cfy_pcms``, the bank are then released.
+5. ``cfy_path`` writes the result record and the payload as a beat stream to
+   ``cfy_jobq``, which stores them at the candidate's result address.
+
+3. Decode core contracts
+========================
+
+3.1 Candidate start
+-------------------
+
+``cfy_seq`` asserts ``cand_start`` for one cycle with ``core_cfg`` valid from
+that cycle until the next ``cand_start``. It does so only while
+``cfy_path`` asserts ``path_ready`` (a survivor buffer is free). In the same
+cycle ``cfy_mask``, ``cfy_lpn``, ``cfy_path`` and ``cfy_crc`` return their
+per-candidate state to its start value: position 0 active with PM 0, offset
+0, the slot table at identity, every read pointer of slot s at s, partial
+sums zero, and every CRC register at the initial value.
+
+3.2 Symbol look-up
+------------------
+
+A request (``sym_req_valid``, ``sym_req_symbol``) in cycle t returns the
+frozen bits of that symbol (``sym_frozen``, bit j for u_{sM+j}, zero for
+j ≥ M) and ``sym_all_frozen`` in cycle t+1, from the table half named in
+``core_cfg``.
+
+3.3 Partial-sum look-up
+-----------------------
+
+A request (``psum_req_valid``, ``psum_req_level``, ``psum_req_base``) in cycle
+t returns ``psum_lanes`` in cycle t+1. Lane j belongs to slot j / W, with
+W = 128 / L, and carries β_ℓ[base + (j mod W)] of the path that holds that
+slot, where β_ℓ is the partial-sum vector used by the right child at level ℓ
+(N/2^ℓ elements). Elements beyond the node read as 0.
+
+3.4 Read pointers
+-----------------
+
+``cfy_path`` drives ``rd_ptr[slot][level]``, the slot whose lane slice holds
+that slot's messages of that level. When ``cfy_seq`` pulses
+``level_written`` with a level, every ``rd_ptr[s][level]`` becomes s from
+the next cycle. On a fork the new slot takes the source slot's pointers.
+
+3.5 Costs to screening
+----------------------
+
+``cfy_mpu`` pulses ``cost_valid`` with ``cost[slot][h]`` for every slot and
+hypothesis and the ``sym_info_t`` of the symbol. For an all-frozen symbol only
+``cost[slot][0]`` is meaningful. ``cfy_mask`` maps slots to positions through
+``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``.
+
+3.6 Pruning
+-----------
+
+``cfy_lpn`` accepts one input per cycle, keeps inputs in order, and makes
+each input see the PMs left by every earlier input. For each input it pulses
+``surv_valid`` with ``surv[position]`` (active, source position, hypothesis),
+the ``sym_info_t``, the new ``pm[position]`` and the new ``offset``. An
+all-frozen symbol gives ``surv[i] = {active_i, i, 0}``. ``pm`` and ``offset``
+hold their values between pulses.
+
+3.7 Decisions
+-------------
+
+On ``surv_valid`` of a symbol with an information bit, ``cfy_path`` updates
+the slot table, forks, partial sums and survivor memory, and ``cfy_crc``
+updates each path's CRC register, all visible from the second cycle after the
+pulse. An all-frozen symbol's partial sums are updated from ``frozen_valid``,
+which ``cfy_seq`` pulses with the symbol index once the symbol's leaf is
+reached, so the next symbol's ops need not wait for its PM update.
+
+3.8 Candidate end
+-----------------
+
+``cfy_seq`` ends every candidate with one ``end_valid`` pulse and an
+``end_kind``: decoded (after ``surv_valid`` of the last symbol), early
+terminated (``cfy_crc`` raised ``early_term``), aborted, or skipped with a
+status from its tokens. ``cfy_path`` then runs selection through ``cfy_crc``
+and the traceback for a decoded candidate, and emits the record and payload
+beats in end order.

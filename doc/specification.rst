@@ -1,0 +1,244 @@
+.. ===========================================================================
+.. specification.rst : algorithm, arithmetic and budgets of the codec
+.. ===========================================================================
+
+=======================================
+Comfrey-SCL Functional Specification
+=======================================
+
+1. Design
+=========
+
+Comfrey-SCL decodes CRC-concatenated polar codes with a max-log M-bit
+symbol-decision successive-cancellation list decoder, and encodes them with a
+matching transmit encoder. The algorithm follows "Symbol-Decision Successive
+Cancellation List Decoder for Polar Codes" (Xiong, Lin and Yan), Sections III
+and V, with the arithmetic fixed below. Every rule in this document is exact,
+and the reference model follows it bit for bit.
+
+The sizes supported are listed in the table below.
+
+========================  ====================================
+Quantity                  Range
+========================  ====================================
+Code length N             32, 64, 128, 256, 512, 1,024
+Information length K      CRC length + 1 to N
+Received length E         1 to 8,192
+List size L               1, 2, 4, 8
+Symbol size M             1, 2, 4
+First-stage survivors q   1 to 2^M
+CRC length c              0 to 32
+Identifier                16 bits
+========================  ====================================
+
+2. Notation
+===========
+
+The code length is N = 2^n and the symbol size is M = 2^m. The codeword is
+x = u·F^{⊗n} over GF(2) in natural order, with F = [[1, 0], [1, 1]]. The
+frozen-set table gives one bit per index i of u, and a set bit marks u_i as
+frozen to zero. Symbol s (0 ≤ s < N/M) holds u_{sM} to u_{sM+M-1}, and bit j of
+a hypothesis value h is u_{sM+j}.
+
+The decoding tree has level 0 at the root (N messages) and level ℓ nodes of
+N/2^ℓ messages. The leaves of the symbol decoder are the nodes of level n-m, of
+M messages each. A node whose messages are p[0..2S) has a left child with
+messages f(p[i], p[i+S]) and a right child with messages g(p[i], p[i+S], β[i]),
+where β is the partial-sum vector of the left child, that is the left child's
+decided u bits times F^{⊗log2 S}.
+
+3. Front end arithmetic
+=======================
+
+3.1 Input saturation
+--------------------
+
+Each 8-bit input LLR is clamped to [-31, 31] to give the 6-bit channel LLR. A
+positive LLR favours bit 0.
+
+3.2 Rate recovery
+-----------------
+
+The sub-block map is a permutation order[0..32) of the 32 equal sub-blocks of
+the codeword, B = N/32 positions each. Circular-buffer index k maps to codeword
+position order[⌊k/B⌋]·B + (k mod B). Received LLR e (0 ≤ e < E) lands at the
+circular-buffer index given in the following table.
+
+==========  ==================  ====================================
+Mode        Condition           Index k of received LLR e
+==========  ==================  ====================================
+Repetition  E ≥ N               e mod N
+Puncture    E ≤ N               e + N - E
+Shorten     E ≤ N               e
+==========  ==================  ====================================
+
+Each codeword position holds a 10-bit accumulator in [-511, 511]. It starts
+at zero, or at the stored combining value (Section 3.4). Every received LLR is
+added to its position in order of increasing e, and each addition saturates
+to [-511, 511].
+
+3.3 Shift to the channel width
+------------------------------
+
+Each candidate carries a shift s of 0 to 3. The channel LLR of a position is
+y = clamp((acc + r) >>> s, -31, 31), where r = 2^(s-1) for s > 0, r = 0 for
+s = 0, and >>> is an arithmetic (floor) shift. Positions that no LLR reaches
+read as 0 in puncture mode and as +31 in shorten mode, whatever the
+accumulator holds.
+
+3.4 Soft combining
+------------------
+
+A candidate can name a combining buffer of N signed 16-bit entries in
+codeword position order. With the read flag, each accumulator starts at the
+stored entry clamped to [-511, 511], instead of zero. With the write flag, the
+accumulators after the whole reception are written back, sign-extended to 16
+bits. The write-back takes place only after a packet of exactly E LLRs with no
+error and no abort, and once started it always completes. The result record
+states whether the buffer was updated.
+
+3.5 Level-1 pre-computation
+---------------------------
+
+The channel LLRs are not kept. For every i in [0, N/2), with a = y_i and
+b = y_{i+N/2}, the level-1 store holds f1 = f(a, b) and the two possible right
+child values g0 = b + a and g1 = b - a. These fit 7 bits and are never
+saturated.
+
+4. Decoder arithmetic
+=====================
+
+4.1 Messages
+------------
+
+Messages of level 2 and deeper are 8-bit signed values in [-127, 127]. Level-1
+values enter as 7-bit values. The two node functions are
+
+- f(a, b) = σ·min(|a|, |b|), where σ = -1 when exactly one of a and b is
+  negative and σ = +1 otherwise,
+- g(a, b, β) = sat(b + a) when β = 0 and sat(b - a) when β = 1, where sat
+  clamps to [-127, 127].
+
+4.2 Symbol costs
+----------------
+
+At a leaf with messages λ_0 to λ_{M-1}, the hard decision of λ is 1 when
+λ < 0. For hypothesis h, let x = u·F^{⊗m} with u_j = bit j of h. The cost of h is
+
+   cost(h) = Σ_k |λ_k| · [x_k ≠ hard(λ_k)]
+
+which lies in [0, 508] and is held in 9 bits. The hardware builds it with the
+recursive channel combination cost(u_a, u_b) = C_left(u_a ⊕ u_b) + C_right(u_b)
+on the processing-unit adders. The result equals the direct sum, so the rule
+above is the definition.
+
+4.3 Mask bits and screening
+---------------------------
+
+Hypothesis h is valid when u_j = 0 for every frozen j of the symbol. A
+hypothesis of an inactive list position is invalid. A symbol whose M bits are
+all frozen is bypassed (Section 4.5).
+
+4.4 Pruning
+-----------
+
+List positions 0 to A-1 are active, and each holds a path metric PM in
+[0, 4095]. At the first symbol only position 0 is active, with PM 0. The
+normalization offset starts at 0.
+
+For a symbol with at least one information bit, pruning runs in two stages.
+
+1. For each active position p, the 2^M hypotheses are ranked in ascending
+   order of the key (invalid, cost, h), and the first min(q, 2^M) are kept.
+   Each kept hypothesis gets the sum PM_p + cost(h), held in 13 bits so that
+   it never saturates.
+2. The kept entries of all positions, at most min(q, L) per position, are
+   ranked in ascending order of the key (invalid, sum, p, h). The first L
+   valid entries become the new list positions 0, 1, ... in that order, and
+   A becomes their count.
+
+Each key compares its fields in the order written, as an unsigned integer, so
+the selection is unique. With q ≥ L the result is exactly the L best of all
+2^M·A hypotheses under the second key.
+
+Normalization follows every symbol. The least sum d (the sum of the new
+position 0) is subtracted from every new sum, the result is saturated to
+4,095 to give the new PM, and d is added to the offset, which saturates at
+1,048,575. A path whose PM saturates therefore trails the best path by at
+least 4,095.
+
+4.5 All-frozen symbols
+----------------------
+
+An all-frozen symbol decides u = 0 on every active path. Each active position
+keeps its place, its sum is PM_p + cost(0) in 13 bits, and normalization then
+runs as above with d the least sum over the active positions.
+
+4.6 Early termination
+---------------------
+
+Each job has an early-termination threshold T of 20 bits. The best path's
+accumulated metric after a symbol is the offset plus the best PM, which is the
+offset because normalization leaves the best PM at 0. When T ≠ 0 and the
+offset exceeds T after any symbol, the last included, the candidate stops
+with the early-termination status and no payload is written. Early
+termination takes precedence over selection.
+
+4.7 CRC and identifier
+----------------------
+
+The information bits a_0 to a_{K-1} are the u bits at the non-frozen indices
+in increasing order. The payload is a_0 to a_{K-c-1}, and the last c bits are
+the CRC. The CRC register r has c bits and starts at the low c bits of the
+initial value. For each payload bit b,
+
+   t = b ⊕ r[c-1];  r = (r << 1) mod 2^c;  if t = 1 then r = r ⊕ poly
+
+where poly is the low c bits of the generator without its x^c term. The
+transmitted CRC bit a_{K-c+j} is r[c-1-j] ⊕ id(c-1-j), where id(t) is bit t
+of the 16-bit identifier for t < 16 and 0 otherwise. The identifier is
+therefore XORed into the last min(c, 16) CRC bits, its bit 0 on the last bit.
+
+The decoder runs the same update over all K information bits of a path, with
+each CRC bit a_{K-c+j} replaced by a_{K-c+j} ⊕ id(c-1-j). The path passes when
+r = 0 after the last bit. With c = 0 every path passes.
+
+4.8 Final selection
+-------------------
+
+After the last symbol, the selected path is the active position with the
+lowest PM among those whose CRC passes, ties going to the lower position. When
+no path passes, the active position with the lowest PM is returned with the
+CRC-fail status, with the same tie rule. The result carries the selected
+position, its PM and the offset.
+
+5. Encoder
+==========
+
+The encoder takes K-c payload bits, computes the CRC of Section 4.7 with the
+identifier masked into its last bits, places the K information bits at the
+non-frozen indices of u in increasing order with zeros elsewhere, forms
+x = u·F^{⊗n}, and sends E bits. Output bit e is x at the codeword position
+reached from circular-buffer index k of Section 3.2 (k = e mod N,
+e + N - E or e by mode).
+
+6. Fixed-point widths
+=====================
+
+The widths used by the decoder are listed in the table below.
+
+========================  =======  =====================================
+Quantity                  Bits     Range
+========================  =======  =====================================
+Channel LLR               6        [-31, 31]
+Bank accumulator          10       [-511, 511]
+Level-1 store entry       7        [-62, 62]
+Message, level ≥ 2        8        [-127, 127]
+Symbol cost               9        [0, 508]
+Path metric               12       [0, 4,095]
+Pruning sum               13       [0, 4,603]
+Normalization offset      20       [0, 1,048,575]
+========================  =======  =====================================
+
+The pruning sum is wide enough that PM_p + cost never saturates, so the
+order of the merge inputs is always the order of their true sums.

@@ -1,0 +1,600 @@
+// ============================================================================
+// cfy_top.sv : polar codec top level
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_top
+  import cfy_pkg::*;
+(
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+
+  // APB4 slave
+  input  logic [APB_ADDR_W-1:0]     paddr_i,
+  input  logic                      psel_i,
+  input  logic                      penable_i,
+  input  logic                      pwrite_i,
+  input  logic [APB_DATA_W-1:0]     pwdata_i,
+  input  logic [APB_DATA_W/8-1:0]   pstrb_i,
+  input  logic [2:0]                pprot_i,
+  output logic [APB_DATA_W-1:0]     prdata_o,
+  output logic                      pready_o,
+  output logic                      pslverr_o,
+
+  // AXI4 master
+  output logic [AXI_ID_W-1:0]       m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0]     m_axi_awaddr_o,
+  output logic [AXI_LEN_W-1:0]      m_axi_awlen_o,
+  output logic [2:0]                m_axi_awsize_o,
+  output logic [1:0]                m_axi_awburst_o,
+  output logic                      m_axi_awvalid_o,
+  input  logic                      m_axi_awready_i,
+  output logic [AXI_DATA_W-1:0]     m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0]     m_axi_wstrb_o,
+  output logic                      m_axi_wlast_o,
+  output logic                      m_axi_wvalid_o,
+  input  logic                      m_axi_wready_i,
+  input  logic [AXI_ID_W-1:0]       m_axi_bid_i,
+  input  logic [1:0]                m_axi_bresp_i,
+  input  logic                      m_axi_bvalid_i,
+  output logic                      m_axi_bready_o,
+  output logic [AXI_ID_W-1:0]       m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0]     m_axi_araddr_o,
+  output logic [AXI_LEN_W-1:0]      m_axi_arlen_o,
+  output logic [2:0]                m_axi_arsize_o,
+  output logic [1:0]                m_axi_arburst_o,
+  output logic                      m_axi_arvalid_o,
+  input  logic                      m_axi_arready_i,
+  input  logic [AXI_ID_W-1:0]       m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0]     m_axi_rdata_i,
+  input  logic [1:0]                m_axi_rresp_i,
+  input  logic                      m_axi_rlast_i,
+  input  logic                      m_axi_rvalid_i,
+  output logic                      m_axi_rready_o,
+
+  // LLR stream
+  input  logic [LLR_TDATA_W-1:0]    s_llr_tdata_i,
+  input  logic                      s_llr_tlast_i,
+  input  logic [LLR_TUSER_W-1:0]    s_llr_tuser_i,
+  input  logic                      s_llr_tvalid_i,
+  output logic                      s_llr_tready_o,
+
+  // Encoder input stream
+  input  logic [ENC_TDATA_W-1:0]    s_enc_tdata_i,
+  input  logic [ENC_TKEEP_W-1:0]    s_enc_tkeep_i,
+  input  logic                      s_enc_tlast_i,
+  input  logic                      s_enc_tvalid_i,
+  output logic                      s_enc_tready_o,
+
+  // Encoder output stream
+  output logic [ENC_TDATA_W-1:0]    m_enc_tdata_o,
+  output logic [ENC_TKEEP_W-1:0]    m_enc_tkeep_o,
+  output logic                      m_enc_tlast_o,
+  output logic                      m_enc_tvalid_o,
+  input  logic                      m_enc_tready_i,
+
+  output logic                      irq_o
+);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic rst_n;
+
+  cfy_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+
+  // regs and jobq
+  ring_cfg_t             dec_ring;
+  ring_cfg_t             enc_ring;
+  ring_state_t           dec_state;
+  ring_state_t           enc_state;
+  job_defaults_t         defaults;
+  logic                  abort_req_valid;
+  logic [RING_IDX_W-1:0] abort_req_index;
+  event_t                events;
+  logic                  dec_busy;
+  logic                  enc_busy;
+
+  // abort broadcast
+  logic                  abort_valid;
+  logic [TAG_W-1:0]      abort_tag;
+
+  // candidates and banks
+  logic                  cand_valid;
+  logic                  cand_ready;
+  cand_token_t           cand;
+  logic                  bank_valid;
+  logic                  bank_ready;
+  bank_token_t           bank;
+
+  // frozen-set table
+  logic                  ftab_wr_valid;
+  logic                  ftab_wr_half;
+  logic [2:0]            ftab_wr_addr;
+  logic [AXI_DATA_W-1:0] ftab_wr_data;
+  logic                  table_valid;
+  logic                  table_ready;
+  table_token_t          table_token;
+  logic                  table_release;
+  logic                  table_release_half;
+
+  // combining buffer traffic
+  logic                  comb_rd_req_valid;
+  logic                  comb_rd_req_ready;
+  logic [AXI_ADDR_W-1:0] comb_rd_req_addr;
+  logic [7:0]            comb_rd_req_beats;
+  logic                  comb_rd_valid;
+  logic                  comb_rd_ready;
+  logic [AXI_DATA_W-1:0] comb_rd_data;
+  logic                  comb_rd_last;
+  logic                  comb_rd_error;
+  logic                  comb_wr_req_valid;
+  logic                  comb_wr_req_ready;
+  logic [AXI_ADDR_W-1:0] comb_wr_req_addr;
+  logic [7:0]            comb_wr_req_beats;
+  logic                  comb_wr_valid;
+  logic                  comb_wr_ready;
+  logic [AXI_DATA_W-1:0] comb_wr_data;
+  logic                  comb_wr_last;
+  logic                  comb_wr_done_valid;
+  logic                  comb_wr_done_error;
+
+  // results
+  logic                  res_valid;
+  logic                  res_ready;
+  result_beat_t          res_beat;
+
+  // encoder
+  logic                  enc_ftab_wr_valid;
+  logic [2:0]            enc_ftab_wr_addr;
+  logic [AXI_DATA_W-1:0] enc_ftab_wr_data;
+  logic                  enc_job_valid;
+  logic                  enc_job_ready;
+  enc_job_t              enc_job;
+  logic                  enc_done_valid;
+  logic                  enc_done_ready;
+  enc_done_t             enc_done;
+
+  // bank read by pre-computation
+  logic                             pcms_start;
+  logic                             pcms_start_bank;
+  logic [N_LOG2_W-1:0]              pcms_start_n_log2;
+  logic                             pcms_done;
+  logic                             bank_rd_valid;
+  logic                             bank_rd_bank;
+  logic [POS_W-5:0]                 bank_rd_lo_row;
+  logic [POS_W-5:0]                 bank_rd_hi_row;
+  logic [PCMS_PAIRS-1:0][LLR_W-1:0] bank_rd_lo;
+  logic [PCMS_PAIRS-1:0][LLR_W-1:0] bank_rd_hi;
+  logic                             bank_release;
+  logic                             bank_release_id;
+  logic                             l1_wr_valid;
+  l1_write_t                        l1_wr;
+
+  // decode core control
+  logic                             cand_start;
+  core_cfg_t                        core_cfg;
+  logic                             path_ready;
+  logic                             sym_req_valid;
+  logic [SYM_W-1:0]                 sym_req_symbol;
+  logic [MMAX-1:0]                  sym_frozen;
+  logic                             sym_all_frozen;
+  logic                             psum_req_valid;
+  logic [LEVEL_W-1:0]               psum_req_level;
+  logic [POS_W-1:0]                 psum_req_base;
+  logic [LANES-1:0]                 psum_lanes;
+  logic                             level_written;
+  logic [LEVEL_W-1:0]               level_written_level;
+  logic [LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr;
+  logic                             frozen_valid;
+  logic [SYM_W-1:0]                 frozen_symbol;
+
+  // costs, screening and pruning
+  logic                             cost_valid;
+  cost_t [LMAX-1:0][HYP_MAX-1:0]    cost;
+  sym_info_t                        cost_info;
+  logic [LMAX-1:0][SLOT_W-1:0]      slot_of_pos;
+  logic                             surv_valid;
+  survivor_t [LMAX-1:0]             surv;
+  sym_info_t                        surv_info;
+  pm_t [LMAX-1:0]                   pm;
+  logic [OFFSET_W-1:0]              offset;
+
+  // candidate end, selection and early termination
+  logic                             end_valid;
+  end_kind_e                        end_kind;
+  cand_status_e                     end_status;
+  logic                             early_term;
+  logic                             sel_valid;
+  logic [SLOT_W-1:0]                sel_position;
+  logic                             sel_pass;
+
+  // screening to pruning
+  logic                             scr_valid;
+  cost_t [LMAX-1:0][HYP_MAX-1:0]    scr_cost;
+  logic [LMAX-1:0][HYP_MAX-1:0]     scr_hyp_valid;
+  sym_info_t                        scr_info;
+  logic [LMAX-1:0]                  pos_active;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  cfy_regs u_regs (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .paddr_i         (paddr_i),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .pwdata_i        (pwdata_i),
+    .pstrb_i         (pstrb_i),
+    .pprot_i         (pprot_i),
+    .prdata_o        (prdata_o),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .dec_ring_o      (dec_ring),
+    .enc_ring_o      (enc_ring),
+    .dec_state_i     (dec_state),
+    .enc_state_i     (enc_state),
+    .defaults_o      (defaults),
+    .abort_valid_o   (abort_req_valid),
+    .abort_index_o   (abort_req_index),
+    .events_i        (events),
+    .dec_busy_i      (dec_busy),
+    .enc_busy_i      (enc_busy),
+    .irq_o           (irq_o)
+  );
+
+  // ==========================================================================
+  // Job queue and AXI master
+  // ==========================================================================
+
+  cfy_jobq u_jobq (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .dec_ring_i           (dec_ring),
+    .enc_ring_i           (enc_ring),
+    .dec_state_o          (dec_state),
+    .enc_state_o          (enc_state),
+    .defaults_i           (defaults),
+    .abort_req_valid_i    (abort_req_valid),
+    .abort_req_index_i    (abort_req_index),
+    .events_o             (events),
+    .dec_busy_o           (dec_busy),
+    .enc_busy_o           (enc_busy),
+    .m_axi_awid_o         (m_axi_awid_o),
+    .m_axi_awaddr_o       (m_axi_awaddr_o),
+    .m_axi_awlen_o        (m_axi_awlen_o),
+    .m_axi_awsize_o       (m_axi_awsize_o),
+    .m_axi_awburst_o      (m_axi_awburst_o),
+    .m_axi_awvalid_o      (m_axi_awvalid_o),
+    .m_axi_awready_i      (m_axi_awready_i),
+    .m_axi_wdata_o        (m_axi_wdata_o),
+    .m_axi_wstrb_o        (m_axi_wstrb_o),
+    .m_axi_wlast_o        (m_axi_wlast_o),
+    .m_axi_wvalid_o       (m_axi_wvalid_o),
+    .m_axi_wready_i       (m_axi_wready_i),
+    .m_axi_bid_i          (m_axi_bid_i),
+    .m_axi_bresp_i        (m_axi_bresp_i),
+    .m_axi_bvalid_i       (m_axi_bvalid_i),
+    .m_axi_bready_o       (m_axi_bready_o),
+    .m_axi_arid_o         (m_axi_arid_o),
+    .m_axi_araddr_o       (m_axi_araddr_o),
+    .m_axi_arlen_o        (m_axi_arlen_o),
+    .m_axi_arsize_o       (m_axi_arsize_o),
+    .m_axi_arburst_o      (m_axi_arburst_o),
+    .m_axi_arvalid_o      (m_axi_arvalid_o),
+    .m_axi_arready_i      (m_axi_arready_i),
+    .m_axi_rid_i          (m_axi_rid_i),
+    .m_axi_rdata_i        (m_axi_rdata_i),
+    .m_axi_rresp_i        (m_axi_rresp_i),
+    .m_axi_rlast_i        (m_axi_rlast_i),
+    .m_axi_rvalid_i       (m_axi_rvalid_i),
+    .m_axi_rready_o       (m_axi_rready_o),
+    .abort_valid_o        (abort_valid),
+    .abort_tag_o          (abort_tag),
+    .cand_valid_o         (cand_valid),
+    .cand_ready_i         (cand_ready),
+    .cand_o               (cand),
+    .ftab_wr_valid_o      (ftab_wr_valid),
+    .ftab_wr_half_o       (ftab_wr_half),
+    .ftab_wr_addr_o       (ftab_wr_addr),
+    .ftab_wr_data_o       (ftab_wr_data),
+    .table_valid_o        (table_valid),
+    .table_ready_i        (table_ready),
+    .table_o              (table_token),
+    .table_release_i      (table_release),
+    .table_release_half_i (table_release_half),
+    .comb_rd_req_valid_i  (comb_rd_req_valid),
+    .comb_rd_req_ready_o  (comb_rd_req_ready),
+    .comb_rd_req_addr_i   (comb_rd_req_addr),
+    .comb_rd_req_beats_i  (comb_rd_req_beats),
+    .comb_rd_valid_o      (comb_rd_valid),
+    .comb_rd_ready_i      (comb_rd_ready),
+    .comb_rd_data_o       (comb_rd_data),
+    .comb_rd_last_o       (comb_rd_last),
+    .comb_rd_error_o      (comb_rd_error),
+    .comb_wr_req_valid_i  (comb_wr_req_valid),
+    .comb_wr_req_ready_o  (comb_wr_req_ready),
+    .comb_wr_req_addr_i   (comb_wr_req_addr),
+    .comb_wr_req_beats_i  (comb_wr_req_beats),
+    .comb_wr_valid_i      (comb_wr_valid),
+    .comb_wr_ready_o      (comb_wr_ready),
+    .comb_wr_data_i       (comb_wr_data),
+    .comb_wr_last_i       (comb_wr_last),
+    .comb_wr_done_valid_o (comb_wr_done_valid),
+    .comb_wr_done_error_o (comb_wr_done_error),
+    .res_valid_i          (res_valid),
+    .res_ready_o          (res_ready),
+    .res_i                (res_beat),
+    .enc_ftab_wr_valid_o  (enc_ftab_wr_valid),
+    .enc_ftab_wr_addr_o   (enc_ftab_wr_addr),
+    .enc_ftab_wr_data_o   (enc_ftab_wr_data),
+    .enc_job_valid_o      (enc_job_valid),
+    .enc_job_ready_i      (enc_job_ready),
+    .enc_job_o            (enc_job),
+    .enc_done_valid_i     (enc_done_valid),
+    .enc_done_ready_o     (enc_done_ready),
+    .enc_done_i           (enc_done)
+  );
+
+  // ==========================================================================
+  // Front end
+  // ==========================================================================
+
+  cfy_llrin u_llrin (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .s_llr_tdata_i        (s_llr_tdata_i),
+    .s_llr_tlast_i        (s_llr_tlast_i),
+    .s_llr_tuser_i        (s_llr_tuser_i),
+    .s_llr_tvalid_i       (s_llr_tvalid_i),
+    .s_llr_tready_o       (s_llr_tready_o),
+    .cand_valid_i         (cand_valid),
+    .cand_ready_o         (cand_ready),
+    .cand_i               (cand),
+    .abort_valid_i        (abort_valid),
+    .abort_tag_i          (abort_tag),
+    .comb_rd_req_valid_o  (comb_rd_req_valid),
+    .comb_rd_req_ready_i  (comb_rd_req_ready),
+    .comb_rd_req_addr_o   (comb_rd_req_addr),
+    .comb_rd_req_beats_o  (comb_rd_req_beats),
+    .comb_rd_valid_i      (comb_rd_valid),
+    .comb_rd_ready_o      (comb_rd_ready),
+    .comb_rd_data_i       (comb_rd_data),
+    .comb_rd_last_i       (comb_rd_last),
+    .comb_rd_error_i      (comb_rd_error),
+    .comb_wr_req_valid_o  (comb_wr_req_valid),
+    .comb_wr_req_ready_i  (comb_wr_req_ready),
+    .comb_wr_req_addr_o   (comb_wr_req_addr),
+    .comb_wr_req_beats_o  (comb_wr_req_beats),
+    .comb_wr_valid_o      (comb_wr_valid),
+    .comb_wr_ready_i      (comb_wr_ready),
+    .comb_wr_data_o       (comb_wr_data),
+    .comb_wr_last_o       (comb_wr_last),
+    .comb_wr_done_valid_i (comb_wr_done_valid),
+    .comb_wr_done_error_i (comb_wr_done_error),
+    .bank_valid_o         (bank_valid),
+    .bank_ready_i         (bank_ready),
+    .bank_o               (bank),
+    .bank_rd_valid_i      (bank_rd_valid),
+    .bank_rd_bank_i       (bank_rd_bank),
+    .bank_rd_lo_row_i     (bank_rd_lo_row),
+    .bank_rd_hi_row_i     (bank_rd_hi_row),
+    .bank_rd_lo_o         (bank_rd_lo),
+    .bank_rd_hi_o         (bank_rd_hi),
+    .bank_release_i       (bank_release),
+    .bank_release_id_i    (bank_release_id)
+  );
+
+  cfy_pcms u_pcms (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .start_i           (pcms_start),
+    .start_bank_i      (pcms_start_bank),
+    .start_n_log2_i    (pcms_start_n_log2),
+    .done_o            (pcms_done),
+    .bank_rd_valid_o   (bank_rd_valid),
+    .bank_rd_bank_o    (bank_rd_bank),
+    .bank_rd_lo_row_o  (bank_rd_lo_row),
+    .bank_rd_hi_row_o  (bank_rd_hi_row),
+    .bank_rd_lo_i      (bank_rd_lo),
+    .bank_rd_hi_i      (bank_rd_hi),
+    .bank_release_o    (bank_release),
+    .bank_release_id_o (bank_release_id),
+    .l1_wr_valid_o     (l1_wr_valid),
+    .l1_wr_o           (l1_wr)
+  );
+
+  // ==========================================================================
+  // Decode core
+  // ==========================================================================
+
+  cfy_seq u_seq (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .bank_valid_i          (bank_valid),
+    .bank_ready_o          (bank_ready),
+    .bank_i                (bank),
+    .table_valid_i         (table_valid),
+    .table_ready_o         (table_ready),
+    .table_i               (table_token),
+    .table_release_o       (table_release),
+    .table_release_half_o  (table_release_half),
+    .abort_valid_i         (abort_valid),
+    .abort_tag_i           (abort_tag),
+    .pcms_start_o          (pcms_start),
+    .pcms_start_bank_o     (pcms_start_bank),
+    .pcms_start_n_log2_o   (pcms_start_n_log2),
+    .pcms_done_i           (pcms_done),
+    .cand_start_o          (cand_start),
+    .core_cfg_o            (core_cfg),
+    .path_ready_i          (path_ready),
+    .sym_req_valid_o       (sym_req_valid),
+    .sym_req_symbol_o      (sym_req_symbol),
+    .sym_frozen_i          (sym_frozen),
+    .sym_all_frozen_i      (sym_all_frozen),
+    .psum_req_valid_o      (psum_req_valid),
+    .psum_req_level_o      (psum_req_level),
+    .psum_req_base_o       (psum_req_base),
+    .psum_lanes_i          (psum_lanes),
+    .level_written_o       (level_written),
+    .level_written_level_o (level_written_level),
+    .frozen_valid_o        (frozen_valid),
+    .frozen_symbol_o       (frozen_symbol),
+    .surv_valid_i          (surv_valid),
+    .surv_i                (surv),
+    .surv_info_i           (surv_info),
+    .early_term_i          (early_term),
+    .end_valid_o           (end_valid),
+    .end_kind_o            (end_kind),
+    .end_status_o          (end_status)
+  );
+
+  cfy_lmem u_lmem (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .cfg_i         (core_cfg),
+    .l1_wr_valid_i (l1_wr_valid),
+    .l1_wr_i       (l1_wr),
+    .rd_ptr_i      (rd_ptr)
+  );
+
+  cfy_mpu u_mpu (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (core_cfg),
+    .cost_valid_o (cost_valid),
+    .cost_o       (cost),
+    .cost_info_o  (cost_info)
+  );
+
+  cfy_mask u_mask (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .cand_start_i      (cand_start),
+    .cfg_i             (core_cfg),
+    .ftab_wr_valid_i   (ftab_wr_valid),
+    .ftab_wr_half_i    (ftab_wr_half),
+    .ftab_wr_addr_i    (ftab_wr_addr),
+    .ftab_wr_data_i    (ftab_wr_data),
+    .sym_req_valid_i   (sym_req_valid),
+    .sym_req_symbol_i  (sym_req_symbol),
+    .sym_frozen_o      (sym_frozen),
+    .sym_all_frozen_o  (sym_all_frozen),
+    .cost_valid_i      (cost_valid),
+    .cost_i            (cost),
+    .cost_info_i       (cost_info),
+    .slot_of_pos_i     (slot_of_pos),
+    .pos_active_i      (pos_active),
+    .scr_valid_o       (scr_valid),
+    .scr_cost_o        (scr_cost),
+    .scr_hyp_valid_o   (scr_hyp_valid),
+    .scr_info_o        (scr_info)
+  );
+
+  cfy_lpn u_lpn (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cand_start_i    (cand_start),
+    .cfg_i           (core_cfg),
+    .scr_valid_i     (scr_valid),
+    .scr_cost_i      (scr_cost),
+    .scr_hyp_valid_i (scr_hyp_valid),
+    .scr_info_i      (scr_info),
+    .pos_active_o    (pos_active),
+    .surv_valid_o    (surv_valid),
+    .surv_o          (surv),
+    .surv_info_o     (surv_info),
+    .pm_o            (pm),
+    .offset_o        (offset)
+  );
+
+  cfy_path u_path (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .cand_start_i          (cand_start),
+    .cfg_i                 (core_cfg),
+    .path_ready_o          (path_ready),
+    .surv_valid_i          (surv_valid),
+    .surv_i                (surv),
+    .surv_info_i           (surv_info),
+    .pm_i                  (pm),
+    .offset_i              (offset),
+    .frozen_valid_i        (frozen_valid),
+    .frozen_symbol_i       (frozen_symbol),
+    .level_written_i       (level_written),
+    .level_written_level_i (level_written_level),
+    .psum_req_valid_i      (psum_req_valid),
+    .psum_req_level_i      (psum_req_level),
+    .psum_req_base_i       (psum_req_base),
+    .psum_lanes_o          (psum_lanes),
+    .slot_of_pos_o         (slot_of_pos),
+    .rd_ptr_o              (rd_ptr),
+    .sel_valid_i           (sel_valid),
+    .sel_position_i        (sel_position),
+    .sel_pass_i            (sel_pass),
+    .end_valid_i           (end_valid),
+    .end_kind_i            (end_kind),
+    .end_status_i          (end_status),
+    .res_valid_o           (res_valid),
+    .res_ready_i           (res_ready),
+    .res_o                 (res_beat)
+  );
+
+  cfy_crc u_crc (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cand_start_i   (cand_start),
+    .cfg_i          (core_cfg),
+    .surv_valid_i   (surv_valid),
+    .surv_i         (surv),
+    .surv_info_i    (surv_info),
+    .pm_i           (pm),
+    .offset_i       (offset),
+    .early_term_o   (early_term),
+    .sel_valid_o    (sel_valid),
+    .sel_position_o (sel_position),
+    .sel_pass_o     (sel_pass)
+  );
+
+  // ==========================================================================
+  // Encoder
+  // ==========================================================================
+
+  cfy_enc u_enc (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_enc_tdata_i   (s_enc_tdata_i),
+    .s_enc_tkeep_i   (s_enc_tkeep_i),
+    .s_enc_tlast_i   (s_enc_tlast_i),
+    .s_enc_tvalid_i  (s_enc_tvalid_i),
+    .s_enc_tready_o  (s_enc_tready_o),
+    .m_enc_tdata_o   (m_enc_tdata_o),
+    .m_enc_tkeep_o   (m_enc_tkeep_o),
+    .m_enc_tlast_o   (m_enc_tlast_o),
+    .m_enc_tvalid_o  (m_enc_tvalid_o),
+    .m_enc_tready_i  (m_enc_tready_i),
+    .ftab_wr_valid_i (enc_ftab_wr_valid),
+    .ftab_wr_addr_i  (enc_ftab_wr_addr),
+    .ftab_wr_data_i  (enc_ftab_wr_data),
+    .job_valid_i     (enc_job_valid),
+    .job_ready_o     (enc_job_ready),
+    .job_i           (enc_job),
+    .done_valid_o    (enc_done_valid),
+    .done_ready_i    (enc_done_ready),
+    .done_o          (enc_done)
+  );
+
+endmodule
