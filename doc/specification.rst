@@ -84,7 +84,9 @@ Each candidate carries a shift s of 0 to 3. The channel LLR of a position is
 y = clamp((acc + r) >>> s, -31, 31), where r = 2^(s-1) for s > 0, r = 0 for
 s = 0, and >>> is an arithmetic (floor) shift. Positions that no LLR reaches
 read as 0 in puncture mode and as +31 in shorten mode, whatever the
-accumulator holds.
+accumulator holds. The +31 fill is right only when the frozen set freezes
+every u bit that reaches a shortened position, so that its code bit is zero,
+and choosing such a frozen set is left to firmware.
 
 3.4 Soft combining
 ------------------
@@ -93,7 +95,8 @@ A candidate can name a combining buffer of N signed 16-bit entries in
 codeword position order. With the read flag, each accumulator starts at the
 stored entry clamped to [-511, 511], instead of zero. With the write flag, the
 accumulators after the whole reception are written back, sign-extended to 16
-bits. The write-back takes place only after a packet of exactly E LLRs with no
+bits. A position that no LLR reaches is written back with its accumulator
+(the stored value, or zero), not with the fill value of Section 3.3. The write-back takes place only after a packet of exactly E LLRs with no
 error and no abort, and once started it always completes. The result record
 states whether the buffer was updated.
 
@@ -182,7 +185,9 @@ accumulated metric after a symbol is the offset plus the best PM, which is the
 offset because normalization leaves the best PM at 0. When T ≠ 0 and the
 offset exceeds T after any symbol, the last included, the candidate stops
 with the early-termination status and no payload is written. Early
-termination takes precedence over selection.
+termination takes precedence over selection. The record of an
+early-terminated candidate carries position 0, PM 0 and the offset after the
+symbol that stopped it.
 
 4.7 CRC and identifier
 ----------------------

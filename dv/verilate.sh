@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Usage: dv/verilate.sh NAME FILELIST TOP TB.cpp... [verilator args, e.g. -GDEPTH=8] [-- sim args]
-# Builds TOP (class Vdut, each -GP=V also seen by the C++ as P_P) into build/NAME/ and runs it from a random initial state with seed $CFY_SEED (random if unset); CFY_BUILD_ONLY=1 skips the run.
+# Builds TOP (class Vdut, each -GP=V also seen by the C++ as P_P) into build/NAME/ and runs it from a random initial state with seed $CFY_SEED (a fixed seed from the test's name and arguments if unset); CFY_BUILD_ONLY=1 skips the run.
 set -euo pipefail
 
 if [[ $# -lt 4 ]]; then
@@ -47,6 +47,6 @@ mkdir -p "$obj"
 
 [[ ${CFY_BUILD_ONLY:-0} == 1 ]] && exit 0
 
-seed=${CFY_SEED:-$(( (RANDOM << 15 | RANDOM) % 2147483646 + 1 ))}
+seed=${CFY_SEED:-$(( $(printf '%s' "$name ${sim_args[*]}" | cksum | cut -d' ' -f1) % 2147483646 + 1 ))}
 echo "SEED=$seed ($name; rerun with CFY_SEED=$seed)"
 exec "$obj/V$name" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" "${sim_args[@]}"

@@ -1,0 +1,157 @@
+.. ===========================================================================
+.. design_review.rst : plan review findings and their fixes
+.. ===========================================================================
+
+=============================
+Comfrey-SCL Design Review
+=============================
+
+1. Method
+=========
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through the
+plan, recomputed its budgets, and reported only faults they could show with
+a failing case. A second reading of the plan and the requirements added the
+cases D1 to D5. Each finding below states the fix adopted and the test or run
+that covers it.
+
+2. Findings
+===========
+
+The findings, their severity, the fix and the covering test are listed in the
+table below. A test name refers to a top-level test of ``make test`` unless
+another target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two jobs share one combining buffer. The second job's read overtakes
+       the first job's write-back, because AXI does not order reads against
+       writes, and the bank is released to the next candidate while the
+       write-back still reads it.
+     - High
+     - A bank is released only after pre-computation and its write-back have
+       both read it. A combining read waits for every earlier write-back's
+       response. A candidate's result waits for its own write-back.
+     - soft_combine (back-to-back jobs on one buffer, slow write responses,
+       write-back SLVERR)
+   * - R2
+     - In a blind search with candidates of different N, the traceback of
+       candidate k reads the frozen set that candidate k+2 has already
+       loaded into the same table half.
+     - High
+     - The survivor memory stores each symbol's frozen vector, and K, the CRC
+       length and the result address travel with the survivor buffer, so the
+       traceback reads no table.
+     - multi_cand, blind_search
+   * - R3
+     - At L = 1 and N = 512 an op of 128 elements reads level 1, which
+       delivers only 32 positions per cycle.
+     - Medium
+     - Ops that read level 1 run in chunks of min(W, 32) elements, and the
+       look-ahead covers only single-chunk ops.
+     - m1_sweep (L = 1 and 2 at N ≥ 256)
+   * - R4
+     - Firmware rewrites a frozen set at one address between jobs, and the
+       table cache serves the old contents.
+     - Medium
+     - The table cache is emptied at every job start.
+     - table_share
+   * - R5
+     - Reset in the middle of a burst leaves stale responses that would be
+       taken for new ones.
+     - High
+     - ``rst_ni`` is the reset of every connected interface, so the
+       connected components reset with the block.
+     - reset
+   * - R6
+     - A failed job's packets are drained to the next marker, and if the next
+       job's first beat lacks the marker every later result shifts by one
+       job.
+     - High
+     - Each job's first beat carries a marker and a tag, beats are discarded
+       until a marked beat at every job start, and tags are compared to
+       drain earlier jobs and end the expected job on a later one.
+     - framing
+   * - R7
+     - A one-bit abort issued while job J finishes lands on job J+1.
+     - Medium
+     - The abort names a ring index, an abort of a completed job is reported
+       as missed, and completion wins a tie.
+     - abort
+   * - R8
+     - A descriptor read error leaves no place for the error status, and a
+       result write error leaves a stale record that firmware takes for the
+       result.
+     - Medium
+     - A job status word is written into the ring slot after every other
+       write of the job, and HEAD advances after it. A failing status word
+       write is captured with its ring index.
+     - errors
+   * - R9
+     - A bitonic first pruning stage takes eight cycles at M = 4, which puts
+       the (1024, 480) decode above 2,000 cycles.
+     - High
+     - The first stage ranks by all-pairs comparison in two cycles, and the
+       second stage stays a bitonic merge of two layers per cycle.
+     - long_codeword (cycle count), lpn unit bench, ``make formal``
+   * - R10
+     - 8x repetition or a combined reception overflows the 7-bit level-1
+       entries and clips the repetition gain.
+     - Medium
+     - Banks accumulate in 10 bits, and a per-candidate shift with rounding
+       and saturation returns each LLR to 6 bits.
+     - rate_recovery, ``make model-widths``
+   * - R11
+     - Repetition and an unaligned puncture offset need a read-modify-write
+       on every lane in every beat, which a one-port macro cannot give.
+     - Medium
+     - Banks are per-lane flop arrays of at most 4,096 bits each.
+     - rate_recovery (ingest rate in beats per cycle)
+   * - D1
+     - The job tag is the ring index. An aborted job in slot 15 of a 16-slot
+       ring still sends its packets, and job 0 after the wrap reads tag 15
+       as a later job, so jobs 0 to 14 fail and the next job in slot 15
+       decodes the stale packets.
+     - High
+     - The tag is a free-running job number modulo 256, compared as a signed
+       8-bit difference, with at most 63 jobs outstanding.
+     - framing (abort at the ring wrap)
+   * - D2
+     - A packet that ends early, or an abort, leaves the combining buffer
+       holding a partial or mixed sum, and firmware cannot tell whether it
+       was updated.
+     - High
+     - The write-back starts only after a packet of exactly E LLRs with no
+       error or abort and always completes once started. The result record
+       states whether the buffer was updated.
+     - soft_combine (short packet, abort)
+   * - D3
+     - After a failed encode job the next job encodes the failed job's
+       payload, and every later job is one packet behind.
+     - High
+     - Every encode job, failed or not, consumes exactly one input packet up
+       to TLAST. A wrong payload length fails that job only.
+     - encoder (failed job, wrong length)
+   * - D4
+     - PM saturation before the merge reorders the merge inputs and drops the
+       true best hypothesis.
+     - High
+     - The pruning sum is 13 bits and never saturates. Saturation applies
+       only after normalization.
+     - lpn unit bench (sums near 4,095)
+   * - D5
+     - A queued job takes its defaults at an unspecified time, so a default
+       written after the doorbell may or may not apply.
+     - Medium
+     - All defaults are captured together at descriptor fetch, and DEC_FETCH
+       shows which jobs have been fetched.
+     - defaults

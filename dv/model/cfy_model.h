@@ -1,0 +1,162 @@
+// ============================================================================
+// cfy_model.h : transaction-level reference model of the codec
+// ============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <ostream>
+#include <string>
+#include <vector>
+
+namespace cfy {
+
+// ============================================================================
+// Parameters
+// ============================================================================
+
+enum class RrMode { Repeat = 0, Puncture = 1, Shorten = 2 };
+
+enum class CandStatus {
+  CrcPass   = 0,
+  CrcFail   = 1,
+  EarlyTerm = 2,
+  Malformed = 3,
+  BusError  = 4,
+  Length    = 5,
+  Framing   = 6,
+  Aborted   = 7
+};
+
+struct CodeParams {
+  int                     n_log2    = 5;
+  int                     k         = 1;
+  int                     e         = 32;
+  RrMode                  mode      = RrMode::Repeat;
+  int                     llr_shift = 0;
+  std::vector<uint8_t>    frozen;        // N entries, 1 = frozen
+  std::array<uint8_t, 32> map{};         // sub-block order
+  int                     crc_len   = 0;
+  uint32_t                crc_poly  = 0; // without the x^c term
+  uint32_t                crc_init  = 0;
+  uint16_t                id        = 0;
+};
+
+struct ListParams {
+  int      l            = 1;  // 1, 2, 4, 8
+  int      m            = 1;  // symbol size M: 1, 2, 4
+  int      q            = 1;  // 1 to 2^M
+  uint32_t et_threshold = 0;  // 0 = off
+};
+
+// Datapath widths in bits. The defaults are the shipped widths, and wider
+// values only serve the width study.
+struct Widths {
+  int llr    = 6;
+  int acc    = 10;
+  int msg    = 8;
+  int pm     = 12;
+  int offset = 20;
+};
+
+// ============================================================================
+// Trace
+// ============================================================================
+
+struct TraceSymbol {
+  int                               symbol     = 0;
+  uint8_t                           frozen     = 0;  // bit j for u_{sM+j}
+  bool                              all_frozen = false;
+  int                               active_in  = 0;
+  std::vector<uint32_t>             pm_in;           // by input position
+  std::vector<std::array<int, 4>>   leaf;            // leaf messages
+  std::vector<std::array<int, 16>>  cost;            // cost[p][h]
+  std::vector<int>                  source;          // by new position
+  std::vector<int>                  hyp;             // by new position
+  std::vector<uint32_t>             pm;              // after normalization
+  uint32_t                          offset     = 0;
+};
+
+struct Trace {
+  std::vector<TraceSymbol> symbols;
+  void clear() { symbols.clear(); }
+  void dump(std::ostream& os) const;
+};
+
+// ============================================================================
+// Results
+// ============================================================================
+
+struct RxResult {
+  std::vector<int> acc;  // N accumulators after the reception
+  std::vector<int> llr;  // N channel LLRs after shift and fill
+};
+
+struct DecResult {
+  CandStatus           status     = CandStatus::CrcFail;
+  bool                 crc_pass   = false;
+  bool                 early_term = false;
+  int                  position   = 0;
+  uint32_t             best_pm    = 0;
+  uint32_t             offset     = 0;
+  int                  symbols    = 0;  // symbols decoded before the stop
+  std::vector<uint8_t> payload;         // K - c bits, empty on early stop
+};
+
+// ============================================================================
+// Model entry points
+// ============================================================================
+
+std::string check_code_params(const CodeParams& cp, const ListParams& lp);
+
+uint32_t crc_register(int len, uint32_t poly, uint32_t init,
+                      const std::vector<uint8_t>& bits);
+
+// Sub-block map to codeword position of circular-buffer index k
+int cb_position(const CodeParams& cp, int k);
+// Circular-buffer index of received LLR e
+int cb_index(const CodeParams& cp, int e);
+
+std::vector<uint8_t> polar_transform(const std::vector<uint8_t>& u);
+
+std::vector<uint8_t> encode(const CodeParams& cp,
+                            const std::vector<uint8_t>& payload_bits);
+
+RxResult rate_recover(const CodeParams& cp, const std::vector<int>& rx_llr8,
+                      const std::vector<int>* comb_in,
+                      const Widths& widths = Widths());
+
+// Unquantized rate recovery for the floating-point decoder: repeated LLRs
+// add, punctured positions read 0 and shortened positions read shorten_llr.
+std::vector<double> rate_recover_float(const CodeParams& cp,
+                                       const std::vector<double>& rx_llr,
+                                       double shorten_llr = 1.0e6);
+
+// Throws std::invalid_argument when the parameters fail check_code_params or
+// the LLR vector is not N long.
+DecResult decode_fixed(const CodeParams& cp, const ListParams& lp,
+                       const std::vector<int>& llr6, Trace* trace = nullptr,
+                       const Widths& widths = Widths());
+
+// Same list algorithm without quantization or saturation. The early-termination
+// threshold is in fixed-point units, so it is not applied here.
+DecResult decode_float(const CodeParams& cp, const ListParams& lp,
+                       const std::vector<double>& llr);
+
+// ============================================================================
+// Code construction
+// ============================================================================
+
+// Bit-reversal of the 5-bit sub-block index
+std::array<uint8_t, 32> bitrev_map();
+
+// Frozen set by the Bhattacharyya bound at design Es/N0 (dB). Punctured
+// positions count as erased. Every u index that covers a shortened position
+// is frozen first so the shortened code bits are zero. Returns an empty
+// vector when the shortening alone needs more than N - K frozen bits.
+std::vector<uint8_t> design_frozen(int n_log2, int k, int e, RrMode mode,
+                                   const std::array<uint8_t, 32>& map,
+                                   double design_esn0_db);
+
+}  // namespace cfy

@@ -1,0 +1,2 @@
+# Reference model targets
+include dv/model/model.mk
