@@ -1,0 +1,1135 @@
+// ============================================================================
+// tb_jobq.cpp : cfy_jobq unit testbench
+// ============================================================================
+
+#include <deque>
+#include <map>
+#include <set>
+#include <unordered_map>
+#include <vector>
+
+#include "Vdut.h"
+#include "../common/tb_common.h"
+
+namespace {
+
+using u64 = uint64_t;
+using u32 = uint32_t;
+
+uint64_t seed = 1;
+uint64_t cycle = 0;
+
+// ============================================================================
+// Constants of the memory formats
+// ============================================================================
+
+constexpr u64 DEC_BASE = 0x0001000000ULL;
+constexpr u64 ENC_BASE = 0x0001100000ULL;
+constexpr u64 LIST_BASE = 0x0002000000ULL;
+constexpr u64 TABLE_BASE = 0x0003000000ULL;
+constexpr u64 RESULT_BASE = 0x0004000000ULL;
+constexpr u64 COMB_BASE = 0x0005000000ULL;
+constexpr unsigned RING_LOG2 = 3;
+constexpr unsigned RING_SLOTS = 1u << RING_LOG2;
+
+enum CandStatus { CRC_PASS, CRC_FAIL, EARLY_TERM, MALFORMED, BUS_ERROR, LENGTH, FRAMING, ABORTED };
+enum JobStatus { J_OK, J_DESC_FORMAT, J_DESC_BUS, J_LIST_BUS, J_RESULT_BUS, J_ABORTED,
+                 J_ENC_LENGTH, J_ENC_TABLE };
+
+// ============================================================================
+// Sparse memory with error beats
+// ============================================================================
+
+struct Memory {
+  std::unordered_map<u64, uint8_t> bytes;
+  std::set<u64> rd_error;  // 16-byte beat addresses
+  std::set<u64> wr_error;
+
+  uint8_t rd8(u64 a) const {
+    auto it = bytes.find(a);
+    return it == bytes.end() ? 0 : it->second;
+  }
+  void wr8(u64 a, uint8_t v) { bytes[a] = v; }
+  u32 rd32(u64 a) const {
+    return rd8(a) | rd8(a + 1) << 8 | rd8(a + 2) << 16 | (u32)rd8(a + 3) << 24;
+  }
+  void wr32(u64 a, u32 v) {
+    for (int i = 0; i < 4; i++) wr8(a + i, (v >> (8 * i)) & 0xFF);
+  }
+  void wr64(u64 a, u64 v) {
+    wr32(a, (u32)v);
+    wr32(a + 4, (u32)(v >> 32));
+  }
+  void fill(u64 a, unsigned n, uint8_t v) {
+    for (unsigned i = 0; i < n; i++) wr8(a + i, v);
+  }
+};
+
+Memory mem;
+tb::Rng* rng;
+
+// ============================================================================
+// Scenario
+// ============================================================================
+
+struct Table {
+  u64 addr;
+  unsigned n_log2;
+  std::vector<uint8_t> bytes;  // whole beats
+  unsigned nonfrozen;
+  bool error;
+};
+
+struct Cand {
+  unsigned n_log2, k, e, mode, shift, comb_read, comb_write, id;
+  u64 frozen_addr, map_addr, comb_addr, result_addr;
+  uint64_t frozen_hi = 0, map_hi = 0, comb_hi = 0, result_hi = 0;
+  bool list_error = false;
+  int status = CRC_PASS;   // expected token status
+  bool writes = true;      // result address usable
+  bool write_fails = false;
+  std::vector<uint8_t> map;
+  int frozen_table = -1;
+};
+
+struct Job {
+  unsigned number, slot;
+  bool desc_error = false;
+  bool format_bad = false;
+  unsigned count;
+  unsigned l_log2, m_log2, q, crc_len, flags;
+  u32 poly, init, et;
+  unsigned eff_l, eff_m, eff_q, eff_crc;
+  u32 eff_poly, eff_init, eff_et;
+  u64 list_addr;
+  std::vector<Cand> cands;
+  int status = J_OK;
+  unsigned first_fail = 0, completed = 0;
+  bool aborted = false;
+  bool done = false;
+  bool status_write_fails = false;
+};
+
+struct Defaults {
+  unsigned l_log2 = 2, m_log2 = 2, q = 4, crc_len = 24;
+  u32 poly = 0x864CFB, init = 0, et = 0;
+};
+
+Defaults defs;
+std::vector<Table> tables;
+std::vector<std::vector<uint8_t>> maps;  // index by map number
+std::vector<u64> map_addr_of;
+std::vector<Job> jobs;
+
+unsigned q_limit(unsigned m_log2) { return m_log2 == 0 ? 2 : m_log2 == 1 ? 4 : 16; }
+
+// frozen set with exactly k non-frozen positions of n
+int make_table(unsigned n_log2, unsigned k, bool error) {
+  Table t;
+  unsigned n = 1u << n_log2;
+  unsigned beats = n >= 128 ? n / 128 : 1;
+  t.addr = TABLE_BASE + tables.size() * 0x100;
+  t.n_log2 = n_log2;
+  t.bytes.assign(beats * 16, 0);
+  std::vector<unsigned> pos(n);
+  for (unsigned i = 0; i < n; i++) pos[i] = i;
+  for (unsigned i = 0; i < n; i++) std::swap(pos[i], pos[i + rng->below(n - i)]);
+  std::vector<bool> frozen(n, true);
+  for (unsigned i = 0; i < k; i++) frozen[pos[i]] = false;
+  for (unsigned i = 0; i < n; i++)
+    if (frozen[i]) t.bytes[i / 8] |= 1u << (i % 8);
+  // bits past N in a short beat are not part of the set
+  for (unsigned i = n; i < beats * 128; i++)
+    if (rng->chance(50)) t.bytes[i / 8] |= 1u << (i % 8);
+  t.nonfrozen = k;
+  t.error = error;
+  for (unsigned i = 0; i < t.bytes.size(); i++) mem.wr8(t.addr + i, t.bytes[i]);
+  if (error) mem.rd_error.insert(t.addr + 16 * rng->below(beats));
+  tables.push_back(t);
+  return (int)tables.size() - 1;
+}
+
+int make_map(int kind) {  // 0 valid, 1 not a permutation, 2 read error
+  std::vector<uint8_t> m(32);
+  for (int i = 0; i < 32; i++) m[i] = i;
+  for (int i = 0; i < 32; i++) std::swap(m[i], m[i + rng->below(32 - i)]);
+  if (kind == 1) m[0] = m[1];  // one value twice, one missing
+  u64 addr = TABLE_BASE + 0x100000 + maps.size() * 0x40;
+  std::vector<uint8_t> stored = m;
+  for (int i = 0; i < 32; i++) stored[i] |= (uint8_t)(rng->bits(3) << 5);
+  for (int i = 0; i < 32; i++) mem.wr8(addr + i, stored[i]);
+  if (kind == 2) mem.rd_error.insert(addr + 16 * rng->below(2));
+  maps.push_back(m);
+  map_addr_of.push_back(addr);
+  return (int)maps.size() - 1;
+}
+
+std::vector<int> good_maps;
+int bad_perm_map, err_map;
+unsigned result_counter = 0;
+unsigned max_cands = 24;
+
+void build_job(Job& j, bool allow_errors) {
+  j.l_log2 = rng->below(4);
+  j.m_log2 = rng->below(3);
+  j.q = 1 + rng->below(q_limit(j.m_log2));
+  j.crc_len = rng->chance(30) ? 0 : (rng->chance(50) ? 24 : 1 + rng->below(32));
+  j.poly = (u32)rng->bits(32);
+  j.init = (u32)rng->bits(32);
+  j.et = (u32)rng->bits(20);
+  j.flags = rng->chance(25) ? (unsigned)rng->bits(3) : 0;
+  j.count = 1 + rng->below(rng->chance(20) ? max_cands : 5);
+  j.list_addr = LIST_BASE + (u64)j.number * 0x4000 + (rng->chance(30) ? 0xF00 : 0);
+
+  // effective values after defaults
+  j.eff_l = (j.flags & 1) ? defs.l_log2 : j.l_log2;
+  j.eff_m = (j.flags & 1) ? defs.m_log2 : j.m_log2;
+  j.eff_q = (j.flags & 1) ? defs.q : j.q;
+  j.eff_crc = (j.flags & 2) ? defs.crc_len : j.crc_len;
+  j.eff_poly = (j.flags & 2) ? defs.poly : j.poly;
+  j.eff_init = (j.flags & 2) ? defs.init : j.init;
+  j.eff_et = (j.flags & 4) ? defs.et : j.et;
+
+  unsigned count_field = j.count;
+  if (allow_errors && rng->chance(8)) {
+    switch (rng->below(5)) {
+      case 0: count_field = 0; break;
+      case 1: count_field = 65 + rng->below(60); break;
+      case 2: j.m_log2 = 3; if (j.flags & 1) j.flags &= ~1u; j.eff_m = 3; break;
+      case 3: j.q = q_limit(j.m_log2) + 1 + rng->below(8); if (j.flags & 1) j.flags &= ~1u;
+              j.eff_q = j.q; j.eff_m = j.m_log2; j.eff_l = j.l_log2; break;
+      default: j.list_addr += 8; break;
+    }
+    j.format_bad = true;
+  }
+  if (allow_errors && rng->chance(5)) j.desc_error = true;
+
+  // descriptor
+  u64 slot_addr = DEC_BASE + (u64)j.slot * 64;
+  u32 w0 = (count_field & 0x7F) | (j.l_log2 & 3) << 8 | (j.m_log2 & 3) << 10 | (j.q & 31) << 12 |
+           (j.crc_len & 63) << 17 | (j.flags & 7) << 24;
+  mem.fill(slot_addr, 64, 0xA5);
+  mem.wr32(slot_addr + 0, w0);
+  mem.wr32(slot_addr + 4, j.poly);
+  mem.wr32(slot_addr + 8, j.init);
+  mem.wr32(slot_addr + 12, j.et | (u32)rng->bits(12) << 20);
+  mem.wr32(slot_addr + 16, (u32)j.list_addr);
+  mem.wr32(slot_addr + 20, (u32)(j.list_addr >> 32) | (u32)rng->bits(24) << 8);
+  for (u64 b = 0; b < 4; b++) mem.rd_error.erase(slot_addr + 16 * b);
+  for (u64 b = 0; b < 4; b++) mem.wr_error.erase(slot_addr + 16 * b);
+  if (j.desc_error) mem.rd_error.insert(slot_addr + 16 * rng->below(2));
+  if (allow_errors && rng->chance(4)) {
+    mem.wr_error.insert(slot_addr + 48);
+    j.status_write_fails = true;
+  }
+
+  if (j.desc_error) j.status = J_DESC_BUS;
+  else if (j.format_bad) j.status = J_DESC_FORMAT;
+  if (j.status != J_OK) return;
+
+  // candidates
+  int list_error_at = (allow_errors && rng->chance(6)) ? (int)rng->below(j.count) : -1;
+  bool first_table = true;
+  int shared_table = -1;
+  for (unsigned i = 0; i < j.count; i++) {
+    Cand c;
+    c.n_log2 = 5 + rng->below(6);
+    unsigned n = 1u << c.n_log2;
+    unsigned kmin = j.eff_crc + 1;
+    if (kmin > n) c.n_log2 = 10, n = 1024;
+    c.k = kmin + rng->below(n - kmin + 1);
+    c.mode = rng->below(3);
+    if (c.mode == 0) c.e = n + rng->below(std::min<unsigned>(8192 - n, 3 * n) + 1);
+    else c.e = 1 + rng->below(n);
+    c.shift = rng->bits(2);
+    c.comb_read = rng->chance(20);
+    c.comb_write = rng->chance(20);
+    c.id = (unsigned)rng->bits(16);
+    c.comb_addr = COMB_BASE + rng->below(64) * 0x800;
+    c.result_addr = RESULT_BASE + (u64)(result_counter++) * 0x100;
+
+    // table choice, often shared inside the job
+    int t;
+    if (!first_table && shared_table >= 0 && rng->chance(50) &&
+        tables[shared_table].n_log2 == c.n_log2 && tables[shared_table].nonfrozen == c.k) {
+      t = shared_table;
+    } else {
+      t = make_table(c.n_log2, c.k, false);
+    }
+    first_table = false;
+    shared_table = t;
+    int m = good_maps[rng->below(good_maps.size())];
+    c.status = CRC_PASS;
+
+    if (allow_errors && rng->chance(15)) {
+      switch (rng->below(12)) {
+        case 0: c.n_log2 = rng->chance(50) ? 4 : 11; c.status = MALFORMED; break;
+        case 1: c.k = rng->chance(50) ? j.eff_crc : n + 1 + rng->below(50);
+                c.status = MALFORMED; break;
+        case 2: c.e = rng->chance(50) ? 0 : 8193 + rng->below(100); c.status = MALFORMED; break;
+        case 3: c.mode = 3; c.status = MALFORMED; break;
+        case 4: if (c.mode == 0) c.e = n - 1; else c.e = n + 1;
+                c.status = (c.e == 0) ? MALFORMED : MALFORMED; break;
+        case 5: c.frozen_hi = 1ULL << rng->below(24); c.status = MALFORMED; break;
+        case 6: c.map_addr = 8; c.status = MALFORMED; break;
+        case 7: t = make_table(c.n_log2, c.k == n ? c.k - 1 : c.k + 1, false);
+                c.status = MALFORMED; break;
+        case 8: m = bad_perm_map; c.status = MALFORMED; break;
+        case 9: m = err_map; c.status = BUS_ERROR; break;
+        case 10: t = make_table(c.n_log2, c.k, true); c.status = BUS_ERROR; break;
+        default: c.result_hi = 1; c.writes = false; c.status = MALFORMED; break;
+      }
+    }
+    if (c.status != CRC_PASS) shared_table = -1;
+    c.frozen_table = t;
+    c.frozen_addr = tables[t].addr;
+    if (c.map_addr == 8) c.map_addr = map_addr_of[m] + 8;
+    else c.map_addr = map_addr_of[m];
+    c.map = maps[m];
+    if (c.status == MALFORMED && c.map_addr % 16) c.map = maps[m];
+    if ((c.comb_read || c.comb_write) && allow_errors && rng->chance(3)) {
+      c.comb_addr += 4;
+      c.status = MALFORMED;
+    }
+    if (c.writes && allow_errors && rng->chance(6)) {
+      c.write_fails = true;
+      mem.wr_error.insert(c.result_addr);
+    }
+
+    // entry in memory
+    u64 ea = j.list_addr + 64ULL * i;
+    mem.fill(ea, 64, 0x5A);
+    u32 e0 = (c.n_log2 & 15) | (c.k & 0x7FF) << 8 | (c.mode & 3) << 20 | (c.shift & 3) << 22 |
+             c.comb_read << 24 | c.comb_write << 25;
+    mem.wr32(ea + 0, e0);
+    mem.wr32(ea + 4, (c.e & 0x3FFF) | c.id << 16);
+    mem.wr64(ea + 8, c.frozen_addr | c.frozen_hi << 40);
+    mem.wr64(ea + 16, c.map_addr | c.map_hi << 40);
+    mem.wr64(ea + 24, c.comb_addr | c.comb_hi << 40);
+    mem.wr64(ea + 32, c.result_addr | c.result_hi << 40);
+    if ((int)i == list_error_at) {
+      mem.rd_error.insert(ea + 16 * rng->below(4));
+      c.list_error = true;
+      c.status = BUS_ERROR;
+      c.writes = false;
+      j.cands.push_back(c);
+      j.status = J_LIST_BUS;
+      break;
+    }
+    j.cands.push_back(c);
+  }
+
+  // expected status word fields
+  bool failed = false;
+  for (auto& c : j.cands) {
+    if (c.list_error || !c.writes) continue;
+    j.completed++;
+    if (c.write_fails && !failed) {
+      failed = true;
+      j.first_fail = &c - &j.cands[0];
+    }
+  }
+  if (j.status == J_OK && failed) j.status = J_RESULT_BUS;
+}
+
+// ============================================================================
+// Wide signal helpers
+// ============================================================================
+
+template <typename W>
+void set128(W& w, const std::vector<uint8_t>& b) {
+  for (int i = 0; i < 4; i++)
+    w[i] = b[4 * i] | b[4 * i + 1] << 8 | b[4 * i + 2] << 16 | (u32)b[4 * i + 3] << 24;
+}
+template <typename W>
+std::vector<uint8_t> get_bytes(const W& w, int n) {
+  std::vector<uint8_t> b(n);
+  for (int i = 0; i < n; i++) b[i] = (w[i / 4] >> (8 * (i % 4))) & 0xFF;
+  return b;
+}
+
+}  // namespace
+
+// ============================================================================
+// Testbench
+// ============================================================================
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  seed = tb::plusarg_u64(*ctx, "seed", 1);
+  unsigned njobs = (unsigned)tb::plusarg_u64(*ctx, "jobs", 40);
+  unsigned nenc = (unsigned)tb::plusarg_u64(*ctx, "encjobs", 8);
+  bool errors = tb::plusarg_u64(*ctx, "errors", 1) != 0;
+  bool aborts = tb::plusarg_u64(*ctx, "aborts", seed % 3 == 0) != 0;
+  unsigned stall = (unsigned)tb::plusarg_u64(*ctx, "stall", 20);
+  bool comb = tb::plusarg_u64(*ctx, "comb", 1) != 0;
+  max_cands = (unsigned)tb::plusarg_u64(*ctx, "maxcands", 24);
+  u64 reset_at = tb::plusarg_u64(*ctx, "reset_at", 0);
+  tb::Rng r(seed);
+  bool dbg = getenv("TBDBG") != nullptr;
+  rng = &r;
+  auto top = std::make_unique<Vdut>(ctx.get());
+
+  for (int i = 0; i < 6; i++) good_maps.push_back(make_map(0));
+  bad_perm_map = make_map(1);
+  err_map = make_map(2);
+
+  // encode jobs are generated up front, their slots are not reused
+  struct EncJob {
+    unsigned slot, n_log2, k, e, mode, crc_len;
+    bool format_bad = false, table_bad = false;
+    int table = -1, map = -1;
+    int done_status = J_OK;
+    int status = J_OK;
+  };
+  std::vector<EncJob> enc_jobs;
+  for (unsigned i = 0; i < nenc; i++) {
+    EncJob ej;
+    ej.slot = i % RING_SLOTS;
+    ej.n_log2 = 5 + r.below(6);
+    unsigned n = 1u << ej.n_log2;
+    ej.crc_len = r.below(std::min<unsigned>(n, 33));
+    ej.k = ej.crc_len + 1 + r.below(n - ej.crc_len);
+    ej.mode = r.below(3);
+    ej.e = ej.mode == 0 ? n + r.below(n + 1) : 1 + r.below(n);
+    ej.table = make_table(ej.n_log2, ej.k, errors && r.chance(10));
+    ej.map = good_maps[r.below(good_maps.size())];
+    if (errors && r.chance(10)) ej.map = r.chance(50) ? bad_perm_map : err_map;
+    if (errors && r.chance(10)) {
+      ej.format_bad = true;
+      ej.mode = 3;
+    }
+    ej.table_bad = tables[ej.table].error || ej.map == bad_perm_map || ej.map == err_map;
+    ej.done_status = r.chance(15) ? J_ENC_LENGTH : J_OK;
+    ej.status = ej.format_bad ? J_DESC_FORMAT : ej.table_bad ? J_ENC_TABLE : ej.done_status;
+    enc_jobs.push_back(ej);
+  }
+
+  // ==========================================================================
+  // Port defaults and reset
+  // ==========================================================================
+
+  top->clk_i = 0;
+  top->rst_ni = 0;
+  top->dec_base_i = DEC_BASE;
+  top->dec_size_i = RING_LOG2;
+  top->enc_base_i = ENC_BASE;
+  top->enc_size_i = RING_LOG2;
+  top->def_l_log2_i = defs.l_log2;
+  top->def_m_log2_i = defs.m_log2;
+  top->def_q_i = defs.q;
+  top->def_crc_len_i = defs.crc_len;
+  top->def_crc_poly_i = defs.poly;
+  top->def_crc_init_i = defs.init;
+  top->def_et_i = defs.et;
+  for (int i = 0; i < 4; i++) {
+    top->eval();
+    top->clk_i = 1;
+    top->eval();
+    top->clk_i = 0;
+  }
+  top->rst_ni = 1;
+
+  // ==========================================================================
+  // Bus model state
+  // ==========================================================================
+
+  struct Burst {
+    unsigned id;
+    u64 addr;
+    unsigned len, beat = 0;
+    u64 ready_at;
+    bool error = false;
+    std::vector<std::pair<u64, std::vector<uint8_t>>> data;  // committed with the response
+  };
+  std::map<unsigned, std::deque<Burst>> rq;
+  bool r_active = false;
+  Burst r_cur{};
+  std::deque<Burst> awq, bq;
+  std::map<unsigned, unsigned> rd_outstanding;
+
+  // stand-in decode core
+  struct Token {
+    unsigned tag, index, status, first, last, n_log2, k, e, crc_len;
+    unsigned job;
+  };
+  std::deque<Token> cand_q;
+  struct TableTok {
+    unsigned half, loaded, status;
+  };
+  std::deque<TableTok> table_q;
+  std::vector<std::vector<std::vector<uint8_t>>> half_rows(2,
+      std::vector<std::vector<uint8_t>>(8, std::vector<uint8_t>(16, 0)));
+  bool half_held[2] = {false, false};
+  struct Beat {
+    std::vector<uint8_t> data;
+    bool record, last;
+  };
+  std::deque<Beat> res_beats;
+  std::deque<std::pair<u64, unsigned>> releases;  // cycle, half
+  u64 next_result_at = 0;
+
+  // expected record per result address
+  struct Rec {
+    std::vector<uint8_t> normal, aborted, payload;
+    unsigned job;
+  };
+  std::map<u64, Rec> recs;
+
+  // dec ring bookkeeping
+  unsigned next_job = 0, tail = 0, head_seen = 0, jobs_done = 0;
+  std::vector<int> slot_job(RING_SLOTS, -1);
+  unsigned expect_token_job = 0, expect_token_cand = 0;
+  unsigned tokens_seen = 0;
+  std::vector<int> job_abort_token(njobs, -1);  // first token index with ABORTED status
+  unsigned events_count[18] = {0};
+  unsigned pend_abort_slot = 0;
+  int pend_abort_job = -1;
+  u64 pend_abort_cycle = 0;
+  bool pend_abort = false;
+  unsigned cand_pass = 0, cand_fail = 0, cand_et = 0, cand_errors = 0, cand_aborted_seen = 0;
+  unsigned job_errors_expected = 0;
+
+  // enc bookkeeping
+  unsigned enc_tail = 0, enc_next = 0, enc_done_jobs = 0;
+  std::deque<std::pair<unsigned, unsigned>> enc_pending;  // job index, tag
+  std::vector<std::vector<uint8_t>> enc_rows(8, std::vector<uint8_t>(16, 0));
+  u64 enc_done_at = 0;
+  bool enc_busy_model = false;
+
+  // combining buffer requester: one write-back at a time, reads may follow
+  // a write-back before its response
+  std::unordered_map<u64, uint8_t> comb_shadow;
+  bool cw_req = false, cw_done_wait = false;
+  u64 cw_addr = 0;
+  unsigned cw_beats = 0;
+  std::deque<std::vector<uint8_t>> cw_data;
+  bool cw_expect_error = false;
+  unsigned cw_ops = 0, cr_ops = 0, cr_errors = 0;
+  bool cr_req = false, cr_active = false;
+  u64 cr_addr = 0;
+  unsigned cr_beats = 0, cr_beat = 0;
+  std::vector<uint8_t> cr_expect;
+  std::vector<bool> cr_expect_err;
+  u64 comb_lo = COMB_BASE + 0x100000;
+  for (int i = 0; i < 8; i++) mem.rd_error.insert(comb_lo + 0x3000 + 0x10 * r.below(0x100));
+  for (int i = 0; i < 8; i++) mem.wr_error.insert(comb_lo + 0x2000 + 0x10 * r.below(0x100));
+  auto comb_byte = [&](u64 a) {
+    auto it = comb_shadow.find(a);
+    return it == comb_shadow.end() ? mem.rd8(a) : it->second;
+  };
+
+  u64 limit = 400000 + 20000ULL * njobs;
+  u64 finish_at = 0;
+  auto stall_ok = [&]() { return !r.chance(stall); };
+
+  for (cycle = 0; cycle < limit; cycle++) {
+    // reset in mid-traffic: every valid and AXI ready drops, the rings return
+    // to zero, and the run ends
+    if (reset_at != 0 && cycle == reset_at) {
+      top->rst_ni = 0;
+      top->eval();
+      for (int i = 0; i < 3; i++) {
+        top->clk_i = 0;
+        top->eval();
+        TB_CHECK(!top->m_axi_arvalid_o && !top->m_axi_awvalid_o && !top->m_axi_wvalid_o &&
+                 !top->m_axi_rready_o && !top->m_axi_bready_o, "AXI active in reset");
+        TB_CHECK(!top->cand_valid_o && !top->table_valid_o && !top->ftab_wr_valid_o &&
+                 !top->enc_job_valid_o && !top->enc_ftab_wr_valid_o && !top->abort_valid_o &&
+                 !top->comb_rd_valid_o && !top->comb_wr_done_valid_o && top->events_o == 0,
+                 "stream valid in reset");
+        TB_CHECK(top->dec_head_o == 0 && top->dec_fetch_o == 0 && top->dec_seq_o == 0 &&
+                 top->enc_head_o == 0 && top->enc_fetch_o == 0 && top->enc_seq_o == 0,
+                 "ring state in reset");
+        top->clk_i = 1;
+        top->eval();
+      }
+      std::printf("PASS tb_jobq: reset at cycle %llu with %u jobs done (SEED=%llu)\n",
+                  (unsigned long long)cycle, jobs_done, (unsigned long long)seed);
+      top->final();
+      return 0;
+    }
+
+    // ------------------------------------------------------------------------
+    // Ring doorbells
+    // ------------------------------------------------------------------------
+    unsigned head = top->dec_head_o;
+    unsigned outstanding = (tail - head) & (RING_SLOTS - 1);
+    if (next_job < njobs && outstanding < RING_SLOTS - 1 && r.chance(10)) {
+      unsigned slot = tail;
+      if (slot_job[slot] >= 0 && !jobs[slot_job[slot]].done) {
+        // slot still owned, wait
+      } else {
+        Job j;
+        j.number = next_job;
+        j.slot = slot;
+        jobs.push_back(j);
+        build_job(jobs.back(), errors);
+        if (dbg) std::printf("tb job %u slot %u status %d count %u cands %zu\n", next_job, slot, jobs.back().status, jobs.back().count, jobs.back().cands.size());
+        slot_job[slot] = next_job;
+        next_job++;
+        tail = (tail + 1) & (RING_SLOTS - 1);
+      }
+    }
+    top->dec_tail_i = tail;
+    top->dec_enable_i = 1;
+
+    unsigned enc_head = top->enc_head_o;
+    if (enc_next < nenc && ((enc_tail - enc_head) & (RING_SLOTS - 1)) < RING_SLOTS - 1 &&
+        r.chance(5)) {
+      EncJob& ej = enc_jobs[enc_next];
+      if (ej.slot == enc_tail) {
+        u64 sa = ENC_BASE + 64ULL * ej.slot;
+        mem.fill(sa, 64, 0);
+        mem.wr32(sa + 0, ej.n_log2 | ej.k << 8 | ej.mode << 20 | ej.crc_len << 24);
+        mem.wr32(sa + 4, ej.e | 0x1234u << 16);
+        mem.wr32(sa + 8, 0xDEADBEEF);
+        mem.wr32(sa + 12, 0x0);
+        mem.wr64(sa + 16, tables[ej.table].addr);
+        mem.wr64(sa + 24, map_addr_of[ej.map]);
+        enc_next++;
+        enc_tail = (enc_tail + 1) & (RING_SLOTS - 1);
+      }
+    }
+    top->enc_tail_i = enc_tail;
+    top->enc_enable_i = 1;
+
+    // ------------------------------------------------------------------------
+    // Abort requests
+    // ------------------------------------------------------------------------
+    top->abort_req_valid_i = 0;
+    if (aborts && !pend_abort && r.below(1000) < 3 && cycle > 200) {
+      unsigned slot = r.below(RING_SLOTS);
+      top->abort_req_valid_i = 1;
+      top->abort_req_index_i = slot;
+      pend_abort = true;
+      pend_abort_slot = slot;
+      pend_abort_cycle = cycle;
+      unsigned rel = (slot - head) & (RING_SLOTS - 1);
+      pend_abort_job = rel < outstanding ? slot_job[slot] : -1;
+    }
+
+    // ------------------------------------------------------------------------
+    // AXI slave outputs
+    // ------------------------------------------------------------------------
+    top->m_axi_arready_i = stall_ok();
+    top->m_axi_awready_i = stall_ok();
+    top->m_axi_wready_i = !awq.empty() && stall_ok();
+    if (!r_active) {
+      std::vector<unsigned> ids;
+      for (auto& kv : rq)
+        if (!kv.second.empty() && kv.second.front().ready_at <= cycle) ids.push_back(kv.first);
+      if (!ids.empty()) {
+        unsigned id = ids[r.below(ids.size())];
+        r_cur = rq[id].front();
+        rq[id].pop_front();
+        r_active = true;
+      }
+    }
+    top->m_axi_rvalid_i = r_active && stall_ok();
+    if (r_active) {
+      u64 a = r_cur.addr + 16ULL * r_cur.beat;
+      std::vector<uint8_t> d(16);
+      for (int i = 0; i < 16; i++) d[i] = mem.rd8(a + i);
+      set128(top->m_axi_rdata_i, d);
+      top->m_axi_rid_i = r_cur.id;
+      top->m_axi_rresp_i = mem.rd_error.count(a) ? 2 : 0;
+      top->m_axi_rlast_i = r_cur.beat == r_cur.len;
+    }
+    top->m_axi_bvalid_i = !bq.empty() && bq.front().ready_at <= cycle && stall_ok();
+    if (!bq.empty()) {
+      top->m_axi_bid_i = bq.front().id;
+      top->m_axi_bresp_i = bq.front().error ? 2 : 0;
+    }
+
+    // ------------------------------------------------------------------------
+    // Stand-in decode core and encoder outputs
+    // ------------------------------------------------------------------------
+    top->cand_ready_i = cand_q.size() < 3 && stall_ok();
+    top->table_ready_i = table_q.size() < 3 && stall_ok();
+    top->table_release_i = 0;
+    if (!releases.empty() && releases.front().first <= cycle) {
+      top->table_release_i = 1;
+      top->table_release_half_i = releases.front().second;
+    }
+    if (res_beats.empty() && !cand_q.empty() && !table_q.empty() && cycle >= next_result_at) {
+      Token t = cand_q.front();
+      TableTok tt = table_q.front();
+      cand_q.pop_front();
+      table_q.pop_front();
+      Job& j = jobs[t.job];
+      Cand& c = j.cands[t.index];
+      // table token agrees with the candidate token
+      bool aborted_tok = t.status == ABORTED || tt.status == ABORTED;
+      if (!aborted_tok) {
+        TB_CHECK(tt.status == t.status, "table status %u cand status %u", tt.status, t.status);
+        TB_CHECK(tt.loaded == (t.status == CRC_PASS), "table loaded %u status %u", tt.loaded,
+                 t.status);
+      }
+      if (tt.loaded) {
+        TB_CHECK(half_held[tt.half], "loaded half %u not owned", tt.half);
+        const Table& tb = tables[c.frozen_table];
+        unsigned beats = tb.bytes.size() / 16;
+        for (unsigned b = 0; b < beats; b++)
+          for (int i = 0; i < 16; i++)
+            TB_CHECK(half_rows[tt.half][b][i] == tb.bytes[16 * b + i],
+                     "frozen set job %u cand %u beat %u byte %d", t.job, t.index, b, i);
+        releases.emplace_back(cycle + 20 + r.below(60), tt.half);
+      }
+      // record
+      unsigned status = t.status;
+      unsigned pay_bits = 0;
+      unsigned crc_pass = 0, early = 0;
+      if (status == CRC_PASS) {
+        unsigned pick = r.below(20);
+        if (pick < 10) status = CRC_PASS, crc_pass = 1;
+        else if (pick < 15) status = CRC_FAIL;
+        else if (pick < 18) status = EARLY_TERM, early = 1;
+        else status = r.chance(50) ? LENGTH : FRAMING;
+        if (status <= CRC_FAIL) pay_bits = c.k - j.eff_crc;
+      }
+      unsigned comb = r.bits(1), pos = r.bits(3), pm = r.bits(12), offs = r.bits(20);
+      std::vector<uint8_t> rb(16, 0);
+      // result_rec_t: status[3:0] tag[11:4] index[17:12] payload[28:18] crc[29] et[30]
+      // comb[31] position[34:32] pm[46:35] offset[66:47]
+      auto put = [&](unsigned lsb, unsigned width, u64 v) {
+        for (unsigned i = 0; i < width; i++)
+          if ((v >> i) & 1) rb[(lsb + i) / 8] |= 1u << ((lsb + i) % 8);
+      };
+      put(0, 4, status);
+      put(4, 8, t.tag);
+      put(12, 6, t.index);
+      put(18, 11, pay_bits);
+      put(29, 1, crc_pass);
+      put(30, 1, early);
+      put(31, 1, comb);
+      put(32, 3, pos);
+      put(35, 12, pm);
+      put(47, 20, offs);
+      res_beats.push_back({rb, true, pay_bits == 0});
+      std::vector<uint8_t> payload;
+      unsigned pbeats = (pay_bits + 127) / 128;
+      for (unsigned b = 0; b < pbeats; b++) {
+        std::vector<uint8_t> d(16);
+        for (int i = 0; i < 16; i++) {
+          unsigned bit0 = b * 128 + i * 8;
+          uint8_t v = (uint8_t)r.bits(8);
+          if (bit0 >= pay_bits) v = 0;
+          else if (bit0 + 8 > pay_bits) v &= (1u << (pay_bits - bit0)) - 1;
+          d[i] = v;
+        }
+        payload.insert(payload.end(), d.begin(), d.end());
+        res_beats.push_back({d, false, b + 1 == pbeats});
+      }
+      // expected memory images of the record
+      if (c.writes) {
+        Rec rec;
+        rec.job = t.job;
+        rec.normal.assign(16, 0);
+        rec.aborted.assign(16, 0);
+        u32 w0 = status | crc_pass << 4 | early << 5 | comb << 6 | pos << 8 | pay_bits << 11 |
+                 t.index << 24;
+        u32 w1 = t.tag | pm << 16;
+        for (int i = 0; i < 4; i++) {
+          rec.normal[i] = (w0 >> (8 * i)) & 0xFF;
+          rec.normal[4 + i] = (w1 >> (8 * i)) & 0xFF;
+          rec.normal[8 + i] = (offs >> (8 * i)) & 0xFF;
+        }
+        u32 a0 = ABORTED | comb << 6 | t.index << 24;
+        for (int i = 0; i < 4; i++) {
+          rec.aborted[i] = (a0 >> (8 * i)) & 0xFF;
+          rec.aborted[4 + i] = (t.tag >> (8 * i)) & 0xFF;
+        }
+        rec.payload = payload;
+        recs[c.result_addr] = rec;
+      }
+      if (!c.list_error) {
+        if (status == CRC_PASS) cand_pass++;
+        else if (status == CRC_FAIL) cand_fail++;
+        else if (status == EARLY_TERM) cand_et++;
+        else if (status == ABORTED) cand_aborted_seen++;
+        else cand_errors++;
+      }
+      next_result_at = cycle + 5 + r.below(40);
+    }
+    top->res_valid_i = !res_beats.empty() && (top->res_valid_i || stall_ok());
+    if (!res_beats.empty()) {
+      set128(top->res_data_i, res_beats.front().data);
+      top->res_record_i = res_beats.front().record;
+      top->res_last_i = res_beats.front().last;
+    }
+
+    top->enc_job_ready_i = !enc_busy_model && stall_ok();
+    top->enc_done_valid_i = enc_busy_model && cycle >= enc_done_at && !enc_pending.empty();
+    if (!enc_pending.empty()) {
+      top->enc_done_tag_i = enc_pending.front().second;
+      top->enc_done_status_i = enc_jobs[enc_pending.front().first].done_status;
+    }
+
+    if (comb && !cw_req && !cw_done_wait && cw_data.empty() && !cr_req && !cr_active &&
+        r.chance(2)) {
+      cw_addr = comb_lo + 0x10 * r.below(0x400);
+      cw_beats = 1 + r.below(128);
+      cw_req = true;
+      cw_expect_error = false;
+      for (unsigned b = 0; b < cw_beats; b++) {
+        std::vector<uint8_t> d(16);
+        for (auto& v : d) v = (uint8_t)r.bits(8);
+        u64 a = cw_addr + 16ULL * b;
+        if (mem.wr_error.count(a)) cw_expect_error = true;
+        else
+          for (int i = 0; i < 16; i++) comb_shadow[a + i] = d[i];
+        cw_data.push_back(d);
+      }
+    }
+    if (comb && !cr_req && !cr_active && !cw_req && r.chance(cw_done_wait ? 20 : 2)) {
+      cr_addr = (cw_done_wait && r.chance(70)) ? cw_addr : comb_lo + 0x10 * r.below(0x400);
+      cr_beats = 1 + r.below(128);
+      cr_req = true;
+    }
+    top->comb_wr_req_valid_i = cw_req;
+    top->comb_wr_req_addr_i = cw_addr;
+    top->comb_wr_req_beats_i = cw_beats;
+    top->comb_wr_valid_i = !cw_data.empty() && (top->comb_wr_valid_i || stall_ok());
+    if (!cw_data.empty()) {
+      set128(top->comb_wr_data_i, cw_data.front());
+      top->comb_wr_last_i = cw_data.size() == 1;
+    }
+    top->comb_rd_req_valid_i = cr_req;
+    top->comb_rd_req_addr_i = cr_addr;
+    top->comb_rd_req_beats_i = cr_beats;
+    top->comb_rd_ready_i = stall_ok();
+
+    // ------------------------------------------------------------------------
+    // Evaluate, then sample the transfers of this edge
+    // ------------------------------------------------------------------------
+    top->clk_i = 0;
+    top->eval();
+
+    // abort_missed (event bit 5) follows the request by one cycle
+    if (pend_abort && cycle == pend_abort_cycle + 1) {
+      bool missed = (top->events_o >> 5) & 1;
+      if (pend_abort_job < 0)
+        TB_CHECK(missed, "abort of an empty slot %u not reported", pend_abort_slot);
+      if (!missed && pend_abort_job >= 0) jobs[pend_abort_job].aborted = true;
+      pend_abort = false;
+    }
+
+    bool ar_fire = top->m_axi_arvalid_o && top->m_axi_arready_i;
+    bool r_fire = top->m_axi_rvalid_i && top->m_axi_rready_o;
+    bool aw_fire = top->m_axi_awvalid_o && top->m_axi_awready_i;
+    bool w_fire = top->m_axi_wvalid_o && top->m_axi_wready_i;
+    bool b_fire = top->m_axi_bvalid_i && top->m_axi_bready_o;
+    bool cand_fire = top->cand_valid_o && top->cand_ready_i;
+    bool table_fire = top->table_valid_o && top->table_ready_i;
+    bool res_fire = top->res_valid_i && top->res_ready_o;
+    bool ej_fire = top->enc_job_valid_o && top->enc_job_ready_i;
+    bool ed_fire = top->enc_done_valid_i && top->enc_done_ready_o;
+
+    if (ar_fire) {
+      Burst b;
+      b.id = top->m_axi_arid_o;
+      b.addr = top->m_axi_araddr_o;
+      b.len = top->m_axi_arlen_o;
+      b.ready_at = cycle + 4 + r.below(30);
+      TB_CHECK(top->m_axi_arsize_o == 4 && top->m_axi_arburst_o == 1, "AR size or burst");
+      TB_CHECK(b.len < 16, "AR len %u", b.len);
+      TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AR crosses 4 KB at %llx",
+               (unsigned long long)b.addr);
+      TB_CHECK(b.id <= 3, "AR id %u", b.id);
+      rq[b.id].push_back(b);
+    }
+    if (r_fire) {
+      if (r_cur.beat == r_cur.len) r_active = false;
+      else r_cur.beat++;
+    }
+    if (aw_fire) {
+      Burst b;
+      b.id = top->m_axi_awid_o;
+      b.addr = top->m_axi_awaddr_o;
+      b.len = top->m_axi_awlen_o;
+      TB_CHECK(top->m_axi_awsize_o == 4 && top->m_axi_awburst_o == 1, "AW size or burst");
+      TB_CHECK(b.len < 16, "AW len %u", b.len);
+      TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AW crosses 4 KB");
+      TB_CHECK(b.id == 2 || b.id == 4 || b.id == 5, "AW id %u", b.id);
+      awq.push_back(b);
+    }
+    if (w_fire) {
+      TB_CHECK(!awq.empty(), "W without AW");
+      Burst& b = awq.front();
+      u64 a = b.addr + 16ULL * b.beat;
+      TB_CHECK(top->m_axi_wstrb_o == 0xFFFF, "partial strobe");
+      TB_CHECK(top->m_axi_wlast_o == (b.beat == b.len), "wlast at beat %u of %u", b.beat, b.len);
+      if (mem.wr_error.count(a)) b.error = true;
+      else b.data.emplace_back(a, get_bytes(top->m_axi_wdata_o, 16));
+      if (b.beat == b.len) {
+        b.ready_at = cycle + 3 + r.below(20);
+        bq.push_back(b);
+        awq.pop_front();
+      } else {
+        b.beat++;
+      }
+    }
+    if (b_fire) {
+      for (auto& w : bq.front().data)
+        for (int i = 0; i < 16; i++) mem.wr8(w.first + i, w.second[i]);
+      bq.pop_front();
+    }
+
+    if (cand_fire) {
+      Token t;
+      t.tag = top->cand_tag_o;
+      t.index = top->cand_index_o;
+      t.status = top->cand_status_o;
+      t.first = top->cand_first_o;
+      t.last = top->cand_last_o;
+      t.n_log2 = top->cand_n_log2_o;
+      t.k = top->cand_k_o;
+      t.e = top->cand_e_o;
+      t.crc_len = top->cand_crc_len_o;
+      // skip jobs that carry no candidates
+      while (expect_token_job < jobs.size() && jobs[expect_token_job].status != J_OK &&
+             jobs[expect_token_job].status != J_RESULT_BUS &&
+             jobs[expect_token_job].status != J_LIST_BUS)
+        expect_token_job++;
+      TB_CHECK(expect_token_job < jobs.size(), "token with no job");
+      Job& j = jobs[expect_token_job];
+      Cand& c = j.cands[expect_token_cand];
+      t.job = expect_token_job;
+      TB_CHECK(t.tag == (j.number & 0xFF), "token tag %u job %u", t.tag, j.number);
+      TB_CHECK(t.index == expect_token_cand, "token index %u expected %u", t.index,
+               expect_token_cand);
+      TB_CHECK(t.first == (expect_token_cand == 0), "token first");
+      TB_CHECK(t.last == (expect_token_cand + 1 == j.cands.size()),
+               "token last job %u cand %u of %zu status %u", j.number, t.index, j.cands.size(),
+               t.status);
+      bool ok_status = t.status == (unsigned)c.status ||
+                       (j.aborted && t.status == ABORTED);
+      TB_CHECK(ok_status, "job %u cand %u status %u expected %u", j.number, t.index, t.status,
+               c.status);
+      if (t.status == ABORTED) job_abort_token[t.job] = t.index;
+      else TB_CHECK(job_abort_token[t.job] < 0, "token after an aborted one is live");
+      if (!c.list_error && c.status != MALFORMED) {
+        TB_CHECK(t.n_log2 == c.n_log2 && t.k == c.k && t.e == c.e,
+                 "token fields job %u cand %u n %u/%u k %u/%u e %u/%u", j.number, t.index,
+                 t.n_log2, c.n_log2, t.k, c.k, t.e, c.e);
+        TB_CHECK(top->cand_id_o == c.id && top->cand_mode_o == c.mode &&
+                 top->cand_shift_o == c.shift && top->cand_comb_read_o == c.comb_read &&
+                 top->cand_comb_write_o == c.comb_write &&
+                 top->cand_comb_addr_o == c.comb_addr, "token entry fields");
+        TB_CHECK(top->cand_l_log2_o == j.eff_l && top->cand_m_log2_o == j.eff_m &&
+                 top->cand_q_o == j.eff_q && t.crc_len == j.eff_crc &&
+                 top->cand_crc_poly_o == j.eff_poly && top->cand_crc_init_o == j.eff_init &&
+                 top->cand_et_o == j.eff_et, "token job fields job %u", j.number);
+      }
+      if (t.status == CRC_PASS) {
+        auto mb = get_bytes(top->cand_map_o, 20);
+        for (int s = 0; s < 32; s++) {
+          unsigned v = 0;
+          for (int b = 0; b < 5; b++) v |= ((mb[(5 * s + b) / 8] >> ((5 * s + b) % 8)) & 1) << b;
+          TB_CHECK(v == c.map[s], "map entry %d", s);
+        }
+      }
+      cand_q.push_back(t);
+      tokens_seen++;
+      expect_token_cand++;
+      if (expect_token_cand == j.cands.size()) {
+        expect_token_cand = 0;
+        expect_token_job++;
+      }
+    }
+    if (table_fire) {
+      TableTok tt{top->table_half_o, top->table_loaded_o, top->table_status_o};
+      if (tt.loaded) half_held[tt.half] = true;
+      table_q.push_back(tt);
+    }
+    if (top->ftab_wr_valid_o) {
+      unsigned h = top->ftab_wr_half_o;
+      TB_CHECK(!half_held[h], "table write into held half %u", h);
+      half_rows[h][top->ftab_wr_addr_o] = get_bytes(top->ftab_wr_data_o, 16);
+    }
+    if (top->table_release_i) {
+      half_held[top->table_release_half_i] = false;
+      releases.pop_front();
+    }
+    if (res_fire) res_beats.pop_front();
+
+    if (top->comb_wr_req_valid_i && top->comb_wr_req_ready_o) {
+      cw_req = false;
+      cw_done_wait = true;
+    }
+    if (top->comb_wr_valid_i && top->comb_wr_ready_o) cw_data.pop_front();
+    if (top->comb_wr_done_valid_o) {
+      TB_CHECK(cw_done_wait && cw_data.empty(), "write-back done without a write-back");
+      TB_CHECK(top->comb_wr_done_error_o == cw_expect_error, "write-back error %u expected %u",
+               top->comb_wr_done_error_o, cw_expect_error);
+      cw_done_wait = false;
+      cw_ops++;
+    }
+    if (top->comb_rd_req_valid_i && top->comb_rd_req_ready_o) {
+      TB_CHECK(!cw_done_wait, "combining read taken before the write-back response");
+      cr_req = false;
+      cr_active = true;
+      cr_beat = 0;
+      cr_expect.assign(16 * cr_beats, 0);
+      cr_expect_err.assign(cr_beats, false);
+      for (unsigned b = 0; b < cr_beats; b++) {
+        u64 a = cr_addr + 16ULL * b;
+        cr_expect_err[b] = mem.rd_error.count(a) != 0;
+        for (int i = 0; i < 16; i++) cr_expect[16 * b + i] = comb_byte(a + i);
+      }
+    }
+    if (top->comb_rd_valid_o && top->comb_rd_ready_i) {
+      TB_CHECK(cr_active, "combining data without a read");
+      auto d = get_bytes(top->comb_rd_data_o, 16);
+      TB_CHECK(top->comb_rd_error_o == cr_expect_err[cr_beat], "combining read error flag");
+      if (!cr_expect_err[cr_beat])
+        for (int i = 0; i < 16; i++)
+          TB_CHECK(d[i] == cr_expect[16 * cr_beat + i], "combining read beat %u byte %d",
+                   cr_beat, i);
+      if (cr_expect_err[cr_beat]) cr_errors++;
+      TB_CHECK(top->comb_rd_last_o == (cr_beat + 1 == cr_beats), "combining read last");
+      if (++cr_beat == cr_beats) {
+        cr_active = false;
+        cr_ops++;
+      }
+    }
+
+    if (top->enc_ftab_wr_valid_o) {
+      TB_CHECK(!enc_busy_model, "encoder table written while busy");
+      enc_rows[top->enc_ftab_wr_addr_o] = get_bytes(top->enc_ftab_wr_data_o, 16);
+    }
+    if (ej_fire) {
+      if (getenv("TBDBG")) std::printf("%llu enc job tag %u ok %u\n", (unsigned long long)cycle, top->enc_job_tag_o, top->enc_job_ok_o);
+      unsigned idx = enc_done_jobs + enc_pending.size();
+      TB_CHECK(idx < enc_jobs.size(), "extra encode job");
+      EncJob& ej = enc_jobs[idx];
+      bool ok = ej.status != J_DESC_FORMAT && ej.status != J_ENC_TABLE;
+      TB_CHECK(top->enc_job_ok_o == ok, "encode job %u valid %u", idx, top->enc_job_ok_o);
+      TB_CHECK(top->enc_job_tag_o == (idx & 0xFF), "encode tag");
+      if (ok) {
+        TB_CHECK(top->enc_job_n_log2_o == ej.n_log2 && top->enc_job_k_o == ej.k &&
+                 top->enc_job_e_o == ej.e, "encode fields");
+        const Table& tb = tables[ej.table];
+        for (unsigned b = 0; b < tb.bytes.size() / 16; b++)
+          for (int i = 0; i < 16; i++)
+            TB_CHECK(enc_rows[b][i] == tb.bytes[16 * b + i], "encoder frozen set");
+      }
+      enc_pending.emplace_back(idx, idx & 0xFF);
+      enc_busy_model = true;
+      enc_done_at = cycle + 10 + r.below(100);
+    }
+    if (ed_fire) {
+      if (getenv("TBDBG")) std::printf("%llu enc done tag %u\n", (unsigned long long)cycle, top->enc_done_tag_i);
+      enc_pending.pop_front();
+      enc_busy_model = false;
+      enc_done_jobs++;
+    }
+
+    // events of the previous edge
+    uint32_t ev = top->events_o;
+    for (int b = 0; b < 18; b++)
+      if ((ev >> b) & 1) events_count[b]++;
+    if (top->abort_valid_o) {
+      bool found = false;
+      for (auto& j : jobs)
+        if (j.aborted && !j.done && (j.number & 0xFF) == top->abort_tag_o) found = true;
+      TB_CHECK(found, "abort broadcast for tag %u of no aborted job", top->abort_tag_o);
+    }
+
+    top->clk_i = 1;
+    top->eval();
+
+    // head advance completes a job
+    unsigned new_head = top->dec_head_o;
+    while (head_seen != new_head) {
+      int jn = slot_job[head_seen];
+      TB_CHECK(jn >= 0, "head passed an empty slot");
+      jobs[jn].done = true;
+      jobs_done++;
+      head_seen = (head_seen + 1) & (RING_SLOTS - 1);
+    }
+    // a few more cycles let the last events out
+    if (jobs_done == njobs && enc_done_jobs == nenc && top->enc_head_o == enc_tail &&
+        !top->dec_busy_o && !top->enc_busy_o && finish_at == 0 && !cw_req && !cw_done_wait &&
+        cw_data.empty() && !cr_req && !cr_active)
+      finish_at = cycle + 4;
+    if (finish_at != 0 && cycle == finish_at) break;
+  }
+
+  TB_CHECK(jobs_done == njobs, "only %u of %u decode jobs completed", jobs_done, njobs);
+  TB_CHECK(enc_done_jobs == nenc && top->enc_head_o == enc_tail, "encode jobs incomplete");
+
+  // ==========================================================================
+  // Final memory checks
+  // ==========================================================================
+
+  unsigned aborted_jobs = 0, status_fails = 0, result_fails = 0, error_jobs = 0;
+  for (auto& e : enc_jobs) error_jobs += e.status != J_OK;
+  for (auto& j : jobs) {
+    status_fails += j.status_write_fails;
+    error_jobs += j.aborted || j.status != J_OK;
+    for (auto& c : j.cands) result_fails += c.writes && c.write_fails;
+    // the last job in a slot left its status word there
+    if (slot_job[j.slot] == (int)j.number) {
+      u64 sa = DEC_BASE + 64ULL * j.slot + 48;
+      if (!mem.wr_error.count(sa)) {
+        u32 w0 = mem.rd32(sa), w1 = mem.rd32(sa + 4);
+        unsigned status = j.aborted ? J_ABORTED : j.status;
+        u32 e0 = status | 1u << 4 | j.first_fail << 8 | (j.number & 0xFF) << 16;
+        TB_CHECK(w0 == e0, "job %u status word %08x expected %08x", j.number, w0, e0);
+        TB_CHECK(w1 == j.completed, "job %u completed %u expected %u", j.number, w1,
+                 j.completed);
+        TB_CHECK(mem.rd32(sa + 8) == 0 && mem.rd32(sa + 12) == 0, "status word reserved");
+      }
+    }
+    if (j.aborted) aborted_jobs++;
+    if (j.status == J_DESC_FORMAT || j.status == J_DESC_BUS || j.status == J_LIST_BUS)
+      job_errors_expected++;
+  }
+  for (auto& kv : recs) {
+    if (mem.wr_error.count(kv.first)) continue;
+    std::vector<uint8_t> got(16);
+    for (int i = 0; i < 16; i++) got[i] = mem.rd8(kv.first + i);
+    bool normal = got == kv.second.normal;
+    bool aborted = jobs[kv.second.job].aborted && got == kv.second.aborted;
+    TB_CHECK(normal || aborted, "record at %llx of job %u", (unsigned long long)kv.first,
+             kv.second.job);
+    if (normal)
+      for (unsigned i = 0; i < kv.second.payload.size(); i++)
+        TB_CHECK(mem.rd8(kv.first + 16 + i) == kv.second.payload[i], "payload byte %u at %llx",
+                 i, (unsigned long long)kv.first);
+  }
+  for (unsigned i = 0; i < nenc; i++) {
+    EncJob& ej = enc_jobs[i];
+    if ((int)i + (int)RING_SLOTS < (int)nenc) continue;  // overwritten later
+    u64 sa = ENC_BASE + 64ULL * ej.slot + 48;
+    u32 e0 = ej.status | 1u << 4 | (i & 0xFF) << 16;
+    TB_CHECK(mem.rd32(sa) == e0, "encode job %u status %08x expected %08x", i, mem.rd32(sa), e0);
+  }
+
+  // counters from events: dec done 17, enc done 16, pass 4, fail 3, et 2, aborted 1, error 0
+  TB_CHECK(events_count[17] == njobs, "dec done events %u", events_count[17]);
+  TB_CHECK(events_count[16] == nenc, "enc done events %u", events_count[16]);
+  TB_CHECK(events_count[15] == error_jobs, "job error events %u expected %u", events_count[15],
+           error_jobs);
+  TB_CHECK(events_count[14] == result_fails, "result write error events %u expected %u",
+           events_count[14], result_fails);
+  TB_CHECK(events_count[13] == status_fails, "status write error events %u expected %u",
+           events_count[13], status_fails);
+  if (aborted_jobs == 0) {
+    TB_CHECK(events_count[4] == cand_pass && events_count[3] == cand_fail &&
+             events_count[2] == cand_et, "candidate events %u %u %u expected %u %u %u",
+             events_count[4], events_count[3], events_count[2], cand_pass, cand_fail, cand_et);
+    TB_CHECK(events_count[0] == cand_errors + job_errors_expected,
+             "error events %u expected %u", events_count[0], cand_errors + job_errors_expected);
+  }
+
+  std::printf("PASS tb_jobq: %u decode jobs, %u tokens, %u records, %u encode jobs, %u aborted, "
+              "%u write-backs, %u combining reads, %llu cycles (SEED=%llu)\n",
+              njobs, tokens_seen, (unsigned)recs.size(), nenc, aborted_jobs, cw_ops, cr_ops,
+              (unsigned long long)cycle, (unsigned long long)seed);
+  top->final();
+  return 0;
+}

@@ -1,0 +1,350 @@
+// ============================================================================
+// tb_regs.cpp : cfy_regs unit testbench
+// ============================================================================
+
+#include <map>
+#include <vector>
+
+#include "Vdut.h"
+#include "../common/tb_common.h"
+
+namespace {
+
+uint64_t seed = 1;
+uint64_t cycle = 0;
+Vdut* top;
+
+// event_t bit positions, LSB first
+enum {
+  EV_CAND_ERROR = 0,
+  EV_CAND_ABORTED = 1,
+  EV_CAND_ET = 2,
+  EV_CAND_FAIL = 3,
+  EV_CAND_PASS = 4,
+  EV_ABORT_MISSED = 5,
+  EV_STATUS_INDEX = 6,
+  EV_STATUS_RING = 12,
+  EV_STATUS_ERROR = 13,
+  EV_RESULT_ERROR = 14,
+  EV_JOB_ERROR = 15,
+  EV_ENC_DONE = 16,
+  EV_DEC_DONE = 17
+};
+
+uint32_t events = 0;
+unsigned abort_pulses = 0;
+unsigned abort_index = 0;
+
+void tick() {
+  top->events_i = events;
+  top->clk_i = 0;
+  top->eval();
+  if (top->abort_valid_o) {
+    abort_pulses++;
+    abort_index = top->abort_index_o;
+  }
+  top->clk_i = 1;
+  top->eval();
+  events = 0;
+  cycle++;
+}
+
+struct Resp {
+  uint32_t data;
+  bool err;
+};
+
+// Two-cycle APB transfer; events set before the call land on the access edge
+Resp apb(bool write, uint32_t addr, uint32_t wdata = 0, unsigned strb = 0xF,
+         uint32_t access_events = 0) {
+  top->psel_i = 1;
+  top->penable_i = 0;
+  top->pwrite_i = write;
+  top->paddr_i = addr;
+  top->pwdata_i = wdata;
+  top->pstrb_i = strb;
+  tick();
+  top->penable_i = 1;
+  events = access_events;
+  top->events_i = events;
+  top->clk_i = 0;
+  top->eval();
+  Resp r{top->prdata_o, top->pslverr_o != 0};
+  TB_CHECK(top->pready_o, "pready low in the access phase of %03x", addr);
+  tick();
+  top->psel_i = 0;
+  top->penable_i = 0;
+  return r;
+}
+
+uint32_t rd(uint32_t addr) {
+  Resp r = apb(false, addr);
+  TB_CHECK(!r.err, "slave error on read of %03x", addr);
+  return r.data;
+}
+
+void wr(uint32_t addr, uint32_t v, unsigned strb = 0xF, uint32_t ev = 0) {
+  Resp r = apb(true, addr, v, strb, ev);
+  TB_CHECK(!r.err, "slave error on write of %03x", addr);
+}
+
+uint32_t strb_mask(unsigned strb) {
+  uint32_t m = 0;
+  for (int b = 0; b < 4; b++)
+    if ((strb >> b) & 1) m |= 0xFFu << (8 * b);
+  return m;
+}
+
+struct Reg {
+  uint32_t addr;
+  uint32_t reset;
+  uint32_t rw_mask;  // bits that read back what was written (RW)
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  seed = tb::plusarg_u64(*ctx, "seed", 1);
+  tb::Rng r(seed);
+  auto dut = std::make_unique<Vdut>(ctx.get());
+  top = dut.get();
+
+  // ==========================================================================
+  // Reset, and an access held during reset
+  // ==========================================================================
+
+  top->dec_state_i = 0;
+  top->enc_state_i = 0;
+  top->dec_busy_i = 0;
+  top->enc_busy_i = 0;
+  top->pprot_i = 0;
+  top->pstrb_i = 0xF;
+
+  // the falling edge applies the asynchronous reset
+  top->rst_ni = 1;
+  top->clk_i = 0;
+  top->eval();
+  top->rst_ni = 0;
+  top->psel_i = 1;
+  top->penable_i = 1;
+  top->paddr_i = 0;
+  top->pwrite_i = 0;
+  top->eval();
+  TB_CHECK(!top->pready_o, "pready high for an access during reset");
+  TB_CHECK(!top->irq_o && !top->abort_valid_o, "outputs active in reset");
+  top->psel_i = 0;
+  top->penable_i = 0;
+  top->eval();
+  TB_CHECK(top->pready_o, "pready low in reset without an access");
+  for (int i = 0; i < 3; i++) tick();
+  top->rst_ni = 1;
+
+  // ==========================================================================
+  // Reset values and the map
+  // ==========================================================================
+
+  const std::vector<Reg> regs = {
+      {0x000, 0x43465901, 0},          {0x004, 0, 0x3},
+      {0x008, 0, 0},                   {0x00C, 0, 0},
+      {0x010, 0, 0x3F},                {0x014, 0, 0},
+      {0x018, 0, 0},                   {0x020, 0, 0xFFFFFFC0},
+      {0x024, 0, 0xFF},                {0x028, 1, 0},
+      {0x02C, 0, 0},                   {0x030, 0, 0x3F},
+      {0x034, 0, 0},                   {0x038, 0, 0},
+      {0x040, 0, 0xFFFFFFC0},          {0x044, 0, 0xFF},
+      {0x048, 1, 0},                   {0x04C, 0, 0},
+      {0x050, 0, 0x3F},                {0x054, 0, 0},
+      {0x058, 0, 0},                   {0x060, 0x10, 0x1FF},
+      {0x064, 0, 0xFFFFFFFF},          {0x068, 0, 0xFFFFFFFF},
+      {0x06C, 0, 0x3F},                {0x070, 0, 0xFFFFF},
+      {0x080, 0, 0},                   {0x084, 0, 0},
+      {0x088, 0, 0},                   {0x08C, 0, 0},
+      {0x090, 0, 0},                   {0x094, 0, 0},
+  };
+  std::map<uint32_t, const Reg*> by_addr;
+  for (auto& g : regs) by_addr[g.addr] = &g;
+
+  for (auto& g : regs) TB_CHECK(rd(g.addr) == g.reset, "reset value of %03x", g.addr);
+
+  for (uint32_t a = 0; a < 0x1000; a += (a < 0x100 ? 1 : 0x3C)) {
+    if (by_addr.count(a)) continue;
+    Resp rr = apb(false, a);
+    TB_CHECK(rr.err && rr.data == 0, "unmapped read at %03x", a);
+    Resp rw = apb(true, a, 0xFFFFFFFF);
+    TB_CHECK(rw.err, "unmapped write at %03x", a);
+  }
+  for (auto& g : regs) TB_CHECK(rd(g.addr) == g.reset, "%03x changed by unmapped writes", g.addr);
+
+  // ==========================================================================
+  // RW fields with byte strobes
+  // ==========================================================================
+
+  std::map<uint32_t, uint32_t> shadow;
+  for (auto& g : regs)
+    if (g.rw_mask) shadow[g.addr] = g.reset;
+  for (int n = 0; n < 400; n++) {
+    auto it = shadow.begin();
+    std::advance(it, r.below(shadow.size()));
+    uint32_t a = it->first;
+    uint32_t v = (uint32_t)r.bits(32);
+    unsigned strb = (unsigned)r.bits(4);
+    wr(a, v, strb);
+    uint32_t m = strb_mask(strb) & by_addr[a]->rw_mask;
+    it->second = (it->second & ~m) | (v & m);
+    uint32_t check = (uint32_t)r.below(shadow.size());
+    auto jt = shadow.begin();
+    std::advance(jt, check);
+    TB_CHECK(rd(jt->first) == jt->second, "read back of %03x", jt->first);
+  }
+  for (auto& kv : shadow) TB_CHECK(rd(kv.first) == kv.second, "final read of %03x", kv.first);
+
+  // ring and default outputs follow the registers
+  {
+    uint64_t dec = top->dec_ring_o;
+    uint64_t base = ((uint64_t)shadow[0x024] << 32) | shadow[0x020];
+    TB_CHECK((dec & 0x3F) == shadow[0x030], "dec tail output");
+    TB_CHECK(((dec >> 9) & ((1ULL << 40) - 1)) == base, "dec base output");
+    TB_CHECK(((dec >> 49) & 1) == (shadow[0x004] & 1), "dec enable output");
+    uint64_t enc = top->enc_ring_o;
+    TB_CHECK(((enc >> 49) & 1) == ((shadow[0x004] >> 1) & 1), "enc enable output");
+    TB_CHECK((enc & 0x3F) == shadow[0x050], "enc tail output");
+    // job_defaults_t, LSB first: et[19:0] init[51:20] poly[83:52] crc_len[89:84] q[94:90]
+    // m[96:95] l[98:97]
+    auto bits = [&](unsigned lsb, unsigned width) {
+      uint64_t v = 0;
+      for (unsigned i = 0; i < width; i++)
+        v |= (uint64_t)((top->defaults_o[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
+      return v;
+    };
+    TB_CHECK(bits(0, 20) == shadow[0x070], "default ET");
+    TB_CHECK(bits(20, 32) == shadow[0x068], "default CRC init");
+    TB_CHECK(bits(52, 32) == shadow[0x064], "default CRC poly");
+    TB_CHECK(bits(84, 6) == shadow[0x06C], "default CRC length");
+    TB_CHECK(bits(90, 5) == ((shadow[0x060] >> 4) & 31), "default q");
+    TB_CHECK(bits(95, 2) == ((shadow[0x060] >> 2) & 3), "default M");
+    TB_CHECK(bits(97, 2) == (shadow[0x060] & 3), "default L");
+  }
+
+  // SIZE takes 1 to 6 only
+  for (unsigned v = 0; v < 8; v++) {
+    uint32_t before = rd(0x028);
+    wr(0x028, v);
+    uint32_t expect = (v >= 1 && v <= 6) ? v : before;
+    TB_CHECK(rd(0x028) == expect, "DEC_SIZE after writing %u", v);
+    TB_CHECK(((top->dec_ring_o >> 6) & 7) == expect, "dec size output");
+  }
+
+  // read-only registers ignore writes and follow their inputs
+  top->dec_state_i = (5u << 14) | (9u << 8) | 0xA7;
+  top->enc_state_i = (2u << 14) | (3u << 8) | 0x11;
+  top->dec_busy_i = 1;
+  wr(0x02C, 0xFFFFFFFF);
+  wr(0x000, 0);
+  TB_CHECK(rd(0x02C) == 5 && rd(0x034) == 9 && rd(0x038) == 0xA7, "dec state registers");
+  TB_CHECK(rd(0x04C) == 2 && rd(0x054) == 3 && rd(0x058) == 0x11, "enc state registers");
+  TB_CHECK(rd(0x008) == 1 && rd(0x000) == 0x43465901, "STATUS or ID");
+  top->enc_busy_i = 1;
+  top->dec_busy_i = 0;
+  TB_CHECK(rd(0x008) == 2, "STATUS encode busy");
+
+  // ==========================================================================
+  // Abort
+  // ==========================================================================
+
+  for (int n = 0; n < 20; n++) {
+    unsigned idx = (unsigned)r.bits(6);
+    abort_pulses = 0;
+    wr(0x00C, idx | (uint32_t)r.bits(26) << 6);
+    tick();
+    TB_CHECK(abort_pulses == 1 && abort_index == idx, "abort pulse %u index %u", abort_pulses,
+             abort_index);
+    TB_CHECK(rd(0x00C) == 0, "ABORT reads zero");
+  }
+  abort_pulses = 0;
+  wr(0x00C, 3, 0xE);
+  tick();
+  TB_CHECK(abort_pulses == 0, "abort without the index byte");
+
+  // ==========================================================================
+  // Interrupt causes
+  // ==========================================================================
+
+  const unsigned cause_event[6] = {EV_DEC_DONE, EV_ENC_DONE, EV_JOB_ERROR, EV_RESULT_ERROR,
+                                   EV_STATUS_ERROR, EV_ABORT_MISSED};
+  wr(0x010, 0);
+  wr(0x014, 0x3F);
+  for (int c = 0; c < 6; c++) {
+    events = 1u << cause_event[c];
+    tick();
+    TB_CHECK(rd(0x014) == (1u << c), "cause %d", c);
+    TB_CHECK(!top->irq_o, "irq without enable");
+    wr(0x010, 1u << c);
+    top->eval();
+    TB_CHECK(top->irq_o, "irq with cause %d enabled", c);
+    wr(0x014, ~(1u << c));
+    TB_CHECK(top->irq_o, "W1C of other bits cleared cause %d", c);
+    wr(0x014, 1u << c);
+    top->eval();
+    TB_CHECK(!top->irq_o && rd(0x014) == 0, "W1C of cause %d", c);
+    // set and clear in one cycle: the cause stays
+    wr(0x014, 1u << c, 0xF, 1u << cause_event[c]);
+    TB_CHECK(rd(0x014) == (1u << c), "cause %d set with its clear", c);
+    wr(0x014, 1u << c);
+    wr(0x010, 0);
+  }
+
+  // ==========================================================================
+  // Error capture
+  // ==========================================================================
+
+  wr(0x018, 1);
+  TB_CHECK(rd(0x018) == 0, "ERR_CAPTURE after clear");
+  events = 1u << EV_STATUS_ERROR | 1u << EV_STATUS_RING | 17u << EV_STATUS_INDEX;
+  tick();
+  TB_CHECK(rd(0x018) == (1u | 2u | 17u << 8), "ERR_CAPTURE %08x", rd(0x018));
+  events = 1u << EV_STATUS_ERROR | 33u << EV_STATUS_INDEX;
+  tick();
+  TB_CHECK(rd(0x018) == (1u | 2u | 17u << 8), "ERR_CAPTURE keeps the first");
+  wr(0x018, 0xFFFFFFFE);
+  TB_CHECK(rd(0x018) & 1, "ERR_CAPTURE cleared by a zero bit");
+  wr(0x018, 1);
+  TB_CHECK((rd(0x018) & 1) == 0, "ERR_CAPTURE W1C");
+  wr(0x018, 1, 0xF, 1u << EV_STATUS_ERROR | 40u << EV_STATUS_INDEX);
+  TB_CHECK(rd(0x018) == (1u | 40u << 8), "capture with the clear");
+  wr(0x018, 1);
+  wr(0x014, 0x3F);
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  const uint32_t cnt_addr[6] = {0x080, 0x084, 0x088, 0x08C, 0x090, 0x094};
+  for (auto a : cnt_addr) wr(a, 0);
+  uint32_t expect[6] = {0};
+  for (int n = 0; n < 500; n++) {
+    unsigned kind = (unsigned)r.below(6);
+    uint32_t ev = 0;
+    if (kind == 0) ev = 1u << EV_CAND_PASS, expect[0]++, expect[1]++;
+    if (kind == 1) ev = 1u << EV_CAND_FAIL, expect[0]++, expect[2]++;
+    if (kind == 2) ev = 1u << EV_CAND_ET, expect[0]++, expect[3]++;
+    if (kind == 3) ev = 1u << EV_CAND_ABORTED, expect[4]++;
+    if (kind == 4) ev = 1u << EV_CAND_ERROR, expect[5]++;
+    events = ev;
+    tick();
+  }
+  for (int c = 0; c < 6; c++)
+    TB_CHECK(rd(cnt_addr[c]) == expect[c], "counter %03x %u expected %u", cnt_addr[c],
+             rd(cnt_addr[c]), expect[c]);
+  // any write clears, and wins over an increment in the same cycle
+  wr(0x084, 0x12345678, 0x1, 1u << EV_CAND_PASS);
+  TB_CHECK(rd(0x084) == 0, "counter write with an increment");
+  TB_CHECK(rd(0x080) == expect[0] + 1, "CNT_DECODED counts the same pass");
+  wr(0x080, 0, 0);
+  TB_CHECK(rd(0x080) == 0, "counter write without strobes");
+
+  std::printf("PASS tb_regs (SEED=%llu)\n", (unsigned long long)seed);
+  top->final();
+  return 0;
+}
