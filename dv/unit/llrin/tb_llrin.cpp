@@ -1,0 +1,621 @@
+// ============================================================================
+// tb_llrin.cpp : front end and pre-computation unit bench
+// ============================================================================
+
+#include <deque>
+#include <map>
+#include <memory>
+#include <vector>
+
+#include "Vdut.h"
+#include "../common/tb_common.h"
+
+namespace {
+
+enum Status { CRC_PASS = 0, MALFORMED = 3, BUS_ERROR = 4, LENGTH = 5, FRAMING = 6, ABORTED = 7 };
+enum Mode { REPEAT = 0, PUNCTURE = 1, SHORTEN = 2 };
+
+struct Cand {
+  int tag = 0, index = 0, first = 0, last = 0, status = CRC_PASS;
+  int n_log2 = 5, e = 1, mode = REPEAT, shift = 0;
+  int comb_read = 0, comb_write = 0;
+  uint64_t comb_addr = 0;
+  int map[32] = {};
+  std::vector<int> llr;
+  size_t stream_begin = 0, stream_end = 0;
+  // expectations
+  int exp_status = CRC_PASS, exp_updated = 0;
+  std::vector<int> exp_f, exp_g0, exp_g1;
+};
+
+struct Beat {
+  int8_t llr[16];
+  int last = 0, user = 0;
+};
+
+struct Event {
+  uint64_t at_beat;
+  int tag;
+};
+
+int clampi(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v); }
+
+// ---------------------------------------------------------------------------
+// Front-end model
+// ---------------------------------------------------------------------------
+
+struct Model {
+  std::map<uint64_t, std::vector<int>> buffer;  // combining buffers, 16-bit entries
+
+  int position(const Cand& c, int k) {
+    int n = 1 << c.n_log2, b = n / 32;
+    return c.map[k / b] * b + k % b;
+  }
+
+  // Fills the expected level-1 values, and writes the buffer back when asked.
+  void receive(Cand& c, bool write_back) {
+    int n = 1 << c.n_log2;
+    std::vector<int> acc(n, 0), reached(n, 0);
+    if (c.comb_read) {
+      auto& buf = buffer[c.comb_addr];
+      for (int p = 0; p < n; p++) acc[p] = clampi(buf[p], -511, 511);
+    }
+    for (int e = 0; e < c.e; e++) {
+      int k = c.mode == REPEAT ? e % n : (c.mode == PUNCTURE ? e + n - c.e : e);
+      int p = position(c, k);
+      acc[p] = clampi(acc[p] + clampi(c.llr[e], -31, 31), -511, 511);
+      reached[p] = 1;
+    }
+    std::vector<int> y(n);
+    for (int p = 0; p < n; p++) {
+      if (!reached[p]) {
+        y[p] = c.mode == SHORTEN ? 31 : 0;
+      } else {
+        int r = c.shift ? 1 << (c.shift - 1) : 0;
+        int v = acc[p] + r;
+        v = v >= 0 ? v >> c.shift : -((-v + (1 << c.shift) - 1) >> c.shift);  // floor
+        y[p] = clampi(v, -31, 31);
+      }
+    }
+    c.exp_f.assign(n / 2, 0);
+    c.exp_g0.assign(n / 2, 0);
+    c.exp_g1.assign(n / 2, 0);
+    for (int i = 0; i < n / 2; i++) {
+      int a = y[i], b = y[i + n / 2];
+      int m = std::min(std::abs(a), std::abs(b));
+      c.exp_f[i] = ((a < 0) != (b < 0)) ? -m : m;
+      c.exp_g0[i] = b + a;
+      c.exp_g1[i] = b - a;
+    }
+    if (write_back) buffer[c.comb_addr] = acc;
+  }
+};
+
+uint32_t get_bits(const uint32_t* w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) v |= uint64_t((w[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1) << i;
+  return uint32_t(v);
+}
+void set_bits(uint32_t* w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    w[b / 32] = (w[b / 32] & ~(1u << (b % 32))) | (uint32_t((v >> i) & 1) << (b % 32));
+  }
+}
+int sext(uint32_t v, int w) { return int(v << (32 - w)) >> (32 - w); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  ctx->fatalOnError(false);
+  const uint64_t seed = tb::plusarg_u64(*ctx, "seed", 1);
+  const int njobs = int(tb::plusarg_u64(*ctx, "jobs", 60));
+  const bool rate = ctx->commandArgsPlusMatch("rate")[0] != '\0';
+  std::printf("tb_llrin: jobs=%d%s SEED=%llu\n", njobs, rate ? " (rate)" : "",
+              (unsigned long long)seed);
+  tb::Rng rng(seed);
+  uint64_t cycle = 0;
+  const bool reset_test = ctx->commandArgsPlusMatch("reset")[0] != '\0';
+
+  auto dut = std::make_unique<Vdut>(ctx.get());
+  auto half = [&](int clk) {
+    dut->clk_i = clk;
+    dut->eval();
+    ctx->timeInc(1);
+  };
+  // Offers a beat and a token throughout, which must not be taken
+  auto reset = [&](int cycles) {
+    dut->rst_ni = 0;
+    dut->s_llr_tvalid_i = 1;
+    dut->cand_valid_i = 1;
+    dut->abort_valid_i = 0;
+    dut->pcms_start_i = 0;
+    dut->comb_rd_valid_i = 0;
+    dut->comb_wr_done_valid_i = 0;
+    half(0);
+    for (int i = 0; i < cycles; i++) {
+      half(1);
+      TB_CHECK(!ctx->gotError(), "assertion failed in reset");
+      half(0);
+    }
+    dut->rst_ni = 1;
+    dut->s_llr_tvalid_i = 0;
+    dut->cand_valid_i = 0;
+    half(0);
+  };
+
+  // Runs one scenario to its end, or stops it after stop_after cycles.
+  auto run = [&](int njobs, uint64_t stop_after) -> bool {
+  Model model;
+  const uint64_t start_cycle = cycle;
+  // -------------------------------------------------------------------------
+  // Scenario
+  // -------------------------------------------------------------------------
+
+  std::vector<Cand> cands;
+  std::vector<Beat> stream;
+  std::vector<Event> aborts;
+  std::map<uint64_t, int> rd_error_addr, wr_error_addr;
+  std::map<uint64_t, std::vector<int>> init_buffer;
+  int kind_count[10] = {};
+
+  auto random_cand = [&](Cand& c, int n_log2) {
+    c.n_log2 = n_log2;
+    int n = 1 << n_log2;
+    c.mode = int(rng.below(3));
+    if (c.mode == REPEAT) {
+      int reps = int(rng.below(4));
+      c.e = reps == 0 ? n : int(n + rng.below(std::min(8192 - n, reps == 3 ? 8 * n : n) + 1));
+      if (rate) c.e = std::min(8192, 8 * n);
+    } else {
+      c.e = int(1 + rng.below(n));
+      if (rate) c.e = n - 7;
+    }
+    c.shift = int(rng.below(4));
+    for (int j = 0; j < 32; j++) c.map[j] = j;
+    for (int j = 31; j > 0; j--) std::swap(c.map[j], c.map[rng.below(j + 1)]);
+    c.llr.resize(c.e);
+    for (auto& v : c.llr) v = rng.chance(20) ? int8_t(rng.bits(8)) : int(rng.below(41)) - 20;
+  };
+
+  auto packet = [&](const Cand& c, bool marker, int beats_override, bool tlast) {
+    int beats = beats_override > 0 ? beats_override : (c.e + 15) / 16;
+    for (int b = 0; b < beats; b++) {
+      Beat bt;
+      for (int j = 0; j < 16; j++) {
+        int e = b * 16 + j;
+        bt.llr[j] = e < c.e ? int8_t(c.llr[e]) : int8_t(rng.bits(8));
+      }
+      bt.user = (b == 0 && marker) ? (1 | ((c.tag & 0xff) << 1)) : 0;
+      bt.last = tlast && b == beats - 1;
+      stream.push_back(bt);
+    }
+  };
+
+  int tag = rate ? 0 : int(rng.below(256));
+  int prev_kind = 0;
+  uint64_t addr_next = 0x1000;
+  for (int jn = 0; jn < njobs; jn++, tag = (tag + 1) & 0xff) {
+    int kind = (jn == njobs - 1 || rate) ? 0 : int(rng.below(10));
+    if (kind == 4 && !(prev_kind <= 3 || prev_kind == 9)) kind = 0;
+    kind_count[kind]++;
+    int count = int(1 + rng.below(4));
+    int n_log2 = int(5 + rng.below(6));
+    if (rate) n_log2 = 5 + jn % 6;
+    std::vector<uint64_t> pool = {addr_next, addr_next + 0x1000};
+    addr_next += 0x2000;
+    if (kind == 9) {
+      for (auto a : pool) {
+        auto& buf = model.buffer[a];
+        buf.resize(1 << n_log2);
+        for (auto& v : buf) v = rng.chance(10) ? int16_t(rng.bits(16)) : int(rng.below(201)) - 100;
+        init_buffer[a] = buf;
+      }
+    }
+    if (kind == 4) {
+      Cand stale;
+      stale.tag = (tag - 1) & 0xff;
+      stale.e = 40;
+      stale.llr.assign(40, 1);
+      packet(stale, true, 3, true);
+    }
+    int special = int(rng.below(count));
+    int beat_at = 0;
+    bool job_dead = false;  // framing or abort seen earlier in the job
+    for (int i = 0; i < count; i++) {
+      Cand c;
+      c.tag = tag;
+      c.index = i;
+      c.first = i == 0;
+      c.last = i == count - 1;
+      random_cand(c, kind == 9 ? n_log2 : int(5 + rng.below(6)));
+      if (rate) random_cand(c, n_log2);
+      if (rate) c.mode = (i % 2) ? PUNCTURE : REPEAT, c.e = (i % 2) ? (1 << n_log2) - 7 : std::min(8192, 8 << n_log2), c.llr.resize(c.e);
+      c.stream_begin = stream.size();
+      bool marker = i == 0;
+      int beats = (c.e + 15) / 16;
+      if (job_dead) {
+        c.exp_status = (kind == 7 || kind == 8) ? ABORTED : FRAMING;
+        if (kind == 7) packet(c, marker, 0, true);
+        cands.push_back(c);
+        continue;
+      }
+      switch (kind) {
+        case 1:
+          if (i == special) {
+            c.status = rng.chance(50) ? MALFORMED : BUS_ERROR;
+            c.exp_status = c.status;
+          }
+          packet(c, marker, 0, true);
+          break;
+        case 2:
+          if (i == special && beats >= 2) {
+            c.exp_status = LENGTH;
+            packet(c, marker, int(1 + rng.below(beats - 1)), true);
+          } else {
+            packet(c, marker, 0, true);
+          }
+          break;
+        case 3:
+          if (i == special) {
+            c.exp_status = LENGTH;
+            packet(c, marker, beats + int(1 + rng.below(3)), true);
+          } else {
+            packet(c, marker, 0, true);
+          }
+          break;
+        case 5:
+          if (i == special) {
+            c.exp_status = FRAMING;
+            job_dead = true;
+          } else {
+            packet(c, marker, 0, true);
+          }
+          break;
+        case 6:
+          if (i == special && beats >= 2) {
+            c.exp_status = FRAMING;
+            job_dead = true;
+            packet(c, marker, int(1 + rng.below(beats - 1)), false);
+          } else {
+            packet(c, marker, 0, true);
+          }
+          break;
+        case 7:
+          // The abort lands once three beats of the packet have entered, so
+          // the candidate is in service and has beats left.
+          if (i == special && beats >= 8) {
+            c.exp_status = ABORTED;
+            job_dead = true;
+            beat_at = int(stream.size()) + 3 + int(rng.below(beats - 7));
+            aborts.push_back({uint64_t(beat_at), tag});
+          }
+          packet(c, marker, 0, true);
+          break;
+        case 8:
+          c.status = ABORTED;
+          c.exp_status = ABORTED;
+          job_dead = true;
+          packet(c, marker, 0, true);
+          break;
+        case 9: {
+          c.comb_addr = pool[rng.below(2)];
+          c.comb_read = int(rng.chance(70));
+          c.comb_write = int(rng.chance(70));
+          if (rng.chance(10) && (c.comb_read || c.comb_write)) {
+            c.comb_addr = addr_next;
+            addr_next += 0x1000;
+            model.buffer[c.comb_addr].assign(1 << c.n_log2, 7);
+            init_buffer[c.comb_addr] = model.buffer[c.comb_addr];
+            if (c.comb_read && rng.chance(50)) {
+              rd_error_addr[c.comb_addr] = 1;
+              c.exp_status = BUS_ERROR;
+            } else if (c.comb_write) {
+              wr_error_addr[c.comb_addr] = 1;
+              c.exp_status = BUS_ERROR;
+            }
+          }
+          packet(c, marker, 0, true);
+          break;
+        }
+        default:
+          packet(c, marker, 0, true);
+          break;
+      }
+      if (c.exp_status == CRC_PASS || (c.exp_status == BUS_ERROR && wr_error_addr.count(c.comb_addr) &&
+                                       c.status == CRC_PASS)) {
+        bool ok = c.exp_status == CRC_PASS;
+        model.receive(c, ok && c.comb_write);
+        c.exp_updated = ok && c.comb_write;
+      }
+      c.stream_end = stream.size();
+      cands.push_back(c);
+    }
+    prev_kind = kind;
+  }
+
+  // -------------------------------------------------------------------------
+  // Simulation
+  // -------------------------------------------------------------------------
+
+  size_t cand_next = 0, beat_next = 0, expect_next = 0, abort_next = 0;
+  bool cand_hold = false, stream_hold = false, rd_hold = false;
+  uint64_t beats_taken = 0;
+  std::map<uint64_t, std::vector<int>> dut_buffer = init_buffer;
+  struct Pcms {
+    int bank, n, cand;
+  };
+  std::deque<Pcms> pcms_queue;
+  bool pcms_busy = false;
+  Pcms pcms_cur{};
+  std::vector<int> l1_seen;
+  // combining engine
+  struct Rd {
+    uint64_t addr;
+    int beats, sent;
+  };
+  std::deque<Rd> rd_queue;
+  struct Wr {
+    uint64_t addr;
+    int beats, got, delay;
+    bool data_done;
+  };
+  std::deque<Wr> wr_queue;
+  int wb_outstanding = 0;
+  uint64_t pairs_checked = 0, pcms_runs = 0, updated_seen = 0;
+
+  unsigned p_stream = rng.chance(50) ? 100 : 70, p_bank = 80, p_cand = 60, p_comb = 70;
+  if (rate) p_stream = p_bank = p_cand = 100;
+  uint64_t rate_cycles = 0, rate_beats = 0;
+  std::vector<uint64_t> taken_at(stream.size(), 0);
+  uint64_t limit = 400000 + stream.size() * 20;
+
+  while (expect_next < cands.size()) {
+    if (++cycle - start_cycle > limit) TB_CHECK(false, "time-out with %zu of %zu tokens", expect_next, cands.size());
+    if (stop_after && cycle - start_cycle >= stop_after) {
+      std::printf("reset after %llu cycles, %zu of %zu tokens out\n", (unsigned long long)stop_after,
+                  expect_next, cands.size());
+      return false;
+    }
+
+    // drive inputs (on the low phase)
+    if (!cand_hold) dut->cand_valid_i = cand_next < cands.size() && rng.chance(p_cand);
+    if (dut->cand_valid_i) {
+      const Cand& c = cands[cand_next];
+      dut->cand_valid_i = 1;
+      dut->cand_tag_i = c.tag;
+      dut->cand_index_i = c.index;
+      dut->cand_first_i = c.first;
+      dut->cand_last_i = c.last;
+      dut->cand_status_i = c.status;
+      dut->cand_n_log2_i = c.n_log2;
+      dut->cand_e_i = c.e;
+      dut->cand_mode_i = c.mode;
+      dut->cand_shift_i = c.shift;
+      dut->cand_comb_read_i = c.comb_read;
+      dut->cand_comb_write_i = c.comb_write;
+      dut->cand_comb_addr_i = c.comb_addr;
+      for (int j = 0; j < 32; j++) set_bits(dut->cand_map_i.data(), 5 * j, 5, c.map[j]);
+    }
+    if (!stream_hold) dut->s_llr_tvalid_i = beat_next < stream.size() && rng.chance(p_stream);
+    if (dut->s_llr_tvalid_i) {
+      const Beat& b = stream[beat_next];
+      for (int j = 0; j < 16; j++) set_bits(dut->s_llr_tdata_i.data(), 8 * j, 8, uint8_t(b.llr[j]));
+      dut->s_llr_tlast_i = b.last;
+      dut->s_llr_tuser_i = b.user;
+    }
+    dut->abort_valid_i = 0;
+    if (abort_next < aborts.size() && beats_taken >= aborts[abort_next].at_beat) {
+      dut->abort_valid_i = 1;
+      dut->abort_tag_i = aborts[abort_next].tag;
+      abort_next++;
+    }
+    dut->bank_ready_i = rng.chance(p_bank);
+    dut->comb_rd_req_ready_i = rng.chance(p_comb);
+    dut->comb_wr_req_ready_i = rng.chance(p_comb);
+    dut->comb_wr_ready_i = rng.chance(p_comb);
+    if (!rd_hold) dut->comb_rd_valid_i = !rd_queue.empty() && rng.chance(p_comb);
+    if (dut->comb_rd_valid_i) {
+      Rd& r = rd_queue.front();
+      auto& buf = dut_buffer[r.addr];
+      for (int e = 0; e < 8; e++) set_bits(dut->comb_rd_data_i.data(), 16 * e, 16, uint16_t(buf[r.sent * 8 + e]));
+      dut->comb_rd_last_i = r.sent == r.beats - 1;
+      dut->comb_rd_error_i = rd_error_addr.count(r.addr) && r.sent == r.beats / 2;
+    }
+    dut->comb_wr_done_valid_i = 0;
+    dut->comb_wr_done_error_i = 0;
+    if (!wr_queue.empty() && wr_queue.front().data_done && --wr_queue.front().delay <= 0) {
+      dut->comb_wr_done_valid_i = 1;
+      dut->comb_wr_done_error_i = wr_error_addr.count(wr_queue.front().addr) ? 1 : 0;
+      wr_queue.pop_front();
+      wb_outstanding--;
+    }
+    dut->pcms_start_i = 0;
+    if (!pcms_busy && !pcms_queue.empty() && rng.chance(50)) {
+      pcms_cur = pcms_queue.front();
+      pcms_queue.pop_front();
+      pcms_busy = true;
+      dut->pcms_start_i = 1;
+      dut->pcms_start_bank_i = pcms_cur.bank;
+      dut->pcms_start_n_log2_i = pcms_cur.n;
+      l1_seen.assign(1 << (pcms_cur.n - 1), 0);
+    }
+    half(0);
+
+    // sample handshakes before the edge
+    bool cand_take = dut->cand_valid_i && dut->cand_ready_o;
+    cand_hold = dut->cand_valid_i && !dut->cand_ready_o;
+    bool beat_take = dut->s_llr_tvalid_i && dut->s_llr_tready_o;
+    stream_hold = dut->s_llr_tvalid_i && !dut->s_llr_tready_o;
+    bool bank_take = dut->bank_valid_o && dut->bank_ready_i;
+    bool rd_req = dut->comb_rd_req_valid_o && dut->comb_rd_req_ready_i;
+    bool rd_take = dut->comb_rd_valid_i && dut->comb_rd_ready_o;
+    rd_hold = dut->comb_rd_valid_i && !dut->comb_rd_ready_o;
+    bool wr_req = dut->comb_wr_req_valid_o && dut->comb_wr_req_ready_i;
+    bool wr_take = dut->comb_wr_valid_o && dut->comb_wr_ready_i;
+
+    if (rate && !stream.empty() && beat_next < stream.size() && beats_taken > 0) {
+      rate_cycles++;
+    }
+    if (cand_take) cand_next++;
+    if (beat_take) {
+      taken_at[beat_next] = cycle;
+      beat_next++;
+      beats_taken++;
+      if (rate) rate_beats++;
+    }
+    if (rd_req) {
+      TB_CHECK(wb_outstanding == 0, "combining read issued with %d write-backs outstanding",
+               wb_outstanding);
+      uint64_t a = dut->comb_rd_req_addr_o;
+      TB_CHECK(dut_buffer.count(a), "combining read of unknown address 0x%llx", (unsigned long long)a);
+      TB_CHECK(int(dut->comb_rd_req_beats_o) * 8 == int(dut_buffer[a].size()),
+               "combining read of %d beats", int(dut->comb_rd_req_beats_o));
+      rd_queue.push_back({a, int(dut->comb_rd_req_beats_o), 0});
+    }
+    if (rd_take) {
+      if (++rd_queue.front().sent == rd_queue.front().beats) rd_queue.pop_front();
+    }
+    if (wr_req) {
+      uint64_t a = dut->comb_wr_req_addr_o;
+      TB_CHECK(dut_buffer.count(a), "write-back to unknown address");
+      wr_queue.push_back({a, int(dut->comb_wr_req_beats_o), 0, int(1 + rng.below(30)), false});
+      wb_outstanding++;
+    }
+    if (wr_take) {
+      Wr* w = nullptr;
+      for (auto& x : wr_queue)
+        if (!x.data_done) {
+          w = &x;
+          break;
+        }
+      TB_CHECK(w, "write-back data without a request");
+      auto& buf = dut_buffer[w->addr];
+      for (int e = 0; e < 8; e++)
+        if (!wr_error_addr.count(w->addr))
+          buf[w->got * 8 + e] = sext(get_bits(dut->comb_wr_data_o.data(), 16 * e, 16), 16);
+      TB_CHECK(bool(dut->comb_wr_last_o) == (w->got == w->beats - 1), "write-back last misplaced");
+      if (++w->got == w->beats) w->data_done = true;
+    }
+    if (dut->l1_wr_valid_o) {
+      TB_CHECK(pcms_busy, "level-1 write with no pre-computation running");
+      const uint32_t* w = dut->l1_wr_o.data();
+      int base = get_bits(w, 336, 9);
+      Cand& c = cands[pcms_cur.cand];
+      for (int p = 0; p < 16; p++) {
+        int i = base + p;
+        TB_CHECK(i < (1 << (pcms_cur.n - 1)), "level-1 base %d out of range", base);
+        int f = sext(get_bits(w, 224 + 7 * p, 7), 7);
+        int g0 = sext(get_bits(w, 112 + 7 * p, 7), 7);
+        int g1 = sext(get_bits(w, 7 * p, 7), 7);
+        TB_CHECK(f == c.exp_f[i] && g0 == c.exp_g0[i] && g1 == c.exp_g1[i],
+                 "tag %d cand %d pair %d: f/g0/g1 %d/%d/%d, expected %d/%d/%d", c.tag, c.index, i,
+                 f, g0, g1, c.exp_f[i], c.exp_g0[i], c.exp_g1[i]);
+        l1_seen[i]++;
+        pairs_checked++;
+      }
+    }
+    if (dut->pcms_done_o) {
+      TB_CHECK(pcms_busy, "done with no pre-computation running");
+      pcms_runs++;
+      for (size_t i = 0; i < l1_seen.size(); i++) TB_CHECK(l1_seen[i] == 1, "pair %zu written %d times", i, l1_seen[i]);
+      pcms_busy = false;
+    }
+    if (bank_take) {
+      Cand& c = cands[expect_next];
+      int status = dut->bank_status_o;
+      TB_CHECK(int(dut->bank_tag_o) == c.tag && int(dut->bank_index_o) == c.index,
+               "token tag %d index %d, expected tag %d index %d", int(dut->bank_tag_o),
+               int(dut->bank_index_o), c.tag, c.index);
+      TB_CHECK(status == c.exp_status, "tag %d cand %d: status %d, expected %d", c.tag, c.index, status,
+               c.exp_status);
+      TB_CHECK(int(dut->bank_comb_updated_o) == c.exp_updated, "tag %d cand %d: comb_updated %d",
+               c.tag, c.index, int(dut->bank_comb_updated_o));
+      updated_seen += dut->bank_comb_updated_o;
+      if (status == CRC_PASS) pcms_queue.push_back({int(dut->bank_id_o), c.n_log2, int(expect_next)});
+      expect_next++;
+    }
+
+    half(1);
+    TB_CHECK(!ctx->gotError(), "assertion failed");
+  }
+  // let the last pre-computation finish
+  for (int i = 0; i < 200 && (pcms_busy || !pcms_queue.empty()); i++) {
+    dut->pcms_start_i = 0;
+    if (!pcms_busy && !pcms_queue.empty()) {
+      pcms_cur = pcms_queue.front();
+      pcms_queue.pop_front();
+      pcms_busy = true;
+      dut->pcms_start_i = 1;
+      dut->pcms_start_bank_i = pcms_cur.bank;
+      dut->pcms_start_n_log2_i = pcms_cur.n;
+      l1_seen.assign(1 << (pcms_cur.n - 1), 0);
+    }
+    half(0);
+    if (dut->l1_wr_valid_o) {
+      const uint32_t* w = dut->l1_wr_o.data();
+      int base = get_bits(w, 336, 9);
+      Cand& c = cands[pcms_cur.cand];
+      for (int p = 0; p < 16; p++) {
+        int i = base + p;
+        int f = sext(get_bits(w, 224 + 7 * p, 7), 7);
+        int g0 = sext(get_bits(w, 112 + 7 * p, 7), 7);
+        int g1 = sext(get_bits(w, 7 * p, 7), 7);
+        TB_CHECK(f == c.exp_f[i] && g0 == c.exp_g0[i] && g1 == c.exp_g1[i], "tail: pair %d mismatch", i);
+        l1_seen[i]++;
+        pairs_checked++;
+      }
+    }
+    if (dut->pcms_done_o) {
+      pcms_busy = false;
+      pcms_runs++;
+    }
+    half(1);
+    cycle++;
+  }
+  TB_CHECK(!pcms_busy && pcms_queue.empty(), "pre-computation did not finish");
+  for (auto& kv : model.buffer) {
+    if (wr_error_addr.count(kv.first)) continue;
+    TB_CHECK(dut_buffer[kv.first] == kv.second, "combining buffer 0x%llx differs",
+             (unsigned long long)kv.first);
+  }
+  TB_CHECK(!ctx->gotError(), "assertion failed");
+  std::printf("kinds:");
+  for (int k = 0; k < 10; k++) std::printf(" %d", kind_count[k]);
+  std::printf("\n");
+  if (rate) {
+    std::printf("ingest rate: %llu beats in %llu cycles\n", (unsigned long long)rate_beats,
+                (unsigned long long)rate_cycles);
+    // Steady-state rate from the fifth beat of a packet on, so the beats
+    // that waited in the input skid for the previous candidate do not count.
+    for (auto& c : cands) {
+      size_t beats = c.stream_end - c.stream_begin;
+      if (beats < 8) continue;
+      uint64_t span = taken_at[c.stream_end - 1] - taken_at[c.stream_begin + 4] + 1;
+      double llrs = double(c.e - 64) / double(span);
+      int n = 1 << c.n_log2;
+      double need = n >= 512 ? 16.0 : n / 32.0;
+      std::printf("  N=%4d %-10s E=%5d: %4zu beats, %.2f LLRs per cycle (target %.0f)\n", n,
+                  c.mode == REPEAT ? "repetition" : "puncture", c.e, beats, llrs, need);
+      TB_CHECK(llrs >= need * 0.99, "ingest rate %.2f below %.0f LLRs per cycle at N=%d", llrs, need, n);
+    }
+  }
+  std::printf("checked: %llu pre-computations, %llu pairs, %llu write-backs\n",
+              (unsigned long long)pcms_runs, (unsigned long long)pairs_checked,
+              (unsigned long long)updated_seen);
+  std::printf("%zu tokens, %zu beats, %llu cycles\n", cands.size(), stream.size(),
+              (unsigned long long)(cycle - start_cycle));
+  return true;
+  };
+
+  reset(3);
+  if (reset_test) {
+    run(njobs, 300 + rng.below(4000));
+    reset(int(1 + rng.below(4)));
+  }
+  TB_CHECK(run(njobs, 0), "scenario did not complete");
+  std::printf("PASS\n");
+  return 0;
+}
