@@ -318,6 +318,20 @@ package cfy_pkg;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
+  // Pruning key, compared as one unsigned integer
+  typedef struct packed {
+    logic              invalid;
+    pm_sum_t           sum;
+    logic [SLOT_W-1:0] source;
+    logic [HYP_W-1:0]  hyp;
+  } lpn_key_t;
+
+  // LL bank and level-1 store rows
+  localparam int unsigned LL_ROWS  = 24;
+  localparam int unsigned LL_ROW_W = 5;
+  localparam int unsigned L1_ROWS  = 16;
+  localparam int unsigned L1_ROW_W = 4;
+
   // Level-1 store write from cfy_pcms, 16 pairs per beat
   localparam int unsigned PCMS_PAIRS = 16;
 

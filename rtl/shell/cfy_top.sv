@@ -199,6 +199,35 @@ module cfy_top
   logic                             frozen_valid;
   logic [SYM_W-1:0]                 frozen_symbol;
 
+  // seq, mpu and lmem
+  logic                             op_valid;
+  logic                             op_func;
+  logic                             op_leaf;
+  sym_info_t                        op_info;
+  logic                             op_group_en;
+  logic [1:0]                       op_group;
+  logic                             op_l1;
+  logic                             op_l1_right;
+  logic                             op_l1_hi16;
+  logic [L1_ROW_W-1:0]              op_l1_lo_row;
+  logic [L1_ROW_W-1:0]              op_l1_hi_row;
+  logic [LEVEL_W-1:0]               op_rd_level;
+  logic [LL_ROW_W-1:0]              op_rd_lo_row;
+  logic [LL_ROW_W-1:0]              op_rd_hi_row;
+  logic                             op_fold;
+  logic [2:0]                       op_fold_log2;
+  logic                             op_beta_hi_direct;
+  logic                             op_wr;
+  logic                             op_wr_bank;
+  logic [LL_ROW_W-1:0]              op_wr_row;
+  logic                             psum_cap_lo;
+  logic                             psum_cap_hi;
+  logic                             op_beta_local;
+  msg_t [LANES-1:0]                 pu_out;
+  msg_t [LANES-1:0]                 opnd_a;
+  msg_t [LANES-1:0]                 opnd_b;
+  logic [LANES-1:0]                 opnd_beta;
+
   // costs, screening and pruning
   logic                             cost_valid;
   cost_t [LMAX-1:0][HYP_MAX-1:0]    cost;
@@ -459,25 +488,85 @@ module cfy_top
     .early_term_i          (early_term),
     .end_valid_o           (end_valid),
     .end_kind_o            (end_kind),
-    .end_status_o          (end_status)
+    .end_status_o          (end_status),
+    .op_valid_o            (op_valid),
+    .op_func_o             (op_func),
+    .op_leaf_o             (op_leaf),
+    .op_info_o             (op_info),
+    .op_group_en_o         (op_group_en),
+    .op_group_o            (op_group),
+    .op_l1_o               (op_l1),
+    .op_l1_right_o         (op_l1_right),
+    .op_l1_hi16_o          (op_l1_hi16),
+    .op_l1_lo_row_o        (op_l1_lo_row),
+    .op_l1_hi_row_o        (op_l1_hi_row),
+    .op_rd_level_o         (op_rd_level),
+    .op_rd_lo_row_o        (op_rd_lo_row),
+    .op_rd_hi_row_o        (op_rd_hi_row),
+    .op_fold_o             (op_fold),
+    .op_fold_log2_o        (op_fold_log2),
+    .op_beta_hi_direct_o   (op_beta_hi_direct),
+    .op_wr_o               (op_wr),
+    .op_wr_bank_o          (op_wr_bank),
+    .op_wr_row_o           (op_wr_row),
+    .psum_cap_lo_o         (psum_cap_lo),
+    .psum_cap_hi_o         (psum_cap_hi),
+    .op_beta_local_o       (op_beta_local)
   );
 
   cfy_lmem u_lmem (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .cfg_i         (core_cfg),
-    .l1_wr_valid_i (l1_wr_valid),
-    .l1_wr_i       (l1_wr),
-    .rd_ptr_i      (rd_ptr)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .cfg_i               (core_cfg),
+    .l1_wr_valid_i       (l1_wr_valid),
+    .l1_wr_i             (l1_wr),
+    .rd_ptr_i            (rd_ptr),
+    .psum_lanes_i        (psum_lanes),
+    .surv_valid_i        (surv_valid),
+    .surv_i              (surv),
+    .surv_info_i         (surv_info),
+    .slot_of_pos_i       (slot_of_pos),
+    .op_valid_i          (op_valid),
+    .op_l1_i             (op_l1),
+    .op_l1_right_i       (op_l1_right),
+    .op_l1_hi16_i        (op_l1_hi16),
+    .op_l1_lo_row_i      (op_l1_lo_row),
+    .op_l1_hi_row_i      (op_l1_hi_row),
+    .op_rd_level_i       (op_rd_level),
+    .op_rd_lo_row_i      (op_rd_lo_row),
+    .op_rd_hi_row_i      (op_rd_hi_row),
+    .op_fold_i           (op_fold),
+    .op_fold_log2_i      (op_fold_log2),
+    .op_beta_hi_direct_i (op_beta_hi_direct),
+    .op_wr_i             (op_wr),
+    .op_wr_bank_i        (op_wr_bank),
+    .op_wr_row_i         (op_wr_row),
+    .psum_cap_lo_i       (psum_cap_lo),
+    .psum_cap_hi_i       (psum_cap_hi),
+    .op_beta_local_i     (op_beta_local),
+    .pu_out_i            (pu_out),
+    .opnd_a_o            (opnd_a),
+    .opnd_b_o            (opnd_b),
+    .opnd_beta_o         (opnd_beta)
   );
 
   cfy_mpu u_mpu (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .cfg_i        (core_cfg),
-    .cost_valid_o (cost_valid),
-    .cost_o       (cost),
-    .cost_info_o  (cost_info)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .cfg_i         (core_cfg),
+    .op_valid_i    (op_valid),
+    .op_func_i     (op_func),
+    .op_leaf_i     (op_leaf),
+    .op_info_i     (op_info),
+    .op_group_en_i (op_group_en),
+    .op_group_i    (op_group),
+    .opnd_a_i      (opnd_a),
+    .opnd_b_i      (opnd_b),
+    .opnd_beta_i   (opnd_beta),
+    .pu_out_o      (pu_out),
+    .cost_valid_o  (cost_valid),
+    .cost_o        (cost),
+    .cost_info_o   (cost_info)
   );
 
   cfy_mask u_mask (

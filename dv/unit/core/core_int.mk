@@ -1,0 +1,25 @@
+# ============================================================================
+# core_int.mk : build and run the decode-core integration test
+# ============================================================================
+
+ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD     ?= $(ROOT)/build/core_d1/int
+SEED      ?= 1
+COUNT     ?= 40
+
+RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
+       $(wildcard $(ROOT)/rtl/common/*.sv) \
+       $(wildcard $(ROOT)/rtl/core/*.sv) \
+       $(ROOT)/dv/unit/core/core_int_top.sv
+
+.PHONY: run build
+
+run: build
+	$(BUILD)/Vcore_int_top --seed=$(SEED) --count=$(COUNT) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+build: $(BUILD)/Vcore_int_top
+
+$(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_int_top \
+	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp

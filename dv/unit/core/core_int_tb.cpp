@@ -1,0 +1,473 @@
+// ============================================================================
+// core_int_tb.cpp : decode core end to end against direct decoding
+// ============================================================================
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcore_int_top.h"
+#include "verilated.h"
+
+namespace {
+
+template <typename W>
+void set_bits(W& word, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1u) {
+      word[bit / 32] |= mask;
+    } else {
+      word[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename W>
+uint32_t get_bits(const W& word, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    value |= ((word[bit / 32] >> (bit % 32)) & 1u) << b;
+  }
+  return value;
+}
+
+// ============================================================================
+// Reference decoding
+// ============================================================================
+
+int sat127(int v) { return v > 127 ? 127 : (v < -127 ? -127 : v); }
+
+int f_node(int a, int b) {
+  int m = std::min(std::abs(a), std::abs(b));
+  return ((a < 0) != (b < 0)) ? -m : m;
+}
+
+std::vector<int> encode(const std::vector<int>& u, int start, int size) {
+  std::vector<int> x(u.begin() + start, u.begin() + start + size);
+  for (int h = 1; h < size; h *= 2) {
+    for (int i = 0; i < size; i++) {
+      if ((i & h) == 0) x[i] ^= x[i + h];
+    }
+  }
+  return x;
+}
+
+std::vector<int> leaf_llrs(const std::vector<int>& y, const std::vector<int>& u, int n, int m,
+                           int s) {
+  int N = 1 << n;
+  int M = 1 << m;
+  std::vector<int> vec = y;
+  for (int lvl = 1; lvl <= n - m; lvl++) {
+    int S = N >> lvl;
+    int j = (s * M) >> (n - lvl);
+    std::vector<int> child(S);
+    if ((j & 1) == 0) {
+      for (int i = 0; i < S; i++) child[i] = f_node(vec[i], vec[i + S]);
+    } else {
+      std::vector<int> beta = encode(u, (j - 1) * S, S);
+      for (int i = 0; i < S; i++) {
+        int v = beta[i] ? vec[i + S] - vec[i] : vec[i + S] + vec[i];
+        child[i] = (lvl >= 2) ? sat127(v) : v;
+      }
+    }
+    vec.swap(child);
+  }
+  return vec;
+}
+
+int symbol_cost(const std::vector<int>& lambda, int m, int h) {
+  int M = 1 << m;
+  std::vector<int> u(M);
+  for (int j = 0; j < M; j++) u[j] = (h >> j) & 1;
+  std::vector<int> x = encode(u, 0, M);
+  int cost = 0;
+  for (int k = 0; k < M; k++) {
+    if (x[k] != (lambda[k] < 0 ? 1 : 0)) cost += std::abs(lambda[k]);
+  }
+  return cost;
+}
+
+// Single-path symbol decoding: the least (cost, hypothesis) among valid ones
+std::vector<int> decode_single(const std::vector<int>& y, const std::vector<int>& frozen, int n,
+                               int m, long* offset) {
+  int N = 1 << n;
+  int M = 1 << m;
+  std::vector<int> u(N, 0);
+  long total = 0;
+  for (int s = 0; s < (N >> m); s++) {
+    std::vector<int> lambda = leaf_llrs(y, u, n, m, s);
+    int best = -1, best_cost = 0;
+    for (int h = 0; h < (1 << M); h++) {
+      bool valid = true;
+      for (int j = 0; j < M; j++) valid = valid && !(frozen[s * M + j] && ((h >> j) & 1));
+      if (!valid) continue;
+      int c = symbol_cost(lambda, m, h);
+      if (best < 0 || c < best_cost) {
+        best = h;
+        best_cost = c;
+      }
+    }
+    for (int j = 0; j < M; j++) u[s * M + j] = (best >> j) & 1;
+    total += best_cost;
+  }
+  *offset = std::min(total, 1048575L);
+  return u;
+}
+
+std::vector<int> polar_frozen(int n, int k, std::mt19937_64& rng, bool random_set) {
+  int N = 1 << n;
+  std::vector<int> order(N);
+  for (int i = 0; i < N; i++) order[i] = i;
+  if (random_set) {
+    std::shuffle(order.begin(), order.end(), rng);
+  } else {
+    std::vector<double> z(1, 0.5);
+    for (int level = 0; level < n; level++) {
+      std::vector<double> next(z.size() * 2);
+      for (size_t i = 0; i < z.size(); i++) {
+        next[2 * i] = 2 * z[i] - z[i] * z[i];
+        next[2 * i + 1] = z[i] * z[i];
+      }
+      z.swap(next);
+    }
+    std::sort(order.begin(), order.end(), [&](int a, int b) { return z[a] < z[b]; });
+  }
+  std::vector<int> frozen(N, 1);
+  for (int i = 0; i < k; i++) frozen[order[i]] = 0;
+  return frozen;
+}
+
+// ============================================================================
+// Candidates
+// ============================================================================
+
+struct Candidate {
+  int n, l, m, q, k, tag;
+  bool noisy;
+  std::vector<int> frozen;
+  std::vector<int> u;
+  std::vector<int> y;
+  std::vector<int> payload;
+  long offset = 0;
+  long et_threshold = 0;
+  bool expect_et = false;
+};
+
+Candidate make_candidate(std::mt19937_64& rng, int n, int l, int m, int tag, bool noisy) {
+  Candidate c;
+  c.n = n;
+  c.l = l;
+  c.m = m;
+  c.q = 1 + rng() % (1 << (1 << m));
+  int N = 1 << n;
+  c.k = 1 + rng() % N;
+  c.tag = tag;
+  c.noisy = noisy;
+  c.frozen = polar_frozen(n, c.k, rng, rng() % 2);
+  c.u.assign(N, 0);
+  for (int i = 0; i < N; i++) {
+    if (!c.frozen[i]) c.u[i] = rng() % 2;
+  }
+  std::vector<int> x = encode(c.u, 0, N);
+  c.y.resize(N);
+  int amplitude = 4 + rng() % 28;
+  for (int i = 0; i < N; i++) {
+    int v = x[i] ? -amplitude : amplitude;
+    if (noisy) v += int(rng() % 41) - 20;
+    c.y[i] = std::max(-31, std::min(31, noisy ? v : (x[i] ? -31 : 31)));
+  }
+  std::vector<int> decided = c.u;
+  if (noisy) decided = decode_single(c.y, c.frozen, n, m, &c.offset);
+  for (int i = 0; i < N; i++) {
+    if (!c.frozen[i]) c.payload.push_back(decided[i]);
+  }
+  // The offset only grows at L = 1, so a threshold below the final offset
+  // always ends the candidate early
+  if (noisy && c.offset >= 2 && rng() % 3 == 0) {
+    c.et_threshold = 1 + rng() % (c.offset - 1);
+    c.expect_et = true;
+  }
+  return c;
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed), top_(new Vcore_int_top) {}
+
+  int failures() const { return failures_; }
+  void set_ready_always(bool on) { ready_always_ = on; }
+
+  void run(const std::vector<Candidate>& list) {
+    top_->clk_i = 0;
+    top_->rst_ni = 0;
+    clear();
+    top_->res_ready_i = 0;
+    top_->et_threshold_i = 0;
+    for (int i = 0; i < 4; i++) tick();
+    top_->rst_ni = 1;
+    tick();
+
+    size_t presented = 0;
+    size_t checked = 0;
+    int table_beat = 0;
+    bool token_up = false;
+    int pcms_left = -1, pcms_base = 0, pcms_delay = 0;
+    std::vector<int> pcms_y;
+    std::vector<uint32_t> beats;
+    std::vector<int> cycles(list.size(), 0);
+    size_t ended = 0;
+    uint64_t limit = 4000000;
+
+    while (checked < list.size()) {
+      if (cycle_ > limit) {
+        fail("watchdog expired");
+        return;
+      }
+      clear();
+
+      // frozen table of the next candidate, then its tokens
+      if (presented < list.size() && !token_up) {
+        const Candidate& c = list[presented];
+        top_->ftab_wr_valid_i = 1;
+        top_->ftab_wr_half_i = presented % 2;
+        top_->ftab_wr_addr_i = table_beat;
+        for (int b = 0; b < 128; b++) {
+          int i = table_beat * 128 + b;
+          int bit = i < (1 << c.n) ? c.frozen[i] : 1;
+          set_bits(top_->ftab_wr_data_i, b, 1, bit);
+        }
+      }
+      if (presented < list.size() && token_up) {
+        const Candidate& c = list[presented];
+        top_->bank_valid_i = 1;
+        top_->table_valid_i = 1;
+        top_->bank_id_i = presented % 2;
+        top_->table_half_i = presented % 2;
+        top_->table_loaded_i = 1;
+        top_->n_log2_i = c.n;
+        top_->l_log2_i = c.l;
+        top_->m_log2_i = c.m;
+        top_->q_i = c.q;
+        top_->k_i = c.k;
+        top_->tag_i = c.tag;
+        top_->index_i = presented % 64;
+        top_->et_threshold_i = c.et_threshold;
+      }
+      if (pcms_left > 0 && pcms_delay == 0) {
+        top_->l1_wr_valid_i = 1;
+        top_->l1_wr_base_i = pcms_base;
+        int half = pcms_y.size() / 2;
+        for (int p = 0; p < 16; p++) {
+          int a = pcms_y[pcms_base + p];
+          int b = pcms_y[pcms_base + p + half];
+          set_bits(top_->l1_wr_f_i, p * 7, 7, uint32_t(f_node(a, b)) & 0x7f);
+          set_bits(top_->l1_wr_g0_i, p * 7, 7, uint32_t(b + a) & 0x7f);
+          set_bits(top_->l1_wr_g1_i, p * 7, 7, uint32_t(b - a) & 0x7f);
+        }
+      }
+      if (pcms_left == 0 && pcms_delay == 0) top_->pcms_done_i = 1;
+      top_->res_ready_i = ready_always_ || (rng_() % 3) != 0;
+
+      top_->clk_i = 0;
+      top_->eval();
+
+      if (presented < list.size() && !token_up) {
+        if (++table_beat == 8) {
+          table_beat = 0;
+          token_up = true;
+        }
+      } else if (token_up && top_->bank_ready_o) {
+        if (!top_->table_ready_o) fail("tokens popped apart");
+        token_up = false;
+        presented++;
+      }
+      if (top_->pcms_start_o) {
+        const Candidate& c = list[presented - (token_up ? 0 : 1)];
+        pcms_left = (1 << top_->pcms_start_n_log2_o) / 32;
+        pcms_base = 0;
+        pcms_delay = 1;
+        pcms_y = c.y;
+      } else if (pcms_delay > 0) {
+        pcms_delay--;
+      } else if (pcms_left > 0) {
+        pcms_left--;
+        pcms_base += 16;
+        if (pcms_left == 0) pcms_delay = 2;
+      } else if (pcms_left == 0) {
+        pcms_left = -1;
+      }
+      if (top_->end_valid_o) {
+        int want = list[ended < list.size() ? ended : 0].expect_et ? 1 : 0;
+        if (top_->end_kind_o != want) fail("end kind " + std::to_string(top_->end_kind_o));
+        if (ended < cycles.size()) cycles[ended] = top_->cycles_o;
+        ended++;
+      }
+      if (top_->res_valid_o && top_->res_ready_i) {
+        if (top_->res_record_o) beats.clear();
+        for (int w = 0; w < 4; w++) beats.push_back(top_->res_data_o[w]);
+        if (top_->res_last_o) {
+          check(list[checked], beats, cycles[checked]);
+          checked++;
+        }
+      }
+
+      top_->clk_i = 1;
+      top_->eval();
+      cycle_++;
+    }
+  }
+
+ private:
+  void clear() {
+    top_->crc_len_i = 0;
+    top_->crc_poly_i = 0;
+    top_->crc_init_i = 0;
+    top_->id_i = 0;
+    top_->bank_valid_i = 0;
+    top_->table_valid_i = 0;
+    top_->abort_valid_i = 0;
+    top_->ftab_wr_valid_i = 0;
+    top_->pcms_done_i = 0;
+    top_->l1_wr_valid_i = 0;
+  }
+
+  void tick() {
+    top_->clk_i = 0;
+    top_->eval();
+    top_->clk_i = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  void fail(const std::string& what) {
+    if (failures_ < 20) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    failures_++;
+  }
+
+  void check(const Candidate& c, const std::vector<uint32_t>& beats, int cycles) {
+    auto rec = [&](int lsb, int width) { return get_bits(beats, lsb, width); };
+    int status = rec(0, 4);
+    int tag = rec(4, 8);
+    int payload_bits = rec(18, 11);
+    int best_pm = rec(35, 12);
+    long offset = rec(47, 20);
+    std::string where = "N=" + std::to_string(1 << c.n) + " L=" + std::to_string(1 << c.l) +
+                        " M=" + std::to_string(1 << c.m) + " q=" + std::to_string(c.q) +
+                        " K=" + std::to_string(c.k) + (c.noisy ? " noisy" : " clean");
+    bool ok = true;
+    if (c.expect_et) {
+      int early = rec(30, 1);
+      if (status != 2 || !early || tag != c.tag || payload_bits != 0 || beats.size() != 4) {
+        fail(where + ": early-termination record status " + std::to_string(status));
+        ok = false;
+      }
+      if (printed_++ < 40 || !ok) {
+        std::printf("  %-44s %6d cycles %s (early termination)\n", where.c_str(), cycles,
+                    ok ? "ok" : "FAIL");
+      }
+      return;
+    }
+    if (status != 0 || tag != c.tag || payload_bits != c.k) {
+      fail(where + ": record status " + std::to_string(status) + " tag " + std::to_string(tag) +
+           " bits " + std::to_string(payload_bits));
+      ok = false;
+    }
+    if (best_pm != 0 || (c.noisy && offset != c.offset) || (!c.noisy && offset != 0)) {
+      fail(where + ": best pm " + std::to_string(best_pm) + " offset " + std::to_string(offset) +
+           " expected " + std::to_string(c.offset));
+      ok = false;
+    }
+    int errors = 0;
+    for (int i = 0; i < c.k && ok; i++) {
+      int got = get_bits(beats, 128 + i, 1);
+      errors += got != c.payload[i];
+    }
+    if (errors) {
+      fail(where + ": " + std::to_string(errors) + " payload bit errors");
+      ok = false;
+    }
+    if (printed_++ < 40 || !ok) {
+      std::printf("  %-44s %6d cycles %s\n", where.c_str(), cycles, ok ? "ok" : "FAIL");
+    }
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vcore_int_top> top_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  int printed_ = 0;
+  bool ready_always_ = false;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int count = 40;
+  bool perf = false;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
+    if (arg.rfind("--count=", 0) == 0) count = std::stoi(arg.substr(8));
+    if (arg == "--perf") perf = true;
+  }
+  std::printf("core integration: seed %llu\n", (unsigned long long)seed);
+  std::mt19937_64 rng(seed);
+  std::vector<Candidate> list;
+  int tag = 0;
+  for (int m = 0; m <= 2; m++) {
+    for (int n : {5, 7, 10}) list.push_back(make_candidate(rng, n, 0, m, tag++, true));
+  }
+  for (int m = 0; m <= 2; m++) {
+    for (int l = 1; l <= 3; l++) list.push_back(make_candidate(rng, 5 + rng() % 6, l, m, tag++, false));
+  }
+  for (int i = 0; i < count; i++) {
+    int l = rng() % 4;
+    list.push_back(make_candidate(rng, 5 + rng() % 6, l, rng() % 3, tag++ % 256, l == 0));
+  }
+  if (perf) {
+    // Budget workloads: cycles from candidate start to candidate end
+    list.clear();
+    struct Shape {
+      int n, l, m, q, k;
+    };
+    for (Shape sh : {Shape{10, 2, 2, 4, 480}, Shape{9, 3, 2, 8, 140}, Shape{8, 3, 2, 8, 80},
+                     Shape{10, 0, 0, 1, 512}}) {
+      Candidate c = make_candidate(rng, sh.n, sh.l, sh.m, tag++, false);
+      c.q = sh.q;
+      c.k = sh.k;
+      c.frozen = polar_frozen(sh.n, sh.k, rng, false);
+      c.u.assign(1 << sh.n, 0);
+      c.payload.clear();
+      for (int i = 0; i < (1 << sh.n); i++) {
+        if (!c.frozen[i]) {
+          c.u[i] = rng() % 2;
+          c.payload.push_back(c.u[i]);
+        }
+      }
+      std::vector<int> x = encode(c.u, 0, 1 << sh.n);
+      for (int i = 0; i < (1 << sh.n); i++) c.y[i] = x[i] ? -31 : 31;
+      list.push_back(c);
+    }
+  }
+  Bench bench(seed ^ 0x77);
+  bench.set_ready_always(perf);
+  bench.run(list);
+  std::printf("core integration: %zu candidates, %d failures\n%s\n", list.size(), bench.failures(),
+              bench.failures() == 0 ? "PASS" : "FAIL");
+  return bench.failures() == 0 ? 0 : 1;
+}

@@ -1,0 +1,434 @@
+// ============================================================================
+// core_int_top.sv : decode core with its real units under test
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module core_int_top
+  import cfy_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // candidate tokens
+    input  logic                  bank_valid_i,
+    output logic                  bank_ready_o,
+    input  logic                  bank_id_i,
+    input  logic                  table_valid_i,
+    output logic                  table_ready_o,
+    input  logic                  table_half_i,
+    input  logic                  table_loaded_i,
+    input  logic [  N_LOG2_W-1:0] n_log2_i,
+    input  logic [  L_LOG2_W-1:0] l_log2_i,
+    input  logic [  M_LOG2_W-1:0] m_log2_i,
+    input  logic [       Q_W-1:0] q_i,
+    input  logic [       K_W-1:0] k_i,
+    input  logic [ CRC_LEN_W-1:0] crc_len_i,
+    input  logic [     CRC_W-1:0] crc_poly_i,
+    input  logic [     CRC_W-1:0] crc_init_i,
+    input  logic [      ID_W-1:0] id_i,
+    input  logic [  OFFSET_W-1:0] et_threshold_i,
+    input  logic [     TAG_W-1:0] tag_i,
+    input  logic [CAND_IDX_W-1:0] index_i,
+    output logic                  table_release_o,
+    output logic                  table_release_half_o,
+    input  logic                  abort_valid_i,
+    input  logic [     TAG_W-1:0] abort_tag_i,
+
+    // frozen-set table writes
+    input logic                  ftab_wr_valid_i,
+    input logic                  ftab_wr_half_i,
+    input logic [           2:0] ftab_wr_addr_i,
+    input logic [AXI_DATA_W-1:0] ftab_wr_data_i,
+
+    // pre-computation stand-in
+    output logic                            pcms_start_o,
+    output logic                            pcms_start_bank_o,
+    output logic [  N_LOG2_W-1:0]           pcms_start_n_log2_o,
+    input  logic                            pcms_done_i,
+    input  logic                            l1_wr_valid_i,
+    input  logic [     POS_W-2:0]           l1_wr_base_i,
+    input  logic [PCMS_PAIRS-1:0][L1_W-1:0] l1_wr_f_i,
+    input  logic [PCMS_PAIRS-1:0][L1_W-1:0] l1_wr_g0_i,
+    input  logic [PCMS_PAIRS-1:0][L1_W-1:0] l1_wr_g1_i,
+
+    // results
+    output logic                  res_valid_o,
+    input  logic                  res_ready_i,
+    output logic [AXI_DATA_W-1:0] res_data_o,
+    output logic                  res_record_o,
+    output logic                  res_last_o,
+    output logic                  end_valid_o,
+    output logic [           1:0] end_kind_o,
+    output logic [          23:0] cycles_o
+);
+
+  // ==========================================================================
+  // Boundary packing
+  // ==========================================================================
+
+  bank_token_t                   bank;
+  table_token_t                  table_token;
+  l1_write_t                     l1_wr;
+  result_beat_t                  res_beat;
+  logic                          bank_valid;
+  logic                          bank_ready;
+  logic                          table_valid;
+  logic                          table_ready;
+  logic                          table_release;
+  logic                          table_release_half;
+  logic                          abort_valid;
+  logic         [     TAG_W-1:0] abort_tag;
+  logic                          pcms_start;
+  logic                          pcms_start_bank;
+  logic         [  N_LOG2_W-1:0] pcms_start_n_log2;
+  logic                          pcms_done;
+  logic                          l1_wr_valid;
+  logic                          ftab_wr_valid;
+  logic                          ftab_wr_half;
+  logic         [           2:0] ftab_wr_addr;
+  logic         [AXI_DATA_W-1:0] ftab_wr_data;
+  logic                          res_valid;
+  logic                          res_ready;
+
+  always_comb begin
+    bank                       = '0;
+    bank.bank                  = bank_id_i;
+    bank.cand.status           = CST_CRC_PASS;
+    bank.cand.n_log2           = n_log2_i;
+    bank.cand.k                = k_i;
+    bank.cand.id               = id_i;
+    bank.cand.tag              = tag_i;
+    bank.cand.index            = index_i;
+    bank.cand.job.l_log2       = l_log2_i;
+    bank.cand.job.m_log2       = m_log2_i;
+    bank.cand.job.q            = q_i;
+    bank.cand.job.crc_len      = crc_len_i;
+    bank.cand.job.crc_poly     = crc_poly_i;
+    bank.cand.job.crc_init     = crc_init_i;
+    bank.cand.job.et_threshold = et_threshold_i;
+    table_token                = '0;
+    table_token.half           = table_half_i;
+    table_token.loaded         = table_loaded_i;
+    table_token.status         = CST_CRC_PASS;
+    l1_wr.base                 = l1_wr_base_i;
+    l1_wr.f                    = l1_wr_f_i;
+    l1_wr.g0                   = l1_wr_g0_i;
+    l1_wr.g1                   = l1_wr_g1_i;
+  end
+
+  assign bank_valid           = bank_valid_i;
+  assign bank_ready_o         = bank_ready;
+  assign table_valid          = table_valid_i;
+  assign table_ready_o        = table_ready;
+  assign table_release_o      = table_release;
+  assign table_release_half_o = table_release_half;
+  assign abort_valid          = abort_valid_i;
+  assign abort_tag            = abort_tag_i;
+  assign pcms_start_o         = pcms_start;
+  assign pcms_start_bank_o    = pcms_start_bank;
+  assign pcms_start_n_log2_o  = pcms_start_n_log2;
+  assign pcms_done            = pcms_done_i;
+  assign l1_wr_valid          = l1_wr_valid_i;
+  assign ftab_wr_valid        = ftab_wr_valid_i;
+  assign ftab_wr_half         = ftab_wr_half_i;
+  assign ftab_wr_addr         = ftab_wr_addr_i;
+  assign ftab_wr_data         = ftab_wr_data_i;
+  assign res_valid_o          = res_valid;
+  assign res_ready            = res_ready_i;
+  assign res_data_o           = res_beat.data;
+  assign res_record_o         = res_beat.record;
+  assign res_last_o           = res_beat.last;
+
+  // ==========================================================================
+  // Decode core wiring, as in cfy_top
+  // ==========================================================================
+
+  // decode core control
+  logic                                                 cand_start;
+  core_cfg_t                                            core_cfg;
+  logic                                                 path_ready;
+  logic                                                 sym_req_valid;
+  logic         [   SYM_W-1:0]                          sym_req_symbol;
+  logic         [    MMAX-1:0]                          sym_frozen;
+  logic                                                 sym_all_frozen;
+  logic                                                 psum_req_valid;
+  logic         [ LEVEL_W-1:0]                          psum_req_level;
+  logic         [   POS_W-1:0]                          psum_req_base;
+  logic         [   LANES-1:0]                          psum_lanes;
+  logic                                                 level_written;
+  logic         [ LEVEL_W-1:0]                          level_written_level;
+  logic         [    LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr;
+  logic                                                 frozen_valid;
+  logic         [   SYM_W-1:0]                          frozen_symbol;
+
+  // seq, mpu and lmem
+  logic                                                 op_valid;
+  logic                                                 op_func;
+  logic                                                 op_leaf;
+  sym_info_t                                            op_info;
+  logic                                                 op_group_en;
+  logic         [         1:0]                          op_group;
+  logic                                                 op_l1;
+  logic                                                 op_l1_right;
+  logic                                                 op_l1_hi16;
+  logic         [         3:0]                          op_l1_lo_row;
+  logic         [         3:0]                          op_l1_hi_row;
+  logic         [ LEVEL_W-1:0]                          op_rd_level;
+  logic         [         4:0]                          op_rd_lo_row;
+  logic         [         4:0]                          op_rd_hi_row;
+  logic                                                 op_fold;
+  logic         [         2:0]                          op_fold_log2;
+  logic                                                 op_beta_hi_direct;
+  logic                                                 op_wr;
+  logic                                                 op_wr_bank;
+  logic         [         4:0]                          op_wr_row;
+  logic                                                 psum_cap_lo;
+  logic                                                 psum_cap_hi;
+  logic                                                 op_beta_local;
+  msg_t         [   LANES-1:0]                          pu_out;
+  msg_t         [   LANES-1:0]                          opnd_a;
+  msg_t         [   LANES-1:0]                          opnd_b;
+  logic         [   LANES-1:0]                          opnd_beta;
+
+  // costs, screening and pruning
+  logic                                                 cost_valid;
+  cost_t        [    LMAX-1:0][HYP_MAX-1:0]             cost;
+  sym_info_t                                            cost_info;
+  logic         [    LMAX-1:0][ SLOT_W-1:0]             slot_of_pos;
+  logic                                                 surv_valid;
+  survivor_t    [    LMAX-1:0]                          surv;
+  sym_info_t                                            surv_info;
+  pm_t          [    LMAX-1:0]                          pm;
+  logic         [OFFSET_W-1:0]                          offset;
+
+  // candidate end, selection and early termination
+  logic                                                 end_valid;
+  end_kind_e                                            end_kind;
+  cand_status_e                                         end_status;
+  logic                                                 early_term;
+  logic                                                 sel_valid;
+  logic         [  SLOT_W-1:0]                          sel_position;
+  logic                                                 sel_pass;
+
+  // screening to pruning
+  logic                                                 scr_valid;
+  cost_t        [    LMAX-1:0][HYP_MAX-1:0]             scr_cost;
+  logic         [    LMAX-1:0][HYP_MAX-1:0]             scr_hyp_valid;
+  sym_info_t                                            scr_info;
+  logic         [    LMAX-1:0]                          pos_active;
+
+
+  cfy_seq u_seq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bank_valid_i         (bank_valid),
+      .bank_ready_o         (bank_ready),
+      .bank_i               (bank),
+      .table_valid_i        (table_valid),
+      .table_ready_o        (table_ready),
+      .table_i              (table_token),
+      .table_release_o      (table_release),
+      .table_release_half_o (table_release_half),
+      .abort_valid_i        (abort_valid),
+      .abort_tag_i          (abort_tag),
+      .pcms_start_o         (pcms_start),
+      .pcms_start_bank_o    (pcms_start_bank),
+      .pcms_start_n_log2_o  (pcms_start_n_log2),
+      .pcms_done_i          (pcms_done),
+      .cand_start_o         (cand_start),
+      .core_cfg_o           (core_cfg),
+      .path_ready_i         (path_ready),
+      .sym_req_valid_o      (sym_req_valid),
+      .sym_req_symbol_o     (sym_req_symbol),
+      .sym_frozen_i         (sym_frozen),
+      .sym_all_frozen_i     (sym_all_frozen),
+      .psum_req_valid_o     (psum_req_valid),
+      .psum_req_level_o     (psum_req_level),
+      .psum_req_base_o      (psum_req_base),
+      .psum_lanes_i         (psum_lanes),
+      .level_written_o      (level_written),
+      .level_written_level_o(level_written_level),
+      .frozen_valid_o       (frozen_valid),
+      .frozen_symbol_o      (frozen_symbol),
+      .surv_valid_i         (surv_valid),
+      .surv_i               (surv),
+      .surv_info_i          (surv_info),
+      .early_term_i         (early_term),
+      .end_valid_o          (end_valid),
+      .end_kind_o           (end_kind),
+      .end_status_o         (end_status),
+      .op_valid_o           (op_valid),
+      .op_func_o            (op_func),
+      .op_leaf_o            (op_leaf),
+      .op_info_o            (op_info),
+      .op_group_en_o        (op_group_en),
+      .op_group_o           (op_group),
+      .op_l1_o              (op_l1),
+      .op_l1_right_o        (op_l1_right),
+      .op_l1_hi16_o         (op_l1_hi16),
+      .op_l1_lo_row_o       (op_l1_lo_row),
+      .op_l1_hi_row_o       (op_l1_hi_row),
+      .op_rd_level_o        (op_rd_level),
+      .op_rd_lo_row_o       (op_rd_lo_row),
+      .op_rd_hi_row_o       (op_rd_hi_row),
+      .op_fold_o            (op_fold),
+      .op_fold_log2_o       (op_fold_log2),
+      .op_beta_hi_direct_o  (op_beta_hi_direct),
+      .op_wr_o              (op_wr),
+      .op_wr_bank_o         (op_wr_bank),
+      .op_wr_row_o          (op_wr_row),
+      .psum_cap_lo_o        (psum_cap_lo),
+      .psum_cap_hi_o        (psum_cap_hi),
+      .op_beta_local_o      (op_beta_local)
+  );
+
+  cfy_lmem u_lmem (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (core_cfg),
+      .l1_wr_valid_i      (l1_wr_valid),
+      .l1_wr_i            (l1_wr),
+      .rd_ptr_i           (rd_ptr),
+      .psum_lanes_i       (psum_lanes),
+      .surv_valid_i       (surv_valid),
+      .surv_i             (surv),
+      .surv_info_i        (surv_info),
+      .slot_of_pos_i      (slot_of_pos),
+      .op_valid_i         (op_valid),
+      .op_l1_i            (op_l1),
+      .op_l1_right_i      (op_l1_right),
+      .op_l1_hi16_i       (op_l1_hi16),
+      .op_l1_lo_row_i     (op_l1_lo_row),
+      .op_l1_hi_row_i     (op_l1_hi_row),
+      .op_rd_level_i      (op_rd_level),
+      .op_rd_lo_row_i     (op_rd_lo_row),
+      .op_rd_hi_row_i     (op_rd_hi_row),
+      .op_fold_i          (op_fold),
+      .op_fold_log2_i     (op_fold_log2),
+      .op_beta_hi_direct_i(op_beta_hi_direct),
+      .op_wr_i            (op_wr),
+      .op_wr_bank_i       (op_wr_bank),
+      .op_wr_row_i        (op_wr_row),
+      .psum_cap_lo_i      (psum_cap_lo),
+      .psum_cap_hi_i      (psum_cap_hi),
+      .op_beta_local_i    (op_beta_local),
+      .pu_out_i           (pu_out),
+      .opnd_a_o           (opnd_a),
+      .opnd_b_o           (opnd_b),
+      .opnd_beta_o        (opnd_beta)
+  );
+
+  cfy_mpu u_mpu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (core_cfg),
+      .op_valid_i   (op_valid),
+      .op_func_i    (op_func),
+      .op_leaf_i    (op_leaf),
+      .op_info_i    (op_info),
+      .op_group_en_i(op_group_en),
+      .op_group_i   (op_group),
+      .opnd_a_i     (opnd_a),
+      .opnd_b_i     (opnd_b),
+      .opnd_beta_i  (opnd_beta),
+      .pu_out_o     (pu_out),
+      .cost_valid_o (cost_valid),
+      .cost_o       (cost),
+      .cost_info_o  (cost_info)
+  );
+
+  cfy_mask u_mask (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cand_start_i    (cand_start),
+      .cfg_i           (core_cfg),
+      .ftab_wr_valid_i (ftab_wr_valid),
+      .ftab_wr_half_i  (ftab_wr_half),
+      .ftab_wr_addr_i  (ftab_wr_addr),
+      .ftab_wr_data_i  (ftab_wr_data),
+      .sym_req_valid_i (sym_req_valid),
+      .sym_req_symbol_i(sym_req_symbol),
+      .sym_frozen_o    (sym_frozen),
+      .sym_all_frozen_o(sym_all_frozen),
+      .cost_valid_i    (cost_valid),
+      .cost_i          (cost),
+      .cost_info_i     (cost_info),
+      .slot_of_pos_i   (slot_of_pos),
+      .pos_active_i    (pos_active),
+      .scr_valid_o     (scr_valid),
+      .scr_cost_o      (scr_cost),
+      .scr_hyp_valid_o (scr_hyp_valid),
+      .scr_info_o      (scr_info)
+  );
+
+  cfy_lpn u_lpn (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cand_start_i   (cand_start),
+      .cfg_i          (core_cfg),
+      .scr_valid_i    (scr_valid),
+      .scr_cost_i     (scr_cost),
+      .scr_hyp_valid_i(scr_hyp_valid),
+      .scr_info_i     (scr_info),
+      .pos_active_o   (pos_active),
+      .surv_valid_o   (surv_valid),
+      .surv_o         (surv),
+      .surv_info_o    (surv_info),
+      .pm_o           (pm),
+      .offset_o       (offset)
+  );
+
+  cfy_path u_path (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cand_start_i         (cand_start),
+      .cfg_i                (core_cfg),
+      .path_ready_o         (path_ready),
+      .surv_valid_i         (surv_valid),
+      .surv_i               (surv),
+      .surv_info_i          (surv_info),
+      .pm_i                 (pm),
+      .offset_i             (offset),
+      .frozen_valid_i       (frozen_valid),
+      .frozen_symbol_i      (frozen_symbol),
+      .level_written_i      (level_written),
+      .level_written_level_i(level_written_level),
+      .psum_req_valid_i     (psum_req_valid),
+      .psum_req_level_i     (psum_req_level),
+      .psum_req_base_i      (psum_req_base),
+      .psum_lanes_o         (psum_lanes),
+      .slot_of_pos_o        (slot_of_pos),
+      .rd_ptr_o             (rd_ptr),
+      .sel_valid_i          (sel_valid),
+      .sel_position_i       (sel_position),
+      .sel_pass_i           (sel_pass),
+      .end_valid_i          (end_valid),
+      .end_kind_i           (end_kind),
+      .end_status_i         (end_status),
+      .res_valid_o          (res_valid),
+      .res_ready_i          (res_ready),
+      .res_o                (res_beat)
+  );
+
+  cfy_crc u_crc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_start_i  (cand_start),
+      .cfg_i         (core_cfg),
+      .surv_valid_i  (surv_valid),
+      .surv_i        (surv),
+      .surv_info_i   (surv_info),
+      .pm_i          (pm),
+      .offset_i      (offset),
+      .early_term_o  (early_term),
+      .sel_valid_o   (sel_valid),
+      .sel_position_o(sel_position),
+      .sel_pass_o    (sel_pass)
+  );
+
+  assign end_valid_o = end_valid;
+  assign end_kind_o  = end_kind;
+  assign cycles_o    = u_seq.cycles_q;
+
+endmodule

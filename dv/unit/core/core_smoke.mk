@@ -1,0 +1,31 @@
+# ============================================================================
+# core_smoke.mk : build and run the decode-core smoke test
+# ============================================================================
+
+ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD     ?= $(ROOT)/build/core_d1/smoke
+SEED      ?= 1
+COUNT     ?= 60
+
+RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
+       $(ROOT)/rtl/common/cfy_lane_ram.sv \
+       $(ROOT)/rtl/common/cfy_ram_1r1w.sv \
+       $(ROOT)/rtl/core/cfy_pu.sv \
+       $(ROOT)/rtl/core/cfy_mpu.sv \
+       $(ROOT)/rtl/core/cfy_l1_store.sv \
+       $(ROOT)/rtl/core/cfy_lmem.sv \
+       $(ROOT)/rtl/core/cfy_seq_sched.sv \
+       $(ROOT)/rtl/core/cfy_seq.sv \
+       $(ROOT)/dv/unit/core/core_smoke_top.sv
+
+.PHONY: run build
+
+run: build
+	$(BUILD)/Vcore_smoke_top --seed=$(SEED) --count=$(COUNT) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+build: $(BUILD)/Vcore_smoke_top
+
+$(BUILD)/Vcore_smoke_top: $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp
+	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_smoke_top \
+	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp

@@ -1,0 +1,752 @@
+// ============================================================================
+// core_smoke_tb.cpp : decode-core datapath check against direct SC
+// ============================================================================
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcore_smoke_top.h"
+#include "verilated.h"
+
+namespace {
+
+// ============================================================================
+// Bit access on wide ports
+// ============================================================================
+
+template <typename W>
+void set_bits(W& word, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1u) {
+      word[bit / 32] |= mask;
+    } else {
+      word[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename W>
+uint32_t get_bits(const W& word, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    value |= ((word[bit / 32] >> (bit % 32)) & 1u) << b;
+  }
+  return value;
+}
+
+// ============================================================================
+// Reference arithmetic
+// ============================================================================
+
+constexpr int kLmax = 8;
+constexpr int kLevels = 11;
+constexpr int kLanes = 128;
+
+int sat127(int v) { return v > 127 ? 127 : (v < -127 ? -127 : v); }
+
+int f_node(int a, int b) {
+  int m = std::min(std::abs(a), std::abs(b));
+  return ((a < 0) != (b < 0)) ? -m : m;
+}
+
+std::vector<int> encode(const std::vector<int>& u, int start, int size) {
+  std::vector<int> x(u.begin() + start, u.begin() + start + size);
+  for (int h = 1; h < size; h *= 2) {
+    for (int i = 0; i < size; i++) {
+      if ((i & h) == 0) x[i] ^= x[i + h];
+    }
+  }
+  return x;
+}
+
+// Leaf messages of symbol s along a path with decided bits u
+std::vector<int> leaf_llrs(const std::vector<int>& y, const std::vector<int>& u, int n, int m,
+                           int s) {
+  int N = 1 << n;
+  int M = 1 << m;
+  std::vector<int> vec = y;
+  for (int lvl = 1; lvl <= n - m; lvl++) {
+    int S = N >> lvl;
+    int j = (s * M) >> (n - lvl);
+    std::vector<int> child(S);
+    if ((j & 1) == 0) {
+      for (int i = 0; i < S; i++) child[i] = f_node(vec[i], vec[i + S]);
+    } else {
+      std::vector<int> beta = encode(u, (j - 1) * S, S);
+      for (int i = 0; i < S; i++) {
+        int v = beta[i] ? vec[i + S] - vec[i] : vec[i + S] + vec[i];
+        child[i] = (lvl >= 2) ? sat127(v) : v;
+      }
+    }
+    vec.swap(child);
+  }
+  return vec;
+}
+
+int symbol_cost(const std::vector<int>& lambda, int m, int h) {
+  int M = 1 << m;
+  std::vector<int> u(M);
+  for (int j = 0; j < M; j++) u[j] = (h >> j) & 1;
+  std::vector<int> x = encode(u, 0, M);
+  int cost = 0;
+  for (int k = 0; k < M; k++) {
+    int hard = lambda[k] < 0 ? 1 : 0;
+    if (x[k] != hard) cost += std::abs(lambda[k]);
+  }
+  return cost;
+}
+
+// ============================================================================
+// Candidate description
+// ============================================================================
+
+enum class Event { kNone, kAbort, kEarlyTerm, kReset };
+
+struct Candidate {
+  int n = 5;
+  int l = 0;
+  int m = 0;
+  int tag = 0;
+  int table_status = 0;
+  int bank_status = 0;
+  bool table_loaded = true;
+  Event event = Event::kNone;
+  int event_symbol = 0;
+  std::vector<int> y;
+  std::vector<int> frozen;
+};
+
+struct Survivor {
+  int active;
+  int source;
+  int hyp;
+};
+
+struct PendingSurv {
+  uint64_t cycle;
+  int symbol;
+  bool all_frozen;
+  bool last;
+  std::vector<Survivor> surv;
+  bool early_term;
+};
+
+// ============================================================================
+// Testbench
+// ============================================================================
+
+class Bench {
+ public:
+  Bench(uint64_t seed) : rng_(seed), top_(new Vcore_smoke_top) {}
+
+  // Fixed cost-to-survivor latency and no path stalls, for cycle counts
+  void set_timing(int latency) { fixed_latency_ = latency; }
+
+  int failures() const { return failures_; }
+
+  void reset() {
+    top_->clk_i = 0;
+    top_->rst_ni = 0;
+    clear_inputs();
+    for (int i = 0; i < 4; i++) tick_raw();
+    top_->rst_ni = 1;
+    tick_raw();
+  }
+
+  bool run(const Candidate& cand, int* cycles_out, int* end_kind_out) {
+    cand_ = cand;
+    N_ = 1 << cand.n;
+    L_ = 1 << cand.l;
+    M_ = 1 << cand.m;
+    nsym_ = N_ >> cand.m;
+    W_ = kLanes / L_;
+    setup_path();
+    bool bank_sent = false;
+    bool table_sent = false;
+    bool started = false;
+    bool ended = false;
+    int frozen_pulses = 0;
+    int cost_count = 0;
+    std::deque<PendingSurv> lpn_queue;
+    uint64_t last_emit = 0;
+    bool psum_pending = false;
+    int psum_level = 0;
+    int psum_base = 0;
+    bool sym_pending = false;
+    int sym_symbol = 0;
+    uint64_t limit = cycle_ + 200000;
+
+    bool reset_now = false;
+    while (!ended) {
+      if (reset_now) {
+        // Reset in mid-decode: every model returns to idle with the design
+        top_->rst_ni = 0;
+        clear_inputs();
+        for (int i = 0; i < 3; i++) tick_raw();
+        top_->rst_ni = 1;
+        tick_raw();
+        events_.clear();
+        pcms_left = -1;
+        *cycles_out = 0;
+        *end_kind_out = -1;
+        return failures_ == 0;
+      }
+      if (cycle_ > limit) {
+        fail("watchdog expired");
+        return false;
+      }
+      apply_events();
+
+      // ------------------------------------------------------------ inputs
+      clear_inputs();
+      top_->bank_valid_i = !bank_sent;
+      top_->table_valid_i = !table_sent;
+      top_->bank_id_i = cand.tag & 1;
+      top_->bank_status_i = cand.bank_status;
+      top_->table_half_i = (cand.tag >> 1) & 1;
+      top_->table_loaded_i = cand.table_loaded;
+      top_->table_status_i = cand.table_status;
+      top_->n_log2_i = cand.n;
+      top_->l_log2_i = cand.l;
+      top_->m_log2_i = cand.m;
+      top_->tag_i = cand.tag;
+      top_->path_ready_i = fixed_latency_ > 0 || (rng_() % 4) != 0;
+
+      if (pcms_left > 0 && pcms_delay == 0) {
+        top_->l1_wr_valid_i = 1;
+        top_->l1_wr_base_i = pcms_base;
+        for (int p = 0; p < 16; p++) {
+          int i = pcms_base + p;
+          int a = pcms_y[i];
+          int b = pcms_y[i + pcms_y.size() / 2];
+          set_bits(top_->l1_wr_f_i, p * 7, 7, uint32_t(f_node(a, b)) & 0x7f);
+          set_bits(top_->l1_wr_g0_i, p * 7, 7, uint32_t(b + a) & 0x7f);
+          set_bits(top_->l1_wr_g1_i, p * 7, 7, uint32_t(b - a) & 0x7f);
+        }
+      }
+      if (pcms_left == 0 && pcms_delay == 0) top_->pcms_done_i = 1;
+
+      if (sym_pending) {
+        int frozen = 0;
+        for (int j = 0; j < M_; j++) frozen |= cand.frozen[sym_symbol * M_ + j] << j;
+        top_->sym_frozen_i = frozen;
+        top_->sym_all_frozen_i = (frozen == (1 << M_) - 1);
+      }
+      if (psum_pending) drive_psum(psum_level, psum_base);
+      drive_rd_ptr();
+
+      PendingSurv* emit = nullptr;
+      if (!lpn_queue.empty() && lpn_queue.front().cycle <= cycle_) {
+        emit = &lpn_queue.front();
+        if (emit->surv.empty()) choose_survivors(emit);
+        top_->surv_valid_i = 1;
+        uint32_t active = 0, source = 0, hyp = 0;
+        for (int p = 0; p < kLmax; p++) {
+          active |= uint32_t(emit->surv[p].active) << p;
+          source |= uint32_t(emit->surv[p].source) << (3 * p);
+          hyp |= uint32_t(emit->surv[p].hyp) << (4 * p);
+        }
+        top_->surv_active_i = active;
+        top_->surv_source_i = source;
+        top_->surv_hyp_i = hyp;
+        top_->surv_symbol_i = emit->symbol;
+        top_->surv_all_frozen_i = emit->all_frozen;
+        top_->surv_last_i = emit->last;
+        top_->early_term_i = emit->early_term;
+      }
+      if (cand.event == Event::kAbort && started && abort_symbol_reached_) {
+        top_->abort_valid_i = 1;
+        top_->abort_tag_i = cand.tag;
+      }
+
+      // --------------------------------------------------------- evaluate
+      top_->clk_i = 0;
+      top_->eval();
+
+      if (top_->bank_ready_o) bank_sent = true;
+      if (top_->table_ready_o) table_sent = true;
+      if (top_->pcms_start_o) {
+        if (top_->pcms_start_n_log2_o != cand.n) fail("pcms size");
+        pcms_left = N_ / 32;
+        pcms_base = 0;
+        pcms_y = cand.y;
+        pcms_delay = 2;
+      } else if (pcms_delay > 0) {
+        pcms_delay--;
+      } else if (pcms_left > 0) {
+        pcms_left--;
+        pcms_base += 16;
+        if (pcms_left == 0) pcms_delay = 3;
+      } else if (pcms_left == 0) {
+        pcms_left = -1;
+      }
+
+      if (top_->cand_start_o) {
+        if (!top_->path_ready_i) fail("start without path ready");
+        if (top_->cfg_n_log2_o != cand.n || top_->cfg_l_log2_o != cand.l ||
+            top_->cfg_m_log2_o != cand.m || top_->cfg_tag_o != cand.tag) {
+          fail("core configuration");
+        }
+        started = true;
+      }
+      sym_pending = top_->sym_req_valid_o;
+      sym_symbol = top_->sym_req_symbol_o;
+      psum_pending = top_->psum_req_valid_o;
+      if (psum_pending && (top_->psum_req_base_o % 16) != 0) fail("unaligned partial-sum base");
+      psum_level = top_->psum_req_level_o;
+      psum_base = top_->psum_req_base_o;
+      if (top_->level_written_o) {
+        int lvl = top_->level_written_level_o;
+        schedule(1, [this, lvl]() {
+          for (int s = 0; s < kLmax; s++) rd_ptr_[s][lvl] = s;
+        });
+      }
+      if (top_->frozen_valid_o) {
+        int s = top_->frozen_symbol_o;
+        frozen_pulses++;
+        if (!all_frozen(s)) fail("frozen pulse on symbol " + std::to_string(s));
+        schedule(2, [this]() { decided_ += M_; });
+      }
+      if (top_->cost_valid_o) {
+        int s = top_->cost_symbol_o;
+        if (s != cost_count) fail("cost order");
+        cost_count++;
+        if (cand.event == Event::kAbort && s >= cand.event_symbol) abort_symbol_reached_ = true;
+        if (cand.event == Event::kReset && s >= cand.event_symbol) reset_now = true;
+        check_costs(s);
+        PendingSurv ps;
+        ps.symbol = s;
+        ps.all_frozen = top_->cost_all_frozen_o;
+        ps.last = top_->cost_last_o;
+        if (ps.all_frozen != all_frozen(s)) fail("all-frozen flag");
+        if (ps.last != (s == nsym_ - 1)) fail("last flag");
+        ps.early_term = cand.event == Event::kEarlyTerm && s == cand.event_symbol;
+        uint64_t at = cycle_ + (fixed_latency_ > 0 ? fixed_latency_ : 2 + rng_() % 5);
+        if (at <= last_emit) at = last_emit + 1;
+        last_emit = at;
+        ps.cycle = at;
+        lpn_queue.push_back(ps);
+      }
+      if (emit) {
+        if (!emit->all_frozen) {
+          PendingSurv copy = *emit;
+          schedule(2, [this, copy]() { apply_survivors(copy); });
+        }
+        lpn_queue.pop_front();
+      }
+      if (top_->end_valid_o) {
+        ended = true;
+        *cycles_out = top_->cycles_o;
+        *end_kind_out = top_->end_kind_o;
+        check_end(cost_count, frozen_pulses);
+      }
+
+      // ------------------------------------------------------------ clock
+      top_->clk_i = 1;
+      top_->eval();
+      cycle_++;
+    }
+    // Let late survivors of a stopped candidate drain
+    for (int i = 0; i < 4; i++) {
+      clear_inputs();
+      tick_raw();
+    }
+    return failures_ == 0;
+  }
+
+ private:
+  void clear_inputs() {
+    top_->bank_valid_i = 0;
+    top_->table_valid_i = 0;
+    top_->abort_valid_i = 0;
+    top_->pcms_done_i = 0;
+    top_->l1_wr_valid_i = 0;
+    top_->sym_frozen_i = 0;
+    top_->sym_all_frozen_i = 0;
+    top_->surv_valid_i = 0;
+    top_->surv_all_frozen_i = 0;
+    top_->surv_last_i = 0;
+    top_->early_term_i = 0;
+    top_->path_ready_i = 1;
+    for (int w = 0; w < 4; w++) top_->psum_lanes_i[w] = 0;
+  }
+
+  void tick_raw() {
+    top_->clk_i = 0;
+    top_->eval();
+    top_->clk_i = 1;
+    top_->eval();
+    cycle_++;
+  }
+
+  void fail(const std::string& what) {
+    if (failures_ < 20) {
+      std::printf("FAIL cycle %llu N=%d L=%d M=%d: %s\n", (unsigned long long)cycle_, N_, L_, M_,
+                  what.c_str());
+    }
+    failures_++;
+  }
+
+  bool all_frozen(int s) const {
+    for (int j = 0; j < M_; j++) {
+      if (!cand_.frozen[s * M_ + j]) return false;
+    }
+    return true;
+  }
+
+  // ---------------------------------------------------------------- path model
+  void setup_path() {
+    active_ = 1;
+    decided_ = 0;
+    abort_symbol_reached_ = false;
+    events_.clear();
+    for (int p = 0; p < kLmax; p++) {
+      slot_of_pos_[p] = p;
+      u_[p].assign(N_, 0);
+    }
+    for (int s = 0; s < kLmax; s++) {
+      for (int l = 0; l < kLevels; l++) rd_ptr_[s][l] = s;
+    }
+  }
+
+  void schedule(int delay, std::function<void()> fn) {
+    events_.push_back({cycle_ + delay, std::move(fn)});
+  }
+
+  void apply_events() {
+    for (size_t i = 0; i < events_.size();) {
+      if (events_[i].first <= cycle_) {
+        events_[i].second();
+        events_.erase(events_.begin() + i);
+      } else {
+        i++;
+      }
+    }
+  }
+
+  int pos_of_slot(int slot) const {
+    for (int p = 0; p < active_; p++) {
+      if (slot_of_pos_[p] == slot) return p;
+    }
+    return -1;
+  }
+
+  void drive_psum(int level, int base) {
+    int S = N_ >> level;
+    int done = decided_ / S;
+    int left = (done & 1) ? done - 1 : done - 2;
+    for (int slot = 0; slot < L_; slot++) {
+      int p = pos_of_slot(slot);
+      if (p < 0 || left < 0) continue;
+      std::vector<int> beta = encode(u_[p], left * S, S);
+      for (int i = 0; i < W_; i++) {
+        int e = base + i;
+        int bit = (e < S) ? beta[e] : 0;
+        set_bits(top_->psum_lanes_i, slot * W_ + i, 1, bit);
+      }
+    }
+  }
+
+  void drive_rd_ptr() {
+    uint32_t table = 0;
+    for (int p = 0; p < kLmax; p++) table |= uint32_t(slot_of_pos_[p]) << (3 * p);
+    top_->slot_of_pos_i = table;
+    for (int s = 0; s < kLmax; s++) {
+      for (int l = 0; l < kLevels; l++) {
+        set_bits(top_->rd_ptr_i, (s * kLevels + l) * 3, 3, rd_ptr_[s][l]);
+      }
+    }
+  }
+
+  void choose_survivors(PendingSurv* ps) {
+    ps->surv.assign(kLmax, {0, 0, 0});
+    if (ps->all_frozen) {
+      for (int p = 0; p < kLmax; p++) ps->surv[p] = {p < active_ ? 1 : 0, p, 0};
+      return;
+    }
+    int frozen = 0;
+    for (int j = 0; j < M_; j++) frozen |= cand_.frozen[ps->symbol * M_ + j] << j;
+    std::vector<std::pair<int, int>> pool;
+    for (int p = 0; p < active_; p++) {
+      for (int h = 0; h < M_ * 0 + (1 << M_); h++) {
+        if ((h & frozen) == 0) pool.push_back({p, h});
+      }
+    }
+    std::shuffle(pool.begin(), pool.end(), rng_);
+    int count = std::min<int>(L_, pool.size());
+    if (count > 1 && rng_() % 4 == 0) count = 1 + rng_() % count;
+    for (int i = 0; i < count; i++) ps->surv[i] = {1, pool[i].first, pool[i].second};
+  }
+
+  void apply_survivors(const PendingSurv& ps) {
+    int old_slot[kLmax];
+    std::vector<int> old_u[kLmax];
+    for (int p = 0; p < kLmax; p++) {
+      old_slot[p] = slot_of_pos_[p];
+      old_u[p] = u_[p];
+    }
+    int old_ptr[kLmax][kLevels];
+    for (int s = 0; s < kLmax; s++) {
+      for (int l = 0; l < kLevels; l++) old_ptr[s][l] = rd_ptr_[s][l];
+    }
+    bool kept[kLmax] = {};
+    bool slot_used[kLmax] = {};
+    int new_slot[kLmax];
+    int count = 0;
+    for (int i = 0; i < kLmax; i++) {
+      new_slot[i] = -1;
+      if (!ps.surv[i].active) continue;
+      count++;
+      int src = ps.surv[i].source;
+      if (!kept[src]) {
+        kept[src] = true;
+        new_slot[i] = old_slot[src];
+        slot_used[old_slot[src]] = true;
+      }
+    }
+    for (int i = 0; i < kLmax; i++) {
+      if (!ps.surv[i].active || new_slot[i] >= 0) continue;
+      for (int s = 0; s < L_; s++) {
+        if (!slot_used[s]) {
+          slot_used[s] = true;
+          new_slot[i] = s;
+          break;
+        }
+      }
+      int src_slot = old_slot[ps.surv[i].source];
+      for (int l = 0; l < kLevels; l++) rd_ptr_[new_slot[i]][l] = old_ptr[src_slot][l];
+    }
+    for (int i = 0; i < kLmax; i++) {
+      if (new_slot[i] < 0) {
+        for (int s = 0; s < kLmax; s++) {
+          if (!slot_used[s]) {
+            slot_used[s] = true;
+            new_slot[i] = s;
+            break;
+          }
+        }
+      }
+      slot_of_pos_[i] = new_slot[i];
+      if (ps.surv[i].active) {
+        u_[i] = old_u[ps.surv[i].source];
+        for (int j = 0; j < M_; j++) u_[i][ps.symbol * M_ + j] = (ps.surv[i].hyp >> j) & 1;
+      }
+    }
+    active_ = count;
+    decided_ += M_;
+  }
+
+  void check_costs(int s) {
+    for (int p = 0; p < active_; p++) {
+      int slot = slot_of_pos_[p];
+      std::vector<int> lambda = leaf_llrs(cand_.y, u_[p], cand_.n, cand_.m, s);
+      for (int h = 0; h < (1 << M_); h++) {
+        if (all_frozen(s) && h != 0) continue;
+        int want = symbol_cost(lambda, cand_.m, h);
+        int got = get_bits(top_->cost_o, (slot * 16 + h) * 9, 9);
+        if (want != got) {
+          fail("symbol " + std::to_string(s) + " position " + std::to_string(p) + " slot " +
+               std::to_string(slot) + " hyp " + std::to_string(h) + ": cost " +
+               std::to_string(got) + " expected " + std::to_string(want));
+          return;
+        }
+      }
+    }
+    checked_costs_++;
+  }
+
+  void check_end(int cost_count, int frozen_pulses) {
+    int kind = top_->end_kind_o;
+    bool skipped = cand_.table_status != 0 || cand_.bank_status != 0;
+    if (skipped) {
+      int want_status = cand_.table_status != 0 ? cand_.table_status : cand_.bank_status;
+      if (kind != 3 || top_->end_status_o != want_status) fail("skip end");
+      if (cost_count != 0) fail("skipped candidate decoded");
+      return;
+    }
+    if (cand_.event == Event::kEarlyTerm) {
+      if (kind != 1) fail("expected early-termination end, got " + std::to_string(kind));
+      return;
+    }
+    if (cand_.event == Event::kAbort) {
+      if (kind != 2) fail("expected aborted end, got " + std::to_string(kind));
+      return;
+    }
+    if (kind != 0) fail("expected decoded end, got " + std::to_string(kind));
+    if (cost_count != nsym_) fail("symbol count");
+    int frozen_symbols = 0;
+    for (int s = 0; s < nsym_; s++) frozen_symbols += all_frozen(s);
+    if (frozen_pulses != frozen_symbols) fail("frozen pulse count");
+  }
+
+ public:
+  uint64_t checked_costs_ = 0;
+
+ private:
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vcore_smoke_top> top_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  Candidate cand_;
+  int N_ = 32, L_ = 1, M_ = 1, nsym_ = 32, W_ = 128;
+  int active_ = 1;
+  int decided_ = 0;
+  bool abort_symbol_reached_ = false;
+  int slot_of_pos_[kLmax];
+  std::vector<int> u_[kLmax];
+  int rd_ptr_[kLmax][kLevels];
+  std::vector<std::pair<uint64_t, std::function<void()>>> events_;
+  int fixed_latency_ = 0;
+  int pcms_left = -1;
+  int pcms_base = 0;
+  int pcms_delay = 0;
+  std::vector<int> pcms_y;
+};
+
+Candidate make_candidate(std::mt19937_64& rng, int n, int l, int m, int tag) {
+  Candidate c;
+  c.n = n;
+  c.l = l;
+  c.m = m;
+  c.tag = tag;
+  int N = 1 << n;
+  c.y.resize(N);
+  int spread = 1 + rng() % 31;
+  for (int i = 0; i < N; i++) {
+    int v = int(rng() % (2 * spread + 1)) - spread;
+    c.y[i] = std::max(-31, std::min(31, v));
+  }
+  c.frozen.resize(N);
+  int density = 20 + rng() % 60;
+  for (int i = 0; i < N; i++) c.frozen[i] = (int(rng() % 100) < density) ? 1 : 0;
+  return c;
+}
+
+// Frozen set from Bhattacharyya parameters, the K most reliable indices kept
+std::vector<int> polar_frozen(int n, int k) {
+  int N = 1 << n;
+  std::vector<double> z(1, 0.5);
+  for (int level = 0; level < n; level++) {
+    std::vector<double> next(z.size() * 2);
+    for (size_t i = 0; i < z.size(); i++) {
+      next[2 * i] = 2 * z[i] - z[i] * z[i];
+      next[2 * i + 1] = z[i] * z[i];
+    }
+    z.swap(next);
+  }
+  std::vector<int> order(N);
+  for (int i = 0; i < N; i++) order[i] = i;
+  std::sort(order.begin(), order.end(), [&](int a, int b) { return z[a] < z[b]; });
+  std::vector<int> frozen(N, 1);
+  for (int i = 0; i < k; i++) frozen[order[i]] = 0;
+  return frozen;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int count = 60;
+  int perf_latency = 0;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
+    if (arg.rfind("--count=", 0) == 0) count = std::stoi(arg.substr(8));
+    if (arg.rfind("--perf=", 0) == 0) perf_latency = std::stoi(arg.substr(7));
+  }
+  if (perf_latency > 0) {
+    // Cycle counts of the budget workloads with a fixed pruning latency
+    std::mt19937_64 prng(seed);
+    Bench perf(seed);
+    perf.set_timing(perf_latency);
+    perf.reset();
+    struct Shape {
+      int n, l, m, k;
+    };
+    int failures = 0;
+    for (Shape sh : {Shape{10, 2, 2, 480}, Shape{9, 3, 2, 140}, Shape{8, 3, 2, 80},
+                     Shape{7, 3, 2, 40}, Shape{10, 0, 0, 512}}) {
+      Candidate c = make_candidate(prng, sh.n, sh.l, sh.m, 1);
+      c.frozen = polar_frozen(sh.n, sh.k);
+      int frozen_symbols = 0;
+      for (int s = 0; s < ((1 << sh.n) >> sh.m); s++) {
+        bool all = true;
+        for (int j = 0; j < (1 << sh.m); j++) all = all && c.frozen[(s << sh.m) + j];
+        frozen_symbols += all;
+      }
+      int cycles = 0, kind = 0;
+      bool ok = perf.run(c, &cycles, &kind);
+      failures += !ok;
+      std::printf("  perf N=%4d K=%3d L=%d M=%d latency %d: %d symbols (%d all-frozen), %d cycles "
+                  "from start to end %s\n",
+                  1 << sh.n, sh.k, 1 << sh.l, 1 << sh.m, perf_latency, (1 << sh.n) >> sh.m,
+                  frozen_symbols, cycles, ok ? "ok" : "FAIL");
+    }
+    std::printf(failures == 0 ? "PASS\n" : "FAIL\n");
+    return failures == 0 ? 0 : 1;
+  }
+  std::printf("core smoke: seed %llu, %d random candidates\n", (unsigned long long)seed, count);
+  std::mt19937_64 rng(seed);
+  Bench bench(seed ^ 0x5eedULL);
+  bench.reset();
+
+  // Directed first: M=1, L=1, N=32, then every L and M at N=32 and N=1024
+  std::vector<Candidate> list;
+  int tag = 0;
+  list.push_back(make_candidate(rng, 5, 0, 0, tag++));
+  for (int m = 0; m <= 2; m++) {
+    for (int l = 0; l <= 3; l++) {
+      for (int n : {5, 6, 7, 10}) list.push_back(make_candidate(rng, n, l, m, tag++));
+    }
+  }
+  for (int i = 0; i < count; i++) {
+    Candidate c = make_candidate(rng, 5 + rng() % 6, rng() % 4, rng() % 3, tag++ % 256);
+    int kind = rng() % 10;
+    if (kind == 0) c.table_status = 3;
+    if (kind == 1) c.bank_status = 5;
+    if (kind == 2) {
+      c.event = Event::kAbort;
+      c.event_symbol = rng() % ((1 << c.n) >> c.m);
+    }
+    if (kind == 3) {
+      c.event = Event::kEarlyTerm;
+      c.event_symbol = rng() % ((1 << c.n) >> c.m);
+    }
+    if (kind == 4) c.table_loaded = false;
+    if (kind == 5) {
+      c.event = Event::kReset;
+      c.event_symbol = rng() % ((1 << c.n) >> c.m);
+    }
+    list.push_back(c);
+  }
+
+  int index = 0;
+  for (const Candidate& c : list) {
+    int cycles = 0;
+    int kind = 0;
+    bool ok = bench.run(c, &cycles, &kind);
+    if (index < 49 || !ok || c.event != Event::kNone) {
+      std::printf("  cand %3d N=%4d L=%d M=%d event %d/%d status %d/%d end %d cycles %6d %s\n", index,
+                  1 << c.n, 1 << c.l, 1 << c.m, int(c.event), c.event_symbol, c.table_status,
+                  c.bank_status, kind, cycles, ok ? "ok" : "FAIL");
+    }
+    index++;
+    if (!ok) break;
+  }
+  std::printf("core smoke: %llu symbol cost checks, %d failures\n",
+              (unsigned long long)bench.checked_costs_, bench.failures());
+  std::printf(bench.failures() == 0 ? "PASS\n" : "FAIL\n");
+  return bench.failures() == 0 ? 0 : 1;
+}

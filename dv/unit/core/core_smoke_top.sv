@@ -1,0 +1,292 @@
+// ============================================================================
+// core_smoke_top.sv : sequencer, processing units and memories under test
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module core_smoke_top
+  import cfy_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // candidate tokens
+    input  logic                bank_valid_i,
+    output logic                bank_ready_o,
+    input  logic                bank_id_i,
+    input  logic [         3:0] bank_status_i,
+    input  logic                table_valid_i,
+    output logic                table_ready_o,
+    input  logic                table_half_i,
+    input  logic                table_loaded_i,
+    input  logic [         3:0] table_status_i,
+    input  logic [N_LOG2_W-1:0] n_log2_i,
+    input  logic [L_LOG2_W-1:0] l_log2_i,
+    input  logic [M_LOG2_W-1:0] m_log2_i,
+    input  logic [   TAG_W-1:0] tag_i,
+    input  logic [OFFSET_W-1:0] et_threshold_i,
+    output logic                table_release_o,
+    output logic                table_release_half_o,
+    input  logic                abort_valid_i,
+    input  logic [   TAG_W-1:0] abort_tag_i,
+
+    // pre-computation stand-in
+    output logic                            pcms_start_o,
+    output logic                            pcms_start_bank_o,
+    output logic [  N_LOG2_W-1:0]           pcms_start_n_log2_o,
+    input  logic                            pcms_done_i,
+    input  logic                            l1_wr_valid_i,
+    input  logic [     POS_W-2:0]           l1_wr_base_i,
+    input  logic [PCMS_PAIRS-1:0][L1_W-1:0] l1_wr_f_i,
+    input  logic [PCMS_PAIRS-1:0][L1_W-1:0] l1_wr_g0_i,
+    input  logic [PCMS_PAIRS-1:0][L1_W-1:0] l1_wr_g1_i,
+
+    // path, mask and pruning stand-ins
+    output logic                                         cand_start_o,
+    output logic [N_LOG2_W-1:0]                          cfg_n_log2_o,
+    output logic [L_LOG2_W-1:0]                          cfg_l_log2_o,
+    output logic [M_LOG2_W-1:0]                          cfg_m_log2_o,
+    output logic [   TAG_W-1:0]                          cfg_tag_o,
+    input  logic                                         path_ready_i,
+    output logic                                         sym_req_valid_o,
+    output logic [   SYM_W-1:0]                          sym_req_symbol_o,
+    input  logic [    MMAX-1:0]                          sym_frozen_i,
+    input  logic                                         sym_all_frozen_i,
+    output logic                                         psum_req_valid_o,
+    output logic [ LEVEL_W-1:0]                          psum_req_level_o,
+    output logic [   POS_W-1:0]                          psum_req_base_o,
+    input  logic [   LANES-1:0]                          psum_lanes_i,
+    output logic                                         level_written_o,
+    output logic [ LEVEL_W-1:0]                          level_written_level_o,
+    input  logic [    LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr_i,
+    input  logic [    LMAX-1:0][ SLOT_W-1:0]             slot_of_pos_i,
+    output logic                                         frozen_valid_o,
+    output logic [   SYM_W-1:0]                          frozen_symbol_o,
+    output logic                                         cost_valid_o,
+    output logic [    LMAX-1:0][HYP_MAX-1:0][COST_W-1:0] cost_o,
+    output logic [   SYM_W-1:0]                          cost_symbol_o,
+    output logic [    MMAX-1:0]                          cost_frozen_o,
+    output logic                                         cost_all_frozen_o,
+    output logic                                         cost_last_o,
+    input  logic                                         surv_valid_i,
+    input  logic [    LMAX-1:0]                          surv_active_i,
+    input  logic [    LMAX-1:0][ SLOT_W-1:0]             surv_source_i,
+    input  logic [    LMAX-1:0][  HYP_W-1:0]             surv_hyp_i,
+    input  logic [   SYM_W-1:0]                          surv_symbol_i,
+    input  logic                                         surv_all_frozen_i,
+    input  logic                                         surv_last_i,
+    input  logic                                         early_term_i,
+    output logic                                         end_valid_o,
+    output logic [         1:0]                          end_kind_o,
+    output logic [         3:0]                          end_status_o,
+    output logic [        23:0]                          cycles_o
+);
+
+  // ==========================================================================
+  // Token and survivor packing
+  // ==========================================================================
+
+  bank_token_t                          bank;
+  table_token_t                         table_token;
+  l1_write_t                            l1_wr;
+  survivor_t    [LMAX-1:0]              surv;
+  sym_info_t                            surv_info;
+  core_cfg_t                            core_cfg;
+  cost_t        [LMAX-1:0][HYP_MAX-1:0] cost;
+  sym_info_t                            cost_info;
+  end_kind_e                            end_kind;
+  cand_status_e                         end_status;
+
+  always_comb begin
+    bank                       = '0;
+    bank.bank                  = bank_id_i;
+    bank.cand.status           = cand_status_e'(bank_status_i);
+    bank.cand.n_log2           = n_log2_i;
+    bank.cand.job.l_log2       = l_log2_i;
+    bank.cand.job.m_log2       = m_log2_i;
+    bank.cand.job.et_threshold = et_threshold_i;
+    bank.cand.tag              = tag_i;
+    table_token                = '0;
+    table_token.half           = table_half_i;
+    table_token.loaded         = table_loaded_i;
+    table_token.status         = cand_status_e'(table_status_i);
+    l1_wr.base                 = l1_wr_base_i;
+    l1_wr.f                    = l1_wr_f_i;
+    l1_wr.g0                   = l1_wr_g0_i;
+    l1_wr.g1                   = l1_wr_g1_i;
+    for (int p = 0; p < LMAX; p++) begin
+      surv[p].active = surv_active_i[p];
+      surv[p].source = surv_source_i[p];
+      surv[p].hyp    = surv_hyp_i[p];
+    end
+    surv_info            = '0;
+    surv_info.symbol     = surv_symbol_i;
+    surv_info.all_frozen = surv_all_frozen_i;
+    surv_info.last       = surv_last_i;
+  end
+
+  assign cfg_n_log2_o      = core_cfg.n_log2;
+  assign cfg_l_log2_o      = core_cfg.l_log2;
+  assign cfg_m_log2_o      = core_cfg.m_log2;
+  assign cfg_tag_o         = core_cfg.tag;
+  assign cost_o            = cost;
+  assign cost_symbol_o     = cost_info.symbol;
+  assign cost_frozen_o     = cost_info.frozen;
+  assign cost_all_frozen_o = cost_info.all_frozen;
+  assign cost_last_o       = cost_info.last;
+  assign end_kind_o        = end_kind;
+  assign end_status_o      = end_status;
+  assign cycles_o          = u_seq.cycles_q;
+
+  // ==========================================================================
+  // Units under test
+  // ==========================================================================
+
+  logic                    op_valid;
+  logic                    op_func;
+  logic                    op_leaf;
+  sym_info_t               op_info;
+  logic                    op_group_en;
+  logic      [        1:0] op_group;
+  logic                    op_l1;
+  logic                    op_l1_right;
+  logic                    op_l1_hi16;
+  logic      [        3:0] op_l1_lo_row;
+  logic      [        3:0] op_l1_hi_row;
+  logic      [LEVEL_W-1:0] op_rd_level;
+  logic      [        4:0] op_rd_lo_row;
+  logic      [        4:0] op_rd_hi_row;
+  logic                    op_fold;
+  logic      [        2:0] op_fold_log2;
+  logic                    op_beta_hi_direct;
+  logic                    op_wr;
+  logic                    op_wr_bank;
+  logic      [        4:0] op_wr_row;
+  logic                    psum_cap_lo;
+  logic                    psum_cap_hi;
+  logic                    op_beta_local;
+  msg_t      [  LANES-1:0] pu_out;
+  msg_t      [  LANES-1:0] opnd_a;
+  msg_t      [  LANES-1:0] opnd_b;
+  logic      [  LANES-1:0] opnd_beta;
+
+  cfy_seq u_seq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .bank_valid_i         (bank_valid_i),
+      .bank_ready_o         (bank_ready_o),
+      .bank_i               (bank),
+      .table_valid_i        (table_valid_i),
+      .table_ready_o        (table_ready_o),
+      .table_i              (table_token),
+      .table_release_o      (table_release_o),
+      .table_release_half_o (table_release_half_o),
+      .abort_valid_i        (abort_valid_i),
+      .abort_tag_i          (abort_tag_i),
+      .pcms_start_o         (pcms_start_o),
+      .pcms_start_bank_o    (pcms_start_bank_o),
+      .pcms_start_n_log2_o  (pcms_start_n_log2_o),
+      .pcms_done_i          (pcms_done_i),
+      .cand_start_o         (cand_start_o),
+      .core_cfg_o           (core_cfg),
+      .path_ready_i         (path_ready_i),
+      .sym_req_valid_o      (sym_req_valid_o),
+      .sym_req_symbol_o     (sym_req_symbol_o),
+      .sym_frozen_i         (sym_frozen_i),
+      .sym_all_frozen_i     (sym_all_frozen_i),
+      .psum_req_valid_o     (psum_req_valid_o),
+      .psum_req_level_o     (psum_req_level_o),
+      .psum_req_base_o      (psum_req_base_o),
+      .psum_lanes_i         (psum_lanes_i),
+      .level_written_o      (level_written_o),
+      .level_written_level_o(level_written_level_o),
+      .frozen_valid_o       (frozen_valid_o),
+      .frozen_symbol_o      (frozen_symbol_o),
+      .surv_valid_i         (surv_valid_i),
+      .surv_i               (surv),
+      .surv_info_i          (surv_info),
+      .early_term_i         (early_term_i),
+      .end_valid_o          (end_valid_o),
+      .end_kind_o           (end_kind),
+      .end_status_o         (end_status),
+      .op_valid_o           (op_valid),
+      .op_func_o            (op_func),
+      .op_leaf_o            (op_leaf),
+      .op_info_o            (op_info),
+      .op_group_en_o        (op_group_en),
+      .op_group_o           (op_group),
+      .op_l1_o              (op_l1),
+      .op_l1_right_o        (op_l1_right),
+      .op_l1_hi16_o         (op_l1_hi16),
+      .op_l1_lo_row_o       (op_l1_lo_row),
+      .op_l1_hi_row_o       (op_l1_hi_row),
+      .op_rd_level_o        (op_rd_level),
+      .op_rd_lo_row_o       (op_rd_lo_row),
+      .op_rd_hi_row_o       (op_rd_hi_row),
+      .op_fold_o            (op_fold),
+      .op_fold_log2_o       (op_fold_log2),
+      .op_beta_hi_direct_o  (op_beta_hi_direct),
+      .op_wr_o              (op_wr),
+      .op_wr_bank_o         (op_wr_bank),
+      .op_wr_row_o          (op_wr_row),
+      .psum_cap_lo_o        (psum_cap_lo),
+      .psum_cap_hi_o        (psum_cap_hi),
+      .op_beta_local_o      (op_beta_local)
+  );
+
+  cfy_lmem u_lmem (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (core_cfg),
+      .l1_wr_valid_i      (l1_wr_valid_i),
+      .l1_wr_i            (l1_wr),
+      .rd_ptr_i           (rd_ptr_i),
+      .psum_lanes_i       (psum_lanes_i),
+      .surv_valid_i       (surv_valid_i),
+      .surv_i             (surv),
+      .surv_info_i        (surv_info),
+      .slot_of_pos_i      (slot_of_pos_i),
+      .op_valid_i         (op_valid),
+      .op_l1_i            (op_l1),
+      .op_l1_right_i      (op_l1_right),
+      .op_l1_hi16_i       (op_l1_hi16),
+      .op_l1_lo_row_i     (op_l1_lo_row),
+      .op_l1_hi_row_i     (op_l1_hi_row),
+      .op_rd_level_i      (op_rd_level),
+      .op_rd_lo_row_i     (op_rd_lo_row),
+      .op_rd_hi_row_i     (op_rd_hi_row),
+      .op_fold_i          (op_fold),
+      .op_fold_log2_i     (op_fold_log2),
+      .op_beta_hi_direct_i(op_beta_hi_direct),
+      .op_wr_i            (op_wr),
+      .op_wr_bank_i       (op_wr_bank),
+      .op_wr_row_i        (op_wr_row),
+      .psum_cap_lo_i      (psum_cap_lo),
+      .psum_cap_hi_i      (psum_cap_hi),
+      .op_beta_local_i    (op_beta_local),
+      .pu_out_i           (pu_out),
+      .opnd_a_o           (opnd_a),
+      .opnd_b_o           (opnd_b),
+      .opnd_beta_o        (opnd_beta)
+  );
+
+  cfy_mpu u_mpu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (core_cfg),
+      .op_valid_i   (op_valid),
+      .op_func_i    (op_func),
+      .op_leaf_i    (op_leaf),
+      .op_info_i    (op_info),
+      .op_group_en_i(op_group_en),
+      .op_group_i   (op_group),
+      .opnd_a_i     (opnd_a),
+      .opnd_b_i     (opnd_b),
+      .opnd_beta_i  (opnd_beta),
+      .pu_out_o     (pu_out),
+      .cost_valid_o (cost_valid_o),
+      .cost_o       (cost),
+      .cost_info_o  (cost_info)
+  );
+
+endmodule

@@ -1,0 +1,441 @@
+// ============================================================================
+// cfy_lmem.sv : message memories, crossbar and operand select
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_lmem
+  import cfy_pkg::*;
+#(
+    parameter  int unsigned LL_ROWS  = 24,
+    parameter  int unsigned L1_ROWS  = 16,
+    localparam int unsigned LL_ROW_W = $clog2(LL_ROWS),
+    localparam int unsigned L1_ROW_W = $clog2(L1_ROWS)
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input core_cfg_t cfg_i,
+
+    // level-1 store writes from cfy_pcms
+    input logic      l1_wr_valid_i,
+    input l1_write_t l1_wr_i,
+
+    // read pointers and partial sums from cfy_path
+    input logic [ LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr_i,
+    input logic [LANES-1:0]                         psum_lanes_i,
+
+    // decisions, for partial sums the look-up does not give yet
+    input logic                             surv_valid_i,
+    input survivor_t [LMAX-1:0]             surv_i,
+    input sym_info_t                        surv_info_i,
+    input logic      [LMAX-1:0][SLOT_W-1:0] slot_of_pos_i,
+
+    // op issue from cfy_seq
+    input logic                op_valid_i,
+    input logic                op_l1_i,
+    input logic                op_l1_right_i,
+    input logic                op_l1_hi16_i,
+    input logic [L1_ROW_W-1:0] op_l1_lo_row_i,
+    input logic [L1_ROW_W-1:0] op_l1_hi_row_i,
+    input logic [ LEVEL_W-1:0] op_rd_level_i,
+    input logic [LL_ROW_W-1:0] op_rd_lo_row_i,
+    input logic [LL_ROW_W-1:0] op_rd_hi_row_i,
+    input logic                op_fold_i,
+    input logic [         2:0] op_fold_log2_i,
+    input logic                op_beta_hi_direct_i,
+    input logic                op_wr_i,
+    input logic                op_wr_bank_i,
+    input logic [LL_ROW_W-1:0] op_wr_row_i,
+    input logic                psum_cap_lo_i,
+    input logic                psum_cap_hi_i,
+    input logic                op_beta_local_i,
+
+    // processing units
+    input  msg_t [LANES-1:0] pu_out_i,
+    output msg_t [LANES-1:0] opnd_a_o,
+    output msg_t [LANES-1:0] opnd_b_o,
+    output logic [LANES-1:0] opnd_beta_o
+);
+
+  localparam int unsigned L1_LANES = 32;
+  localparam int unsigned ENTRY_W = 3 * L1_W;
+  localparam int unsigned ROW_BITS = LANES * MSG_W;
+
+  typedef logic [ENTRY_W-1:0] l1_entry_t;
+
+  // ==========================================================================
+  // Execute stage control
+  // ==========================================================================
+
+  logic                exec_valid_q;
+  logic                exec_l1_q;
+  logic                exec_l1_right_q;
+  logic                exec_l1_hi16_q;
+  logic [ LEVEL_W-1:0] exec_level_q;
+  logic [LL_ROW_W-1:0] exec_lo_row_q;
+  logic [LL_ROW_W-1:0] exec_hi_row_q;
+  logic                exec_fold_q;
+  logic [         2:0] exec_fold_log2_q;
+  logic                exec_beta_direct_q;
+  logic                exec_beta_local_q;
+  logic                exec_wr_q;
+  logic                exec_wr_bank_q;
+  logic [LL_ROW_W-1:0] exec_wr_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exec_valid_q       <= 1'b0;
+      exec_l1_q          <= 1'b0;
+      exec_l1_right_q    <= 1'b0;
+      exec_l1_hi16_q     <= 1'b0;
+      exec_level_q       <= '0;
+      exec_lo_row_q      <= '0;
+      exec_hi_row_q      <= '0;
+      exec_fold_q        <= 1'b0;
+      exec_fold_log2_q   <= '0;
+      exec_beta_direct_q <= 1'b0;
+      exec_beta_local_q  <= 1'b0;
+      exec_wr_q          <= 1'b0;
+      exec_wr_bank_q     <= 1'b0;
+      exec_wr_row_q      <= '0;
+    end else begin
+      exec_valid_q       <= op_valid_i;
+      exec_l1_q          <= op_l1_i;
+      exec_l1_right_q    <= op_l1_right_i;
+      exec_l1_hi16_q     <= op_l1_hi16_i;
+      exec_level_q       <= op_rd_level_i;
+      exec_lo_row_q      <= op_rd_lo_row_i;
+      exec_hi_row_q      <= op_rd_hi_row_i;
+      exec_fold_q        <= op_fold_i;
+      exec_fold_log2_q   <= op_fold_log2_i;
+      exec_beta_direct_q <= op_beta_hi_direct_i;
+      exec_beta_local_q  <= op_beta_local_i;
+      exec_wr_q          <= op_valid_i && op_wr_i;
+      exec_wr_bank_q     <= op_wr_bank_i;
+      exec_wr_row_q      <= op_wr_row_i;
+    end
+  end
+
+  // ==========================================================================
+  // Write stage and forwarding tags
+  // ==========================================================================
+
+  // The output register is written in the cycle after execute. A read issued
+  // in that cycle or the one before misses the write, so both rows are kept
+  // for forwarding.
+  logic                write_valid_q;
+  logic                write_bank_q;
+  logic [LL_ROW_W-1:0] write_row_q;
+  logic                prev_valid_q;
+  logic                prev_bank_q;
+  logic [LL_ROW_W-1:0] prev_row_q;
+  msg_t [   LANES-1:0] prev_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_bank_q  <= 1'b0;
+      write_row_q   <= '0;
+      prev_valid_q  <= 1'b0;
+      prev_bank_q   <= 1'b0;
+      prev_row_q    <= '0;
+    end else begin
+      write_valid_q <= exec_wr_q;
+      write_bank_q  <= exec_wr_bank_q;
+      write_row_q   <= exec_wr_row_q;
+      prev_valid_q  <= write_valid_q;
+      prev_bank_q   <= write_bank_q;
+      prev_row_q    <= write_row_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_q) begin
+      prev_data_q <= pu_out_i;
+    end
+  end
+
+  // ==========================================================================
+  // Lower and upper LL banks
+  // ==========================================================================
+
+  logic                re_ll;
+  logic [ROW_BITS-1:0] ram_lo_rdata;
+  logic [ROW_BITS-1:0] ram_hi_rdata;
+
+  assign re_ll = op_valid_i && !op_l1_i;
+
+  cfy_ram_1r1w #(
+      .WIDTH(ROW_BITS),
+      .DEPTH(LL_ROWS)
+  ) u_bank_lo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write_valid_q && !write_bank_q),
+      .waddr_i(write_row_q),
+      .wdata_i(pu_out_i),
+      .re_i   (re_ll),
+      .raddr_i(op_rd_lo_row_i),
+      .rdata_o(ram_lo_rdata)
+  );
+
+  cfy_ram_1r1w #(
+      .WIDTH(ROW_BITS),
+      .DEPTH(LL_ROWS)
+  ) u_bank_hi (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (write_valid_q && write_bank_q),
+      .waddr_i(write_row_q),
+      .wdata_i(pu_out_i),
+      .re_i   (re_ll && !op_fold_i),
+      .raddr_i(op_rd_hi_row_i),
+      .rdata_o(ram_hi_rdata)
+  );
+
+  // ==========================================================================
+  // Row select among banks and forwarding
+  // ==========================================================================
+
+  msg_t [LANES-1:0] lo_row;
+  msg_t [LANES-1:0] hi_row;
+  logic             fwd_lo_write;
+  logic             fwd_lo_prev;
+  logic             fwd_hi_write;
+  logic             fwd_hi_prev;
+
+  assign fwd_lo_write = write_valid_q && !write_bank_q && (write_row_q == exec_lo_row_q);
+  assign fwd_lo_prev  = prev_valid_q && !prev_bank_q && (prev_row_q == exec_lo_row_q);
+  assign fwd_hi_write = write_valid_q && write_bank_q && (write_row_q == exec_hi_row_q);
+  assign fwd_hi_prev  = prev_valid_q && prev_bank_q && (prev_row_q == exec_hi_row_q);
+
+  always_comb begin
+    if (fwd_lo_write) begin
+      lo_row = pu_out_i;
+    end else if (fwd_lo_prev) begin
+      lo_row = prev_data_q;
+    end else begin
+      lo_row = ram_lo_rdata;
+    end
+    if (fwd_hi_write) begin
+      hi_row = pu_out_i;
+    end else if (fwd_hi_prev) begin
+      hi_row = prev_data_q;
+    end else begin
+      hi_row = ram_hi_rdata;
+    end
+  end
+
+  // ==========================================================================
+  // Slice crossbar and fold
+  // ==========================================================================
+
+  logic [      2:0]             lane_shift;
+  logic [      6:0]             lane_mask;
+  logic [ LMAX-1:0][SLOT_W-1:0] level_ptr;
+  msg_t [LANES-1:0]             xbar_lo;
+  msg_t [LANES-1:0]             xbar_hi;
+  msg_t [LANES-1:0]             fold_hi;
+
+  assign lane_shift = 3'd7 - 3'(cfg_i.l_log2);
+  assign lane_mask  = 7'((8'd1 << lane_shift) - 8'd1);
+
+  for (genvar s = 0; s < LMAX; s++) begin : g_ptr
+    assign level_ptr[s] = rd_ptr_i[s][exec_level_q];
+  end
+
+  // Every source lane of lane j has the same index modulo 16, so each lane
+  // selects among eight candidates
+  for (genvar j = 0; j < LANES; j++) begin : g_xbar
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] source;
+    logic [       2:0] column;
+
+    assign slot       = SLOT_W'(7'(j) >> lane_shift);
+    assign source     = level_ptr[slot];
+    assign column     = 3'(((7'(source) << lane_shift) | (7'(j) & lane_mask)) >> 4);
+    assign xbar_lo[j] = lo_row[{column, 4'(j%16)}];
+    assign xbar_hi[j] = hi_row[{column, 4'(j%16)}];
+  end
+
+  // A node smaller than a slot keeps both halves in one row
+  for (genvar j = 0; j < LANES; j++) begin : g_fold
+    always_comb begin
+      fold_hi[j] = xbar_lo[j];
+      for (int f = 0; f < 7; f++) begin
+        if (exec_fold_log2_q == 3'(f)) begin
+          fold_hi[j] = xbar_lo[(j+(1<<f))%LANES];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Level-1 operands
+  // ==========================================================================
+
+  l1_entry_t [L1_LANES-1:0] l1_lo;
+  l1_entry_t [L1_LANES-1:0] l1_hi;
+  logic      [   LANES-1:0] beta_lo_q;
+  logic      [   LANES-1:0] beta_hi_q;
+  logic                     cap_lo_q;
+  logic                     cap_hi_q;
+  logic      [   LANES-1:0] beta_hi;
+  logic                     narrow_slot;
+
+  cfy_l1_store #(
+      .LANE_COUNT(L1_LANES),
+      .ROWS      (L1_ROWS)
+  ) u_l1 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(l1_wr_valid_i),
+      .wr_i      (l1_wr_i),
+      .re_i      (op_valid_i && op_l1_i),
+      .lo_row_i  (op_l1_lo_row_i),
+      .hi_row_i  (op_l1_hi_row_i),
+      .lo_o      (l1_lo),
+      .hi_o      (l1_hi)
+  );
+
+  // Partial sums of the level-1 node arrive ahead of the op
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_lo_q <= 1'b0;
+      cap_hi_q <= 1'b0;
+    end else begin
+      cap_lo_q <= psum_cap_lo_i;
+      cap_hi_q <= psum_cap_hi_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cap_lo_q) begin
+      beta_lo_q <= psum_lanes_i;
+    end
+    if (cap_hi_q) begin
+      beta_hi_q <= psum_lanes_i;
+    end
+  end
+
+  logic [LANES-1:0] beta_hi_raw;
+  logic             beta_hi_shift;
+
+  // At N = 32 the upper quarter's partial sums sit eight lanes up
+  assign beta_hi_raw   = exec_beta_direct_q ? psum_lanes_i : beta_hi_q;
+  assign beta_hi_shift = exec_fold_q && (exec_fold_log2_q == 3'd3);
+  assign beta_hi       = beta_hi_shift ? (beta_hi_raw >> 8) : beta_hi_raw;
+  assign narrow_slot   = (cfg_i.l_log2 == 2'd3);
+
+  msg_t [LANES-1:0] l1_a;
+  msg_t [LANES-1:0] l1_b;
+
+  for (genvar j = 0; j < LANES; j++) begin : g_l1
+    logic [4:0] index;
+    logic [4:0] index_fold;
+    l1_entry_t  entry_a;
+    l1_entry_t  entry_b;
+    l1_msg_t    value_a;
+    l1_msg_t    value_b;
+
+    assign index      = {narrow_slot ? exec_l1_hi16_q : 1'(j / 16 % 2), 4'(j % 16)};
+    assign index_fold = index + 5'(1 << exec_fold_log2_q);
+    assign entry_a    = l1_lo[index];
+    assign entry_b    = exec_fold_q ? l1_lo[index_fold] : l1_hi[index];
+
+    always_comb begin
+      if (!exec_l1_right_q) begin
+        value_a = l1_msg_t'(entry_a[2*L1_W+:L1_W]);
+        value_b = l1_msg_t'(entry_b[2*L1_W+:L1_W]);
+      end else begin
+        value_a = beta_lo_q[j] ? l1_msg_t'(entry_a[0+:L1_W]) : l1_msg_t'(entry_a[L1_W+:L1_W]);
+        value_b = beta_hi[j] ? l1_msg_t'(entry_b[0+:L1_W]) : l1_msg_t'(entry_b[L1_W+:L1_W]);
+      end
+    end
+
+    assign l1_a[j] = msg_t'(value_a);
+    assign l1_b[j] = msg_t'(value_b);
+  end
+
+  // ==========================================================================
+  // Operands
+  // ==========================================================================
+
+  for (genvar j = 0; j < LANES; j++) begin : g_opnd
+    assign opnd_a_o[j] = exec_l1_q ? l1_a[j] : xbar_lo[j];
+    assign opnd_b_o[j] = exec_l1_q ? l1_b[j] : (exec_fold_q ? fold_hi[j] : xbar_hi[j]);
+  end
+
+  // ==========================================================================
+  // Partial sums from the last decision
+  // ==========================================================================
+
+  // A leaf g right after a pruning executes when the slot table already
+  // shows the new paths but before the look-up does. Its partial sums are
+  // x = u F of the hypothesis decided for the path in each slot.
+  logic [ LMAX-1:0][HYP_W-1:0] decided_hyp_q;
+  logic [ LMAX-1:0][ MMAX-1:0] slot_x;
+  logic [LANES-1:0]            beta_local;
+
+  always_ff @(posedge clk_i) begin
+    if (surv_valid_i && !surv_info_i.all_frozen) begin
+      for (int p = 0; p < LMAX; p++) begin
+        decided_hyp_q[p] <= surv_i[p].hyp;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < LMAX; t++) begin
+      logic [HYP_W-1:0] hyp;
+      hyp = '0;
+      for (int p = 0; p < LMAX; p++) begin
+        if (slot_of_pos_i[p] == SLOT_W'(t)) begin
+          hyp = hyp | decided_hyp_q[p];
+        end
+      end
+      unique case (cfg_i.m_log2)
+        2'd0:    slot_x[t] = {3'b000, hyp[0]};
+        2'd1:    slot_x[t] = {2'b00, hyp[1], hyp[0] ^ hyp[1]};
+        default: slot_x[t] = {hyp[3], hyp[2] ^ hyp[3], hyp[1] ^ hyp[3], ^hyp};
+      endcase
+    end
+  end
+
+  for (genvar j = 0; j < LANES; j++) begin : g_beta
+    logic [SLOT_W-1:0] slot;
+    logic [       6:0] slot_lane;
+
+    assign slot          = SLOT_W'(7'(j) >> lane_shift);
+    assign slot_lane     = 7'(j) & lane_mask;
+    assign beta_local[j] = (slot_lane < 7'(MMAX)) ? slot_x[slot][slot_lane[1:0]] : 1'b0;
+  end
+
+  assign opnd_beta_o = exec_beta_local_q ? beta_local : psum_lanes_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ASSERT_KNOWN(a_op_known, {op_valid_i, op_wr_i, psum_cap_lo_i, psum_cap_hi_i})
+  `CFY_ASSERT(
+      a_rd_row_range,
+      op_valid_i && !op_l1_i |-> 32'(op_rd_lo_row_i) < LL_ROWS && 32'(op_rd_hi_row_i) < LL_ROWS)
+  `CFY_ASSERT(a_wr_row_range, op_valid_i && op_wr_i |-> 32'(op_wr_row_i) < LL_ROWS)
+  `CFY_ASSERT(
+      a_rd_level_range,
+      op_valid_i && !op_l1_i |-> op_rd_level_i >= LEVEL_W'(2) && 32'(op_rd_level_i) < LEVELS)
+  `CFY_ASSERT(a_fold_range, op_valid_i && op_fold_i && !op_l1_i |-> op_fold_log2_i < lane_shift)
+  `CFY_ASSERT_NEVER(a_l1_busy, l1_wr_valid_i && op_valid_i && op_l1_i)
+  `CFY_ASSERT_NEVER(a_two_caps, psum_cap_lo_i && psum_cap_hi_i)
+  `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write && fwd_lo_prev)
+
+  logic unused_exec;
+  assign unused_exec = ^{exec_valid_q, surv_i, surv_info_i};
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.n_log2, cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len,
+                        cfg_i.crc_poly, cfg_i.crc_init, cfg_i.id, cfg_i.et_threshold,
+                        cfg_i.table_half, cfg_i.tag, cfg_i.index, cfg_i.comb_updated};
+
+endmodule

@@ -1,0 +1,322 @@
+// ============================================================================
+// cfy_lpn.sv : list pruning network and path-metric update
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_lpn
+  import cfy_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  cand_start_i,
+    // Only the list size, symbol size and q of the configuration are used
+    // verilator lint_off UNUSEDSIGNAL
+    input  core_cfg_t                             cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                  scr_valid_i,
+    input  cost_t     [    LMAX-1:0][HYP_MAX-1:0] scr_cost_i,
+    input  logic      [    LMAX-1:0][HYP_MAX-1:0] scr_hyp_valid_i,
+    input  sym_info_t                             scr_info_i,
+    output logic      [    LMAX-1:0]              pos_active_o,
+    output logic                                  surv_valid_o,
+    output survivor_t [    LMAX-1:0]              surv_o,
+    output sym_info_t                             surv_info_o,
+    output pm_t       [    LMAX-1:0]              pm_o,
+    output logic      [OFFSET_W-1:0]              offset_o
+);
+
+  localparam int unsigned KEY_W = 1 + PM_SUM_W + SLOT_W + HYP_W;
+
+  typedef logic [KEY_W-1:0] key_t;
+
+  logic                                 info_valid;
+  logic                                 frozen_valid;
+  logic      [HYP_MAX-1:0]              hyp_in_range;
+  logic      [   LMAX-1:0][HYP_MAX-1:0] hyp_valid;
+  logic      [   LMAX-1:0]              pos_active;
+  pm_t       [   LMAX-1:0]              pm;
+  cost_t     [   LMAX-1:0]              frozen_cost;
+  sym_info_t                            info_q;
+  logic                                 busy_q;
+
+  logic      [   LMAX-1:0]              rank_valid;
+  key_t      [   LMAX-1:0][   LMAX-1:0] rank_keys;
+  logic                                 ranked;
+
+  logic      [        3:0]              l8_valid_1;
+  key_t      [        3:0][        7:0] l8_keys_1;
+  logic      [        1:0]              l8_valid_2;
+  key_t      [        1:0][        7:0] l8_keys_2;
+  logic                                 l8_valid;
+  key_t      [        7:0]              l8_keys;
+  logic      [        1:0]              l4_valid_1;
+  key_t      [        1:0][        3:0] l4_keys_1;
+  logic                                 l4_valid;
+  key_t      [        3:0]              l4_keys;
+  logic                                 l2_valid;
+  key_t      [        1:0]              l2_keys;
+  logic                                 l1_valid;
+
+  logic                                 merge_valid;
+  key_t      [   LMAX-1:0]              merge_keys;
+
+  // ==========================================================================
+  // Input screening
+  // ==========================================================================
+
+  assign info_valid   = scr_valid_i && !scr_info_i.all_frozen;
+  assign frozen_valid = scr_valid_i && scr_info_i.all_frozen;
+
+  always_comb begin
+    for (int h = 0; h < HYP_MAX; h++) begin
+      unique case (cfg_i.m_log2)
+        2'd0:    hyp_in_range[h] = h < 2;
+        2'd1:    hyp_in_range[h] = h < 4;
+        default: hyp_in_range[h] = 1'b1;
+      endcase
+    end
+  end
+
+  // Hypotheses of inactive positions and beyond 2^M never reach the network
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      hyp_valid[p]   = scr_hyp_valid_i[p] & hyp_in_range & {HYP_MAX{pos_active[p]}};
+      frozen_cost[p] = scr_cost_i[p][0];
+    end
+  end
+
+  // Only one symbol with an information bit is in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else if (cand_start_i || merge_valid) begin
+      busy_q <= 1'b0;
+    end else if (info_valid) begin
+      busy_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (info_valid) begin
+      info_q <= scr_info_i;
+    end
+  end
+
+  // ==========================================================================
+  // First stage: rank within each position
+  // ==========================================================================
+
+  for (genvar p = 0; p < LMAX; p++) begin : g_rank
+    cfy_lpn_rank #(
+        .POSITION(p),
+        .KEY_W   (KEY_W)
+    ) u_rank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (cand_start_i),
+        .valid_i    (info_valid),
+        .cost_i     (scr_cost_i[p]),
+        .hyp_valid_i(hyp_valid[p]),
+        .q_i        (cfg_i.q),
+        .pm_i       (pm[p]),
+        .valid_o    (rank_valid[p]),
+        .keys_o     (rank_keys[p])
+    );
+  end
+
+  assign ranked = &rank_valid;
+
+  // ==========================================================================
+  // Second stage, L = 8: three levels of two cycles
+  // ==========================================================================
+
+  for (genvar u = 0; u < 4; u++) begin : g_l8_level1
+    cfy_lpn_merge #(
+        .WIDTH   (8),
+        .KEY_W   (KEY_W),
+        .REG_MASK(32'b1010)
+    ) u_merge (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(cand_start_i),
+        .valid_i(ranked && (cfg_i.l_log2 == 2'd3)),
+        .a_i    (rank_keys[2*u]),
+        .b_i    (rank_keys[2*u+1]),
+        .valid_o(l8_valid_1[u]),
+        .keys_o (l8_keys_1[u])
+    );
+  end
+
+  for (genvar u = 0; u < 2; u++) begin : g_l8_level2
+    cfy_lpn_merge #(
+        .WIDTH   (8),
+        .KEY_W   (KEY_W),
+        .REG_MASK(32'b1010)
+    ) u_merge (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(cand_start_i),
+        .valid_i(l8_valid_1[2*u] && l8_valid_1[2*u+1]),
+        .a_i    (l8_keys_1[2*u]),
+        .b_i    (l8_keys_1[2*u+1]),
+        .valid_o(l8_valid_2[u]),
+        .keys_o (l8_keys_2[u])
+    );
+  end
+
+  cfy_lpn_merge #(
+      .WIDTH   (8),
+      .KEY_W   (KEY_W),
+      .REG_MASK(32'b1010)
+  ) u_l8_level3 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(cand_start_i),
+      .valid_i(&l8_valid_2),
+      .a_i    (l8_keys_2[0]),
+      .b_i    (l8_keys_2[1]),
+      .valid_o(l8_valid),
+      .keys_o (l8_keys)
+  );
+
+  // ==========================================================================
+  // Second stage, L = 4: two levels in three cycles
+  // ==========================================================================
+
+  // The first level ends one layer into its second cycle, and the second
+  // level's half-cleaner shares that cycle.
+  for (genvar u = 0; u < 2; u++) begin : g_l4_level1
+    cfy_lpn_merge #(
+        .WIDTH   (4),
+        .KEY_W   (KEY_W),
+        .REG_MASK(32'b010)
+    ) u_merge (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(cand_start_i),
+        .valid_i(ranked && (cfg_i.l_log2 == 2'd2)),
+        .a_i    (rank_keys[2*u][3:0]),
+        .b_i    (rank_keys[2*u+1][3:0]),
+        .valid_o(l4_valid_1[u]),
+        .keys_o (l4_keys_1[u])
+    );
+  end
+
+  cfy_lpn_merge #(
+      .WIDTH   (4),
+      .KEY_W   (KEY_W),
+      .REG_MASK(32'b101)
+  ) u_l4_level2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(cand_start_i),
+      .valid_i(&l4_valid_1),
+      .a_i    (l4_keys_1[0]),
+      .b_i    (l4_keys_1[1]),
+      .valid_o(l4_valid),
+      .keys_o (l4_keys)
+  );
+
+  // ==========================================================================
+  // Second stage, L = 2 and L = 1
+  // ==========================================================================
+
+  cfy_lpn_merge #(
+      .WIDTH   (2),
+      .KEY_W   (KEY_W),
+      .REG_MASK(32'b10)
+  ) u_l2_level1 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(cand_start_i),
+      .valid_i(ranked && (cfg_i.l_log2 == 2'd1)),
+      .a_i    (rank_keys[0][1:0]),
+      .b_i    (rank_keys[1][1:0]),
+      .valid_o(l2_valid),
+      .keys_o (l2_keys)
+  );
+
+  assign l1_valid = ranked && (cfg_i.l_log2 == 2'd0);
+
+  // ==========================================================================
+  // Merged list
+  // ==========================================================================
+
+  assign merge_valid = l8_valid || l4_valid || l2_valid || l1_valid;
+
+  always_comb begin
+    merge_keys = '1;
+    if (l8_valid) begin
+      merge_keys = l8_keys;
+    end else if (l4_valid) begin
+      merge_keys[3:0] = l4_keys;
+    end else if (l2_valid) begin
+      merge_keys[1:0] = l2_keys;
+    end else begin
+      merge_keys[0] = rank_keys[0][0];
+    end
+  end
+
+  // ==========================================================================
+  // Normalization and list state
+  // ==========================================================================
+
+  cfy_lpn_norm #(
+      .KEY_W(KEY_W)
+  ) u_norm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_start_i  (cand_start_i),
+      .l_log2_i      (cfg_i.l_log2),
+      .merge_valid_i (merge_valid),
+      .merge_keys_i  (merge_keys),
+      .merge_info_i  (info_q),
+      .frozen_valid_i(frozen_valid),
+      .frozen_cost_i (frozen_cost),
+      .frozen_info_i (scr_info_i),
+      .surv_valid_o  (surv_valid_o),
+      .surv_o        (surv_o),
+      .surv_info_o   (surv_info_o),
+      .pm_o          (pm),
+      .offset_o      (offset_o),
+      .pos_active_o  (pos_active)
+  );
+
+  assign pm_o         = pm;
+  assign pos_active_o = pos_active;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ASSERT_NEVER(a_input_while_busy, scr_valid_i && busy_q)
+  `CFY_ASSERT_NEVER(a_input_at_start, scr_valid_i && cand_start_i)
+  `CFY_ASSERT(a_cfg_q, scr_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
+  `CFY_ASSERT(a_cfg_m, scr_valid_i |-> cfg_i.m_log2 <= 2'd2)
+  `CFY_ASSERT(a_one_network, $onehot0({l8_valid, l4_valid, l2_valid, l1_valid}))
+  `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
+  `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
+
+  for (genvar p = 0; p < LMAX; p++) begin : g_chk_frozen
+    `CFY_ASSERT(a_frozen_valid_flag, frozen_valid |-> scr_hyp_valid_i[p][0] == pos_active[p])
+  end
+
+`ifdef CFY_ASSERT_ENABLED
+  // Screening flags of the symbol in flight, for the survivor check only
+  logic [LMAX-1:0][HYP_MAX-1:0] check_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (info_valid) begin
+      check_valid_q <= hyp_valid;
+    end
+  end
+
+  for (genvar i = 0; i < LMAX; i++) begin : g_chk_source
+    `CFY_ASSERT(a_survivor_valid,
+                surv_valid_o && surv_o[i].active && !surv_info_o.all_frozen
+                |-> check_valid_q[surv_o[i].source][surv_o[i].hyp])
+  end
+`endif
+
+endmodule

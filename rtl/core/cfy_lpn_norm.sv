@@ -1,0 +1,226 @@
+// ============================================================================
+// cfy_lpn_norm.sv : path-metric normalization and list state
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_lpn_norm
+  import cfy_pkg::*;
+#(
+    parameter int unsigned KEY_W = 1 + PM_SUM_W + SLOT_W + HYP_W
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                cand_start_i,
+    input  logic      [L_LOG2_W-1:0]            l_log2_i,
+    // merged list of a symbol with an information bit
+    input  logic                                merge_valid_i,
+    input  logic      [    LMAX-1:0][KEY_W-1:0] merge_keys_i,
+    input  sym_info_t                           merge_info_i,
+    // all-frozen symbol
+    input  logic                                frozen_valid_i,
+    input  cost_t     [    LMAX-1:0]            frozen_cost_i,
+    input  sym_info_t                           frozen_info_i,
+    // list state
+    output logic                                surv_valid_o,
+    output survivor_t [    LMAX-1:0]            surv_o,
+    output sym_info_t                           surv_info_o,
+    output pm_t       [    LMAX-1:0]            pm_o,
+    output logic      [OFFSET_W-1:0]            offset_o,
+    output logic      [    LMAX-1:0]            pos_active_o
+);
+
+  localparam int unsigned DIFF_W = PM_SUM_W + 1;
+  localparam int unsigned OFFSET_SUM_W = OFFSET_W + 1;
+
+  typedef struct packed {
+    logic              invalid;
+    pm_sum_t           sum;
+    logic [SLOT_W-1:0] source;
+    logic [HYP_W-1:0]  hyp;
+  } lpn_key_t;
+
+  lpn_key_t  [    LMAX-1:0]           merge_key;
+  logic      [    LMAX-1:0]           merge_active;
+  pm_sum_t                            merge_least;
+  pm_t       [    LMAX-1:0]           merge_pm;
+  survivor_t [    LMAX-1:0]           merge_surv;
+  logic      [OFFSET_W-1:0]           merge_offset;
+
+  pm_sum_t   [    LMAX-1:0]           frozen_sum;
+  logic      [    LMAX-1:0][LMAX-1:0] frozen_ahead;
+  logic      [    LMAX-1:0]           frozen_best;
+  pm_t       [    LMAX-1:0]           frozen_pm;
+  survivor_t [    LMAX-1:0]           frozen_surv;
+  logic      [OFFSET_W-1:0]           frozen_offset;
+
+  logic                               surv_valid_q;
+  survivor_t [    LMAX-1:0]           surv_q;
+  sym_info_t                          surv_info_q;
+  pm_t       [    LMAX-1:0]           pm_q;
+  logic      [OFFSET_W-1:0]           offset_q;
+  logic      [    LMAX-1:0]           pos_active_q;
+  logic      [    LMAX-1:0]           pm_zero;
+
+  function automatic pm_t sat_pm(input logic [DIFF_W-1:0] value);
+    return (value > DIFF_W'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(value);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] sat_offset(input logic [OFFSET_SUM_W-1:0] value);
+    return value[OFFSET_W] ? OFFSET_W'(OFFSET_MAX) : value[OFFSET_W-1:0];
+  endfunction
+
+  // ==========================================================================
+  // Symbol with an information bit
+  // ==========================================================================
+
+  assign merge_key   = merge_keys_i;
+  assign merge_least = merge_key[0].invalid ? '0 : merge_key[0].sum;
+
+  always_comb begin
+    for (int i = 0; i < LMAX; i++) begin
+      merge_active[i] = !merge_key[i].invalid && (i < (1 << l_log2_i));
+      merge_pm[i] = merge_active[i] ? sat_pm(DIFF_W'(merge_key[i].sum) - DIFF_W'(merge_least)) : '0;
+      merge_surv[i].active = merge_active[i];
+      merge_surv[i].source = merge_active[i] ? merge_key[i].source : '0;
+      merge_surv[i].hyp = merge_active[i] ? merge_key[i].hyp : '0;
+    end
+  end
+
+  assign merge_offset = sat_offset(OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(merge_least));
+
+  // ==========================================================================
+  // All-frozen symbol
+  // ==========================================================================
+
+  // The least sum is found by all-pairs comparison, and every position takes
+  // its own difference to the winner. This keeps the loop from pm_q back to
+  // pm_q at one adder and a select, so all-frozen symbols can follow each
+  // other on consecutive cycles.
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      frozen_sum[p] = pm_sum_t'(pm_q[p]) + pm_sum_t'(frozen_cost_i[p]);
+    end
+  end
+
+  // frozen_ahead[p][j]: position p beats j, ties to the lower position
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      for (int j = 0; j < LMAX; j++) begin
+        if (j == p || !pos_active_q[j]) begin
+          frozen_ahead[p][j] = 1'b1;
+        end else if (j > p) begin
+          frozen_ahead[p][j] = frozen_sum[p] <= frozen_sum[j];
+        end else begin
+          frozen_ahead[p][j] = frozen_sum[p] < frozen_sum[j];
+        end
+      end
+      frozen_best[p] = pos_active_q[p] && (&frozen_ahead[p]);
+    end
+  end
+
+  always_comb begin
+    logic [OFFSET_SUM_W-1:0] offset_sum;
+    offset_sum = '0;
+    for (int p = 0; p < LMAX; p++) begin
+      logic [DIFF_W-1:0] diff;
+      diff = '0;
+      for (int b = 0; b < LMAX; b++) begin
+        if (frozen_best[b]) begin
+          diff = diff | (DIFF_W'(frozen_sum[p]) - DIFF_W'(frozen_sum[b]));
+        end
+      end
+      frozen_pm[p]          = pos_active_q[p] ? sat_pm(diff) : '0;
+      frozen_surv[p].active = pos_active_q[p];
+      frozen_surv[p].source = pos_active_q[p] ? SLOT_W'(p) : '0;
+      frozen_surv[p].hyp    = '0;
+      if (frozen_best[p]) begin
+        offset_sum = offset_sum | (OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(frozen_sum[p]));
+      end
+    end
+    frozen_offset = sat_offset(offset_sum);
+  end
+
+  // ==========================================================================
+  // List state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      surv_valid_q <= 1'b0;
+      surv_q       <= '0;
+      surv_info_q  <= '0;
+      pm_q         <= '0;
+      offset_q     <= '0;
+      pos_active_q <= LMAX'(1);
+    end else if (cand_start_i) begin
+      surv_valid_q <= 1'b0;
+      pm_q         <= '0;
+      offset_q     <= '0;
+      pos_active_q <= LMAX'(1);
+    end else if (merge_valid_i) begin
+      surv_valid_q <= 1'b1;
+      surv_q       <= merge_surv;
+      surv_info_q  <= merge_info_i;
+      pm_q         <= merge_pm;
+      offset_q     <= merge_offset;
+      pos_active_q <= merge_active;
+    end else if (frozen_valid_i) begin
+      surv_valid_q <= 1'b1;
+      surv_q       <= frozen_surv;
+      surv_info_q  <= frozen_info_i;
+      pm_q         <= frozen_pm;
+      offset_q     <= frozen_offset;
+    end else begin
+      surv_valid_q <= 1'b0;
+    end
+  end
+
+  for (genvar i = 0; i < LMAX; i++) begin : g_pm_zero
+    assign pm_zero[i] = pm_q[i] == '0;
+  end
+
+  assign surv_valid_o = surv_valid_q;
+  assign surv_o       = surv_q;
+  assign surv_info_o  = surv_info_q;
+  assign pm_o         = pm_q;
+  assign offset_o     = offset_q;
+  assign pos_active_o = pos_active_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ELAB_ASSERT(g_key_width_check, KEY_W == $bits(lpn_key_t),
+                   "cfy_lpn_norm: KEY_W does not match the key layout")
+
+  `CFY_ASSERT_NEVER(a_both_updates, merge_valid_i && frozen_valid_i)
+  `CFY_ASSERT(a_merge_best_valid, merge_valid_i |-> !merge_key[0].invalid)
+  `CFY_ASSERT(a_frozen_one_best, frozen_valid_i |-> $onehot(frozen_best))
+  // Position 0 holds the best path after pruning; an all-frozen symbol keeps
+  // positions in place, so its best PM of 0 can sit at any active position.
+  `CFY_ASSERT(a_pm_zero, surv_valid_q && !surv_info_q.all_frozen |-> pm_q[0] == '0)
+  `CFY_ASSERT(a_pm_zero_frozen, surv_valid_q |-> (pos_active_q & pm_zero) != '0)
+  `CFY_ASSERT(a_pos0_active, surv_valid_q |-> surv_q[0].active && pos_active_q[0])
+  `CFY_ASSERT_KNOWN(a_known_valid, surv_valid_q)
+
+  for (genvar i = 1; i < LMAX; i++) begin : g_chk_order
+    `CFY_ASSERT(a_merge_sorted,
+                merge_valid_i && !merge_key[i].invalid |-> merge_key[i-1] < merge_key[i])
+    `CFY_ASSERT(a_prefix, surv_valid_q && surv_q[i].active |-> surv_q[i-1].active)
+    `CFY_ASSERT(
+        a_pm_sorted,
+        surv_valid_q && surv_q[i].active && !surv_info_q.all_frozen |-> pm_q[i-1] <= pm_q[i])
+  end
+
+  for (genvar i = 0; i < LMAX; i++) begin : g_chk_distinct
+    `CFY_ASSERT(a_active_state, surv_valid_q |-> pos_active_q[i] == surv_q[i].active)
+
+    for (genvar j = i + 1; j < LMAX; j++) begin : g_pair
+      `CFY_ASSERT(a_distinct,
+                  surv_valid_q && surv_q[i].active && surv_q[j].active
+                  |-> {surv_q[i].source, surv_q[i].hyp} != {surv_q[j].source, surv_q[j].hyp})
+    end
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// ============================================================================
+// cfy_lpn_rank.sv : first pruning stage of one list position
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_lpn_rank
+  import cfy_pkg::*;
+#(
+    parameter int unsigned POSITION = 0,
+    parameter int unsigned KEY_W    = 1 + PM_SUM_W + SLOT_W + HYP_W
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    input  logic                           valid_i,
+    input  cost_t [HYP_MAX-1:0]            cost_i,
+    input  logic  [HYP_MAX-1:0]            hyp_valid_i,
+    input  logic  [    Q_W-1:0]            q_i,
+    input  pm_t                            pm_i,
+    output logic                           valid_o,
+    output logic  [   LMAX-1:0][KEY_W-1:0] keys_o
+);
+
+  localparam int unsigned RANK_W = $clog2(HYP_MAX);
+  localparam int unsigned COST_KEY_W = 1 + COST_W;
+
+  typedef logic [RANK_W-1:0] rank_t;
+
+  typedef struct packed {
+    logic              invalid;
+    pm_sum_t           sum;
+    logic [SLOT_W-1:0] source;
+    logic [HYP_W-1:0]  hyp;
+  } lpn_key_t;
+
+  logic     [HYP_MAX-1:0][COST_KEY_W-1:0] cost_key;
+  logic     [HYP_MAX-1:0][   HYP_MAX-1:0] precede;
+  rank_t    [HYP_MAX-1:0]                 rank_d;
+  rank_t    [HYP_MAX-1:0]                 rank_q;
+  logic     [HYP_MAX-1:0][   HYP_MAX-1:0] rank_hit;
+  cost_t    [HYP_MAX-1:0]                 cost_q;
+  logic     [HYP_MAX-1:0]                 hyp_valid_q;
+  logic                                   rank_valid_q;
+  lpn_key_t [   LMAX-1:0]                 key_d;
+  lpn_key_t [   LMAX-1:0]                 key_q;
+  logic                                   key_valid_q;
+
+  // ==========================================================================
+  // Cycle 1: all-pairs ranking on (invalid, cost, h)
+  // ==========================================================================
+
+  // Invalid hypotheses share one key, so they order by h behind every valid one
+  for (genvar h = 0; h < HYP_MAX; h++) begin : g_key
+    assign cost_key[h] = hyp_valid_i[h] ? {1'b0, cost_i[h]} : '1;
+  end
+
+  // precede[i][j], i < j: hypothesis i ranks ahead of j
+  always_comb begin
+    precede = '0;
+    for (int i = 0; i < HYP_MAX; i++) begin
+      for (int j = i + 1; j < HYP_MAX; j++) begin
+        precede[i][j] = cost_key[i] <= cost_key[j];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < HYP_MAX; h++) begin
+      rank_d[h] = '0;
+      for (int i = 0; i < h; i++) begin
+        rank_d[h] = rank_d[h] + rank_t'(precede[i][h]);
+      end
+      for (int j = h + 1; j < HYP_MAX; j++) begin
+        rank_d[h] = rank_d[h] + rank_t'(!precede[h][j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_valid_q <= 1'b0;
+    end else begin
+      rank_valid_q <= valid_i && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      rank_q      <= rank_d;
+      cost_q      <= cost_i;
+      hyp_valid_q <= hyp_valid_i;
+    end
+  end
+
+  // ==========================================================================
+  // Cycle 2: placement by rank and PM addition
+  // ==========================================================================
+
+  always_comb begin
+    for (int r = 0; r < HYP_MAX; r++) begin
+      for (int h = 0; h < HYP_MAX; h++) begin
+        rank_hit[r][h] = rank_q[h] == rank_t'(r);
+      end
+    end
+  end
+
+  // The PM is read here, a cycle after the costs, so a preceding all-frozen
+  // update has already landed in pm_i.
+  always_comb begin
+    for (int r = 0; r < LMAX; r++) begin
+      logic              pick_valid;
+      cost_t             pick_cost;
+      logic  [HYP_W-1:0] pick_hyp;
+      pick_valid = 1'b0;
+      pick_cost  = '0;
+      pick_hyp   = '0;
+      for (int h = 0; h < HYP_MAX; h++) begin
+        if (rank_hit[r][h]) begin
+          pick_valid = pick_valid | hyp_valid_q[h];
+          pick_cost  = pick_cost | cost_q[h];
+          pick_hyp   = pick_hyp | HYP_W'(h);
+        end
+      end
+      if (pick_valid && (Q_W'(r) < q_i)) begin
+        key_d[r].invalid = 1'b0;
+        key_d[r].sum     = pm_sum_t'(pm_i) + pm_sum_t'(pick_cost);
+        key_d[r].source  = SLOT_W'(POSITION);
+        key_d[r].hyp     = pick_hyp;
+      end else begin
+        key_d[r] = '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_valid_q <= 1'b0;
+    end else begin
+      key_valid_q <= rank_valid_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_valid_q) begin
+      key_q <= key_d;
+    end
+  end
+
+  assign valid_o = key_valid_q;
+  assign keys_o  = key_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ELAB_ASSERT(g_key_width_check, KEY_W == $bits(lpn_key_t),
+                   "cfy_lpn_rank: KEY_W does not match the key layout")
+
+  for (genvar r = 0; r < HYP_MAX; r++) begin : g_chk_rank
+    `CFY_ASSERT(a_rank_unique, rank_valid_q |-> $onehot(rank_hit[r]))
+  end
+
+endmodule

@@ -1,0 +1,536 @@
+// ============================================================================
+// cfy_seq_sched.sv : stage scheduler of the symbol loop
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_seq_sched
+  import cfy_pkg::*;
+#(
+    parameter  int unsigned LL_ROWS  = 24,
+    parameter  int unsigned L1_ROWS  = 16,
+    localparam int unsigned LL_ROW_W = $clog2(LL_ROWS),
+    localparam int unsigned L1_ROW_W = $clog2(L1_ROWS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // control from the job sequencer
+    input  logic                cand_start_i,
+    input  logic                run_i,
+    input  logic                stop_i,
+    input  logic [N_LOG2_W-1:0] n_log2_i,
+    input  logic [L_LOG2_W-1:0] l_log2_i,
+    input  logic [M_LOG2_W-1:0] m_log2_i,
+    output logic                leaf_issue_o,
+    output logic                done_o,
+
+    // symbol and partial-sum look-ups
+    output logic               sym_req_valid_o,
+    output logic [  SYM_W-1:0] sym_req_symbol_o,
+    input  logic [   MMAX-1:0] sym_frozen_i,
+    input  logic               sym_all_frozen_i,
+    output logic               psum_req_valid_o,
+    output logic [LEVEL_W-1:0] psum_req_level_o,
+    output logic [  POS_W-1:0] psum_req_base_o,
+    output logic               psum_cap_lo_o,
+    output logic               psum_cap_hi_o,
+
+    // read pointers and frozen decisions
+    output logic               level_written_o,
+    output logic [LEVEL_W-1:0] level_written_level_o,
+    output logic               frozen_valid_o,
+    output logic [  SYM_W-1:0] frozen_symbol_o,
+
+    // survivors
+    input logic             surv_valid_i,
+    input logic [SYM_W-1:0] surv_symbol_i,
+    input logic             surv_all_frozen_i,
+    input logic             surv_last_i,
+
+    // op issue to cfy_lmem and cfy_mpu
+    output logic                     op_valid_o,
+    output logic                     op_func_o,
+    output logic                     op_leaf_o,
+    output sym_info_t                op_info_o,
+    output logic                     op_group_en_o,
+    output logic      [         1:0] op_group_o,
+    output logic                     op_l1_o,
+    output logic                     op_l1_right_o,
+    output logic                     op_l1_hi16_o,
+    output logic      [L1_ROW_W-1:0] op_l1_lo_row_o,
+    output logic      [L1_ROW_W-1:0] op_l1_hi_row_o,
+    output logic      [ LEVEL_W-1:0] op_rd_level_o,
+    output logic      [LL_ROW_W-1:0] op_rd_lo_row_o,
+    output logic      [LL_ROW_W-1:0] op_rd_hi_row_o,
+    output logic                     op_fold_o,
+    output logic      [         2:0] op_fold_log2_o,
+    output logic                     op_beta_hi_direct_o,
+    output logic                     op_wr_o,
+    output logic                     op_wr_bank_o,
+    output logic      [LL_ROW_W-1:0] op_wr_row_o,
+    output logic                     op_beta_local_o
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int unsigned CHUNK_W = 5;
+  localparam int unsigned L1_ROW_LOG2 = 5;
+  localparam int unsigned SINGLE_ROWS = 16;
+
+  typedef enum logic [2:0] {
+    SCH_LOOKUP,
+    SCH_LOAD,
+    SCH_ISSUE,
+    SCH_GAP,
+    SCH_WAIT,
+    SCH_DONE
+  } sched_state_e;
+
+  // ==========================================================================
+  // Geometry of the current candidate
+  // ==========================================================================
+
+  logic [LEVEL_W-1:0] n_level;
+  logic [        2:0] lane_log2;
+  logic [LEVEL_W-1:0] leaf_level;
+  logic [    SYM_W:0] sym_count;
+  logic [  POS_W-1:0] quarter;
+
+  assign n_level    = LEVEL_W'(n_log2_i);
+  assign lane_log2  = 3'd7 - 3'(l_log2_i);
+  assign leaf_level = n_level - LEVEL_W'(m_log2_i);
+  assign sym_count  = (SYM_W + 1)'(1) << leaf_level;
+  assign quarter    = POS_W'(1) << (n_level - LEVEL_W'(2));
+
+  // ==========================================================================
+  // Scheduler state
+  // ==========================================================================
+
+  sched_state_e               sched_q;
+  sched_state_e               sched_d;
+  logic         [  SYM_W-1:0] sym_q;
+  logic         [  SYM_W-1:0] sym_d;
+  logic         [LEVEL_W-1:0] level_q;
+  logic         [LEVEL_W-1:0] level_d;
+  logic         [CHUNK_W-1:0] chunk_q;
+  logic         [CHUNK_W-1:0] chunk_d;
+  logic         [        1:0] prefetch_q;
+  logic         [        1:0] prefetch_d;
+  logic                       g_op_q;
+  logic                       g_op_d;
+  logic                       first_cycle_q;
+  logic                       first_cycle_d;
+  logic                       beta_local_q;
+  logic                       beta_local_d;
+  logic                       local_next;
+  logic         [   MMAX-1:0] current_frozen_q;
+  logic         [   MMAX-1:0] current_frozen_d;
+  logic                       current_all_q;
+  logic                       current_all_d;
+  logic         [   MMAX-1:0] next_frozen_q;
+  logic                       next_all_q;
+  logic                       next_fresh_q;
+  logic         [   MMAX-1:0] next_frozen;
+  logic                       next_all;
+
+  assign next_frozen = next_fresh_q ? sym_frozen_i : next_frozen_q;
+  assign next_all    = next_fresh_q ? sym_all_frozen_i : next_all_q;
+
+  // ==========================================================================
+  // Current op
+  // ==========================================================================
+
+  logic [LEVEL_W-1:0] size_log2;
+  logic [LEVEL_W-1:0] chunk_log2;
+  logic [LEVEL_W-1:0] count_log2;
+  logic               last_chunk;
+  logic               is_leaf;
+  logic               is_l1;
+  logic               l1_right;
+  logic [        1:0] prefetch_need;
+  logic [  POS_W-1:0] element;
+  logic [  POS_W-1:0] row_base;
+  logic [  POS_W-1:0] row_index;
+  logic [  POS_W-1:0] row_mask;
+  logic               last_symbol;
+
+  assign size_log2 = n_level - level_q;
+  assign chunk_log2  = (level_q == LEVEL_W'(2) && lane_log2 > 3'(L1_ROW_LOG2)) ?
+                       LEVEL_W'(L1_ROW_LOG2) : LEVEL_W'(lane_log2);
+  assign count_log2 = (size_log2 > chunk_log2) ? size_log2 - chunk_log2 : '0;
+  assign last_chunk = (32'(chunk_q) == (32'd1 << count_log2) - 32'd1);
+  assign is_leaf = (level_q == leaf_level);
+  assign is_l1 = (level_q == LEVEL_W'(2));
+  assign l1_right = sym_q[leaf_level-LEVEL_W'(1)];
+  assign prefetch_need = (is_l1 && l1_right) ? (g_op_q ? 2'd2 : 2'd1) : 2'd0;
+  assign element = POS_W'(chunk_q) << chunk_log2;
+  assign row_base = (element >> lane_log2) << lane_log2;
+  assign row_index = element >> lane_log2;
+  assign row_mask = (POS_W'(1) << lane_log2) - POS_W'(1);
+  assign last_symbol = (32'(sym_q) == 32'(sym_count) - 32'd1);
+
+  // Start of the next symbol: g at the common ancestor, then f to the leaf
+  logic [  SYM_W-1:0] sym_next;
+  logic [LEVEL_W-1:0] trail;
+  logic [LEVEL_W-1:0] start_level;
+
+  assign sym_next = sym_q + SYM_W'(1);
+
+  always_comb begin
+    trail = '0;
+    for (int b = SYM_W - 1; b >= 0; b--) begin
+      if (sym_next[b]) begin
+        trail = LEVEL_W'(b);
+      end
+    end
+  end
+
+  assign start_level = leaf_level - trail;
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  logic issue_slot;
+  logic do_prefetch;
+  logic do_issue;
+  logic load_next;
+  logic surv_mine;
+
+  assign issue_slot   = run_i && (sched_q == SCH_ISSUE) && !stop_i;
+  assign do_prefetch  = issue_slot && (prefetch_q < prefetch_need);
+  assign do_issue     = issue_slot && !(prefetch_q < prefetch_need);
+  assign surv_mine    = surv_valid_i && (surv_symbol_i == sym_q);
+  assign leaf_issue_o = do_issue && is_leaf;
+  assign done_o       = run_i && (sched_q == SCH_DONE) && surv_valid_i && surv_last_i;
+
+  // Symbol look-ups run one symbol ahead. A one-op symbol has no spare
+  // cycle, so its successor is looked up when the one-op symbol is loaded.
+  logic next_single;
+  logic single_now;
+
+  assign next_single = sym_next[0];
+  assign single_now  = is_leaf && g_op_q;
+
+  always_comb begin
+    sym_req_valid_o  = 1'b0;
+    sym_req_symbol_o = sym_next;
+    if (run_i && sched_q == SCH_LOOKUP) begin
+      sym_req_valid_o  = 1'b1;
+      sym_req_symbol_o = '0;
+    end else if (load_next && next_single) begin
+      sym_req_valid_o  = (32'(sym_next) + 32'd1 < 32'(sym_count));
+      sym_req_symbol_o = sym_next + SYM_W'(1);
+    end else if (issue_slot && first_cycle_q && !single_now && !last_symbol) begin
+      sym_req_valid_o = 1'b1;
+    end
+  end
+
+  // Look-up bases are multiples of 16. At N = 32 the upper quarter starts at
+  // element 8, so it is read from base 0 and cfy_lmem shifts it into place.
+  logic [POS_W-1:0] psum_hi_base;
+
+  assign psum_hi_base = (size_log2 < LEVEL_W'(4)) ? row_base : row_base + quarter;
+
+  // Partial sums: the level-1 halves ahead of the op, then the op's own
+  always_comb begin
+    psum_req_valid_o    = 1'b0;
+    psum_req_level_o    = level_q;
+    psum_req_base_o     = row_base;
+    psum_cap_lo_o       = 1'b0;
+    psum_cap_hi_o       = 1'b0;
+    op_beta_hi_direct_o = 1'b0;
+    if (do_prefetch) begin
+      psum_req_valid_o = 1'b1;
+      psum_req_level_o = LEVEL_W'(1);
+      psum_req_base_o  = (prefetch_q == 2'd0) ? row_base : psum_hi_base;
+      psum_cap_lo_o    = (prefetch_q == 2'd0);
+      psum_cap_hi_o    = (prefetch_q == 2'd1);
+    end else if (do_issue && g_op_q && !beta_local_q) begin
+      psum_req_valid_o = 1'b1;
+    end else if (do_issue && is_l1 && l1_right) begin
+      psum_req_valid_o    = 1'b1;
+      psum_req_level_o    = LEVEL_W'(1);
+      psum_req_base_o     = psum_hi_base;
+      op_beta_hi_direct_o = 1'b1;
+    end
+  end
+
+  // Op descriptor
+  logic [LEVEL_W-1:0] parent_level;
+  logic [LEVEL_W-1:0] read_rows_log2;
+  logic [LEVEL_W-1:0] write_rows_log2;
+  logic               split_read;
+  logic               split_write;
+  logic [  POS_W-1:0] element_hi;
+
+  assign parent_level    = level_q - LEVEL_W'(1);
+  assign split_read      = (size_log2 >= LEVEL_W'(lane_log2));
+  assign read_rows_log2  = size_log2 - LEVEL_W'(lane_log2);
+  assign split_write     = (size_log2 > LEVEL_W'(lane_log2));
+  assign write_rows_log2 = size_log2 - LEVEL_W'(lane_log2) - LEVEL_W'(1);
+  assign element_hi      = element + quarter;
+
+  always_comb begin
+    op_valid_o = do_issue;
+    op_func_o = g_op_q;
+    op_leaf_o = is_leaf;
+    op_info_o = '{
+        symbol: sym_q,
+        frozen: current_frozen_q,
+        all_frozen: current_all_q,
+        last: last_symbol
+    };
+    op_group_en_o = is_l1 && (lane_log2 > 3'(L1_ROW_LOG2));
+    op_group_o = 2'(chunk_q) & 2'((3'd1 << (lane_log2 - 3'(L1_ROW_LOG2))) - 3'd1);
+    op_l1_o = is_l1;
+    op_l1_right_o = l1_right;
+    op_l1_hi16_o = chunk_q[0];
+    op_l1_lo_row_o = L1_ROW_W'(element >> L1_ROW_LOG2);
+    op_l1_hi_row_o = L1_ROW_W'(element_hi >> L1_ROW_LOG2);
+    op_rd_level_o = parent_level;
+    op_rd_lo_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(parent_level) - LL_ROW_W'(2);
+    op_fold_o = 1'b0;
+    op_fold_log2_o = 3'(size_log2);
+    op_wr_o = !is_leaf;
+    op_wr_bank_o = 1'b0;
+    op_wr_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(level_q) - LL_ROW_W'(2);
+
+    // level-1 reads fold when the node is narrower than a store row
+    if (is_l1) begin
+      op_fold_o = (size_log2 < LEVEL_W'(L1_ROW_LOG2));
+      if (op_fold_o) begin
+        op_l1_lo_row_o = '0;
+        op_l1_hi_row_o = '0;
+      end
+    end else if (split_read) begin
+      if (read_rows_log2 != '0) begin
+        op_rd_lo_row_o = LL_ROW_W'(LL_ROW_W'(1) << read_rows_log2) + LL_ROW_W'(chunk_q);
+      end
+    end else begin
+      op_fold_o = 1'b1;
+    end
+    op_rd_hi_row_o = op_rd_lo_row_o;
+
+    // Rows fill whole when the chunk is a slot wide, otherwise after the
+    // last level-1 group of the row
+    if (is_l1 && !last_chunk && ((element + (POS_W'(1) << chunk_log2)) & row_mask) != '0) begin
+      op_wr_o = 1'b0;
+    end
+    if (split_write) begin
+      op_wr_bank_o = 1'(row_index >> write_rows_log2);
+      if (write_rows_log2 != '0) begin
+        op_wr_row_o = LL_ROW_W'(LL_ROW_W'(1) << write_rows_log2)
+                    + (LL_ROW_W'(row_index) & ((LL_ROW_W'(1) << write_rows_log2) - LL_ROW_W'(1)));
+      end
+    end
+  end
+
+  // A one-op symbol right after a pruning issues in the cycle after the
+  // decision. Its partial sums are the decided symbol's own bits, which
+  // cfy_lmem takes from the survivors because the look-up is not yet valid.
+  assign op_beta_local_o = beta_local_q;
+
+  // Frozen decisions go out one cycle before the symbol's leaf op so that
+  // the next symbol's look-ups already see them. A one-op symbol (odd index)
+  // is announced with the previous leaf op or in the gap after a pruning.
+  logic next_single_frozen;
+  logic frozen_now;
+  logic frozen_early;
+
+  assign next_single_frozen = next_all && next_single && !last_symbol;
+  assign frozen_now         = do_issue && current_all_q && last_chunk && !is_leaf &&
+                              (level_q == leaf_level - LEVEL_W'(1));
+  assign frozen_early       = next_single_frozen && !stop_i && run_i &&
+                              ((do_issue && is_leaf && current_all_q) || (sched_q == SCH_GAP));
+  assign frozen_valid_o = frozen_now || frozen_early;
+  assign frozen_symbol_o = frozen_early ? sym_next : sym_q;
+
+  // Read pointers switch to the own slice from the execute cycle of the
+  // level's last chunk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_written_o       <= 1'b0;
+      level_written_level_o <= '0;
+    end else begin
+      level_written_o       <= do_issue && last_chunk && !is_leaf;
+      level_written_level_o <= level_q;
+    end
+  end
+
+  // ==========================================================================
+  // Scheduler transitions
+  // ==========================================================================
+
+  always_comb begin
+    sched_d          = sched_q;
+    sym_d            = sym_q;
+    level_d          = level_q;
+    chunk_d          = chunk_q;
+    prefetch_d       = prefetch_q;
+    g_op_d           = g_op_q;
+    first_cycle_d    = first_cycle_q;
+    current_frozen_d = current_frozen_q;
+    current_all_d    = current_all_q;
+    load_next        = 1'b0;
+    local_next       = 1'b0;
+    beta_local_d     = beta_local_q;
+
+    if (!run_i) begin
+      sched_d      = SCH_LOOKUP;
+      beta_local_d = 1'b0;
+    end else begin
+      unique case (sched_q)
+        SCH_LOOKUP: begin
+          sched_d = SCH_LOAD;
+        end
+        SCH_LOAD: begin
+          sched_d          = SCH_ISSUE;
+          beta_local_d     = 1'b0;
+          sym_d            = '0;
+          level_d          = LEVEL_W'(2);
+          chunk_d          = '0;
+          prefetch_d       = '0;
+          g_op_d           = 1'b0;
+          first_cycle_d    = 1'b1;
+          current_frozen_d = next_frozen;
+          current_all_d    = next_all;
+        end
+        SCH_ISSUE: begin
+          if (issue_slot) begin
+            first_cycle_d = 1'b0;
+          end
+          if (do_prefetch) begin
+            prefetch_d = prefetch_q + 2'd1;
+          end else if (do_issue) begin
+            prefetch_d = '0;
+            if (!last_chunk) begin
+              chunk_d = chunk_q + CHUNK_W'(1);
+            end else if (!is_leaf) begin
+              level_d = level_q + LEVEL_W'(1);
+              chunk_d = '0;
+              g_op_d  = 1'b0;
+            end else if (last_symbol) begin
+              sched_d = SCH_DONE;
+            end else if (!current_all_q) begin
+              sched_d = SCH_WAIT;
+            end else begin
+              load_next = 1'b1;
+            end
+          end
+        end
+        SCH_WAIT: begin
+          if (surv_mine && next_single && !next_all) begin
+            load_next  = 1'b1;
+            local_next = 1'b1;
+          end else if (surv_mine) begin
+            sched_d = SCH_GAP;
+          end
+        end
+        SCH_GAP: begin
+          load_next = 1'b1;
+        end
+        SCH_DONE: begin
+        end
+        default: begin
+          sched_d = SCH_LOOKUP;
+        end
+      endcase
+
+      if (load_next) begin
+        sched_d          = SCH_ISSUE;
+        sym_d            = sym_next;
+        level_d          = (start_level < LEVEL_W'(2)) ? LEVEL_W'(2) : start_level;
+        chunk_d          = '0;
+        prefetch_d       = '0;
+        g_op_d           = (start_level >= LEVEL_W'(2));
+        first_cycle_d    = 1'b1;
+        current_frozen_d = next_frozen;
+        current_all_d    = next_all;
+        beta_local_d     = local_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_q          <= SCH_LOOKUP;
+      sym_q            <= '0;
+      level_q          <= LEVEL_W'(2);
+      chunk_q          <= '0;
+      prefetch_q       <= '0;
+      g_op_q           <= 1'b0;
+      first_cycle_q    <= 1'b0;
+      beta_local_q     <= 1'b0;
+      current_frozen_q <= '0;
+      current_all_q    <= 1'b0;
+      next_frozen_q    <= '0;
+      next_all_q       <= 1'b0;
+      next_fresh_q     <= 1'b0;
+    end else begin
+      sched_q          <= sched_d;
+      sym_q            <= sym_d;
+      level_q          <= level_d;
+      chunk_q          <= chunk_d;
+      prefetch_q       <= prefetch_d;
+      g_op_q           <= g_op_d;
+      first_cycle_q    <= first_cycle_d;
+      beta_local_q     <= beta_local_d;
+      current_frozen_q <= current_frozen_d;
+      current_all_q    <= current_all_d;
+      next_frozen_q    <= next_frozen;
+      next_all_q       <= next_all;
+      next_fresh_q     <= sym_req_valid_o;
+    end
+  end
+
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ASSERT(a_chunk_range, issue_slot |-> 32'(chunk_q) < (32'd1 << count_log2))
+  `CFY_ASSERT(a_level_range, issue_slot |-> level_q >= LEVEL_W'(2) && level_q <= leaf_level)
+  `CFY_ASSERT(a_symbol_range, issue_slot |-> 32'(sym_q) < 32'(sym_count))
+  `CFY_ASSERT(
+      a_shape,
+      run_i |-> n_level >= LEVEL_W'(LOG2_NMIN) && n_level <= LEVEL_W'(LOG2_NMAX) && m_log2_i <= 2'd2)
+  `CFY_ASSERT(a_wait_nonfrozen, sched_q == SCH_WAIT && surv_mine |-> !surv_all_frozen_i)
+  `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
+  `CFY_ASSERT_NEVER(a_prefetch_leaf, do_prefetch && is_leaf)
+
+`ifdef CFY_ASSERT_ON
+`ifndef SYNTHESIS
+  // Node last written on each level, so that every read hits the node on
+  // the current symbol's path and never data that a later node overwrote
+  logic [LEVELS-1:0]            node_known_q;
+  logic [LEVELS-1:0][SYM_W-1:0] node_q;
+  logic [ SYM_W-1:0]            parent_node;
+
+  assign parent_node = sym_q >> (leaf_level - parent_level);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_known_q <= '0;
+      node_q       <= '0;
+    end else if (cand_start_i) begin
+      node_known_q <= '0;
+    end else if (do_issue && last_chunk && !is_leaf) begin
+      node_known_q[level_q] <= 1'b1;
+      node_q[level_q]       <= sym_q >> (leaf_level - level_q);
+    end
+  end
+
+  `CFY_ASSERT(
+      a_read_generation,
+      do_issue && !is_l1 |-> node_known_q[parent_level] && node_q[parent_level] == parent_node)
+`endif
+`endif
+
+  logic unused_surv;
+  assign unused_surv = ^{surv_all_frozen_i, cand_start_i};
+
+endmodule
