@@ -68,7 +68,9 @@ help:
 	@echo "make elab         Yosys read_slang elaboration checks of $(TOP), then elab-common"
 	@echo "make elab-common  the same on each common cell"
 	@echo "make clean        remove $(BUILD)/"
-	@echo "make coverage|formal|mutants|synth|pnr   not implemented yet (exit 1)"
+	@echo "make formal       SymbiYosys proofs in dv/formal/*/*.sby"
+	@echo "make synth        full-design synthesis and timing (mk/synth.mk)"
+	@echo "make coverage|mutants|pnr   not implemented yet (exit 1)"
 
 lint: lint-top lint-common
 
@@ -116,7 +118,7 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
 
-coverage formal mutants synth pnr:
+coverage mutants pnr:
 	@echo "make $@: not implemented yet" >&2; exit 1
 
 clean:
