@@ -1,0 +1,68 @@
+# ============================================================================
+# ptr.mk : slot table and read pointer testbench and proof
+# ============================================================================
+#
+#   make -f dv/unit/ptr/ptr.mk ptr-test [SEED=n]    simulation, from the repository root
+#   make -f dv/unit/ptr/ptr.mk path-test [SEED=n]   partial sums, CRC and results
+#   make -f dv/unit/ptr/ptr.mk ptr-formal           SymbiYosys proof
+#   make -f dv/unit/ptr/ptr.mk ptr-lint             lint of the path units
+
+REPO      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD     ?= $(REPO)/build/path
+SEED      ?= 1
+VERILATOR ?= verilator
+SBY       ?= sby
+
+RTL := $(REPO)/rtl/pkg/cfy_pkg.sv \
+       $(REPO)/rtl/core/cfy_ptr.sv
+
+PATH_RTL := $(REPO)/rtl/pkg/cfy_pkg.sv \
+            $(REPO)/rtl/common/cfy_fifo.sv \
+            $(REPO)/rtl/common/cfy_ram_1r1w.sv \
+            $(REPO)/rtl/core/cfy_ptr.sv \
+            $(REPO)/rtl/core/cfy_psum.sv \
+            $(REPO)/rtl/core/cfy_trace.sv \
+            $(REPO)/rtl/core/cfy_path.sv \
+            $(REPO)/rtl/core/cfy_crc.sv
+
+CPP := $(REPO)/dv/unit/ptr/ptr_tb.cpp
+SIM := $(BUILD)/ptr_obj/Vcfy_ptr
+
+PATH_TOP := $(REPO)/dv/unit/ptr/path_tb_top.sv
+PATH_CPP := $(REPO)/dv/unit/ptr/path_tb.cpp
+PATH_SIM := $(BUILD)/path_obj/Vpath_tb_top
+
+# SYNCASYNCNET: rst_ni also appears in the assertions' disable iff
+# UNUSEDPARAM: the shared package holds constants of every unit
+LINT_FLAGS := -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON +incdir+$(REPO)/rtl/include
+VFLAGS     := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+              $(LINT_FLAGS) --top-module cfy_ptr \
+              -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/ptr_obj
+
+.PHONY: ptr-test path-test ptr-formal ptr-lint
+
+$(SIM): $(RTL) $(CPP)
+	mkdir -p $(BUILD)
+	$(VERILATOR) $(VFLAGS) $(RTL) $(CPP)
+
+ptr-test: $(SIM)
+	$(SIM) +seed=$(SEED)
+
+$(PATH_SIM): $(PATH_RTL) $(PATH_TOP) $(PATH_CPP)
+	mkdir -p $(BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  $(LINT_FLAGS) --top-module path_tb_top -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/path_obj \
+	  $(PATH_RTL) $(PATH_TOP) $(PATH_CPP)
+
+path-test: $(PATH_SIM)
+	$(PATH_SIM) +seed=$(SEED)
+
+ptr-lint:
+	for top in cfy_ptr cfy_psum cfy_trace cfy_path cfy_crc; do \
+	  $(VERILATOR) --lint-only $(LINT_FLAGS) $(PATH_RTL) --top-module $$top || exit 1; \
+	  slang -q -DCFY_ASSERT_ON -I $(REPO)/rtl/include $(PATH_RTL) --top $$top || exit 1; \
+	done
+
+ptr-formal:
+	mkdir -p $(BUILD)/formal
+	cd $(REPO)/dv/formal/ptr && TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal/cfy_ptr_fv cfy_ptr_fv.sby

@@ -1,0 +1,275 @@
+// ============================================================================
+// cfy_crc.sv : per-path CRC, final selection and early termination
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_crc
+  import cfy_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     cand_start_i,
+    input  core_cfg_t                cfg_i,
+    input  logic                     surv_valid_i,
+    input  survivor_t [    LMAX-1:0] surv_i,
+    input  sym_info_t                surv_info_i,
+    input  pm_t       [    LMAX-1:0] pm_i,
+    input  logic      [OFFSET_W-1:0] offset_i,
+    output logic                     early_term_o,
+    output logic                     sel_valid_o,
+    output logic      [  SLOT_W-1:0] sel_position_o,
+    output logic                     sel_pass_o
+);
+
+  localparam int unsigned REM_W = K_W + 2;
+
+  typedef logic [CRC_W-1:0] crc_t;
+  typedef logic signed [REM_W-1:0] rem_t;
+
+  // The register is kept MSB-aligned (r << (32 - c)), so the feedback bit is
+  // always bit 31 and a zero-length CRC stays zero.
+  function automatic crc_t crc_step(crc_t state, logic data_bit, crc_t poly);
+    crc_t next;
+    next = state << 1;
+    if (data_bit ^ state[CRC_W-1]) next = next ^ poly;
+    return next;
+  endfunction
+
+  // ==========================================================================
+  // Candidate constants
+  // ==========================================================================
+
+  crc_t poly_q;
+  crc_t init_aligned;
+  crc_t poly_aligned;
+  logic [CRC_LEN_W-1:0] crc_len_q;
+
+  always_comb begin
+    if (cfg_i.crc_len == '0) begin
+      poly_aligned = '0;
+      init_aligned = '0;
+    end else begin
+      poly_aligned = cfg_i.crc_poly << (CRC_W - 32'(cfg_i.crc_len));
+      init_aligned = cfg_i.crc_init << (CRC_W - 32'(cfg_i.crc_len));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poly_q    <= '0;
+      crc_len_q <= '0;
+    end else if (cand_start_i) begin
+      poly_q    <= poly_aligned;
+      crc_len_q <= cfg_i.crc_len;
+    end
+  end
+
+  // ==========================================================================
+  // Identifier mask of the symbol
+  // ==========================================================================
+
+  // remaining_q holds K - 1 - (information bits seen), so information bit a
+  // is a CRC bit carrying identifier bit K - 1 - a when that index is below
+  // both the CRC length and the identifier width.
+  logic [MMAX-1:0] info_bits;
+  logic [MMAX-1:0] id_flip;
+  rem_t            remaining_q;
+  rem_t            remaining_d;
+  logic            info_symbol;
+
+  assign info_symbol = surv_valid_i && !surv_info_i.all_frozen;
+
+  always_comb begin
+    rem_t id_index;
+    remaining_d = remaining_q;
+    for (int j = 0; j < MMAX; j++) begin
+      info_bits[j] = !surv_info_i.frozen[j] && (j < (1 << cfg_i.m_log2));
+      id_index = remaining_d;
+      id_flip[j]   = info_bits[j] && id_index >= 0 && id_index < rem_t'(crc_len_q)
+                     && id_index < rem_t'(ID_W) && cfg_i.id[id_index[3:0]];
+      if (info_bits[j]) remaining_d = remaining_d - rem_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remaining_q <= '0;
+    end else if (cand_start_i) begin
+      remaining_q <= rem_t'(cfg_i.k) - rem_t'(1);
+    end else if (info_symbol) begin
+      remaining_q <= remaining_d;
+    end
+  end
+
+  // ==========================================================================
+  // Survivor register
+  // ==========================================================================
+
+  logic                        update_q;
+  logic                        last_q;
+  logic [MMAX-1:0]             info_bits_q;
+  logic [MMAX-1:0]             id_flip_q;
+  logic [LMAX-1:0][SLOT_W-1:0] source_q;
+  logic [LMAX-1:0][ HYP_W-1:0] hyp_q;
+  logic [LMAX-1:0]             active_q;
+  pm_t  [LMAX-1:0]             pm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= 1'b0;
+      last_q   <= 1'b0;
+    end else begin
+      update_q <= info_symbol && !cand_start_i;
+      last_q   <= surv_valid_i && surv_info_i.last && !cand_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (surv_valid_i) begin
+      info_bits_q <= info_bits;
+      id_flip_q   <= id_flip;
+      pm_q        <= pm_i;
+      for (int i = 0; i < LMAX; i++) begin
+        source_q[i] <= surv_i[i].source;
+        hyp_q[i]    <= surv_i[i].hyp;
+        active_q[i] <= surv_i[i].active;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // CRC registers, by list position
+  // ==========================================================================
+
+  crc_t [LMAX-1:0] crc_q;
+  crc_t [LMAX-1:0] crc_d;
+  crc_t [LMAX-1:0] crc_next;
+
+  always_comb begin
+    for (int i = 0; i < LMAX; i++) begin
+      crc_d[i] = crc_q[source_q[i]];
+      for (int j = 0; j < MMAX; j++) begin
+        if (info_bits_q[j]) crc_d[i] = crc_step(crc_d[i], hyp_q[i][j] ^ id_flip_q[j], poly_q);
+      end
+      crc_next[i] = update_q ? crc_d[i] : crc_q[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_q <= '0;
+    end else if (cand_start_i) begin
+      for (int i = 0; i < LMAX; i++) crc_q[i] <= init_aligned;
+    end else begin
+      crc_q <= crc_next;
+    end
+  end
+
+  // ==========================================================================
+  // Final selection
+  // ==========================================================================
+
+  // Cycle one compares the path metrics of every pair, cycle two combines the
+  // comparisons with the pass and active flags into a one-hot winner.
+  logic                      rank_valid_q;
+  logic [LMAX-1:0]           pass_q;
+  logic [LMAX-1:0]           rank_active_q;
+  logic [LMAX-1:0][LMAX-1:0] pm_less_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_valid_q <= 1'b0;
+    end else begin
+      rank_valid_q <= last_q && !cand_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last_q) begin
+      rank_active_q <= active_q;
+      for (int i = 0; i < LMAX; i++) begin
+        pass_q[i] <= (crc_next[i] == '0);
+        for (int j = 0; j < LMAX; j++) pm_less_q[i][j] <= (pm_q[i] < pm_q[j]);
+      end
+    end
+  end
+
+  logic [  LMAX-1:0] winner;
+  logic [SLOT_W-1:0] winner_position;
+  logic              winner_pass;
+
+  always_comb begin
+    logic beats;
+    winner_position = '0;
+    winner_pass     = 1'b0;
+    for (int i = 0; i < LMAX; i++) begin
+      winner[i] = rank_active_q[i];
+      for (int j = 0; j < LMAX; j++) begin
+        beats = 1'b1;
+        if (j != i) begin
+          if (!rank_active_q[j]) beats = 1'b1;
+          else if (pass_q[i] != pass_q[j]) beats = pass_q[i];
+          else if (j > i) beats = !pm_less_q[j][i];
+          else beats = pm_less_q[i][j];
+          winner[i] = winner[i] && beats;
+        end
+      end
+      if (winner[i]) begin
+        winner_position = SLOT_W'(i);
+        winner_pass     = pass_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_o    <= 1'b0;
+      sel_position_o <= '0;
+      sel_pass_o     <= 1'b0;
+    end else begin
+      sel_valid_o <= rank_valid_q && !cand_start_i;
+      if (rank_valid_q) begin
+        sel_position_o <= winner_position;
+        sel_pass_o     <= winner_pass;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Early termination
+  // ==========================================================================
+
+  logic et_done_q;
+  logic et_hit;
+
+  assign et_hit = surv_valid_i && !cand_start_i && !et_done_q && cfg_i.et_threshold != '0
+                  && offset_i > cfg_i.et_threshold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      et_done_q    <= 1'b0;
+      early_term_o <= 1'b0;
+    end else begin
+      early_term_o <= et_hit;
+      if (cand_start_i) et_done_q <= 1'b0;
+      else if (et_hit) et_done_q <= 1'b1;
+    end
+  end
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_i.n_log2, cfg_i.l_log2, cfg_i.q, cfg_i.table_half, cfg_i.tag,
+                           cfg_i.index, cfg_i.comb_updated, surv_info_i.symbol};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ASSERT(a_crc_len_range, cand_start_i |-> 32'(cfg_i.crc_len) <= CRC_W)
+  `CFY_ASSERT(a_one_winner, rank_valid_q |-> $onehot(winner))
+  `CFY_ASSERT(a_winner_active, rank_valid_q |-> rank_active_q[0])
+  `CFY_ASSERT(a_one_early_term, early_term_o |-> !et_hit)
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, surv_valid_i, sel_valid_o, early_term_o})
+
+endmodule

@@ -1,0 +1,208 @@
+// ============================================================================
+// cfy_psum.sv : partial sums per slot and the lane look-up
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_psum
+  import cfy_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                cand_start_i,
+    input  core_cfg_t                           cfg_i,
+    input  logic                                upd_valid_i,
+    input  logic      [  SYM_W-1:0]             upd_symbol_i,
+    input  logic      [   LMAX-1:0][SLOT_W-1:0] upd_source_i,
+    input  logic      [   LMAX-1:0][ HYP_W-1:0] upd_hyp_i,
+    input  logic                                psum_req_valid_i,
+    input  logic      [LEVEL_W-1:0]             psum_req_level_i,
+    input  logic      [  POS_W-1:0]             psum_req_base_i,
+    output logic      [  LANES-1:0]             psum_lanes_o
+);
+
+  // Level l (1 to LOG2_NMAX) holds NMAX >> l elements, element b at bit
+  // (NMAX >> l) + b of the slot vector. Bit 0 is never used.
+  localparam int unsigned BLOCK = 16;
+  localparam int unsigned GROUPS = LANES / BLOCK;
+  localparam int unsigned DEPTH_W = LOG2_NMAX + 1;
+  localparam int unsigned ELEM_W = 12;
+  localparam int unsigned LIST_SIZES = LOG2_LMAX + 1;
+
+  typedef logic [NMAX-1:0] slot_vec_t;
+
+  // ==========================================================================
+  // Symbol geometry
+  // ==========================================================================
+
+  // A decided symbol s adds x = u F^m to every level l at or above the leaf
+  // whose node at that level is a left child (bit d = n - m - l of s clear).
+  // The symbol covers block r = s mod 2^d of that node and reaches element b
+  // when the bits of b >> m are a subset of r. A node starts afresh at r = 0.
+  logic signed [  DEPTH_W:0]           leaf_level;
+  logic        [LOG2_NMAX:1]           level_on;
+  logic        [LOG2_NMAX:1]           level_clear;
+  logic        [   LMAX-1:0][MMAX-1:0] x_bits;
+
+  assign leaf_level = (DEPTH_W + 1)'(cfg_i.n_log2) - (DEPTH_W + 1)'(cfg_i.m_log2);
+
+  always_comb begin
+    for (int l = 1; l <= LOG2_NMAX; l++) begin
+      logic signed [DEPTH_W:0] depth;
+      depth          = leaf_level - (DEPTH_W + 1)'(l);
+      level_on[l]    = 1'b0;
+      level_clear[l] = 1'b0;
+      if (depth >= 0) begin
+        level_on[l]    = !upd_symbol_i[depth[3:0]];
+        level_clear[l] = (upd_symbol_i & ((SYM_W'(1) << depth[3:0]) - SYM_W'(1))) == '0;
+      end
+    end
+
+    for (int s = 0; s < LMAX; s++) begin
+      unique case (cfg_i.m_log2)
+        2'd0: x_bits[s] = {3'b000, upd_hyp_i[s][0]};
+        2'd1: x_bits[s] = {2'b00, upd_hyp_i[s][1], ^upd_hyp_i[s][1:0]};
+        default:
+        x_bits[s] = {
+          upd_hyp_i[s][3], ^upd_hyp_i[s][3:2], upd_hyp_i[s][3] ^ upd_hyp_i[s][1], ^upd_hyp_i[s]
+        };
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Partial-sum registers
+  // ==========================================================================
+
+  slot_vec_t [LMAX-1:0] psum_q;
+  slot_vec_t [LMAX-1:0] psum_d;
+
+  for (genvar l = 1; l <= LOG2_NMAX; l++) begin : g_level
+    for (genvar b = 0; b < (NMAX >> l); b++) begin : g_elem
+      localparam int unsigned ADDR = (NMAX >> l) + b;
+      logic reach_m1;
+      logic reach_m2;
+      logic reach_m4;
+      logic reached;
+
+      assign reach_m1 = (SYM_W'(b) & ~upd_symbol_i) == '0;
+      assign reach_m2 = (SYM_W'(b >> 1) & ~upd_symbol_i) == '0;
+      assign reach_m4 = (SYM_W'(b >> 2) & ~upd_symbol_i) == '0;
+      assign reached = (cfg_i.m_log2 == 2'd0) ? reach_m1 : (cfg_i.m_log2 == 2'd1) ? reach_m2 : reach_m4;
+
+      logic [LMAX-1:0] column;
+
+      for (genvar s = 0; s < LMAX; s++) begin : g_column
+        assign column[s] = psum_q[s][ADDR];
+      end
+
+      for (genvar s = 0; s < LMAX; s++) begin : g_slot
+        logic source_bit;
+        logic x_bit;
+
+        assign source_bit = column[upd_source_i[s]];
+        assign x_bit = (cfg_i.m_log2 == 2'd0) ? x_bits[s][0]
+                     : (cfg_i.m_log2 == 2'd1) ? x_bits[s][b%2] : x_bits[s][b%4];
+        assign psum_d[s][ADDR] = level_on[l] ? ((source_bit && !level_clear[l]) ^ (reached && x_bit))
+                                             : source_bit;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < LMAX; s++) begin : g_unused_bit
+    assign psum_d[s][0] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psum_q <= '0;
+    end else if (cand_start_i) begin
+      psum_q <= '0;
+    end else if (upd_valid_i) begin
+      psum_q <= psum_d;
+    end
+  end
+
+  // ==========================================================================
+  // Lane look-up
+  // ==========================================================================
+
+  // A request base is a multiple of 16, so every group of 16 lanes reads one
+  // aligned block of one slot. Levels 7 to 10 share block 0. Each list size
+  // gives a group a fixed slot, so the slot choice is a 4:1 mux after the
+  // block select.
+  typedef logic [NMAX/BLOCK-1:0][BLOCK-1:0] slot_blocks_t;
+
+  logic [  LANES-1:0] lanes;
+  logic               level_ok;
+  logic [LOG2_NMAX:0] node_size;
+  logic [LOG2_NMAX:0] level_base;
+  logic               narrow_level;
+
+  assign level_ok     = psum_req_level_i != '0 && psum_req_level_i <= LEVEL_W'(cfg_i.n_log2);
+  assign node_size    = (LOG2_NMAX + 1)'(1) << (cfg_i.n_log2 - N_LOG2_W'(psum_req_level_i));
+  assign level_base   = (LOG2_NMAX + 1)'(NMAX) >> psum_req_level_i;
+  assign narrow_level = level_base < (LOG2_NMAX + 1)'(BLOCK);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic [LIST_SIZES-1:0][BLOCK-1:0] raw_by_size;
+    logic [LIST_SIZES-1:0][      7:0] block_by_size;
+
+    for (genvar l = 0; l < LIST_SIZES; l++) begin : g_size
+      localparam int unsigned SLOT = g >> (LOG2_LMAX - l);
+      localparam int unsigned INDEX = g & ((GROUPS >> l) - 1);
+
+      slot_blocks_t blocks;
+      logic [5:0] block_addr;
+
+      assign blocks           = psum_q[SLOT];
+      assign block_by_size[l] = 8'(psum_req_base_i[POS_W-1:4]) + 8'(INDEX);
+      assign block_addr       = narrow_level ? 6'd0 : 6'(level_base >> 4) + block_by_size[l][5:0];
+
+      always_comb begin
+        raw_by_size[l] = '0;
+        for (int b = 0; b < NMAX / BLOCK; b++) begin
+          if (block_addr == 6'(b)) raw_by_size[l] = raw_by_size[l] | blocks[b];
+        end
+      end
+    end
+
+    always_comb begin
+      logic [BLOCK-1:0] raw;
+      logic [      7:0] block;
+      raw   = raw_by_size[cfg_i.l_log2];
+      block = block_by_size[cfg_i.l_log2];
+      for (int k = 0; k < BLOCK; k++) begin
+        logic [ELEM_W-1:0] element;
+        element = {block, 4'(k)};
+        if (narrow_level) lanes[g*BLOCK+k] = raw[(4'(level_base)+4'(k))&4'hF];
+        else lanes[g*BLOCK+k] = raw[k];
+        if (!level_ok || element >= ELEM_W'(node_size)) lanes[g*BLOCK+k] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psum_lanes_o <= '0;
+    end else if (psum_req_valid_i) begin
+      psum_lanes_o <= lanes;
+    end
+  end
+
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly, cfg_i.crc_init, cfg_i.id,
+                        cfg_i.et_threshold, cfg_i.table_half, cfg_i.tag, cfg_i.index,
+                        cfg_i.comb_updated};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ASSERT(a_req_base_aligned, psum_req_valid_i |-> psum_req_base_i[3:0] == '0)
+  `CFY_ASSERT(a_req_level_range, psum_req_valid_i |-> level_ok)
+  `CFY_ASSERT(a_leaf_level_range, upd_valid_i |-> leaf_level >= 0)
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, upd_valid_i, psum_req_valid_i})
+
+endmodule

@@ -1,0 +1,252 @@
+// ============================================================================
+// cfy_ptr.sv : slot table and per-level read pointers
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_ptr
+  import cfy_pkg::*;
+#(
+    parameter int unsigned SLOTS       = LMAX,
+    parameter int unsigned LEVEL_COUNT = LEVELS
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 cand_start_i,
+    input  logic                                                 surv_valid_i,
+    input  survivor_t [  SLOTS-1:0]                              surv_i,
+    input  logic                                                 surv_all_frozen_i,
+    input  logic                                                 level_written_i,
+    input  logic      [LEVEL_W-1:0]                              level_written_level_i,
+    output logic      [  SLOTS-1:0][     SLOT_W-1:0]             slot_of_pos_o,
+    output logic      [  SLOTS-1:0][LEVEL_COUNT-1:0][SLOT_W-1:0] rd_ptr_o,
+    output logic                                                 apply_valid_o,
+    output logic      [  SLOTS-1:0][     SLOT_W-1:0]             apply_source_o,
+    output logic      [  SLOTS-1:0][      HYP_W-1:0]             apply_hyp_o,
+    output logic      [  SLOTS-1:0]                              apply_active_o
+);
+
+  localparam int unsigned RANK_W = $clog2(SLOTS + 1);
+
+  `CFY_ELAB_ASSERT(g_slots_chk, SLOTS >= 2 && SLOTS <= LMAX, "cfy_ptr: SLOTS must lie in 2 to LMAX")
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [RANK_W-1:0] rank_t;
+
+  // ==========================================================================
+  // Survivor classification, by position
+  // ==========================================================================
+
+  // Every new position takes the slot of exactly one old position. The first
+  // survivor of a source keeps the source's slot, and the other new positions
+  // take the slots of the dropped old positions, both in ascending order.
+  logic  [SLOTS-1:0] surv_active;
+  slot_t [SLOTS-1:0] surv_source;
+  logic  [SLOTS-1:0] keeper;
+  logic  [SLOTS-1:0] is_source;
+  rank_t [SLOTS-1:0] taker_rank;
+  rank_t [SLOTS-1:0] dropped_rank;
+  slot_t [SLOTS-1:0] take_pos;
+  slot_t [SLOTS-1:0] owner_pos;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      surv_active[i] = surv_i[i].active;
+      surv_source[i] = surv_i[i].source;
+    end
+
+    for (int i = 0; i < SLOTS; i++) begin
+      keeper[i] = surv_active[i];
+      for (int j = 0; j < i; j++) begin
+        if (surv_active[j] && surv_source[j] == surv_source[i]) keeper[i] = 1'b0;
+      end
+    end
+
+    for (int p = 0; p < SLOTS; p++) begin
+      is_source[p] = 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (surv_active[i] && surv_source[i] == slot_t'(p)) is_source[p] = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < SLOTS; i++) begin
+      taker_rank[i]   = '0;
+      dropped_rank[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        taker_rank[i]   = taker_rank[i] + rank_t'(!keeper[j]);
+        dropped_rank[i] = dropped_rank[i] + rank_t'(!is_source[j]);
+      end
+    end
+
+    for (int i = 0; i < SLOTS; i++) begin
+      take_pos[i] = surv_source[i];
+      if (!keeper[i]) begin
+        for (int p = 0; p < SLOTS; p++) begin
+          if (!is_source[p] && dropped_rank[p] == taker_rank[i]) take_pos[i] = slot_t'(p);
+        end
+      end
+    end
+
+    for (int p = 0; p < SLOTS; p++) begin
+      owner_pos[p] = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (is_source[p] && keeper[i] && surv_source[i] == slot_t'(p)) owner_pos[p] = slot_t'(i);
+        if (!is_source[p] && !keeper[i] && taker_rank[i] == dropped_rank[p]) begin
+          owner_pos[p] = slot_t'(i);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decision register
+  // ==========================================================================
+
+  logic                         apply_q;
+  slot_t [SLOTS-1:0]            take_pos_q;
+  slot_t [SLOTS-1:0]            owner_pos_q;
+  logic  [SLOTS-1:0]            owner_fork_q;
+  logic  [SLOTS-1:0]            owner_active_q;
+  slot_t [SLOTS-1:0]            owner_source_q;
+  logic  [SLOTS-1:0][HYP_W-1:0] owner_hyp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_q <= 1'b0;
+    end else begin
+      apply_q <= surv_valid_i && !surv_all_frozen_i && !cand_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (surv_valid_i && !surv_all_frozen_i) begin
+      take_pos_q <= take_pos;
+      for (int p = 0; p < SLOTS; p++) begin
+        owner_pos_q[p]    <= owner_pos[p];
+        owner_fork_q[p]   <= surv_active[owner_pos[p]] && !keeper[owner_pos[p]];
+        owner_active_q[p] <= surv_active[owner_pos[p]];
+        owner_source_q[p] <= surv_source[owner_pos[p]];
+        owner_hyp_q[p]    <= surv_i[owner_pos[p]].hyp;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slot table
+  // ==========================================================================
+
+  slot_t [SLOTS-1:0] slot_of_pos_q;
+  slot_t [SLOTS-1:0] slot_of_pos_d;
+  slot_t [SLOTS-1:0] pos_of_slot_q;
+  slot_t [SLOTS-1:0] pos_of_slot_d;
+  slot_t [SLOTS-1:0] copy_from;
+  logic  [SLOTS-1:0] fork_slot;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      fork_slot[s] = owner_fork_q[pos_of_slot_q[s]];
+      copy_from[s] = fork_slot[s] ? slot_of_pos_q[owner_source_q[pos_of_slot_q[s]]] : slot_t'(s);
+      pos_of_slot_d[s] = owner_pos_q[pos_of_slot_q[s]];
+      apply_source_o[s] = copy_from[s];
+      apply_hyp_o[s] = owner_hyp_q[pos_of_slot_q[s]];
+      apply_active_o[s] = owner_active_q[pos_of_slot_q[s]];
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_of_pos_d[i] = slot_of_pos_q[take_pos_q[i]];
+    end
+  end
+
+  assign apply_valid_o = apply_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_of_pos_q[s] <= slot_t'(s);
+        pos_of_slot_q[s] <= slot_t'(s);
+      end
+    end else if (cand_start_i) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_of_pos_q[s] <= slot_t'(s);
+        pos_of_slot_q[s] <= slot_t'(s);
+      end
+    end else if (apply_q) begin
+      slot_of_pos_q <= slot_of_pos_d;
+      pos_of_slot_q <= pos_of_slot_d;
+    end
+  end
+
+  assign slot_of_pos_o = slot_of_pos_q;
+
+  // ==========================================================================
+  // Read pointers
+  // ==========================================================================
+
+  // A level write in the cycle that applies a decision is ordered after the
+  // fork, so the written level points every slot at itself.
+  slot_t [SLOTS-1:0][LEVEL_COUNT-1:0] rd_ptr_q;
+  slot_t [SLOTS-1:0][LEVEL_COUNT-1:0] rd_ptr_d;
+
+  always_comb begin
+    slot_t [SLOTS-1:0] column;
+    for (int l = 0; l < LEVEL_COUNT; l++) begin
+      for (int s = 0; s < SLOTS; s++) column[s] = rd_ptr_q[s][l];
+      for (int s = 0; s < SLOTS; s++) begin
+        rd_ptr_d[s][l] = rd_ptr_q[s][l];
+        if (apply_q && fork_slot[s]) rd_ptr_d[s][l] = column[copy_from[s]];
+        if (level_written_i && 32'(level_written_level_i) == l) rd_ptr_d[s][l] = slot_t'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int l = 0; l < LEVEL_COUNT; l++) rd_ptr_q[s][l] <= slot_t'(s);
+      end
+    end else if (cand_start_i) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int l = 0; l < LEVEL_COUNT; l++) rd_ptr_q[s][l] <= slot_t'(s);
+      end
+    end else begin
+      rd_ptr_q <= rd_ptr_d;
+    end
+  end
+
+  assign rd_ptr_o = rd_ptr_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifdef CFY_ASSERT_ENABLED
+  logic [SLOTS-1:0] slot_seen;
+  logic             table_inverse;
+  logic             pointers_in_range;
+  logic             sources_valid;
+
+  always_comb begin
+    slot_seen         = '0;
+    table_inverse     = 1'b1;
+    pointers_in_range = 1'b1;
+    sources_valid     = 1'b1;
+    for (int p = 0; p < SLOTS; p++) begin
+      if (32'(slot_of_pos_q[p]) < SLOTS) slot_seen[slot_of_pos_q[p]] = 1'b1;
+      if (32'(slot_of_pos_q[p]) >= SLOTS || pos_of_slot_q[slot_of_pos_q[p]] != slot_t'(p)) begin
+        table_inverse = 1'b0;
+      end
+      for (int l = 0; l < LEVEL_COUNT; l++) begin
+        if (32'(rd_ptr_q[p][l]) >= SLOTS) pointers_in_range = 1'b0;
+      end
+      if (surv_i[p].active && 32'(surv_i[p].source) >= SLOTS) sources_valid = 1'b0;
+    end
+  end
+`endif
+
+  `CFY_ASSERT(a_slot_table_permutation, &slot_seen)
+  `CFY_ASSERT(a_slot_table_inverse, table_inverse)
+  `CFY_ASSERT(a_rd_ptr_in_range, pointers_in_range)
+  `CFY_ASSERT(a_surv_source_in_range, surv_valid_i |-> sources_valid)
+  `CFY_ASSERT(a_surv_first_active, surv_valid_i |-> surv_i[0].active)
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, surv_valid_i, level_written_i})
+
+endmodule
