@@ -407,10 +407,10 @@ are discarded at the next job's start.
 
 Each encode job, including one that fails, consumes exactly one input packet
 up to its TLAST. The packet carries K - c payload bits, bit i in bit i mod 64
-of beat i/64, with TKEEP marking whole bytes in the final beat. A packet with
-a different bit count (the count of kept bytes times 8, less the unused bits
-of the final byte, which must be zero) gives the job the ENC_LENGTH status
-and no output. A successful job sends E code bits, bit e in bit e mod 64 of
+of beat i/64, with TKEEP marking whole bytes in the final beat. The length
+is checked in bytes: a packet whose kept byte count is not ⌈(K - c)/8⌉ gives
+the job the ENC_LENGTH status and no output. Bits of the final byte past
+K - c are ignored. A successful job sends E code bits, bit e in bit e mod 64 of
 beat e/64, with TKEEP marking the bytes that hold code bits and TLAST on the
 final beat.
 
@@ -450,7 +450,7 @@ Event                                               Outcome
 Descriptor fails a check                            Job status DESC_FORMAT, packets discarded at the next
                                                     job start
 Descriptor read fails                               Job status DESC_BUS, packets discarded
-Candidate list read fails                           Job status LIST_BUS, packets discarded
+Candidate list read fails                           Job status LIST_BUS, later candidates dropped
 Candidate entry, frozen set or map fails a check    Candidate status MALFORMED, packet discarded
 Table read fails                                    Candidate status BUS_ERROR, packet discarded
 Combining read or write-back fails                  Candidate status BUS_ERROR
@@ -462,6 +462,13 @@ LLR packet length differs from E                    Candidate status LENGTH
 Marked beat inside a job, or a later tag            Candidate status FRAMING for the rest of the job
 Abort                                               Section 4.4
 ==================================================  =====================================================
+
+When a candidate list read fails, the candidates whose entries arrived before
+the failing beat are processed normally and get their records. The
+candidate of the failing entry consumes and discards its packet and gets no
+record, because its result address is unknown. Later candidates are not
+processed, and their packets are discarded at the next job start. The job
+status word counts the records written.
 
 A candidate entry fails its checks when log2 N is outside 5 to 10, K is not
 in CRC length + 1 to N, E is 0 or above 8,192, the mode is 3, E < N in

@@ -117,7 +117,7 @@ saturated.
 Messages of level 2 and deeper are 8-bit signed values in [-127, 127]. Level-1
 values enter as 7-bit values. The two node functions are
 
-- f(a, b) = σ·min(|a|, |b|), where σ = -1 when exactly one of a and b is
+- ``f(a, b) = σ·min(|a|, |b|)``, where σ = -1 when exactly one of a and b is
   negative and σ = +1 otherwise,
 - g(a, b, β) = sat(b + a) when β = 0 and sat(b - a) when β = 1, where sat
   clamps to [-127, 127].
@@ -128,7 +128,7 @@ values enter as 7-bit values. The two node functions are
 At a leaf with messages λ_0 to λ_{M-1}, the hard decision of λ is 1 when
 λ < 0. For hypothesis h, let x = u·F^{⊗m} with u_j = bit j of h. The cost of h is
 
-   cost(h) = Σ_k |λ_k| · [x_k ≠ hard(λ_k)]
+   ``cost(h) = Σ_k |λ_k| · [x_k ≠ hard(λ_k)]``
 
 which lies in [0, 508] and is held in 9 bits. The hardware builds it with the
 recursive channel combination cost(u_a, u_b) = C_left(u_a ⊕ u_b) + C_right(u_b)
@@ -247,3 +247,23 @@ Normalization offset      20       [0, 1,048,575]
 
 The pruning sum is wide enough that PM_p + cost never saturates, so the
 order of the merge inputs is always the order of their true sums.
+
+7. Throughput
+=============
+
+The LLR port takes one beat per cycle for N ≥ 512, and at least N/32 LLRs
+per cycle for smaller N, in every rate-recovery mode. Rate recovery of the
+next candidates overlaps the current decode, because two banks hold the
+candidate being loaded and the candidate waiting for the decoder.
+
+The decoding targets are listed in the table below, each measured by the
+top-level test named.
+
+====================================================  ===========================  ==============
+Workload                                              Target                       Test
+====================================================  ===========================  ==============
+(1024, 480) CRC32, L = 4, M = 4, q = 4                ≤ 2,000 cycles from the      long_codeword
+                                                      last LLR to the result
+Blind search of 32 candidates, L = 8, M = 4           ≤ 36,000 cycles for the      blind_search
+                                                      list
+====================================================  ===========================  ==============

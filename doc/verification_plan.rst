@@ -1,0 +1,220 @@
+.. ===========================================================================
+.. verification_plan.rst : top-level testbench, tests and targets
+.. ===========================================================================
+
+==================================
+Comfrey-SCL Verification Plan
+==================================
+
+1. Testbench
+============
+
+The top-level testbench is a C++ harness around ``cfy_top`` verilated with
+assertions on. Every test starts from random initial state
+(``+verilator+rand+reset+2``) on a fixed seed, and every expected value comes
+from the transaction-level reference model in ``dv/model``, which is linked
+into the harness. The harness drives every port of the block and resets each
+of its models in the same half cycle as ``rst_ni``, as the AMBA protocols
+require of the components on PRESETn and ARESETn.
+
+The harness models are listed in the table below.
+
+==================  ===============================  ================================================
+Model               Files                            Function
+==================  ===============================  ================================================
+Clock and reset     ``dv/tb/tb_env.*``               Cycle loop, asynchronous reset of block and
+                                                     models together, reset-state output checks,
+                                                     per-wait and per-test cycle watchdogs
+AXI4 memory         ``dv/tb/axi_mem.*``              Sparse byte memory, random read and write
+                                                     latency, AR/AW/W ready stalls, read data
+                                                     interleaved across IDs and in order within
+                                                     one, SLVERR and DECERR by address range
+APB and firmware    ``dv/tb/apb_fw.*``               APB4 master, ring set-up, descriptors,
+                                                     candidate lists and tables in memory,
+                                                     doorbells, interrupt service, defaults
+Demapper            ``dv/tb/demapper.*``             LLR packets per candidate with marker and tag,
+                                                     random gaps, faulty packets built per test
+Encoder streams     ``dv/tb/enc_stream.*``           Payload source with gaps, code-bit sink with
+                                                     random TREADY and stability checks
+Scoreboard          ``dv/tb/scoreboard.*``           Result records, payloads, status words,
+                                                     combining buffers, counters and encoder output
+                                                     against the model
+Stimulus            ``dv/tb/stimulus.*``             Codes from the model's construction, payloads,
+                                                     BPSK over AWGN quantized to 8 bits
+Loopback            ``dv/tb/selftest/``              Stand-in ``cfy_top`` that checks the models
+                                                     without the design
+==================  ===============================  ================================================
+
+The firmware model takes every register offset and field from
+``include/cfy_regs.h``. Memory structures are written through the memory
+model's back door, as a processor would write them, and read back the same
+way once HEAD has passed the job.
+
+2. Checks
+=========
+
+2.1 Bus protocol
+----------------
+
+The memory model fails a test on the first AXI4 rule broken by the block.
+The rules checked are listed below.
+
+- Every burst is INCR with a size of 16 bytes, at most 16 beats long, aligned
+  to 16 bytes, and never crosses a 4 KB boundary.
+- Every ID is in the ID table of the interface specification.
+- WLAST is set on the last beat of each burst and on no other beat.
+- AR, AW and W payloads are held stable, and valid stays high, until ready.
+- No valid and no ready output is high while ``rst_ni`` is low, and
+  ``pready_o`` is high.
+
+Write data reaches memory only with the write response, and a read returns
+memory as it was when its address was accepted. A read issued before an
+earlier write's response therefore sees the old data, which is the ordering
+AXI4 permits.
+
+2.2 Results
+-----------
+
+For each completed job the scoreboard reads the job status word and then
+every candidate's result record in list order. A decoded candidate is checked
+field by field against ``cfy::rate_recover`` and ``cfy::decode_fixed``: the
+status, the CRC, early-termination and combining flags, the list position, the
+path metric, the normalization offset, the payload length, the candidate
+index and the tag. The payload is compared bit for bit, pad bits of the last
+beat must be zero, and the 16 bytes after the last beat must be untouched. A
+combining buffer that was written back is compared with the model's
+accumulators.
+
+The candidate entry checks of the interface specification are computed by
+the scoreboard from the values it wrote, and a failing entry is expected to
+give the malformed status. Outcomes that the model cannot know (bus errors,
+framing, length and abort) are set by the test from the interface
+specification. The six counters are compared at the end of every test.
+
+3. Tests
+========
+
+Each test prints its seed first, then its measured rates, and exits non-zero
+on the first mismatch with the test name, seed, cycle and the values
+compared. The tests are listed in the table below with the design review
+findings they cover.
+
+==============  ==========================================================  ==========
+Test            Stimulus and checks                                         Findings
+==============  ==========================================================  ==========
+m1_sweep        M = 1 at N = 32 to 1,024, L = 1 to 8, q = 1 and 2, CRC      R3
+                lengths 0, 6, 11, 16, 24 and 32 with identifiers, noisy
+                and noiseless frames in every rate-recovery mode, stream
+                backpressure and AXI latency up to 20 cycles, N = 32 at
+                K = 16 with L = 1
+multi_cand      Jobs of eight candidates whose consecutive N and frozen     R2
+                sets differ, results in list order
+rate_recovery   Repetition up to 8x (N = 128, E = 1,024 and N = 1,024,       R10, R11
+                E = 8,192), unaligned puncture offsets, shortening, every
+                shift, random sub-block maps, ingest rate measured
+table_share     Two jobs on one table address with different contents,      R4
+                three candidates each sharing it within the job
+errors          Malformed descriptors (six kinds), nine malformed           R8
+                candidate kinds, SLVERR and DECERR on a descriptor, a
+                candidate list, a frozen set, a map, a combining read, a
+                result record and a status word, each followed by an exact
+                job, interrupt causes and ERR_CAPTURE checked
+framing         Missing marker, stale tag, marker inside a packet, short    R6, D1
+                and long packets, abort at the ring wrap with the aborted
+                job's packets sent, reset in the middle of a packet
+encoder         Encoder sweep over N, K, E, modes and CRC lengths, every    D3
+                third job decoded back without noise to its payload, table
+                read error and malformed table, payload one bit long and
+                one byte short, each followed by an exact job
+reset           Reset under traffic on every interface, an APB read, a      R5
+                doorbell and a marked LLR beat in the first cycle after
+                reset, then exact decode and encode jobs
+symbol_sweep    M = 2 and 4, q = 1 to 2^M, L = 1 to 8, early termination    None
+                on the last symbol
+blind_search    32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
+                24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
+                noise elsewhere, own identifiers, early termination
+long_codeword   (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4, q = 4,       R9
+                BPSK over AWGN at Es/N0 = -1.5 dB
+soft_combine    Two receptions combined, back-to-back jobs on one buffer    R1, D2
+                with slow write responses and a fast read path, buffer
+                untouched after a short packet and after an abort,
+                write-back SLVERR
+abort           Abort while the next bank loads, abort of a queued job,     R7
+                abort of an empty slot, abort swept across the completion
+                of a job with the next job checked exact
+defaults        DEF registers written while a job waits behind a long one,  D5
+                the job checked against the defaults it captured, and a
+                job queued after the write checked against the new ones
+==============  ==========================================================  ==========
+
+Every test has a larger variant (``+size=large``) with more jobs or the full
+parameter cross, run outside CI. Finding D4 is covered by the pruning unit
+bench, and R9 also by synthesis timing.
+
+4. Cover points
+===============
+
+The scoreboard counts the cover points below for every checked candidate and
+prints them at the end of each test.
+
+==============================  ===============================================
+Cover point                     Tests that reach it
+==============================  ===============================================
+Every candidate status 0 to 7   errors, framing, abort, blind_search
+Every job status 0 to 7         errors, abort, encoder
+Every N from 32 to 1,024        m1_sweep, multi_cand, rate_recovery
+Every L, M and q                symbol_sweep (large variant for the full cross)
+Every CRC length used           m1_sweep
+Every rate-recovery mode        m1_sweep, rate_recovery, encoder
+Combining read and write-back   soft_combine
+Selected path metric at 4,095   blind_search, long_codeword
+Early termination, last symbol  symbol_sweep, blind_search
+Abort and completion together   abort (race sweep)
+Reset with bursts outstanding   reset
+==============================  ===============================================
+
+The corner cases of the requirements (all-frozen symbols, a single
+information bit in a symbol, the list-growth phase, metric ties) arise in
+every decode of the sweeps, as the frozen sets come from the code
+construction at each N and K.
+
+5. Targets
+==========
+
+The targets each test measures are listed in the table below. A missed target
+fails the test.
+
+================  ==================================================  ================
+Test              Measurement                                         Target
+================  ==================================================  ================
+blind_search      Doorbell to the status word's write response        36,000 cycles
+long_codeword     Last LLR beat to the result record's write          2,000 cycles
+                  response, worst frame
+rate_recovery     Beats accepted per cycle over the second half of     1 beat per cycle
+                  an 8x repetition packet and of an unaligned
+                  puncture packet, with no source gaps
+All decode tests  Cycles per candidate, printed                       None
+================  ==================================================  ================
+
+6. Running
+==========
+
+The make rules are in ``dv/tb/tb.mk`` and are run from the repository root.
+The targets are listed in the table below.
+
+========================  ====================================================
+Target                    Function
+========================  ====================================================
+``tb-build``              Verilates ``rtl/cfy_top.f`` (or ``TB_FILELIST``)
+                          with the harness into ``build/tb/top``
+``tb-<test>``             Runs one test at its CI size, ``TB_SEED`` sets the
+                          seed (default 1)
+``tb-ci``                 Runs every test at its CI size
+``tb-large-<test>``       Runs the larger variant of one test
+``tb-large``              Runs every larger variant
+``tb-long-2000``          Runs long_codeword on 2,000 frames
+``tb-selftest``           Runs the models against the loopback stand-in
+========================  ====================================================
+
+A run takes ``+verbose`` to print every bus transfer and job event.
