@@ -1,0 +1,368 @@
+// ============================================================================
+// scoreboard.cpp : result, status and encoder checks against the model
+// ============================================================================
+
+#include "scoreboard.h"
+
+#include <cfy_regs.h>
+
+#include <algorithm>
+#include <set>
+
+namespace tb {
+
+// ============================================================================
+// Spec checks
+// ============================================================================
+
+std::string Scoreboard::entry_error(const CandSpec& cand, const JobParams& params) {
+  int log2n = cand.cp.n_log2 & 0xF;
+  int k     = cand.cp.k & 0x7FF;
+  int e     = cand.cp.e & 0x3FFF;
+  int mode  = static_cast<int>(cand.cp.mode) & 3;
+  if (log2n < 5 || log2n > 10) return "log2 N";
+  int n = 1 << log2n;
+  if (k < params.crc_len + 1 || k > n) return "K";
+  if (e == 0 || e > 8192) return "E";
+  if (mode == 3) return "mode";
+  if (mode == 0 && e < n) return "E below N in repetition";
+  if (mode != 0 && e > n) return "E above N in puncture or shorten";
+  for (uint64_t address : {cand.frozen_addr, cand.map_addr, cand.comb_addr, cand.result_addr}) {
+    if ((address >> 40) != 0 || (address & 0xF) != 0) return "address";
+  }
+  int free_bits = 0;
+  for (int i = 0; i < n && i < static_cast<int>(cand.cp.frozen.size()); ++i) {
+    free_bits += cand.cp.frozen[i] ? 0 : 1;
+  }
+  if (free_bits != k) return "frozen count";
+  std::set<int> seen;
+  for (uint8_t entry : cand.cp.map) seen.insert(entry & 0x1F);
+  if (seen.size() != 32) return "map";
+  return "";
+}
+
+bool Scoreboard::descriptor_ok(const DecJob& job) {
+  int count = job.count_override >= 0 ? job.count_override : static_cast<int>(job.cands.size());
+  const JobParams& p = job.effective;
+  if (count < 1 || count > 64) return false;
+  if (p.m_log2 == 3) return false;
+  if (p.q < 1 || p.q > (1 << (1 << p.m_log2))) return false;
+  if (p.crc_len > 32) return false;
+  return (job.list_addr & 0xF) == 0;
+}
+
+cfy::CodeParams Scoreboard::code_params(const CandSpec& cand, const JobParams& params) {
+  cfy::CodeParams cp = cand.cp;
+  cp.crc_len         = params.crc_len;
+  cp.crc_poly        = params.crc_poly;
+  cp.crc_init        = params.crc_init;
+  return cp;
+}
+
+cfy::ListParams Scoreboard::list_params(const JobParams& params) {
+  cfy::ListParams lp;
+  lp.l            = 1 << params.l_log2;
+  lp.m            = 1 << params.m_log2;
+  lp.q            = params.q;
+  lp.et_threshold = params.et;
+  return lp;
+}
+
+// ============================================================================
+// Expected outcome of one candidate
+// ============================================================================
+
+CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
+  CandExpect x;
+  if (cand.expect_status >= 0) {
+    x.status = cand.expect_status;
+    return x;
+  }
+  if (!entry_error(cand, job.effective).empty()) {
+    x.status = kCandMalformed;
+    return x;
+  }
+
+  cfy::CodeParams cp    = code_params(cand, job.effective);
+  cfy::ListParams lp    = list_params(job.effective);
+  std::string     reason = cfy::check_code_params(cp, lp);
+  TB_CHECK(reason.empty(), "model rejects a candidate the spec accepts: %s", reason.c_str());
+
+  int              n = 1 << cp.n_log2;
+  std::vector<int> comb_in;
+  if (cand.comb_read) {
+    auto it = comb_state.find(cand.comb_addr);
+    if (it != comb_state.end()) {
+      comb_in = it->second;
+    } else {
+      for (int i = 0; i < n; ++i) {
+        uint8_t bytes[2];
+        mem_.read_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
+        comb_in.push_back(static_cast<int16_t>(bytes[0] | (bytes[1] << 8)));
+      }
+    }
+  }
+  cfy::RxResult  rx  = cfy::rate_recover(cp, cand.llr, cand.comb_read ? &comb_in : nullptr);
+  cfy::DecResult dec = cfy::decode_fixed(cp, lp, rx.llr);
+
+  x.status       = static_cast<int>(dec.status);
+  x.decoded      = true;
+  x.crc_pass     = dec.crc_pass;
+  x.early_term   = dec.early_term;
+  x.position     = dec.position;
+  x.pm           = dec.best_pm;
+  x.offset       = dec.offset;
+  x.payload      = dec.payload;
+  x.acc          = rx.acc;
+  x.comb_updated = cand.comb_write;
+  if (cand.comb_write) comb_state[cand.comb_addr] = rx.acc;
+  return x;
+}
+
+void Scoreboard::count(int status) {
+  switch (status) {
+    case kCandCrcPass:
+      ++expected.decoded;
+      ++expected.crc_pass;
+      break;
+    case kCandCrcFail:
+      ++expected.decoded;
+      ++expected.crc_fail;
+      break;
+    case kCandEarlyTerm:
+      ++expected.decoded;
+      ++expected.early_term;
+      break;
+    case kCandAborted:
+      ++expected.aborted;
+      break;
+    default:
+      ++expected.errors;
+      break;
+  }
+}
+
+std::vector<uint8_t> Scoreboard::read_payload(uint64_t result_addr, int bits) const {
+  std::vector<uint8_t> bytes((bits + 7) / 8);
+  mem_.read_bytes(result_addr + CFY_RESULT_PAYLOAD_OFS, bytes.data(), bytes.size());
+  std::vector<uint8_t> payload(bits);
+  for (int i = 0; i < bits; ++i) payload[i] = (bytes[i / 8] >> (i % 8)) & 1;
+  return payload;
+}
+
+// ============================================================================
+// Decode job
+// ============================================================================
+
+void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
+  int total = static_cast<int>(job.cands.size());
+  int job_status = job.expect_job_status;
+  if (job_status == kJobOk && !descriptor_ok(job)) job_status = kJobDescFormat;
+  bool no_candidates =
+      job_status == kJobDescFormat || job_status == kJobDescBus || job_status == kJobListBus;
+
+  // Status word
+  if (!job.status_lost) {
+    uint32_t w0 = mem_.read32(slot_addr + CFY_JOB_STATUS_OFS);
+    uint32_t w1 = mem_.read32(slot_addr + CFY_JOB_STATUS_OFS + 4);
+    TB_CHECK(get(w0, CFY_JSW_DONE_MASK, CFY_JSW_DONE_LSB) == 1, "job %u slot %d: status word done bit 0 (word 0x%08x)",
+             job.number, job.slot, w0);
+    TB_CHECK(static_cast<int>(get(w0, CFY_JSW_STATUS_MASK, CFY_JSW_STATUS_LSB)) == job_status,
+             "job %u slot %d: job status %u, expected %d", job.number, job.slot, get(w0, CFY_JSW_STATUS_MASK, CFY_JSW_STATUS_LSB),
+             job_status);
+    TB_CHECK(get(w0, CFY_JSW_TAG_MASK, CFY_JSW_TAG_LSB) == job.tag, "job %u slot %d: status word tag %u, expected %u",
+             job.number, job.slot, get(w0, CFY_JSW_TAG_MASK, CFY_JSW_TAG_LSB), job.tag);
+    if (job_status == kJobResultBus) {
+      TB_CHECK(static_cast<int>(get(w0, CFY_JSW_FIRST_FAIL_MASK, CFY_JSW_FIRST_FAIL_LSB)) == job.expect_first_fail,
+               "job %u: first failing candidate %u, expected %d", job.number, get(w0, CFY_JSW_FIRST_FAIL_MASK, CFY_JSW_FIRST_FAIL_LSB),
+               job.expect_first_fail);
+    }
+    int completed = job.expect_completed;
+    if (completed == -2) {
+      completed = no_candidates ? 0 : (job_status == kJobAborted ? -1 : total);
+    }
+    if (completed >= 0) {
+      TB_CHECK(static_cast<int>(get(w1, CFY_JSW_COMPLETED_MASK, CFY_JSW_COMPLETED_LSB)) == completed,
+               "job %u: candidates completed %u, expected %d", job.number, get(w1, CFY_JSW_COMPLETED_MASK, CFY_JSW_COMPLETED_LSB),
+               completed);
+    }
+  }
+  ++jobs_checked;
+
+  if (no_candidates) {
+    ++expected.errors;
+    for (int index = 0; index < total; ++index) {
+      uint32_t word = mem_.read32(job.cands[index].result_addr);
+      TB_CHECK(word == 0xCDCDCDCD, "job %u with job status %d wrote candidate %d's record",
+               job.number, job_status, index);
+    }
+    return;
+  }
+
+  bool aborted_from = false;
+  for (int index = 0; index < total; ++index) {
+    const CandSpec& cand = job.cands[index];
+    CandExpect      x    = expect(job, cand);
+    uint32_t        r0   = mem_.read32(cand.result_addr);
+    if (job.abort_race && (aborted_from || get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted)) {
+      TB_CHECK(get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted,
+               "job %u cand %d: status %u after an aborted candidate", job.number, index,
+               get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+      aborted_from = true;
+      x            = CandExpect();
+      x.status     = kCandAborted;
+    }
+    count(x.status);
+    if (cand.result_lost) continue;
+
+    uint32_t r1 = mem_.read32(cand.result_addr + 4);
+    uint32_t r2 = mem_.read32(cand.result_addr + 8);
+    TB_CHECK(r0 != 0xCDCDCDCD, "job %u cand %d: no result record at 0x%010" PRIx64, job.number,
+             index, cand.result_addr);
+    int status = static_cast<int>(get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+    TB_CHECK(status == x.status, "job %u cand %d (N %d K %d E %d L %d M %d q %d c %d): status %d, expected %d",
+             job.number, index, 1 << cand.cp.n_log2, cand.cp.k, cand.cp.e, 1 << job.effective.l_log2,
+             1 << job.effective.m_log2, job.effective.q, job.effective.crc_len, status, x.status);
+    TB_CHECK(static_cast<int>(get(r0, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB)) == index,
+             "job %u cand %d: record index %u", job.number, index, get(r0, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB));
+    TB_CHECK(get(r1, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) == job.tag, "job %u cand %d: record tag %u, expected %u", job.number,
+             index, get(r1, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB), job.tag);
+    TB_CHECK(get(r0, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) == (x.crc_pass ? 1u : 0u), "job %u cand %d: CRC flag %u, expected %d",
+             job.number, index, get(r0, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB), x.crc_pass);
+    TB_CHECK(get(r0, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) == (x.early_term ? 1u : 0u),
+             "job %u cand %d: early-term flag %u, expected %d", job.number, index, get(r0, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB),
+             x.early_term);
+    TB_CHECK(get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) == (x.comb_updated ? 1u : 0u),
+             "job %u cand %d: combining flag %u, expected %d", job.number, index, get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB),
+             x.comb_updated);
+
+    bool has_payload = x.status == kCandCrcPass || x.status == kCandCrcFail;
+    int  bits        = has_payload ? static_cast<int>(x.payload.size()) : 0;
+    TB_CHECK(static_cast<int>(get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB)) == bits,
+             "job %u cand %d: payload length %u, expected %d", job.number, index, get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB),
+             bits);
+    if (x.decoded) {
+      TB_CHECK(get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB) == x.offset, "job %u cand %d (status %d): offset %u, expected %u", job.number,
+               index, x.status, get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB), x.offset);
+    }
+    if (has_payload) {
+      TB_CHECK(static_cast<int>(get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB)) == x.position,
+               "job %u cand %d: list position %u, expected %d", job.number, index,
+               get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB), x.position);
+      TB_CHECK(get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB) == x.pm, "job %u cand %d: path metric %u, expected %u",
+               job.number, index, get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB), x.pm);
+      std::vector<uint8_t> got = read_payload(cand.result_addr, bits);
+      for (int i = 0; i < bits; ++i) {
+        TB_CHECK(got[i] == x.payload[i], "job %u cand %d: payload bit %d is %d, expected %d",
+                 job.number, index, i, got[i], x.payload[i]);
+      }
+      int     beats = (bits + 127) / 128;
+      uint8_t tail[16];
+      for (int i = bits; i < 128 * beats; ++i) {
+        uint8_t byte;
+        mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS + i / 8, &byte, 1);
+        TB_CHECK(((byte >> (i % 8)) & 1) == 0, "job %u cand %d: payload pad bit %d set", job.number,
+                 index, i);
+      }
+      mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS + 16ULL * beats, tail, 16);
+      for (uint8_t byte : tail) {
+        TB_CHECK(byte == 0xCD, "job %u cand %d: write past the payload's last beat", job.number,
+                 index);
+      }
+    } else {
+      uint8_t after[16];
+      mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS, after, 16);
+      for (uint8_t byte : after) {
+        TB_CHECK(byte == 0xCD, "job %u cand %d: payload written for status %d", job.number, index,
+                 x.status);
+      }
+    }
+
+    if (x.comb_updated) {
+      int n = 1 << cand.cp.n_log2;
+      for (int i = 0; i < n; ++i) {
+        uint8_t bytes[2];
+        mem_.read_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
+        int value = static_cast<int16_t>(bytes[0] | (bytes[1] << 8));
+        TB_CHECK(value == x.acc[i],
+                 "job %u cand %d (N %d E %d mode %d shift %d): combining entry %d is %d, expected %d",
+                 job.number, index, n, cand.cp.e, static_cast<int>(cand.cp.mode), cand.cp.llr_shift,
+                 i, value, x.acc[i]);
+      }
+    }
+    const JobParams& p = job.effective;
+    ++cover["status " + std::to_string(x.status)];
+    ++cover["mode " + std::to_string(static_cast<int>(cand.cp.mode) & 3)];
+    ++cover["N " + std::to_string(1 << (cand.cp.n_log2 & 0xF))];
+    if (x.decoded) {
+      ++cover["L" + std::to_string(1 << p.l_log2) + " M" + std::to_string(1 << p.m_log2) + " q" +
+              std::to_string(p.q)];
+      ++cover["crc " + std::to_string(p.crc_len)];
+      if (x.pm == 4095) ++cover["selected PM saturated"];
+      if (cand.comb_read) ++cover["combining read"];
+      if (x.comb_updated) ++cover["combining write-back"];
+    }
+    if (x.status == kCandCrcPass) ++crc_pass_seen;
+    if (x.status == kCandEarlyTerm) ++early_term_seen;
+    ++candidates_checked;
+  }
+}
+
+// ============================================================================
+// Encode job
+// ============================================================================
+
+void Scoreboard::check_encode(const EncJob& job, uint64_t slot_addr,
+                              const std::vector<EncBeat>* packet) {
+  uint32_t w0 = mem_.read32(slot_addr + CFY_JOB_STATUS_OFS);
+  TB_CHECK(get(w0, CFY_JSW_DONE_MASK, CFY_JSW_DONE_LSB) == 1, "encode job %u: status word done bit 0", job.number);
+  TB_CHECK(static_cast<int>(get(w0, CFY_JSW_STATUS_MASK, CFY_JSW_STATUS_LSB)) == job.expect_job_status,
+           "encode job %u: job status %u, expected %d", job.number, get(w0, CFY_JSW_STATUS_MASK, CFY_JSW_STATUS_LSB),
+           job.expect_job_status);
+  TB_CHECK(get(w0, CFY_JSW_TAG_MASK, CFY_JSW_TAG_LSB) == job.tag, "encode job %u: tag %u, expected %u", job.number,
+           get(w0, CFY_JSW_TAG_MASK, CFY_JSW_TAG_LSB), job.tag);
+  ++jobs_checked;
+  if (job.expect_job_status != kJobOk) {
+    TB_CHECK(packet == nullptr, "encode job %u with status %d sent code bits", job.number,
+             job.expect_job_status);
+    return;
+  }
+  TB_CHECK(packet != nullptr, "encode job %u sent no code bits", job.number);
+
+  std::vector<uint8_t> bits = cfy::encode(job.cp, job.payload);
+  int                  e    = job.cp.e;
+  int                  beats = (e + 63) / 64;
+  TB_CHECK(static_cast<int>(packet->size()) == beats, "encode job %u: %zu beats, expected %d",
+           job.number, packet->size(), beats);
+  for (int beat = 0; beat < beats; ++beat) {
+    int     in_beat = std::min(64, e - 64 * beat);
+    uint8_t keep    = static_cast<uint8_t>((1u << ((in_beat + 7) / 8)) - 1);
+    TB_CHECK((*packet)[beat].keep == keep, "encode job %u beat %d: TKEEP 0x%02x, expected 0x%02x",
+             job.number, beat, (*packet)[beat].keep, keep);
+    for (int i = 0; i < in_beat; ++i) {
+      int got = static_cast<int>(((*packet)[beat].data >> i) & 1);
+      TB_CHECK(got == bits[64 * beat + i], "encode job %u (N %d K %d E %d mode %d): code bit %d is %d, expected %d",
+               job.number, 1 << job.cp.n_log2, job.cp.k, e, static_cast<int>(job.cp.mode),
+               64 * beat + i, got, bits[64 * beat + i]);
+    }
+  }
+}
+
+void Scoreboard::print_cover() const {
+  std::printf("cover:");
+  for (const auto& entry : cover) std::printf(" [%s] %" PRIu64, entry.first.c_str(), entry.second);
+  std::printf("\n");
+}
+
+void Scoreboard::check_counters(const Counters& got) {
+  const Counters& x = expected;
+  TB_CHECK(got.decoded == x.decoded, "CNT_DECODED %u, expected %u", got.decoded, x.decoded);
+  TB_CHECK(got.crc_pass == x.crc_pass, "CNT_CRC_PASS %u, expected %u", got.crc_pass, x.crc_pass);
+  TB_CHECK(got.crc_fail == x.crc_fail, "CNT_CRC_FAIL %u, expected %u", got.crc_fail, x.crc_fail);
+  TB_CHECK(got.early_term == x.early_term, "CNT_EARLY_TERM %u, expected %u", got.early_term,
+           x.early_term);
+  TB_CHECK(got.aborted == x.aborted, "CNT_ABORTED %u, expected %u", got.aborted, x.aborted);
+  TB_CHECK(got.errors == x.errors, "CNT_ERRORS %u, expected %u", got.errors, x.errors);
+}
+
+}  // namespace tb

@@ -1,0 +1,76 @@
+// ============================================================================
+// scoreboard.h : result, status and encoder checks against the model
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "axi_mem.h"
+#include "enc_stream.h"
+#include "job.h"
+
+namespace tb {
+
+struct Counters {
+  uint32_t decoded    = 0;
+  uint32_t crc_pass   = 0;
+  uint32_t crc_fail   = 0;
+  uint32_t early_term = 0;
+  uint32_t aborted    = 0;
+  uint32_t errors     = 0;
+};
+
+struct CandExpect {
+  int                  status       = kCandCrcFail;
+  bool                 decoded      = false;
+  bool                 crc_pass     = false;
+  bool                 early_term   = false;
+  bool                 comb_updated = false;
+  int                  position     = 0;
+  uint32_t             pm           = 0;
+  uint32_t             offset       = 0;
+  std::vector<uint8_t> payload;
+  std::vector<int>     acc;
+};
+
+class Scoreboard {
+ public:
+  explicit Scoreboard(AxiMem& mem) : mem_(mem) {}
+
+  // Spec checks of a candidate entry and its tables
+  static std::string entry_error(const CandSpec& cand, const JobParams& params);
+  static bool        descriptor_ok(const DecJob& job);
+  static cfy::CodeParams code_params(const CandSpec& cand, const JobParams& params);
+  static cfy::ListParams list_params(const JobParams& params);
+
+  CandExpect expect(const DecJob& job, const CandSpec& cand);
+  void       check_decode(const DecJob& job, uint64_t slot_addr);
+  void       check_encode(const EncJob& job, uint64_t slot_addr, const std::vector<EncBeat>* packet);
+  void       check_counters(const Counters& read_back);
+
+  // Payload of a result as written by the block
+  std::vector<uint8_t> read_payload(uint64_t result_addr, int bits) const;
+
+  // Combining buffers as the model left them
+  std::map<uint64_t, std::vector<int>> comb_state;
+
+  // Cover points hit by checked candidates
+  std::map<std::string, uint64_t> cover;
+  void                            print_cover() const;
+
+  Counters expected;
+  uint64_t candidates_checked = 0;
+  uint64_t jobs_checked       = 0;
+  uint64_t crc_pass_seen      = 0;
+  uint64_t early_term_seen    = 0;
+
+ private:
+  void count(int status);
+  AxiMem& mem_;
+};
+
+}  // namespace tb

@@ -1,0 +1,77 @@
+# ============================================================================
+# tb.mk : top-level testbench build and test runs
+# ============================================================================
+
+TB_DIR     := dv/tb
+TB_BUILD   := build/tb
+TB_SEED    ?= 1
+TB_JOBS    ?= $(shell nproc)
+TB_BIN     := $(TB_BUILD)/top/Vtb
+TB_SELF    := $(TB_BUILD)/selftest/Vselftest
+
+TB_COMMON  := tb_env.cpp axi_mem.cpp apb_fw.cpp demapper.cpp enc_stream.cpp scoreboard.cpp \
+              stimulus.cpp
+TB_TOP_SRC := $(addprefix $(TB_DIR)/,tb_main.cpp tests_common.cpp tests_decode.cpp \
+              tests_recovery.cpp tests_encoder.cpp $(TB_COMMON))
+TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
+TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
+
+TB_CFLAGS  := -std=c++17 -O2 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/include
+TB_VFLAGS  := --cc --exe --build -j $(TB_JOBS) --assert -Wall --x-initial unique --x-assign unique -O2 \
+              +define+CFY_ASSERT_ON --top-module cfy_top --prefix Vdut \
+              $(wildcard syn/lint_waivers.vlt)
+TB_FILELIST ?= rtl/cfy_top.f
+TB_RTL     := $(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' $(TB_FILELIST))
+TB_RUN     := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED)
+
+TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encoder reset \
+              symbol_sweep blind_search long_codeword soft_combine abort defaults
+
+.PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
+        $(addprefix tb-large-,$(TB_TESTS))
+
+# ============================================================================
+# Builds
+# ============================================================================
+
+# Concurrent test runs share one build. The build runs under a lock, and the
+# locked make checks the binary again so that a waiting run does not rebuild.
+ifeq ($(TB_LOCKED),1)
+$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST)
+	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/top -o Vtb \
+	  -CFLAGS "$(TB_CFLAGS)" -f $(TB_FILELIST) $(abspath $(TB_TOP_SRC) $(TB_MODEL))
+else
+$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST)
+	@mkdir -p $(TB_BUILD)
+	flock $(TB_BUILD)/top.lock $(MAKE) -f dv/tb/tb.mk TB_LOCKED=1 TB_FILELIST=$(TB_FILELIST) $@
+endif
+
+$(TB_SELF): $(TB_SELF_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_DIR)/selftest/cfy_top.sv
+	@mkdir -p $(TB_BUILD)
+	flock $(TB_BUILD)/selftest.lock verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/selftest \
+	  -o Vselftest -CFLAGS "$(TB_CFLAGS)" rtl/pkg/cfy_pkg.sv $(TB_DIR)/selftest/cfy_top.sv \
+	  $(abspath $(TB_SELF_SRC) $(TB_MODEL))
+
+tb-build: $(TB_BIN)
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+tb-selftest: $(TB_SELF)
+	$(TB_SELF) $(TB_RUN)
+
+$(addprefix tb-,$(TB_TESTS)): tb-%: $(TB_BIN)
+	$(TB_BIN) +test=$* $(TB_RUN)
+
+# Larger variants, outside CI
+$(addprefix tb-large-,$(TB_TESTS)): tb-large-%: $(TB_BIN)
+	$(TB_BIN) +test=$* +size=large $(TB_RUN)
+
+tb-long-2000: $(TB_BIN)
+	$(TB_BIN) +test=long_codeword +frames=2000 $(TB_RUN)
+
+tb-ci: $(addprefix tb-,$(TB_TESTS))
+
+tb-large: $(addprefix tb-large-,$(TB_TESTS))

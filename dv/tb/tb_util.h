@@ -1,0 +1,93 @@
+// ============================================================================
+// tb_util.h : random numbers, failure reporting and bit fields
+// ============================================================================
+
+#pragma once
+
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <string>
+#include <vector>
+
+namespace tb {
+
+// ============================================================================
+// Random numbers
+// ============================================================================
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed = 1) : gen_(seed) {}
+  void     seed(uint64_t value) { gen_.seed(value); }
+  uint64_t bits(unsigned width) { return width >= 64 ? gen_() : gen_() & ((1ULL << width) - 1); }
+  uint64_t below(uint64_t n) { return n ? gen_() % n : 0; }
+  int      range(int lo, int hi) { return lo + static_cast<int>(below(static_cast<uint64_t>(hi - lo + 1))); }
+  bool     chance(unsigned percent) { return below(100) < percent; }
+  double   gauss() { return normal_(gen_); }
+  template <class T>
+  const T& pick(const std::vector<T>& items) { return items[below(items.size())]; }
+
+ private:
+  std::mt19937_64                  gen_;
+  std::normal_distribution<double> normal_{0.0, 1.0};
+};
+
+// ============================================================================
+// Failure reporting
+// ============================================================================
+
+// Cycle and test name shown in every failure message
+extern uint64_t    g_cycle;
+extern uint64_t    g_seed;
+extern std::string g_test;
+extern bool        g_verbose;
+
+[[noreturn]] inline void fail(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  char text[1024];
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::fflush(stdout);
+  std::fprintf(stderr, "FAIL %s seed %" PRIu64 " cycle %" PRIu64 ": %s\n", g_test.c_str(), g_seed,
+               g_cycle, text);
+  std::exit(1);
+}
+
+inline void note(const char* format, ...) {
+  if (!g_verbose) return;
+  va_list args;
+  va_start(args, format);
+  std::printf("[%8" PRIu64 "] ", g_cycle);
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+// ============================================================================
+// Bit fields
+// ============================================================================
+
+inline uint32_t field(uint32_t word, int msb, int lsb) {
+  return (word >> lsb) & ((msb - lsb >= 31) ? 0xFFFFFFFFu : ((1u << (msb - lsb + 1)) - 1));
+}
+
+// Field by its mask and LSB, as the register header gives them
+inline uint32_t get(uint32_t word, uint32_t mask, uint32_t lsb) { return (word & mask) >> lsb; }
+inline uint32_t put(uint32_t value, uint32_t mask, uint32_t lsb) { return (value << lsb) & mask; }
+
+inline uint32_t place(uint32_t value, int msb, int lsb) {
+  uint32_t mask = (msb - lsb >= 31) ? 0xFFFFFFFFu : ((1u << (msb - lsb + 1)) - 1);
+  return (value & mask) << lsb;
+}
+
+}  // namespace tb
+
+#define TB_CHECK(cond, ...)      \
+  do {                           \
+    if (!(cond)) tb::fail(__VA_ARGS__); \
+  } while (0)

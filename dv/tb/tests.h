@@ -1,0 +1,71 @@
+// ============================================================================
+// tests.h : top-level test registry and common test steps
+// ============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "stimulus.h"
+#include "tb_env.h"
+
+namespace tb {
+
+struct Options {
+  bool large  = false;  // the variant outside CI
+  int  frames = 0;      // frame count override, 0 = the test's own
+};
+
+using TestFunction = std::function<void(Env&, const Options&)>;
+std::map<std::string, TestFunction>& registry();
+
+struct Register {
+  Register(const char* name, TestFunction function) { registry()[name] = std::move(function); }
+};
+
+#define TB_TEST(name)                                   \
+  static void test_##name(tb::Env&, const tb::Options&); \
+  static tb::Register register_##name(#name, test_##name); \
+  static void test_##name(tb::Env& env, const tb::Options& options)
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+constexpr uint64_t kDecRingBase = 0x00'8000'0000ULL;
+constexpr uint64_t kEncRingBase = 0x00'8001'0000ULL;
+constexpr uint64_t kJobLimit    = 3'000'000;
+
+// Reset with the models, then rings of 2^log2size slots and all interrupts
+void bring_up(Env& env, int log2size = 4);
+
+uint64_t dec_slot_addr(const Env& env, const DecJob& job);
+uint64_t enc_slot_addr(const Env& env, const EncJob& job);
+
+// Cycle of the first write response at address, at or after since
+uint64_t write_response_cycle(const Env& env, uint64_t address, uint64_t since);
+
+struct RunStats {
+  uint64_t candidates  = 0;
+  uint64_t cycles      = 0;  // first LLR beat to last status word
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle  = 0;
+};
+
+// Submit jobs with up to depth queued, send their packets, wait and check
+// each in order
+RunStats run_decode(Env& env, std::vector<DecJob>& jobs, int depth = 2);
+void     finish_decode(Env& env, DecJob& job);
+
+// Every decode job checked, first LLR beat to status word
+RunStats& decode_totals();
+
+Counters read_counters(Env& env);
+void     check_counters(Env& env);
+void     print_rate(const char* what, const RunStats& stats);
+
+}  // namespace tb

@@ -1,0 +1,104 @@
+// ============================================================================
+// tests_common.cpp : common test steps
+// ============================================================================
+
+#include <cfy_regs.h>
+
+#include "tests.h"
+
+namespace tb {
+
+std::map<std::string, TestFunction>& registry() {
+  static std::map<std::string, TestFunction> tests;
+  return tests;
+}
+
+void bring_up(Env& env, int log2size) {
+  env.reset(env.rng.range(2, 6));
+  env.fw.reset_state();
+  env.sb.expected = Counters();
+  uint32_t id     = env.fw.read(CFY_REG_ID);
+  TB_CHECK(id == CFY_ID_VALUE, "ID reads 0x%08x", id);
+  env.fw.setup_decode(kDecRingBase, log2size);
+  env.fw.setup_encode(kEncRingBase, log2size);
+}
+
+uint64_t dec_slot_addr(const Env& env, const DecJob& job) {
+  return env.fw.dec.base + 64ULL * job.slot;
+}
+
+uint64_t enc_slot_addr(const Env& env, const EncJob& job) {
+  return env.fw.enc.base + 64ULL * job.slot;
+}
+
+uint64_t write_response_cycle(const Env& env, uint64_t address, uint64_t since) {
+  for (const auto& event : env.mem.write_log) {
+    if (event.cycle_response >= since && event.address <= address &&
+        address < event.address + 16ULL * event.beats) {
+      return event.cycle_response;
+    }
+  }
+  return 0;
+}
+
+RunStats& decode_totals() {
+  static RunStats totals;
+  return totals;
+}
+
+void finish_decode(Env& env, DecJob& job) {
+  env.fw.wait_decode(job, kJobLimit);
+  job.done_cycle = write_response_cycle(env, dec_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
+  env.sb.check_decode(job, dec_slot_addr(env, job));
+  if (!job.packet_ids.empty() && job.done_cycle > 0) {
+    uint64_t first = env.llr.packets[job.packet_ids.front()].first_accept;
+    if (first > 0 && job.done_cycle > first) {
+      decode_totals().cycles += job.done_cycle - first;
+      decode_totals().candidates += job.cands.size();
+    }
+  }
+}
+
+RunStats run_decode(Env& env, std::vector<DecJob>& jobs, int depth) {
+  RunStats stats;
+  size_t   next = 0;
+  for (size_t done = 0; done < jobs.size(); ++done) {
+    while (next < jobs.size() && next - done < static_cast<size_t>(depth)) {
+      env.fw.submit(jobs[next]);
+      env.fw.send_packets(jobs[next]);
+      ++next;
+    }
+    finish_decode(env, jobs[done]);
+    stats.candidates += jobs[done].cands.size();
+  }
+  for (const auto& job : jobs) {
+    if (job.packet_ids.empty()) continue;
+    uint64_t first = env.llr.packets[job.packet_ids.front()].first_accept;
+    if (stats.first_cycle == 0 || first < stats.first_cycle) stats.first_cycle = first;
+    stats.last_cycle = std::max(stats.last_cycle, job.done_cycle);
+  }
+  stats.cycles = stats.last_cycle > stats.first_cycle ? stats.last_cycle - stats.first_cycle : 0;
+  return stats;
+}
+
+Counters read_counters(Env& env) {
+  Counters counters;
+  counters.decoded    = env.fw.read(CFY_REG_CNT_DECODED);
+  counters.crc_pass   = env.fw.read(CFY_REG_CNT_CRC_PASS);
+  counters.crc_fail   = env.fw.read(CFY_REG_CNT_CRC_FAIL);
+  counters.early_term = env.fw.read(CFY_REG_CNT_EARLY_TERM);
+  counters.aborted    = env.fw.read(CFY_REG_CNT_ABORTED);
+  counters.errors     = env.fw.read(CFY_REG_CNT_ERRORS);
+  return counters;
+}
+
+void check_counters(Env& env) { env.sb.check_counters(read_counters(env)); }
+
+void print_rate(const char* what, const RunStats& stats) {
+  double per_candidate =
+      stats.candidates ? static_cast<double>(stats.cycles) / static_cast<double>(stats.candidates) : 0.0;
+  std::printf("%s: %" PRIu64 " candidates in %" PRIu64 " cycles, %.1f cycles per candidate\n", what,
+              stats.candidates, stats.cycles, per_candidate);
+}
+
+}  // namespace tb

@@ -1,0 +1,2 @@
+# Top-level testbench targets
+include dv/tb/tb.mk
