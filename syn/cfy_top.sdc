@@ -1,0 +1,32 @@
+# ============================================================================
+# cfy_top.sdc : 450 MHz clock and port delays
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clock (ASAP7 libraries are in ps)
+# ----------------------------------------------------------------------------
+
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+
+# The neighbouring blocks are assumed to use 30% of the cycle on their side of
+# every port. The minimum delays stand for one register clock-to-q, so hold is
+# checked against a fast but real launch or capture.
+set io_max [expr {0.30 * $clk_period}]
+set io_min 40
+
+set_input_delay  -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $io_min -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+
+# rst_ni is asynchronous and only reaches the reset synchronizer.
+set_false_path -from [get_ports rst_ni]
