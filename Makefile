@@ -70,7 +70,8 @@ help:
 	@echo "make clean        remove $(BUILD)/"
 	@echo "make formal       SymbiYosys proofs in dv/formal/*/*.sby"
 	@echo "make synth        full-design synthesis and timing (mk/synth.mk)"
-	@echo "make coverage|mutants|pnr   not implemented yet (exit 1)"
+	@echo "make mutants      mutation table in dv/mutants/mutants.tsv"
+	@echo "make coverage|pnr not implemented yet (exit 1)"
 
 lint: lint-top lint-common
 
@@ -118,7 +119,7 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
 
-coverage mutants pnr:
+coverage pnr:
 	@echo "make $@: not implemented yet" >&2; exit 1
 
 clean:

@@ -1,0 +1,195 @@
+.. ===========================================================================
+.. mutants.rst : mutation testing of the unit benches
+.. ===========================================================================
+
+==================================
+Comfrey-SCL Mutation Testing
+==================================
+
+1. Method
+=========
+
+Mutation testing measures whether the unit testbenches notice a fault in the
+RTL they exercise. Thirty one-line faults (mutants) are kept in
+``dv/mutants/mutants.tsv``. Each one is applied to a copy of the repository
+under ``build/mutants/<id>/`` and the unit test named in its row is run on that
+copy. The shipped RTL is never edited. A mutant is killed when its test fails,
+which includes a testbench cycle watchdog and a failed assertion.
+
+2. Drawing the Lines
+====================
+
+``dv/mutants/draw.py`` draws the lines once with ``shuf``. The random source
+is a byte stream made from a fixed seed (SHA-256 in counter mode), so the draw
+can be repeated exactly from the same RTL.
+
+Lines are drawn from ``rtl/core``, ``rtl/shell`` and ``rtl/common``. The top
+level ``cfy_top.sv`` is left out, and so is ``cfy_rst_sync.sv`` because no
+unit testbench instantiates it. A line is eligible when it is a complete
+statement on one line that is built by the unit tests:
+
+* a continuous assignment,
+* a blocking or nonblocking assignment, also after a case label,
+* an ``if`` or ``else if`` condition, with or without a statement on the same
+  line.
+
+Declarations, port and parameter lists, instance connections, loop headers,
+comments, assertion macros, code under ``CFY_ASSERT_ON`` or ``SYNTHESIS``,
+the ASAP7 macro branch of the RAM wrappers, generate conditions and the
+``!rst_ni`` test of a flop are not eligible.
+
+Eligible lines are split into two pools by the signal names they contain. A
+condition is control when it tests a handshake, state, counter, pointer or
+enable name. An assignment is control or data by the last known word of its
+target name, so ``rd_ptr_q`` is control and ``pop_data_o`` is data. Fifteen
+lines are taken from each pool. Every unit is limited to five rows, and to
+three of one class, so that the faults are spread over the benches. The units
+and the test that runs their mutants are listed below.
+
+==========  ===============================================  =======================
+Unit        Files                                            Test
+==========  ===============================================  =======================
+common      ``cfy_fifo``                                     ``unit_fifo_w8_d4``
+common      ``cfy_skid``                                     ``unit_skid_w8``
+common      ``cfy_rr_arb``                                   ``unit_rr_arb_n4``
+common      ``cfy_ram_1p``                                   ``unit_ram_1p``
+common      ``cfy_ram_1r1w``                                 ``unit_ram_1r1w``
+common      ``cfy_lane_ram``                                 ``unit_lane_ram_reg``
+regs        ``cfy_regs``                                     ``unit_regs``
+jobq        ``cfy_jobq*``, ``cfy_axi_rd``, ``cfy_axi_wr``    ``unit_jobq``
+llrin       ``cfy_llrin*``, ``cfy_pcms``                     ``unit_llrin``
+enc         ``cfy_enc*``                                     ``unit_enc``
+lpn         ``cfy_lpn*``, ``cfy_cmp_swap``, ``cfy_mask``     ``unit_lpn``
+core        ``cfy_seq*``, ``cfy_pu``, ``cfy_mpu``,           ``unit_core_smoke``
+            ``cfy_l1_store``, ``cfy_lmem``
+path        ``cfy_ptr``                                      ``unit_ptr``
+path        ``cfy_psum``, ``cfy_trace``, ``cfy_path``,       ``unit_path``
+            ``cfy_crc``
+==========  ===============================================  =======================
+
+A line in the combinational read branch of ``cfy_lane_ram`` is run with
+``unit_lane_ram_comb`` and every other line of that cell with
+``unit_lane_ram_reg``.
+
+3. Operators
+============
+
+The fault is made by the first operator in the list below that applies to the
+line, tried on the condition first and then on the right-hand side. A drawn
+line where none applies is skipped with a message, and the next line is drawn.
+
+====  ============  ==========================================================
+No.   Name          Change
+====  ============  ==========================================================
+1     eq            ``==`` to ``!=`` or back
+2     logic         ``&&`` to ``||`` or back
+3     lt            ``<`` to ``<=`` or back
+4     gt            ``>`` to ``>=`` or back
+5     add           binary ``+`` to ``-`` or back, outside bit selects
+6     bit           binary ``&`` to ``|`` or back, outside bit selects
+7     const-bit     ``1'b1`` to ``1'b0`` or back
+8     const-step    a sized or plain constant plus one (minus one at the top
+                    of its range), outside bit selects
+9     drop-not      a unary ``~`` removed
+10    invert        an ``if`` condition ``c`` to ``!(c)``, or the select of
+                    a ``?:`` to its negation
+====  ============  ==========================================================
+
+4. The Table
+============
+
+``dv/mutants/mutants.tsv`` is tab-separated with one row per mutant. It was
+committed before any mutant was run. A row leaves it only when the mutant does
+not build or its line is gone (``draw.py --remove ID``), and is then kept in
+``dv/mutants/removed.tsv`` so that its line is not drawn again. Later draws
+(``make mutants-draw``) only add rows. The columns are listed below.
+
+==========  ==================================================================
+Column      Content
+==========  ==================================================================
+id          ``m01`` upwards, never reused
+file        RTL file, relative to the repository root
+line        line number in that file
+class       ``control`` or ``data``
+operator    name from the operator list
+old         the whole line as drawn
+new         the whole line with the fault
+test        test name from ``dv/tests.txt`` that is expected to kill it
+result      ``killed``, ``survived``, ``no-build``, ``timeout`` or
+            ``line-gone``, empty until run
+waiver      empty, or the reason a survivor is accepted
+==========  ==================================================================
+
+5. Running
+==========
+
+``make mutants`` runs ``dv/mutants/run.py`` over every row, at most three
+copies at a time. ``MUTANTS_ARGS`` passes mutant ids or options to it
+(``--update`` writes the results into the table). For every row the script
+copies ``rtl``, ``dv``, ``include``, ``syn``, ``mk`` and the ``Makefile``,
+checks that the line still reads exactly as the ``old`` column, replaces it
+and runs the test command from ``dv/tests.txt`` with that test's wall-clock
+limit. Each test named in the table is first run once on an unmutated copy,
+and a mutant of a test that fails there is reported as ``baseline-fail``.
+
+``--rev`` copies a committed revision (read with ``git archive``) instead of
+the work tree, and ``--setup`` runs a shell command in each copy ahead of the
+test. The result of a run is decided as shown below. Logs are kept in
+``build/mutants/<id>.log``.
+
+=============  ===============================================  ==========
+Result         Condition                                        Kill
+=============  ===============================================  ==========
+killed         the test failed after the simulator was built    yes
+survived       the test passed                                  no
+no-build       no simulator was built (compile error)           no
+timeout        the wall-clock limit was reached                 no
+line-gone      the ``old`` text is not at that line             no
+=============  ===============================================  ==========
+
+The target fails unless every mutant is killed or is a waived survivor. At
+most two survivors may be waived. Any other survivor needs a new test, or a
+proof with eqy or mcy that it is equivalent to the original design.
+
+6. Results
+==========
+
+Every mutant built, and none reached its wall-clock limit. The outcome of the
+first run is summarized below, by class.
+
+=================================  =======  ====  =====
+Outcome                            Control  Data  Total
+=================================  =======  ====  =====
+Killed by the unit test drawn      13       14    27
+Killed by a new test               1        0     1
+Survived, waived as equivalent     1        1     2
+No-build, time-out or line gone    0        0     0
+=================================  =======  ====  =====
+
+The three survivors of the unit tests and the action taken on each are listed
+below.
+
+=====  ==============================  ===============================================
+Id     Line                            Follow-up
+=====  ==============================  ===============================================
+m04    ``cfy_jobq_tab.sv`` 567,        The load waits for both table halves to be busy,
+       ``|half_free_q`` inverted       so no table is ever loaded. ``unit_jobq`` passes
+                                       because its random aborts end every stuck job.
+                                       ``dv/mutants/tests/jobq_no_abort.sh`` runs the
+                                       same bench with aborts off and requires every
+                                       job to finish, and fails on the cycle limit
+                                       (test ``unit_jobq_no_abort``).
+m14    ``cfy_llrin_frame.sv`` 478,     Equivalent. Only the reset value of
+       reset ``fill_bank_q`` 1         ``fill_bank_q`` changes, and every use of it is
+                                       qualified by a bank that ``ST_ALLOC`` has
+                                       assigned, which writes the register first.
+                                       Waived.
+m28    ``cfy_psum.sv`` 64, upper bits  Equivalent. With ``m_log2`` = 1 the ``x_bit``
+       of the M = 2 arm set            select reads ``x_bits[s][b%2]`` only, so the
+                                       changed bits are never read. The Yosys ``sat``
+                                       proof ``dv/mutants/tests/psum_xbit_equiv.sh``
+                                       of the select confirms it. Waived.
+=====  ==============================  ===============================================
+
+A full ``make mutants`` takes about 17 minutes with three copies in parallel.
+The ``unit_path`` builds (about 5 minutes each) set the length.
