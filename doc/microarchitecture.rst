@@ -69,7 +69,12 @@ j ≥ M) and ``sym_all_frozen`` in cycle t+1, from the table half named in
 -----------------------
 
 A request (``psum_req_valid``, ``psum_req_level``, ``psum_req_base``) in cycle
-t returns ``psum_lanes`` in cycle t+1. Lane j belongs to slot j / W, with
+t returns ``psum_lanes`` in cycle t+1, selected from the partial sums as they
+stand in cycle t+1. A level-1 request (``psum_l1_req_valid``,
+``psum_l1_lo_base``, ``psum_l1_hi_base``) in cycle t returns ``psum_l1_lo``
+and ``psum_l1_hi``, the level-1 lanes at the two bases, in cycle t+1 in the
+same way, and can be made in the same cycle as the first request. In
+``psum_lanes``, lane j belongs to slot j / W, with
 W = 128 / L, and carries β_ℓ[base + (j mod W)] of the path that holds that
 slot, where β_ℓ is the partial-sum vector used by the right child at level ℓ
 (N/2^ℓ elements). Elements beyond the node read as 0.
@@ -103,12 +108,15 @@ hold their values between pulses.
 3.7 Decisions
 -------------
 
-On ``surv_valid`` of a symbol with an information bit, ``cfy_path`` updates
-the slot table, forks, partial sums and survivor memory, and ``cfy_crc``
-updates each path's CRC register, all visible from the second cycle after the
-pulse. An all-frozen symbol's partial sums are updated from ``frozen_valid``,
-which ``cfy_seq`` pulses with the symbol index once the symbol's leaf is
-reached, so the next symbol's ops need not wait for its PM update.
+On ``surv_valid`` of a symbol with an information bit in cycle t,
+``cfy_path`` updates the slot table, forks, partial sums and survivor memory,
+and ``cfy_crc`` updates each path's CRC register. The slot table, read
+pointers and CRC registers are visible from cycle t+2, and a partial-sum
+look-up requested from cycle t+1 returns the updated sums. An all-frozen
+symbol's partial sums are updated from ``frozen_valid``, which ``cfy_seq``
+pulses with the symbol index once the symbol's leaf is reached, and a
+look-up requested from the cycle after that pulse sees them. The next
+symbol's ops therefore never wait for an all-frozen symbol's PM update.
 
 3.8 Candidate end
 -----------------

@@ -6,12 +6,7 @@
 
 module cfy_lmem
   import cfy_pkg::*;
-#(
-    parameter  int unsigned LL_ROWS  = 24,
-    parameter  int unsigned L1_ROWS  = 16,
-    localparam int unsigned LL_ROW_W = $clog2(LL_ROWS),
-    localparam int unsigned L1_ROW_W = $clog2(L1_ROWS)
-) (
+(
     input logic      clk_i,
     input logic      rst_ni,
     input core_cfg_t cfg_i,
@@ -23,12 +18,8 @@ module cfy_lmem
     // read pointers and partial sums from cfy_path
     input logic [ LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr_i,
     input logic [LANES-1:0]                         psum_lanes_i,
-
-    // decisions, for partial sums the look-up does not give yet
-    input logic                             surv_valid_i,
-    input survivor_t [LMAX-1:0]             surv_i,
-    input sym_info_t                        surv_info_i,
-    input logic      [LMAX-1:0][SLOT_W-1:0] slot_of_pos_i,
+    input logic [LANES-1:0]                         psum_l1_lo_i,
+    input logic [LANES-1:0]                         psum_l1_hi_i,
 
     // op issue from cfy_seq
     input logic                op_valid_i,
@@ -42,13 +33,9 @@ module cfy_lmem
     input logic [LL_ROW_W-1:0] op_rd_hi_row_i,
     input logic                op_fold_i,
     input logic [         2:0] op_fold_log2_i,
-    input logic                op_beta_hi_direct_i,
     input logic                op_wr_i,
     input logic                op_wr_bank_i,
     input logic [LL_ROW_W-1:0] op_wr_row_i,
-    input logic                psum_cap_lo_i,
-    input logic                psum_cap_hi_i,
-    input logic                op_beta_local_i,
 
     // processing units
     input  msg_t [LANES-1:0] pu_out_i,
@@ -76,43 +63,37 @@ module cfy_lmem
   logic [LL_ROW_W-1:0] exec_hi_row_q;
   logic                exec_fold_q;
   logic [         2:0] exec_fold_log2_q;
-  logic                exec_beta_direct_q;
-  logic                exec_beta_local_q;
   logic                exec_wr_q;
   logic                exec_wr_bank_q;
   logic [LL_ROW_W-1:0] exec_wr_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exec_valid_q       <= 1'b0;
-      exec_l1_q          <= 1'b0;
-      exec_l1_right_q    <= 1'b0;
-      exec_l1_hi16_q     <= 1'b0;
-      exec_level_q       <= '0;
-      exec_lo_row_q      <= '0;
-      exec_hi_row_q      <= '0;
-      exec_fold_q        <= 1'b0;
-      exec_fold_log2_q   <= '0;
-      exec_beta_direct_q <= 1'b0;
-      exec_beta_local_q  <= 1'b0;
-      exec_wr_q          <= 1'b0;
-      exec_wr_bank_q     <= 1'b0;
-      exec_wr_row_q      <= '0;
+      exec_valid_q     <= 1'b0;
+      exec_l1_q        <= 1'b0;
+      exec_l1_right_q  <= 1'b0;
+      exec_l1_hi16_q   <= 1'b0;
+      exec_level_q     <= '0;
+      exec_lo_row_q    <= '0;
+      exec_hi_row_q    <= '0;
+      exec_fold_q      <= 1'b0;
+      exec_fold_log2_q <= '0;
+      exec_wr_q        <= 1'b0;
+      exec_wr_bank_q   <= 1'b0;
+      exec_wr_row_q    <= '0;
     end else begin
-      exec_valid_q       <= op_valid_i;
-      exec_l1_q          <= op_l1_i;
-      exec_l1_right_q    <= op_l1_right_i;
-      exec_l1_hi16_q     <= op_l1_hi16_i;
-      exec_level_q       <= op_rd_level_i;
-      exec_lo_row_q      <= op_rd_lo_row_i;
-      exec_hi_row_q      <= op_rd_hi_row_i;
-      exec_fold_q        <= op_fold_i;
-      exec_fold_log2_q   <= op_fold_log2_i;
-      exec_beta_direct_q <= op_beta_hi_direct_i;
-      exec_beta_local_q  <= op_beta_local_i;
-      exec_wr_q          <= op_valid_i && op_wr_i;
-      exec_wr_bank_q     <= op_wr_bank_i;
-      exec_wr_row_q      <= op_wr_row_i;
+      exec_valid_q     <= op_valid_i;
+      exec_l1_q        <= op_l1_i;
+      exec_l1_right_q  <= op_l1_right_i;
+      exec_l1_hi16_q   <= op_l1_hi16_i;
+      exec_level_q     <= op_rd_level_i;
+      exec_lo_row_q    <= op_rd_lo_row_i;
+      exec_hi_row_q    <= op_rd_hi_row_i;
+      exec_fold_q      <= op_fold_i;
+      exec_fold_log2_q <= op_fold_log2_i;
+      exec_wr_q        <= op_valid_i && op_wr_i;
+      exec_wr_bank_q   <= op_wr_bank_i;
+      exec_wr_row_q    <= op_wr_row_i;
     end
   end
 
@@ -276,11 +257,9 @@ module cfy_lmem
 
   l1_entry_t [L1_LANES-1:0] l1_lo;
   l1_entry_t [L1_LANES-1:0] l1_hi;
-  logic      [   LANES-1:0] beta_lo_q;
-  logic      [   LANES-1:0] beta_hi_q;
-  logic                     cap_lo_q;
-  logic                     cap_hi_q;
+  logic      [   LANES-1:0] beta_lo;
   logic      [   LANES-1:0] beta_hi;
+  logic                     beta_hi_shift;
   logic                     narrow_slot;
 
   cfy_l1_store #(
@@ -298,33 +277,11 @@ module cfy_lmem
       .hi_o      (l1_hi)
   );
 
-  // Partial sums of the level-1 node arrive ahead of the op
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_lo_q <= 1'b0;
-      cap_hi_q <= 1'b0;
-    end else begin
-      cap_lo_q <= psum_cap_lo_i;
-      cap_hi_q <= psum_cap_hi_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cap_lo_q) begin
-      beta_lo_q <= psum_lanes_i;
-    end
-    if (cap_hi_q) begin
-      beta_hi_q <= psum_lanes_i;
-    end
-  end
-
-  logic [LANES-1:0] beta_hi_raw;
-  logic             beta_hi_shift;
-
-  // At N = 32 the upper quarter's partial sums sit eight lanes up
-  assign beta_hi_raw   = exec_beta_direct_q ? psum_lanes_i : beta_hi_q;
+  // Both halves of the level-1 partial sums arrive with the op. At N = 32
+  // the upper quarter's partial sums sit eight lanes up.
+  assign beta_lo       = psum_l1_lo_i;
   assign beta_hi_shift = exec_fold_q && (exec_fold_log2_q == 3'd3);
-  assign beta_hi       = beta_hi_shift ? (beta_hi_raw >> 8) : beta_hi_raw;
+  assign beta_hi       = beta_hi_shift ? (psum_l1_hi_i >> 8) : psum_l1_hi_i;
   assign narrow_slot   = (cfg_i.l_log2 == 2'd3);
 
   msg_t [LANES-1:0] l1_a;
@@ -348,7 +305,7 @@ module cfy_lmem
         value_a = l1_msg_t'(entry_a[2*L1_W+:L1_W]);
         value_b = l1_msg_t'(entry_b[2*L1_W+:L1_W]);
       end else begin
-        value_a = beta_lo_q[j] ? l1_msg_t'(entry_a[0+:L1_W]) : l1_msg_t'(entry_a[L1_W+:L1_W]);
+        value_a = beta_lo[j] ? l1_msg_t'(entry_a[0+:L1_W]) : l1_msg_t'(entry_a[L1_W+:L1_W]);
         value_b = beta_hi[j] ? l1_msg_t'(entry_b[0+:L1_W]) : l1_msg_t'(entry_b[L1_W+:L1_W]);
       end
     end
@@ -366,58 +323,13 @@ module cfy_lmem
     assign opnd_b_o[j] = exec_l1_q ? l1_b[j] : (exec_fold_q ? fold_hi[j] : xbar_hi[j]);
   end
 
-  // ==========================================================================
-  // Partial sums from the last decision
-  // ==========================================================================
-
-  // A leaf g right after a pruning executes when the slot table already
-  // shows the new paths but before the look-up does. Its partial sums are
-  // x = u F of the hypothesis decided for the path in each slot.
-  logic [ LMAX-1:0][HYP_W-1:0] decided_hyp_q;
-  logic [ LMAX-1:0][ MMAX-1:0] slot_x;
-  logic [LANES-1:0]            beta_local;
-
-  always_ff @(posedge clk_i) begin
-    if (surv_valid_i && !surv_info_i.all_frozen) begin
-      for (int p = 0; p < LMAX; p++) begin
-        decided_hyp_q[p] <= surv_i[p].hyp;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < LMAX; t++) begin
-      logic [HYP_W-1:0] hyp;
-      hyp = '0;
-      for (int p = 0; p < LMAX; p++) begin
-        if (slot_of_pos_i[p] == SLOT_W'(t)) begin
-          hyp = hyp | decided_hyp_q[p];
-        end
-      end
-      unique case (cfg_i.m_log2)
-        2'd0:    slot_x[t] = {3'b000, hyp[0]};
-        2'd1:    slot_x[t] = {2'b00, hyp[1], hyp[0] ^ hyp[1]};
-        default: slot_x[t] = {hyp[3], hyp[2] ^ hyp[3], hyp[1] ^ hyp[3], ^hyp};
-      endcase
-    end
-  end
-
-  for (genvar j = 0; j < LANES; j++) begin : g_beta
-    logic [SLOT_W-1:0] slot;
-    logic [       6:0] slot_lane;
-
-    assign slot          = SLOT_W'(7'(j) >> lane_shift);
-    assign slot_lane     = 7'(j) & lane_mask;
-    assign beta_local[j] = (slot_lane < 7'(MMAX)) ? slot_x[slot][slot_lane[1:0]] : 1'b0;
-  end
-
-  assign opnd_beta_o = exec_beta_local_q ? beta_local : psum_lanes_i;
+  assign opnd_beta_o = psum_lanes_i;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `CFY_ASSERT_KNOWN(a_op_known, {op_valid_i, op_wr_i, psum_cap_lo_i, psum_cap_hi_i})
+  `CFY_ASSERT_KNOWN(a_op_known, {op_valid_i, op_wr_i})
   `CFY_ASSERT(
       a_rd_row_range,
       op_valid_i && !op_l1_i |-> 32'(op_rd_lo_row_i) < LL_ROWS && 32'(op_rd_hi_row_i) < LL_ROWS)
@@ -427,11 +339,10 @@ module cfy_lmem
       op_valid_i && !op_l1_i |-> op_rd_level_i >= LEVEL_W'(2) && 32'(op_rd_level_i) < LEVELS)
   `CFY_ASSERT(a_fold_range, op_valid_i && op_fold_i && !op_l1_i |-> op_fold_log2_i < lane_shift)
   `CFY_ASSERT_NEVER(a_l1_busy, l1_wr_valid_i && op_valid_i && op_l1_i)
-  `CFY_ASSERT_NEVER(a_two_caps, psum_cap_lo_i && psum_cap_hi_i)
   `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write && fwd_lo_prev)
 
   logic unused_exec;
-  assign unused_exec = ^{exec_valid_q, surv_i, surv_info_i};
+  assign unused_exec = exec_valid_q;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len,

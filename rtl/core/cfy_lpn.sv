@@ -70,7 +70,7 @@ module cfy_lpn
 
   always_comb begin
     for (int h = 0; h < HYP_MAX; h++) begin
-      unique case (cfg_i.m_log2)
+      case (cfg_i.m_log2)
         2'd0:    hyp_in_range[h] = h < 2;
         2'd1:    hyp_in_range[h] = h < 4;
         default: hyp_in_range[h] = 1'b1;

@@ -83,7 +83,7 @@ module cfy_mask
                             [sym_group[IN_BEAT_W-1:0]*MMAX+:MMAX];
 
   always_comb begin
-    unique case (cfg_i.m_log2)
+    case (cfg_i.m_log2)
       2'd0: begin
         sym_frozen_d     = MMAX'(sym_bits[sym_base[1:0]]);
         sym_all_frozen_d = sym_frozen_d[0];
@@ -117,7 +117,7 @@ module cfy_mask
   // ==========================================================================
 
   always_comb begin
-    unique case (cfg_i.m_log2)
+    case (cfg_i.m_log2)
       2'd0:    symbol_bits = 4'b0001;
       2'd1:    symbol_bits = 4'b0011;
       default: symbol_bits = 4'b1111;

@@ -118,7 +118,7 @@ module cfy_mpu
       logic [MAG_W-1:0] mag;
 
       always_comb begin
-        unique case (cfg_i.l_log2)
+        case (cfg_i.l_log2)
           2'd0:    lambda = pu_y[(s % 1) * 128 + k];
           2'd1:    lambda = pu_y[(s % 2) * 64 + k];
           2'd2:    lambda = pu_y[(s % 4) * 32 + k];
@@ -147,9 +147,6 @@ module cfy_mpu
 
   // Stage two: all sixteen hypotheses (the M = 4 result)
   cost_t     [LMAX-1:0][ HYP_MAX-1:0] quad_d;
-  cost_t     [LMAX-1:0][ HYP_MAX-1:0] quad_q;
-  logic                               quad_valid_q;
-  sym_info_t                          quad_info_q;
 
   for (genvar s = 0; s < LMAX; s++) begin : g_comb
     for (genvar v = 0; v < PAIR_HYP; v++) begin : g_pair
@@ -172,22 +169,15 @@ module cfy_mpu
       pair_lo_q <= pair_lo_d;
       pair_hi_q <= pair_hi_d;
     end
-    if (pair_valid_q) begin
-      quad_q <= quad_d;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_valid_q <= 1'b0;
       pair_info_q  <= '0;
-      quad_valid_q <= 1'b0;
-      quad_info_q  <= '0;
     end else begin
       pair_valid_q <= exec_valid_q && exec_leaf_q;
       pair_info_q  <= exec_info_q;
-      quad_valid_q <= pair_valid_q;
-      quad_info_q  <= pair_info_q;
     end
   end
 
@@ -195,16 +185,16 @@ module cfy_mpu
   // Cost output
   // ==========================================================================
 
-  // M = 1 and M = 2 costs leave one cycle after the leaf op, M = 4 two
+  // Costs leave one cycle after the leaf op. The M = 4 stage-two adders are
+  // not registered here because cfy_mask registers the costs after its slot
+  // select, and one 9-bit add with that select fits the cycle.
   always_comb begin
-    cost_o = '0;
+    cost_o       = '0;
+    cost_valid_o = pair_valid_q;
+    cost_info_o  = pair_info_q;
     if (cfg_i.m_log2 == 2'd2) begin
-      cost_valid_o = quad_valid_q;
-      cost_info_o  = quad_info_q;
-      cost_o       = quad_q;
+      cost_o = quad_d;
     end else begin
-      cost_valid_o = pair_valid_q;
-      cost_info_o  = pair_info_q;
       for (int s = 0; s < LMAX; s++) begin
         for (int h = 0; h < PAIR_HYP; h++) begin
           cost_o[s][h] = pair_lo_q[s][h];

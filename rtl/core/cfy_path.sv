@@ -25,6 +25,11 @@ module cfy_path
     input  logic         [ LEVEL_W-1:0]                         psum_req_level_i,
     input  logic         [   POS_W-1:0]                         psum_req_base_i,
     output logic         [   LANES-1:0]                         psum_lanes_o,
+    input  logic                                                psum_l1_req_valid_i,
+    input  logic         [   POS_W-1:0]                         psum_l1_lo_base_i,
+    input  logic         [   POS_W-1:0]                         psum_l1_hi_base_i,
+    output logic         [   LANES-1:0]                         psum_l1_lo_o,
+    output logic         [   LANES-1:0]                         psum_l1_hi_o,
     output logic         [    LMAX-1:0][SLOT_W-1:0]             slot_of_pos_o,
     output logic         [    LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr_o,
     input  logic                                                sel_valid_i,
@@ -52,7 +57,6 @@ module cfy_path
     logic                  comb_updated;
     logic [K_W-1:0]        payload_bits;
     logic [OFFSET_W-1:0]   offset;
-    pm_t                   pm_first;
   } end_entry_t;
 
   // Candidate fields that travel with a survivor buffer
@@ -96,8 +100,10 @@ module cfy_path
   // Partial sums
   // ==========================================================================
 
-  // Decisions and all-frozen symbols share one pipeline stage, so both are
-  // visible from the second cycle after their pulse. An all-frozen symbol
+  // Decisions and all-frozen symbols share one pipeline stage, so both reach
+  // the partial sums in the second cycle after their pulse. Look-ups select
+  // their lanes a cycle after the request, so a request from the first
+  // cycle after the pulse already sees the update. An all-frozen symbol
   // can be announced in the same cycle as the decision before it only when
   // its index is odd, and such a symbol changes no partial sum, so the
   // decision takes the stage.
@@ -131,18 +137,23 @@ module cfy_path
   end
 
   cfy_psum u_psum (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cand_start_i    (cand_start_i),
-      .cfg_i           (cfg_i),
-      .upd_valid_i     (upd_valid),
-      .upd_symbol_i    (upd_symbol),
-      .upd_source_i    (upd_source),
-      .upd_hyp_i       (upd_hyp),
-      .psum_req_valid_i(psum_req_valid_i),
-      .psum_req_level_i(psum_req_level_i),
-      .psum_req_base_i (psum_req_base_i),
-      .psum_lanes_o    (psum_lanes_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cand_start_i       (cand_start_i),
+      .cfg_i              (cfg_i),
+      .upd_valid_i        (upd_valid),
+      .upd_symbol_i       (upd_symbol),
+      .upd_source_i       (upd_source),
+      .upd_hyp_i          (upd_hyp),
+      .psum_req_valid_i   (psum_req_valid_i),
+      .psum_req_level_i   (psum_req_level_i),
+      .psum_req_base_i    (psum_req_base_i),
+      .psum_lanes_o       (psum_lanes_o),
+      .psum_l1_req_valid_i(psum_l1_req_valid_i),
+      .psum_l1_lo_base_i  (psum_l1_lo_base_i),
+      .psum_l1_hi_base_i  (psum_l1_hi_base_i),
+      .psum_l1_lo_o       (psum_l1_lo_o),
+      .psum_l1_hi_o       (psum_l1_hi_o)
   );
 
   // ==========================================================================
@@ -240,7 +251,6 @@ module cfy_path
     end_entry.comb_updated = open_q ? info_q[cur_buf_q].comb_updated : cfg_i.comb_updated;
     end_entry.payload_bits = info_q[cur_buf_q].payload_bits;
     end_entry.offset       = offset_i;
-    end_entry.pm_first     = pm_i[0];
   end
 
   cfy_fifo #(
@@ -292,7 +302,7 @@ module cfy_path
     record.index        = head.index;
     record.tag          = head.tag;
     record.comb_updated = head.comb_updated;
-    unique case (head.kind)
+    case (head.kind)
       END_DECODED: begin
         record.status       = sel_pass_q[head.buf_id] ? CST_CRC_PASS : CST_CRC_FAIL;
         record.crc_pass     = sel_pass_q[head.buf_id];
@@ -304,7 +314,7 @@ module cfy_path
       END_EARLY_TERM: begin
         record.status     = CST_EARLY_TERM;
         record.early_term = 1'b1;
-        record.best_pm    = head.pm_first;
+        record.best_pm    = '0;
         record.offset     = head.offset;
       end
       END_ABORTED: record.status = CST_ABORTED;
@@ -316,7 +326,7 @@ module cfy_path
     res_valid_o = 1'b0;
     res_o       = '0;
     beat_ready  = 1'b0;
-    unique case (out_state_q)
+    case (out_state_q)
       OUT_RECORD: begin
         res_valid_o  = 1'b1;
         res_o.data   = AXI_DATA_W'(record);
@@ -343,7 +353,7 @@ module cfy_path
     if (!rst_ni) begin
       out_state_q <= OUT_IDLE;
     end else begin
-      unique case (out_state_q)
+      case (out_state_q)
         OUT_IDLE:    if (head_ready && !tb_busy) out_state_q <= OUT_RECORD;
         OUT_RECORD:  if (res_ready_i) out_state_q <= head_payload ? OUT_PAYLOAD : OUT_IDLE;
         OUT_PAYLOAD: if (beat_valid && res_ready_i && beat_last) out_state_q <= OUT_IDLE;

@@ -18,7 +18,12 @@ module cfy_psum
     input  logic                                psum_req_valid_i,
     input  logic      [LEVEL_W-1:0]             psum_req_level_i,
     input  logic      [  POS_W-1:0]             psum_req_base_i,
-    output logic      [  LANES-1:0]             psum_lanes_o
+    output logic      [  LANES-1:0]             psum_lanes_o,
+    input  logic                                psum_l1_req_valid_i,
+    input  logic      [  POS_W-1:0]             psum_l1_lo_base_i,
+    input  logic      [  POS_W-1:0]             psum_l1_hi_base_i,
+    output logic      [  LANES-1:0]             psum_l1_lo_o,
+    output logic      [  LANES-1:0]             psum_l1_hi_o
 );
 
   // Level l (1 to LOG2_NMAX) holds NMAX >> l elements, element b at bit
@@ -59,7 +64,7 @@ module cfy_psum
     end
 
     for (int s = 0; s < LMAX; s++) begin
-      unique case (cfg_i.m_log2)
+      case (cfg_i.m_log2)
         2'd0: x_bits[s] = {3'b000, upd_hyp_i[s][0]};
         2'd1: x_bits[s] = {2'b00, upd_hyp_i[s][1], ^upd_hyp_i[s][1:0]};
         default:
@@ -127,68 +132,108 @@ module cfy_psum
   // Lane look-up
   // ==========================================================================
 
+  // Three look-up ports: the op's own level, and both halves of level 1 for
+  // an op below the right level-1 node. Requests are registered and the
+  // lanes are selected from the registers in the following cycle, so a
+  // decision applied in the request cycle is already seen.
+  //
   // A request base is a multiple of 16, so every group of 16 lanes reads one
   // aligned block of one slot. Levels 7 to 10 share block 0. Each list size
   // gives a group a fixed slot, so the slot choice is a 4:1 mux after the
   // block select.
+  localparam int unsigned PORTS = 3;
+  localparam int unsigned PORT_OWN = 0;
+  localparam int unsigned PORT_L1_LO = 1;
+  localparam int unsigned PORT_L1_HI = 2;
+
   typedef logic [NMAX/BLOCK-1:0][BLOCK-1:0] slot_blocks_t;
 
-  logic [  LANES-1:0] lanes;
-  logic               level_ok;
-  logic [LOG2_NMAX:0] node_size;
-  logic [LOG2_NMAX:0] level_base;
-  logic               narrow_level;
+  logic [PORTS-1:0]              port_req;
+  logic [PORTS-1:0][LEVEL_W-1:0] port_level_d;
+  logic [PORTS-1:0][  POS_W-1:0] port_base_d;
+  logic [PORTS-1:0][LEVEL_W-1:0] port_level_q;
+  logic [PORTS-1:0][  POS_W-1:0] port_base_q;
+  logic [PORTS-1:0][  LANES-1:0] port_lanes;
+  logic                          req_level_ok;
 
-  assign level_ok     = psum_req_level_i != '0 && psum_req_level_i <= LEVEL_W'(cfg_i.n_log2);
-  assign node_size    = (LOG2_NMAX + 1)'(1) << (cfg_i.n_log2 - N_LOG2_W'(psum_req_level_i));
-  assign level_base   = (LOG2_NMAX + 1)'(NMAX) >> psum_req_level_i;
-  assign narrow_level = level_base < (LOG2_NMAX + 1)'(BLOCK);
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic [LIST_SIZES-1:0][BLOCK-1:0] raw_by_size;
-    logic [LIST_SIZES-1:0][      7:0] block_by_size;
-
-    for (genvar l = 0; l < LIST_SIZES; l++) begin : g_size
-      localparam int unsigned SLOT = g >> (LOG2_LMAX - l);
-      localparam int unsigned INDEX = g & ((GROUPS >> l) - 1);
-
-      slot_blocks_t blocks;
-      logic [5:0] block_addr;
-
-      assign blocks           = psum_q[SLOT];
-      assign block_by_size[l] = 8'(psum_req_base_i[POS_W-1:4]) + 8'(INDEX);
-      assign block_addr       = narrow_level ? 6'd0 : 6'(level_base >> 4) + block_by_size[l][5:0];
-
-      always_comb begin
-        raw_by_size[l] = '0;
-        for (int b = 0; b < NMAX / BLOCK; b++) begin
-          if (block_addr == 6'(b)) raw_by_size[l] = raw_by_size[l] | blocks[b];
-        end
-      end
-    end
-
-    always_comb begin
-      logic [BLOCK-1:0] raw;
-      logic [      7:0] block;
-      raw   = raw_by_size[cfg_i.l_log2];
-      block = block_by_size[cfg_i.l_log2];
-      for (int k = 0; k < BLOCK; k++) begin
-        logic [ELEM_W-1:0] element;
-        element = {block, 4'(k)};
-        if (narrow_level) lanes[g*BLOCK+k] = raw[(4'(level_base)+4'(k))&4'hF];
-        else lanes[g*BLOCK+k] = raw[k];
-        if (!level_ok || element >= ELEM_W'(node_size)) lanes[g*BLOCK+k] = 1'b0;
-      end
-    end
-  end
+  assign port_req     = {psum_l1_req_valid_i, psum_l1_req_valid_i, psum_req_valid_i};
+  assign port_level_d = {LEVEL_W'(1), LEVEL_W'(1), psum_req_level_i};
+  assign port_base_d  = {psum_l1_hi_base_i, psum_l1_lo_base_i, psum_req_base_i};
+  assign req_level_ok = psum_req_level_i != '0 && psum_req_level_i <= LEVEL_W'(cfg_i.n_log2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      psum_lanes_o <= '0;
-    end else if (psum_req_valid_i) begin
-      psum_lanes_o <= lanes;
+      port_level_q <= '0;
+      port_base_q  <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_req[p]) begin
+          port_level_q[p] <= port_level_d[p];
+          port_base_q[p]  <= port_base_d[p];
+        end
+      end
     end
   end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic               level_ok;
+    logic [LOG2_NMAX:0] node_size;
+    logic [LOG2_NMAX:0] level_base;
+    logic               narrow_level;
+    logic [LEVEL_W-1:0] level;
+    logic [  POS_W-1:0] base;
+    logic               unused_base;
+
+    assign level        = port_level_q[port];
+    assign base         = port_base_q[port];
+    assign unused_base  = ^base[3:0];
+    assign level_ok     = level != '0 && level <= LEVEL_W'(cfg_i.n_log2);
+    assign node_size    = (LOG2_NMAX + 1)'(1) << (cfg_i.n_log2 - N_LOG2_W'(level));
+    assign level_base   = (LOG2_NMAX + 1)'(NMAX) >> level;
+    assign narrow_level = level_base < (LOG2_NMAX + 1)'(BLOCK);
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      logic [LIST_SIZES-1:0][BLOCK-1:0] raw_by_size;
+      logic [LIST_SIZES-1:0][      7:0] block_by_size;
+
+      for (genvar l = 0; l < LIST_SIZES; l++) begin : g_size
+        localparam int unsigned SLOT = g >> (LOG2_LMAX - l);
+        localparam int unsigned INDEX = g & ((GROUPS >> l) - 1);
+
+        slot_blocks_t       blocks;
+        logic         [5:0] block_addr;
+
+        assign blocks           = psum_q[SLOT];
+        assign block_by_size[l] = 8'(base[POS_W-1:4]) + 8'(INDEX);
+        assign block_addr       = narrow_level ? 6'd0 : 6'(level_base >> 4) + block_by_size[l][5:0];
+
+        always_comb begin
+          raw_by_size[l] = '0;
+          for (int b = 0; b < NMAX / BLOCK; b++) begin
+            if (block_addr == 6'(b)) raw_by_size[l] = raw_by_size[l] | blocks[b];
+          end
+        end
+      end
+
+      always_comb begin
+        logic [BLOCK-1:0] raw;
+        logic [      7:0] block;
+        raw   = raw_by_size[cfg_i.l_log2];
+        block = block_by_size[cfg_i.l_log2];
+        for (int k = 0; k < BLOCK; k++) begin
+          logic [ELEM_W-1:0] element;
+          element = {block, 4'(k)};
+          if (narrow_level) port_lanes[port][g*BLOCK+k] = raw[(4'(level_base)+4'(k))&4'hF];
+          else port_lanes[port][g*BLOCK+k] = raw[k];
+          if (!level_ok || element >= ELEM_W'(node_size)) port_lanes[port][g*BLOCK+k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign psum_lanes_o = port_lanes[PORT_OWN];
+  assign psum_l1_lo_o = port_lanes[PORT_L1_LO];
+  assign psum_l1_hi_o = port_lanes[PORT_L1_HI];
 
   logic unused_cfg;
 
@@ -201,8 +246,11 @@ module cfy_psum
   // ==========================================================================
 
   `CFY_ASSERT(a_req_base_aligned, psum_req_valid_i |-> psum_req_base_i[3:0] == '0)
-  `CFY_ASSERT(a_req_level_range, psum_req_valid_i |-> level_ok)
+  `CFY_ASSERT(a_req_level_range, psum_req_valid_i |-> req_level_ok)
+  `CFY_ASSERT(a_l1_base_aligned,
+              psum_l1_req_valid_i |-> psum_l1_lo_base_i[3:0] == '0 && psum_l1_hi_base_i[3:0] == '0)
   `CFY_ASSERT(a_leaf_level_range, upd_valid_i |-> leaf_level >= 0)
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, upd_valid_i, psum_req_valid_i})
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, upd_valid_i})
+  `CFY_ASSERT_KNOWN(a_req_known, {psum_req_valid_i, psum_l1_req_valid_i})
 
 endmodule

@@ -6,12 +6,7 @@
 
 module cfy_seq
   import cfy_pkg::*;
-#(
-    parameter  int unsigned LL_ROWS  = 24,
-    parameter  int unsigned L1_ROWS  = 16,
-    localparam int unsigned LL_ROW_W = $clog2(LL_ROWS),
-    localparam int unsigned L1_ROW_W = $clog2(L1_ROWS)
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -46,7 +41,9 @@ module cfy_seq
     output logic               psum_req_valid_o,
     output logic [LEVEL_W-1:0] psum_req_level_o,
     output logic [  POS_W-1:0] psum_req_base_o,
-    input  logic [  LANES-1:0] psum_lanes_i,
+    output logic               psum_l1_req_valid_o,
+    output logic [  POS_W-1:0] psum_l1_lo_base_o,
+    output logic [  POS_W-1:0] psum_l1_hi_base_o,
 
     // read pointers and frozen decisions
     output logic               level_written_o,
@@ -80,13 +77,9 @@ module cfy_seq
     output logic      [LL_ROW_W-1:0] op_rd_hi_row_o,
     output logic                     op_fold_o,
     output logic      [         2:0] op_fold_log2_o,
-    output logic                     op_beta_hi_direct_o,
     output logic                     op_wr_o,
     output logic                     op_wr_bank_o,
-    output logic      [LL_ROW_W-1:0] op_wr_row_o,
-    output logic                     psum_cap_lo_o,
-    output logic                     psum_cap_hi_o,
-    output logic                     op_beta_local_o
+    output logic      [LL_ROW_W-1:0] op_wr_row_o
 );
 
   // ==========================================================================
@@ -238,10 +231,7 @@ module cfy_seq
   assign stop = abort_q || early_q || abort_hit || (early_term_i && job_q == JOB_RUN);
   assign run = (job_q == JOB_RUN);
 
-  cfy_seq_sched #(
-      .LL_ROWS(LL_ROWS),
-      .L1_ROWS(L1_ROWS)
-  ) u_sched (
+  cfy_seq_sched u_sched (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cand_start_i         (cand_start_o),
@@ -259,8 +249,9 @@ module cfy_seq
       .psum_req_valid_o     (psum_req_valid_o),
       .psum_req_level_o     (psum_req_level_o),
       .psum_req_base_o      (psum_req_base_o),
-      .psum_cap_lo_o        (psum_cap_lo_o),
-      .psum_cap_hi_o        (psum_cap_hi_o),
+      .psum_l1_req_valid_o  (psum_l1_req_valid_o),
+      .psum_l1_lo_base_o    (psum_l1_lo_base_o),
+      .psum_l1_hi_base_o    (psum_l1_hi_base_o),
       .level_written_o      (level_written_o),
       .level_written_level_o(level_written_level_o),
       .frozen_valid_o       (frozen_valid_o),
@@ -285,11 +276,9 @@ module cfy_seq
       .op_rd_hi_row_o       (op_rd_hi_row_o),
       .op_fold_o            (op_fold_o),
       .op_fold_log2_o       (op_fold_log2_o),
-      .op_beta_hi_direct_o  (op_beta_hi_direct_o),
       .op_wr_o              (op_wr_o),
       .op_wr_bank_o         (op_wr_bank_o),
-      .op_wr_row_o          (op_wr_row_o),
-      .op_beta_local_o      (op_beta_local_o)
+      .op_wr_row_o          (op_wr_row_o)
   );
   // ==========================================================================
   // Job sequencer
@@ -297,7 +286,7 @@ module cfy_seq
 
   always_comb begin
     job_d = job_q;
-    unique case (job_q)
+    case (job_q)
       JOB_IDLE: begin
         if (pop) begin
           job_d = JOB_START;
@@ -417,6 +406,6 @@ module cfy_seq
   `CFY_ASSERT_NEVER(a_outstanding_wrap, leaf_issue && outstanding_q == '1)
 
   logic unused_inputs;
-  assign unused_inputs = ^{surv_i, surv_info_i.frozen, psum_lanes_i, cycles_q};
+  assign unused_inputs = ^{surv_i, surv_info_i.frozen, cycles_q};
 
 endmodule

@@ -6,12 +6,7 @@
 
 module cfy_seq_sched
   import cfy_pkg::*;
-#(
-    parameter  int unsigned LL_ROWS  = 24,
-    parameter  int unsigned L1_ROWS  = 16,
-    localparam int unsigned LL_ROW_W = $clog2(LL_ROWS),
-    localparam int unsigned L1_ROW_W = $clog2(L1_ROWS)
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -33,8 +28,9 @@ module cfy_seq_sched
     output logic               psum_req_valid_o,
     output logic [LEVEL_W-1:0] psum_req_level_o,
     output logic [  POS_W-1:0] psum_req_base_o,
-    output logic               psum_cap_lo_o,
-    output logic               psum_cap_hi_o,
+    output logic               psum_l1_req_valid_o,
+    output logic [  POS_W-1:0] psum_l1_lo_base_o,
+    output logic [  POS_W-1:0] psum_l1_hi_base_o,
 
     // read pointers and frozen decisions
     output logic               level_written_o,
@@ -65,11 +61,9 @@ module cfy_seq_sched
     output logic      [LL_ROW_W-1:0] op_rd_hi_row_o,
     output logic                     op_fold_o,
     output logic      [         2:0] op_fold_log2_o,
-    output logic                     op_beta_hi_direct_o,
     output logic                     op_wr_o,
     output logic                     op_wr_bank_o,
-    output logic      [LL_ROW_W-1:0] op_wr_row_o,
-    output logic                     op_beta_local_o
+    output logic      [LL_ROW_W-1:0] op_wr_row_o
 );
 
   // ==========================================================================
@@ -84,7 +78,6 @@ module cfy_seq_sched
     SCH_LOOKUP,
     SCH_LOAD,
     SCH_ISSUE,
-    SCH_GAP,
     SCH_WAIT,
     SCH_DONE
   } sched_state_e;
@@ -117,15 +110,10 @@ module cfy_seq_sched
   logic         [LEVEL_W-1:0] level_d;
   logic         [CHUNK_W-1:0] chunk_q;
   logic         [CHUNK_W-1:0] chunk_d;
-  logic         [        1:0] prefetch_q;
-  logic         [        1:0] prefetch_d;
   logic                       g_op_q;
   logic                       g_op_d;
   logic                       first_cycle_q;
   logic                       first_cycle_d;
-  logic                       beta_local_q;
-  logic                       beta_local_d;
-  logic                       local_next;
   logic         [   MMAX-1:0] current_frozen_q;
   logic         [   MMAX-1:0] current_frozen_d;
   logic                       current_all_q;
@@ -150,7 +138,6 @@ module cfy_seq_sched
   logic               is_leaf;
   logic               is_l1;
   logic               l1_right;
-  logic [        1:0] prefetch_need;
   logic [  POS_W-1:0] element;
   logic [  POS_W-1:0] row_base;
   logic [  POS_W-1:0] row_index;
@@ -165,7 +152,6 @@ module cfy_seq_sched
   assign is_leaf = (level_q == leaf_level);
   assign is_l1 = (level_q == LEVEL_W'(2));
   assign l1_right = sym_q[leaf_level-LEVEL_W'(1)];
-  assign prefetch_need = (is_l1 && l1_right) ? (g_op_q ? 2'd2 : 2'd1) : 2'd0;
   assign element = POS_W'(chunk_q) << chunk_log2;
   assign row_base = (element >> lane_log2) << lane_log2;
   assign row_index = element >> lane_log2;
@@ -195,14 +181,12 @@ module cfy_seq_sched
   // ==========================================================================
 
   logic issue_slot;
-  logic do_prefetch;
   logic do_issue;
   logic load_next;
   logic surv_mine;
 
   assign issue_slot   = run_i && (sched_q == SCH_ISSUE) && !stop_i;
-  assign do_prefetch  = issue_slot && (prefetch_q < prefetch_need);
-  assign do_issue     = issue_slot && !(prefetch_q < prefetch_need);
+  assign do_issue     = issue_slot;
   assign surv_mine    = surv_valid_i && (surv_symbol_i == sym_q);
   assign leaf_issue_o = do_issue && is_leaf;
   assign done_o       = run_i && (sched_q == SCH_DONE) && surv_valid_i && surv_last_i;
@@ -233,31 +217,16 @@ module cfy_seq_sched
   // element 8, so it is read from base 0 and cfy_lmem shifts it into place.
   logic [POS_W-1:0] psum_hi_base;
 
-  assign psum_hi_base = (size_log2 < LEVEL_W'(4)) ? row_base : row_base + quarter;
+  assign psum_hi_base        = (size_log2 < LEVEL_W'(4)) ? row_base : row_base + quarter;
 
-  // Partial sums: the level-1 halves ahead of the op, then the op's own
-  always_comb begin
-    psum_req_valid_o    = 1'b0;
-    psum_req_level_o    = level_q;
-    psum_req_base_o     = row_base;
-    psum_cap_lo_o       = 1'b0;
-    psum_cap_hi_o       = 1'b0;
-    op_beta_hi_direct_o = 1'b0;
-    if (do_prefetch) begin
-      psum_req_valid_o = 1'b1;
-      psum_req_level_o = LEVEL_W'(1);
-      psum_req_base_o  = (prefetch_q == 2'd0) ? row_base : psum_hi_base;
-      psum_cap_lo_o    = (prefetch_q == 2'd0);
-      psum_cap_hi_o    = (prefetch_q == 2'd1);
-    end else if (do_issue && g_op_q && !beta_local_q) begin
-      psum_req_valid_o = 1'b1;
-    end else if (do_issue && is_l1 && l1_right) begin
-      psum_req_valid_o    = 1'b1;
-      psum_req_level_o    = LEVEL_W'(1);
-      psum_req_base_o     = psum_hi_base;
-      op_beta_hi_direct_o = 1'b1;
-    end
-  end
+  // Partial sums: the op's own level, and both level-1 halves in the same
+  // cycle for an op below the right level-1 node
+  assign psum_req_valid_o    = do_issue && g_op_q;
+  assign psum_req_level_o    = level_q;
+  assign psum_req_base_o     = row_base;
+  assign psum_l1_req_valid_o = do_issue && is_l1 && l1_right;
+  assign psum_l1_lo_base_o   = row_base;
+  assign psum_l1_hi_base_o   = psum_hi_base;
 
   // Op descriptor
   logic [LEVEL_W-1:0] parent_level;
@@ -329,23 +298,21 @@ module cfy_seq_sched
     end
   end
 
-  // A one-op symbol right after a pruning issues in the cycle after the
-  // decision. Its partial sums are the decided symbol's own bits, which
-  // cfy_lmem takes from the survivors because the look-up is not yet valid.
-  assign op_beta_local_o = beta_local_q;
-
   // Frozen decisions go out one cycle before the symbol's leaf op so that
   // the next symbol's look-ups already see them. A one-op symbol (odd index)
-  // is announced with the previous leaf op or in the gap after a pruning.
+  // is announced with the previous leaf op or with the decision before it.
   logic next_single_frozen;
   logic frozen_now;
   logic frozen_early;
+  logic surv_next;
+
+  assign surv_next = (sched_q == SCH_WAIT) && surv_mine;
 
   assign next_single_frozen = next_all && next_single && !last_symbol;
   assign frozen_now         = do_issue && current_all_q && last_chunk && !is_leaf &&
                               (level_q == leaf_level - LEVEL_W'(1));
   assign frozen_early       = next_single_frozen && !stop_i && run_i &&
-                              ((do_issue && is_leaf && current_all_q) || (sched_q == SCH_GAP));
+                              ((do_issue && is_leaf && current_all_q) || surv_next);
   assign frozen_valid_o = frozen_now || frozen_early;
   assign frozen_symbol_o = frozen_early ? sym_next : sym_q;
 
@@ -370,30 +337,24 @@ module cfy_seq_sched
     sym_d            = sym_q;
     level_d          = level_q;
     chunk_d          = chunk_q;
-    prefetch_d       = prefetch_q;
     g_op_d           = g_op_q;
     first_cycle_d    = first_cycle_q;
     current_frozen_d = current_frozen_q;
     current_all_d    = current_all_q;
     load_next        = 1'b0;
-    local_next       = 1'b0;
-    beta_local_d     = beta_local_q;
 
     if (!run_i) begin
-      sched_d      = SCH_LOOKUP;
-      beta_local_d = 1'b0;
+      sched_d = SCH_LOOKUP;
     end else begin
-      unique case (sched_q)
+      case (sched_q)
         SCH_LOOKUP: begin
           sched_d = SCH_LOAD;
         end
         SCH_LOAD: begin
           sched_d          = SCH_ISSUE;
-          beta_local_d     = 1'b0;
           sym_d            = '0;
           level_d          = LEVEL_W'(2);
           chunk_d          = '0;
-          prefetch_d       = '0;
           g_op_d           = 1'b0;
           first_cycle_d    = 1'b1;
           current_frozen_d = next_frozen;
@@ -403,10 +364,7 @@ module cfy_seq_sched
           if (issue_slot) begin
             first_cycle_d = 1'b0;
           end
-          if (do_prefetch) begin
-            prefetch_d = prefetch_q + 2'd1;
-          end else if (do_issue) begin
-            prefetch_d = '0;
+          if (do_issue) begin
             if (!last_chunk) begin
               chunk_d = chunk_q + CHUNK_W'(1);
             end else if (!is_leaf) begin
@@ -423,15 +381,9 @@ module cfy_seq_sched
           end
         end
         SCH_WAIT: begin
-          if (surv_mine && next_single && !next_all) begin
-            load_next  = 1'b1;
-            local_next = 1'b1;
-          end else if (surv_mine) begin
-            sched_d = SCH_GAP;
+          if (surv_mine) begin
+            load_next = 1'b1;
           end
-        end
-        SCH_GAP: begin
-          load_next = 1'b1;
         end
         SCH_DONE: begin
         end
@@ -445,12 +397,10 @@ module cfy_seq_sched
         sym_d            = sym_next;
         level_d          = (start_level < LEVEL_W'(2)) ? LEVEL_W'(2) : start_level;
         chunk_d          = '0;
-        prefetch_d       = '0;
         g_op_d           = (start_level >= LEVEL_W'(2));
         first_cycle_d    = 1'b1;
         current_frozen_d = next_frozen;
         current_all_d    = next_all;
-        beta_local_d     = local_next;
       end
     end
   end
@@ -461,10 +411,8 @@ module cfy_seq_sched
       sym_q            <= '0;
       level_q          <= LEVEL_W'(2);
       chunk_q          <= '0;
-      prefetch_q       <= '0;
       g_op_q           <= 1'b0;
       first_cycle_q    <= 1'b0;
-      beta_local_q     <= 1'b0;
       current_frozen_q <= '0;
       current_all_q    <= 1'b0;
       next_frozen_q    <= '0;
@@ -475,10 +423,8 @@ module cfy_seq_sched
       sym_q            <= sym_d;
       level_q          <= level_d;
       chunk_q          <= chunk_d;
-      prefetch_q       <= prefetch_d;
       g_op_q           <= g_op_d;
       first_cycle_q    <= first_cycle_d;
-      beta_local_q     <= beta_local_d;
       current_frozen_q <= current_frozen_d;
       current_all_q    <= current_all_d;
       next_frozen_q    <= next_frozen;
@@ -500,7 +446,7 @@ module cfy_seq_sched
       run_i |-> n_level >= LEVEL_W'(LOG2_NMIN) && n_level <= LEVEL_W'(LOG2_NMAX) && m_log2_i <= 2'd2)
   `CFY_ASSERT(a_wait_nonfrozen, sched_q == SCH_WAIT && surv_mine |-> !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
-  `CFY_ASSERT_NEVER(a_prefetch_leaf, do_prefetch && is_leaf)
+  `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS

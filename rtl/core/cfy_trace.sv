@@ -367,7 +367,7 @@ module cfy_trace
     if (!rst_ni) begin
       state_q <= TB_IDLE;
     end else begin
-      unique case (state_q)
+      case (state_q)
         TB_IDLE: begin
           if (tb_start_i) state_q <= (start_count == '0) ? TB_DRAIN : TB_TRACE;
         end

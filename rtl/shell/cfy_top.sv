@@ -193,6 +193,11 @@ module cfy_top
   logic [LEVEL_W-1:0]               psum_req_level;
   logic [POS_W-1:0]                 psum_req_base;
   logic [LANES-1:0]                 psum_lanes;
+  logic                             psum_l1_req_valid;
+  logic [POS_W-1:0]                 psum_l1_lo_base;
+  logic [POS_W-1:0]                 psum_l1_hi_base;
+  logic [LANES-1:0]                 psum_l1_lo;
+  logic [LANES-1:0]                 psum_l1_hi;
   logic                             level_written;
   logic [LEVEL_W-1:0]               level_written_level;
   logic [LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr;
@@ -216,13 +221,9 @@ module cfy_top
   logic [LL_ROW_W-1:0]              op_rd_hi_row;
   logic                             op_fold;
   logic [2:0]                       op_fold_log2;
-  logic                             op_beta_hi_direct;
   logic                             op_wr;
   logic                             op_wr_bank;
   logic [LL_ROW_W-1:0]              op_wr_row;
-  logic                             psum_cap_lo;
-  logic                             psum_cap_hi;
-  logic                             op_beta_local;
   msg_t [LANES-1:0]                 pu_out;
   msg_t [LANES-1:0]                 opnd_a;
   msg_t [LANES-1:0]                 opnd_b;
@@ -477,7 +478,9 @@ module cfy_top
     .psum_req_valid_o      (psum_req_valid),
     .psum_req_level_o      (psum_req_level),
     .psum_req_base_o       (psum_req_base),
-    .psum_lanes_i          (psum_lanes),
+    .psum_l1_req_valid_o   (psum_l1_req_valid),
+    .psum_l1_lo_base_o     (psum_l1_lo_base),
+    .psum_l1_hi_base_o     (psum_l1_hi_base),
     .level_written_o       (level_written),
     .level_written_level_o (level_written_level),
     .frozen_valid_o        (frozen_valid),
@@ -505,13 +508,9 @@ module cfy_top
     .op_rd_hi_row_o        (op_rd_hi_row),
     .op_fold_o             (op_fold),
     .op_fold_log2_o        (op_fold_log2),
-    .op_beta_hi_direct_o   (op_beta_hi_direct),
     .op_wr_o               (op_wr),
     .op_wr_bank_o          (op_wr_bank),
-    .op_wr_row_o           (op_wr_row),
-    .psum_cap_lo_o         (psum_cap_lo),
-    .psum_cap_hi_o         (psum_cap_hi),
-    .op_beta_local_o       (op_beta_local)
+    .op_wr_row_o           (op_wr_row)
   );
 
   cfy_lmem u_lmem (
@@ -522,10 +521,8 @@ module cfy_top
     .l1_wr_i             (l1_wr),
     .rd_ptr_i            (rd_ptr),
     .psum_lanes_i        (psum_lanes),
-    .surv_valid_i        (surv_valid),
-    .surv_i              (surv),
-    .surv_info_i         (surv_info),
-    .slot_of_pos_i       (slot_of_pos),
+    .psum_l1_lo_i        (psum_l1_lo),
+    .psum_l1_hi_i        (psum_l1_hi),
     .op_valid_i          (op_valid),
     .op_l1_i             (op_l1),
     .op_l1_right_i       (op_l1_right),
@@ -537,13 +534,9 @@ module cfy_top
     .op_rd_hi_row_i      (op_rd_hi_row),
     .op_fold_i           (op_fold),
     .op_fold_log2_i      (op_fold_log2),
-    .op_beta_hi_direct_i (op_beta_hi_direct),
     .op_wr_i             (op_wr),
     .op_wr_bank_i        (op_wr_bank),
     .op_wr_row_i         (op_wr_row),
-    .psum_cap_lo_i       (psum_cap_lo),
-    .psum_cap_hi_i       (psum_cap_hi),
-    .op_beta_local_i     (op_beta_local),
     .pu_out_i            (pu_out),
     .opnd_a_o            (opnd_a),
     .opnd_b_o            (opnd_b),
@@ -629,6 +622,11 @@ module cfy_top
     .psum_req_level_i      (psum_req_level),
     .psum_req_base_i       (psum_req_base),
     .psum_lanes_o          (psum_lanes),
+    .psum_l1_req_valid_i   (psum_l1_req_valid),
+    .psum_l1_lo_base_i     (psum_l1_lo_base),
+    .psum_l1_hi_base_i     (psum_l1_hi_base),
+    .psum_l1_lo_o          (psum_l1_lo),
+    .psum_l1_hi_o          (psum_l1_hi),
     .slot_of_pos_o         (slot_of_pos),
     .rd_ptr_o              (rd_ptr),
     .sel_valid_i           (sel_valid),

@@ -20,6 +20,7 @@ run: build
 build: $(BUILD)/Vcore_int_top
 
 $(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp
+	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_int_top \
 	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp

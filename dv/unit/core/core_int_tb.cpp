@@ -209,6 +209,7 @@ class Bench {
 
   int failures() const { return failures_; }
   void set_ready_always(bool on) { ready_always_ = on; }
+  void set_budget(int cycles) { budget_ = cycles; }
 
   void run(const std::vector<Candidate>& list) {
     top_->clk_i = 0;
@@ -228,6 +229,7 @@ class Bench {
     std::vector<int> pcms_y;
     std::vector<uint32_t> beats;
     std::vector<int> cycles(list.size(), 0);
+    std::vector<uint64_t> pcms_cycle(list.size(), 0);
     size_t ended = 0;
     uint64_t limit = 4000000;
 
@@ -295,7 +297,9 @@ class Bench {
         presented++;
       }
       if (top_->pcms_start_o) {
-        const Candidate& c = list[presented - (token_up ? 0 : 1)];
+        size_t index = presented - (token_up ? 0 : 1);
+        const Candidate& c = list[index];
+        pcms_cycle[index] = cycle_;
         pcms_left = (1 << top_->pcms_start_n_log2_o) / 32;
         pcms_base = 0;
         pcms_delay = 1;
@@ -319,7 +323,7 @@ class Bench {
         if (top_->res_record_o) beats.clear();
         for (int w = 0; w < 4; w++) beats.push_back(top_->res_data_o[w]);
         if (top_->res_last_o) {
-          check(list[checked], beats, cycles[checked]);
+          check(list[checked], beats, cycles[checked], int(cycle_ - pcms_cycle[checked]));
           checked++;
         }
       }
@@ -357,7 +361,7 @@ class Bench {
     failures_++;
   }
 
-  void check(const Candidate& c, const std::vector<uint32_t>& beats, int cycles) {
+  void check(const Candidate& c, const std::vector<uint32_t>& beats, int cycles, int latency) {
     auto rec = [&](int lsb, int width) { return get_bits(beats, lsb, width); };
     int status = rec(0, 4);
     int tag = rec(4, 8);
@@ -370,7 +374,8 @@ class Bench {
     bool ok = true;
     if (c.expect_et) {
       int early = rec(30, 1);
-      if (status != 2 || !early || tag != c.tag || payload_bits != 0 || beats.size() != 4) {
+      if (status != 2 || !early || tag != c.tag || payload_bits != 0 || beats.size() != 4 ||
+          best_pm != 0 || offset <= c.et_threshold) {
         fail(where + ": early-termination record status " + std::to_string(status));
         ok = false;
       }
@@ -399,8 +404,16 @@ class Bench {
       fail(where + ": " + std::to_string(errors) + " payload bit errors");
       ok = false;
     }
+    // Pre-computation start to the last result beat, the core's share of
+    // the latency from the last LLR to the result
+    if (budget_ > 0 && c.n == 10 && c.l == 2 && c.m == 2 && c.k == 480 && latency > budget_) {
+      fail(where + ": " + std::to_string(latency) + " cycles to the result, budget " +
+           std::to_string(budget_));
+      ok = false;
+    }
     if (printed_++ < 40 || !ok) {
-      std::printf("  %-44s %6d cycles %s\n", where.c_str(), cycles, ok ? "ok" : "FAIL");
+      std::printf("  %-44s %6d cycles, %6d to the result %s\n", where.c_str(), cycles, latency,
+                  ok ? "ok" : "FAIL");
     }
   }
 
@@ -410,7 +423,11 @@ class Bench {
   int failures_ = 0;
   int printed_ = 0;
   bool ready_always_ = false;
+  int budget_ = 0;
 };
+
+// Cycles from the last LLR to the result of the (1024, 480) code
+constexpr int kLongCodewordBudget = 2000;
 
 }  // namespace
 
@@ -466,6 +483,7 @@ int main(int argc, char** argv) {
   }
   Bench bench(seed ^ 0x77);
   bench.set_ready_always(perf);
+  if (perf) bench.set_budget(kLongCodewordBudget);
   bench.run(list);
   std::printf("core integration: %zu candidates, %d failures\n%s\n", list.size(), bench.failures(),
               bench.failures() == 0 ? "PASS" : "FAIL");

@@ -26,6 +26,7 @@ run: build
 build: $(BUILD)/Vcore_smoke_top
 
 $(BUILD)/Vcore_smoke_top: $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp
+	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_smoke_top \
 	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp

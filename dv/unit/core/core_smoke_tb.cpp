@@ -183,6 +183,9 @@ class Bench {
     bool psum_pending = false;
     int psum_level = 0;
     int psum_base = 0;
+    bool l1_pending = false;
+    int l1_lo_base = 0;
+    int l1_hi_base = 0;
     bool sym_pending = false;
     int sym_symbol = 0;
     uint64_t limit = cycle_ + 200000;
@@ -243,7 +246,11 @@ class Bench {
         top_->sym_frozen_i = frozen;
         top_->sym_all_frozen_i = (frozen == (1 << M_) - 1);
       }
-      if (psum_pending) drive_psum(psum_level, psum_base);
+      if (psum_pending) drive_psum(top_->psum_lanes_i, psum_level, psum_base);
+      if (l1_pending) {
+        drive_psum(top_->psum_l1_lo_i, 1, l1_lo_base);
+        drive_psum(top_->psum_l1_hi_i, 1, l1_hi_base);
+      }
       drive_rd_ptr();
 
       PendingSurv* emit = nullptr;
@@ -306,6 +313,12 @@ class Bench {
       if (psum_pending && (top_->psum_req_base_o % 16) != 0) fail("unaligned partial-sum base");
       psum_level = top_->psum_req_level_o;
       psum_base = top_->psum_req_base_o;
+      l1_pending = top_->psum_l1_req_valid_o;
+      if (l1_pending && (top_->psum_l1_lo_base_o % 16 != 0 || top_->psum_l1_hi_base_o % 16 != 0)) {
+        fail("unaligned level-1 partial-sum base");
+      }
+      l1_lo_base = top_->psum_l1_lo_base_o;
+      l1_hi_base = top_->psum_l1_hi_base_o;
       if (top_->level_written_o) {
         int lvl = top_->level_written_level_o;
         schedule(1, [this, lvl]() {
@@ -379,7 +392,11 @@ class Bench {
     top_->surv_last_i = 0;
     top_->early_term_i = 0;
     top_->path_ready_i = 1;
-    for (int w = 0; w < 4; w++) top_->psum_lanes_i[w] = 0;
+    for (int w = 0; w < 4; w++) {
+      top_->psum_lanes_i[w] = 0;
+      top_->psum_l1_lo_i[w] = 0;
+      top_->psum_l1_hi_i[w] = 0;
+    }
   }
 
   void tick_raw() {
@@ -442,7 +459,9 @@ class Bench {
     return -1;
   }
 
-  void drive_psum(int level, int base) {
+  // Lanes as the partial sums stand in the response cycle
+  template <typename W>
+  void drive_psum(W& lanes, int level, int base) {
     int S = N_ >> level;
     int done = decided_ / S;
     int left = (done & 1) ? done - 1 : done - 2;
@@ -453,7 +472,7 @@ class Bench {
       for (int i = 0; i < W_; i++) {
         int e = base + i;
         int bit = (e < S) ? beta[e] : 0;
-        set_bits(top_->psum_lanes_i, slot * W_ + i, 1, bit);
+        set_bits(lanes, slot * W_ + i, 1, bit);
       }
     }
   }

@@ -56,6 +56,11 @@ module core_smoke_top
     output logic [ LEVEL_W-1:0]                          psum_req_level_o,
     output logic [   POS_W-1:0]                          psum_req_base_o,
     input  logic [   LANES-1:0]                          psum_lanes_i,
+    output logic                                         psum_l1_req_valid_o,
+    output logic [   POS_W-1:0]                          psum_l1_lo_base_o,
+    output logic [   POS_W-1:0]                          psum_l1_hi_base_o,
+    input  logic [   LANES-1:0]                          psum_l1_lo_i,
+    input  logic [   LANES-1:0]                          psum_l1_hi_i,
     output logic                                         level_written_o,
     output logic [ LEVEL_W-1:0]                          level_written_level_o,
     input  logic [    LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr_i,
@@ -158,13 +163,9 @@ module core_smoke_top
   logic      [        4:0] op_rd_hi_row;
   logic                    op_fold;
   logic      [        2:0] op_fold_log2;
-  logic                    op_beta_hi_direct;
   logic                    op_wr;
   logic                    op_wr_bank;
   logic      [        4:0] op_wr_row;
-  logic                    psum_cap_lo;
-  logic                    psum_cap_hi;
-  logic                    op_beta_local;
   msg_t      [  LANES-1:0] pu_out;
   msg_t      [  LANES-1:0] opnd_a;
   msg_t      [  LANES-1:0] opnd_b;
@@ -197,7 +198,9 @@ module core_smoke_top
       .psum_req_valid_o     (psum_req_valid_o),
       .psum_req_level_o     (psum_req_level_o),
       .psum_req_base_o      (psum_req_base_o),
-      .psum_lanes_i         (psum_lanes_i),
+      .psum_l1_req_valid_o  (psum_l1_req_valid_o),
+      .psum_l1_lo_base_o    (psum_l1_lo_base_o),
+      .psum_l1_hi_base_o    (psum_l1_hi_base_o),
       .level_written_o      (level_written_o),
       .level_written_level_o(level_written_level_o),
       .frozen_valid_o       (frozen_valid_o),
@@ -225,49 +228,39 @@ module core_smoke_top
       .op_rd_hi_row_o       (op_rd_hi_row),
       .op_fold_o            (op_fold),
       .op_fold_log2_o       (op_fold_log2),
-      .op_beta_hi_direct_o  (op_beta_hi_direct),
       .op_wr_o              (op_wr),
       .op_wr_bank_o         (op_wr_bank),
-      .op_wr_row_o          (op_wr_row),
-      .psum_cap_lo_o        (psum_cap_lo),
-      .psum_cap_hi_o        (psum_cap_hi),
-      .op_beta_local_o      (op_beta_local)
+      .op_wr_row_o          (op_wr_row)
   );
 
   cfy_lmem u_lmem (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cfg_i              (core_cfg),
-      .l1_wr_valid_i      (l1_wr_valid_i),
-      .l1_wr_i            (l1_wr),
-      .rd_ptr_i           (rd_ptr_i),
-      .psum_lanes_i       (psum_lanes_i),
-      .surv_valid_i       (surv_valid_i),
-      .surv_i             (surv),
-      .surv_info_i        (surv_info),
-      .slot_of_pos_i      (slot_of_pos_i),
-      .op_valid_i         (op_valid),
-      .op_l1_i            (op_l1),
-      .op_l1_right_i      (op_l1_right),
-      .op_l1_hi16_i       (op_l1_hi16),
-      .op_l1_lo_row_i     (op_l1_lo_row),
-      .op_l1_hi_row_i     (op_l1_hi_row),
-      .op_rd_level_i      (op_rd_level),
-      .op_rd_lo_row_i     (op_rd_lo_row),
-      .op_rd_hi_row_i     (op_rd_hi_row),
-      .op_fold_i          (op_fold),
-      .op_fold_log2_i     (op_fold_log2),
-      .op_beta_hi_direct_i(op_beta_hi_direct),
-      .op_wr_i            (op_wr),
-      .op_wr_bank_i       (op_wr_bank),
-      .op_wr_row_i        (op_wr_row),
-      .psum_cap_lo_i      (psum_cap_lo),
-      .psum_cap_hi_i      (psum_cap_hi),
-      .op_beta_local_i    (op_beta_local),
-      .pu_out_i           (pu_out),
-      .opnd_a_o           (opnd_a),
-      .opnd_b_o           (opnd_b),
-      .opnd_beta_o        (opnd_beta)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (core_cfg),
+      .l1_wr_valid_i (l1_wr_valid_i),
+      .l1_wr_i       (l1_wr),
+      .rd_ptr_i      (rd_ptr_i),
+      .psum_lanes_i  (psum_lanes_i),
+      .psum_l1_lo_i  (psum_l1_lo_i),
+      .psum_l1_hi_i  (psum_l1_hi_i),
+      .op_valid_i    (op_valid),
+      .op_l1_i       (op_l1),
+      .op_l1_right_i (op_l1_right),
+      .op_l1_hi16_i  (op_l1_hi16),
+      .op_l1_lo_row_i(op_l1_lo_row),
+      .op_l1_hi_row_i(op_l1_hi_row),
+      .op_rd_level_i (op_rd_level),
+      .op_rd_lo_row_i(op_rd_lo_row),
+      .op_rd_hi_row_i(op_rd_hi_row),
+      .op_fold_i     (op_fold),
+      .op_fold_log2_i(op_fold_log2),
+      .op_wr_i       (op_wr),
+      .op_wr_bank_i  (op_wr_bank),
+      .op_wr_row_i   (op_wr_row),
+      .pu_out_i      (pu_out),
+      .opnd_a_o      (opnd_a),
+      .opnd_b_o      (opnd_b),
+      .opnd_beta_o   (opnd_beta)
   );
 
   cfy_mpu u_mpu (

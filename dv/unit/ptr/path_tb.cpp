@@ -171,6 +171,7 @@ class Bench {
     dut_->frozen_valid_i = 0;
     dut_->level_written_i = 0;
     dut_->psum_req_valid_i = 0;
+    dut_->psum_l1_req_valid_i = 0;
     dut_->end_valid_i = 0;
   }
 
@@ -180,15 +181,15 @@ class Bench {
     dut_->level_written_level_i = static_cast<uint8_t>(below(11));
     dut_->eval();
 
-    if (psum_pending_) check_lanes();
-    psum_pending_ = dut_->psum_req_valid_i;
-    if (psum_pending_) {
-      pend_expect_ = expect_lanes_;
-      pend_care_ = care_lanes_;
-      pend_level_ = req_level_;
-      pend_base_ = req_base_;
+    if (psum_pending_) check_lanes(dut_->psum_lanes_o, pend_[0]);
+    if (l1_pending_) {
+      check_lanes(dut_->psum_l1_lo_o, pend_[1]);
+      check_lanes(dut_->psum_l1_hi_o, pend_[2]);
     }
-    early_term_seen_ = dut_->early_term_o;
+    psum_pending_ = dut_->psum_req_valid_i;
+    l1_pending_ = dut_->psum_l1_req_valid_i;
+    pend_ = req_;
+    if (dut_->early_term_o) early_term_cycle_ = cycle_;
     if (dut_->sel_valid_o) sel_count_++;
     if (dut_->res_valid_o && dut_->res_ready_i) collect_beat();
 
@@ -297,47 +298,81 @@ class Bench {
     return polar(u);
   }
 
-  void request(int level, int base, int next_symbol) {
+  // Partial sums by position, taken at the request, and placed on the slot
+  // table of the response cycle
+  struct Lookup {
+    int level = 0;
+    int base = 0;
+    std::vector<std::vector<int>> by_position;
+  };
+
+  Lookup lookup(int level, int base, int next_symbol) {
     int width = kLanes >> cfg_.l_log2;
     int size = (1 << cfg_.n_log2) >> level;
-    expect_lanes_.assign(kLanes, 0);
-    care_lanes_.assign(kLanes, 0);
+    Lookup look;
+    look.level = level;
+    look.base = base;
+    look.by_position.assign(kLmax, {});
     for (int p = 0; p < (1 << cfg_.l_log2); p++) {
       if (!active_[p]) continue;
+      std::vector<uint8_t> b = beta(p, level, next_symbol);
+      for (int j = 0; j < width; j++) {
+        int e = base + j;
+        look.by_position[p].push_back(e < size ? b[e] : 0);
+      }
+    }
+    return look;
+  }
+
+  // Level 1 also goes through the level-1 port, its upper base a random
+  // aligned block of the node
+  void request(int level, int base, int next_symbol) {
+    req_[0] = lookup(level, base, next_symbol);
+    dut_->psum_req_valid_i = 1;
+    dut_->psum_req_level_i = static_cast<uint8_t>(level);
+    dut_->psum_req_base_i = static_cast<uint16_t>(base);
+    if (level == 1) {
+      int blocks = std::max(1, ((1 << cfg_.n_log2) >> 1) / 16);
+      int hi = 16 * below(blocks);
+      req_[1] = lookup(1, base, next_symbol);
+      req_[2] = lookup(1, hi, next_symbol);
+      dut_->psum_l1_req_valid_i = 1;
+      dut_->psum_l1_lo_base_i = static_cast<uint16_t>(base);
+      dut_->psum_l1_hi_base_i = static_cast<uint16_t>(hi);
+    }
+    tick();
+    requests_++;
+  }
+
+  template <typename W>
+  void check_lanes(const W& lanes, const Lookup& look) {
+    int width = kLanes >> cfg_.l_log2;
+    std::vector<int> expect(kLanes, 0);
+    std::vector<int> care(kLanes, 0);
+    for (int p = 0; p < kLmax; p++) {
+      if (look.by_position[p].empty()) continue;
       int s = dut_slot(p);
       if (s >= (1 << cfg_.l_log2)) {
         fail("live position on a slot without lanes", p, s);
         continue;
       }
-      std::vector<uint8_t> b = beta(p, level, next_symbol);
       for (int j = 0; j < width; j++) {
-        int e = base + j;
-        expect_lanes_[s * width + j] = e < size ? b[e] : 0;
-        care_lanes_[s * width + j] = 1;
+        expect[s * width + j] = look.by_position[p][j];
+        care[s * width + j] = 1;
       }
     }
-    dut_->psum_req_valid_i = 1;
-    dut_->psum_req_level_i = static_cast<uint8_t>(level);
-    dut_->psum_req_base_i = static_cast<uint16_t>(base);
-    req_level_ = level;
-    req_base_ = base;
-    tick();
-    requests_++;
-  }
-
-  void check_lanes() {
     for (int j = 0; j < kLanes; j++) {
-      if (!pend_care_[j]) continue;
-      int got = static_cast<int>((dut_->psum_lanes_o[j / 32] >> (j % 32)) & 1u);
-      if (got != pend_expect_[j]) {
+      if (!care[j]) continue;
+      int got = static_cast<int>((lanes[j / 32] >> (j % 32)) & 1u);
+      if (got != expect[j]) {
         std::printf("  lanes got/expected:\n  ");
         for (int i = 0; i < kLanes; i++) {
-          std::printf("%d", static_cast<int>((dut_->psum_lanes_o[i / 32] >> (i % 32)) & 1u));
+          std::printf("%d", static_cast<int>((lanes[i / 32] >> (i % 32)) & 1u));
         }
         std::printf("\n  ");
-        for (int i = 0; i < kLanes; i++) std::printf("%c", pend_care_[i] ? '0' + pend_expect_[i] : '.');
+        for (int i = 0; i < kLanes; i++) std::printf("%c", care[i] ? '0' + expect[i] : '.');
         std::printf("\n");
-        fail("psum lane", j, pend_level_ * 10000 + pend_base_);
+        fail("psum lane", j, look.level * 10000 + look.base);
         return;
       }
     }
@@ -534,18 +569,27 @@ class Bench {
         }
       }
       dut_->offset_i = offset;
+      uint64_t surv_cycle = cycle_;
+      early_term_cycle_ = 0;
       tick();
 
+      // Look-ups may start in the first cycle after the decision
       bool et_due = c.et != 0 && offset > c.et && !et_fired;
+      bool look = !et_due && !last && (check_all || chance(10));
+      if (look && chance(50)) {
+        check_psums(s + 1);
+        look = false;
+      }
       tick();
-      if (early_term_seen_ != et_due) fail("early_term_o", early_term_seen_, et_due);
+      bool et_seen = early_term_cycle_ == surv_cycle + 1;
+      if (et_seen != et_due) fail("early_term_o", et_seen, et_due);
       if (et_due) {
         et_fired = true;
         end_kind = kEarlyTerm;
         break;
       }
       tick();
-      if (!last && (check_all || chance(10))) check_psums(s + 1);
+      if (look) check_psums(s + 1);
     }
 
     // Candidate end
@@ -586,7 +630,7 @@ class Bench {
     } else if (end_kind == kEarlyTerm) {
       r.status = kStEarlyTerm;
       r.early_term = 1;
-      r.best_pm = pm[0];
+      r.best_pm = 0;
       r.offset = offset;
       early_terms_++;
     } else {
@@ -638,16 +682,11 @@ class Bench {
   std::vector<uint8_t> active_;
 
   bool psum_pending_ = false;
-  std::vector<int> expect_lanes_;
-  std::vector<int> care_lanes_;
-  int req_level_ = 0;
-  int req_base_ = 0;
-  std::vector<int> pend_expect_;
-  std::vector<int> pend_care_;
-  int pend_level_ = 0;
-  int pend_base_ = 0;
+  bool l1_pending_ = false;
+  std::array<Lookup, 3> req_;
+  std::array<Lookup, 3> pend_;
 
-  bool early_term_seen_ = false;
+  uint64_t early_term_cycle_ = 0;
   uint64_t sel_count_ = 0;
 
   bool in_payload_ = false;
