@@ -37,19 +37,23 @@ module cfy_enc
 
   localparam int unsigned PAYLOAD_BEATS = NMAX / ENC_TDATA_W;
   localparam int unsigned BYTE_COUNT_W = 8;
-  localparam int unsigned CRC_STEP = 16;
+  localparam int unsigned CRC_STEP = 8;
   localparam int unsigned CRC_CHUNKS = NMAX / CRC_STEP;
-  localparam int unsigned SPAN = 3 * CRC_STEP;
+  localparam int unsigned FIELD_STEP = 16;
+  localparam int unsigned FIELD_CHUNKS = NMAX / FIELD_STEP;
+  localparam int unsigned SPAN = 3 * FIELD_STEP;
 
-  typedef enum logic [2:0] {
-    ST_IDLE      = 3'd0,
-    ST_INPUT     = 3'd1,
-    ST_CRC       = 3'd2,
-    ST_CRC_PUT   = 3'd3,
-    ST_TRANSFORM = 3'd4,
-    ST_MATCH     = 3'd5,
-    ST_DRAIN     = 3'd6,
-    ST_DONE      = 3'd7
+  typedef enum logic [3:0] {
+    ST_IDLE      = 4'd0,
+    ST_INPUT     = 4'd1,
+    ST_CRC_FETCH = 4'd2,
+    ST_CRC       = 4'd3,
+    ST_CRC_FIELD = 4'd4,
+    ST_CRC_PUT   = 4'd5,
+    ST_TRANSFORM = 4'd6,
+    ST_MATCH     = 4'd7,
+    ST_DRAIN     = 4'd8,
+    ST_DONE      = 4'd9
   } state_e;
 
   state_e                                state_q;
@@ -59,14 +63,21 @@ module cfy_enc
   logic        [               NMAX-1:0] frozen_q;
   logic        [       BYTE_COUNT_W-1:0] bytes_q;
   logic        [$clog2(PAYLOAD_BEATS):0] in_beat_q;
-  logic        [                K_W-1:0] payload_bits;
+  logic        [                K_W-1:0] payload_bits_q;
   logic        [ $clog2(CRC_CHUNKS)-1:0] crc_chunk_q;
+  logic        [           CRC_STEP-1:0] crc_bits_q;
+  logic        [                K_W-1:0] crc_left_q;
   logic        [              CRC_W-1:0] crc_q;
+  logic        [              CRC_W-1:0] poly_q;
+  logic        [              CRC_W-1:0] field_q;
   logic        [              CRC_W-1:0] crc_mask;
   logic        [              CRC_W-1:0] poly_aligned;
   logic        [              CRC_W-1:0] init_aligned;
 
-  assign payload_bits = job_q.k - K_W'(job_q.crc_len);
+
+  // K is only needed as K - c, which is registered with the job
+  logic                                  unused_k;
+  assign unused_k = ^job_q.k;
 
   // ==========================================================================
   // Frozen-set table
@@ -92,15 +103,15 @@ module cfy_enc
   always_comb begin
     for (int j = 0; j < ENC_TDATA_W; j++) begin
       in_bits[j] = s_enc_tdata_i[j] && s_enc_tkeep_i[j/8] &&
-                   (32'(in_beat_q) * ENC_TDATA_W + 32'(j) < 32'(payload_bits));
+                   (32'(in_beat_q) * ENC_TDATA_W + 32'(j) < 32'(payload_bits_q));
     end
   end
 
   assign bytes_sum = (BYTE_COUNT_W + 1)'(bytes_q) + (BYTE_COUNT_W + 1)'($countones(s_enc_tkeep_i));
-  assign bytes_expected = BYTE_COUNT_W'((32'(payload_bits) + 7) >> 3);
+  assign bytes_expected = BYTE_COUNT_W'((32'(payload_bits_q) + 7) >> 3);
 
   // ==========================================================================
-  // CRC, 16 payload bits per cycle
+  // CRC, 8 payload bits per cycle
   // ==========================================================================
 
   // The register is kept left-aligned in 32 bits, so its top bit is the
@@ -109,30 +120,28 @@ module cfy_enc
   assign poly_aligned = CRC_W'((64'(job_q.crc_poly & crc_mask) << CRC_W) >> job_q.crc_len);
   assign init_aligned = CRC_W'((64'(job_q.crc_init & crc_mask) << CRC_W) >> job_q.crc_len);
 
-  logic [CRC_W-1:0] crc_next;
-  logic             crc_final;
+  // Every step of the chunk is computed, and the count of payload bits left
+  // picks the result, so no step waits on a length compare.
+  logic [CRC_STEP:0][CRC_W-1:0] crc_steps;
+  logic [ CRC_W-1:0]            crc_next;
+  logic                         crc_final;
 
-  always_comb begin
-    logic [CRC_STEP-1:0] bits;
-    logic                feedback;
-    bits     = info_q[crc_chunk_q*CRC_STEP+:CRC_STEP];
-    crc_next = crc_q;
-    for (int i = 0; i < CRC_STEP; i++) begin
-      feedback = 1'b0;
-      if (32'(crc_chunk_q) * CRC_STEP + 32'(i) < 32'(payload_bits)) begin
-        feedback = bits[i] ^ crc_next[CRC_W-1];
-        crc_next = {crc_next[CRC_W-2:0], 1'b0} ^ (feedback ? poly_aligned : '0);
-      end
-    end
-    crc_final = (32'(crc_chunk_q) + 1) * CRC_STEP >= 32'(payload_bits);
+  assign crc_steps[0] = crc_q;
+
+  for (genvar i = 0; i < CRC_STEP; i++) begin : g_crc_step
+    logic feedback;
+    assign feedback       = crc_bits_q[i] ^ crc_steps[i][CRC_W-1];
+    assign crc_steps[i+1] = {crc_steps[i][CRC_W-2:0], 1'b0} ^ (feedback ? poly_q : '0);
   end
+
+  assign crc_final = crc_left_q <= K_W'(CRC_STEP);
+  assign crc_next  = crc_final ? crc_steps[crc_left_q[$clog2(CRC_STEP):0]] : crc_steps[CRC_STEP];
 
   // ==========================================================================
   // CRC insertion with identifier mask
   // ==========================================================================
 
   logic [CRC_W-1:0] crc_field;
-  logic [CRC_W-1:0] crc_field_mask;
   logic [ NMAX-1:0] info_with_crc;
 
   always_comb begin
@@ -145,26 +154,25 @@ module cfy_enc
         if (id_bit < ID_W) crc_field[j] = crc_field[j] ^ job_q.id[id_bit];
       end
     end
-    crc_field_mask = crc_mask;
   end
 
   // The field is written into the three 16-bit chunks from K - c on. The
   // transform starts in the same cycle and reads the information bits only
   // from the next cycle, after this write.
   always_comb begin
-    logic [$clog2(CRC_CHUNKS)-1:0] base_chunk;
-    logic [              SPAN-1:0] span_bits;
-    logic [              SPAN-1:0] span_mask;
-    base_chunk    = payload_bits[POS_W-1:$clog2(CRC_STEP)];
-    span_bits     = SPAN'(crc_field) << payload_bits[$clog2(CRC_STEP)-1:0];
-    span_mask     = SPAN'(crc_field_mask) << payload_bits[$clog2(CRC_STEP)-1:0];
+    logic [$clog2(FIELD_CHUNKS)-1:0] base_chunk;
+    logic [                SPAN-1:0] span_bits;
+    logic [                SPAN-1:0] span_mask;
+    base_chunk    = payload_bits_q[POS_W-1:$clog2(FIELD_STEP)];
+    span_bits     = SPAN'(field_q) << payload_bits_q[$clog2(FIELD_STEP)-1:0];
+    span_mask     = SPAN'(crc_mask) << payload_bits_q[$clog2(FIELD_STEP)-1:0];
     info_with_crc = info_q;
-    for (int c = 0; c < CRC_CHUNKS; c++) begin
+    for (int c = 0; c < FIELD_CHUNKS; c++) begin
       for (int t = 0; t < 3; t++) begin
         if (32'(base_chunk) + t == c) begin
-          info_with_crc[c*CRC_STEP+:CRC_STEP] =
-              (info_q[c*CRC_STEP+:CRC_STEP] & ~span_mask[t*CRC_STEP+:CRC_STEP]) |
-              span_bits[t*CRC_STEP+:CRC_STEP];
+          info_with_crc[c*FIELD_STEP+:FIELD_STEP] =
+              (info_q[c*FIELD_STEP+:FIELD_STEP] & ~span_mask[t*FIELD_STEP+:FIELD_STEP]) |
+              span_bits[t*FIELD_STEP+:FIELD_STEP];
         end
       end
     end
@@ -259,9 +267,13 @@ module cfy_enc
       bytes_q     <= '0;
       in_beat_q   <= '0;
       crc_chunk_q <= '0;
+      crc_bits_q  <= '0;
+      crc_left_q  <= '0;
       crc_q       <= '0;
+      poly_q      <= '0;
+      field_q     <= '0;
     end else begin
-      unique case (state_q)
+      case (state_q)
         ST_IDLE: begin
           if (job_valid_i && job_ready_o) begin
             state_q   <= ST_INPUT;
@@ -276,22 +288,35 @@ module cfy_enc
             if (!in_beat_q[$clog2(PAYLOAD_BEATS)]) in_beat_q <= in_beat_q + 1'b1;
             if (s_enc_tlast_i) begin
               crc_chunk_q <= '0;
+              crc_left_q  <= payload_bits_q;
               crc_q       <= init_aligned;
+              poly_q      <= poly_aligned;
               if (!job_q.valid_job) begin
                 state_q <= ST_DONE;
               end else if (bytes_sum != (BYTE_COUNT_W + 1)'(bytes_expected)) begin
                 status_q <= JST_ENC_LENGTH;
                 state_q  <= ST_DONE;
               end else begin
-                state_q <= ST_CRC;
+                state_q <= ST_CRC_FETCH;
               end
             end
           end
         end
+        ST_CRC_FETCH: begin
+          crc_chunk_q <= crc_chunk_q + 1'b1;
+          crc_bits_q  <= info_q[crc_chunk_q*CRC_STEP+:CRC_STEP];
+          state_q     <= ST_CRC;
+        end
         ST_CRC: begin
           crc_chunk_q <= crc_chunk_q + 1'b1;
+          crc_bits_q  <= info_q[crc_chunk_q*CRC_STEP+:CRC_STEP];
+          crc_left_q  <= crc_left_q - K_W'(CRC_STEP);
           crc_q       <= crc_next;
-          if (crc_final) state_q <= ST_CRC_PUT;
+          if (crc_final) state_q <= ST_CRC_FIELD;
+        end
+        ST_CRC_FIELD: begin
+          field_q <= crc_field;
+          state_q <= ST_CRC_PUT;
         end
         ST_CRC_PUT: begin
           state_q <= ST_TRANSFORM;
@@ -315,8 +340,9 @@ module cfy_enc
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
-      job_q  <= job_i;
-      info_q <= '0;
+      job_q          <= job_i;
+      payload_bits_q <= job_i.k - K_W'(job_i.crc_len);
+      info_q         <= '0;
     end else if (in_take && !in_beat_q[$clog2(PAYLOAD_BEATS)]) begin
       info_q[in_beat_q[$clog2(PAYLOAD_BEATS)-1:0]*ENC_TDATA_W+:ENC_TDATA_W] <= in_bits;
     end else if (state_q == ST_CRC_PUT) begin

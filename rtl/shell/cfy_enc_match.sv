@@ -32,7 +32,8 @@ module cfy_enc_match
   typedef enum logic [1:0] {
     ST_IDLE    = 2'd0,
     ST_PERMUTE = 2'd1,
-    ST_EMIT    = 2'd2
+    ST_SETTLE  = 2'd2,
+    ST_EMIT    = 2'd3
   } state_e;
 
   localparam int unsigned SHIFTS = LOG2_NMAX - LOG2_NMIN + 1;
@@ -55,18 +56,31 @@ module cfy_enc_match
   // Sub-block copy
   // ==========================================================================
 
-  // Sub-block j of the circular buffer is codeword sub-block order[j], copied
-  // one sub-block per cycle through a 32-way select per sub-block size.
+  // Sub-block j of the circular buffer is codeword sub-block order[j]. The
+  // map entry is looked up one cycle ahead of the copy.
+  logic                                    copy_valid_q;
+  logic          [         SUBBLOCK_W-1:0] copy_block_q;
+  logic          [         SUBBLOCK_W-1:0] copy_source_q;
   logic          [          BLOCK_MAX-1:0] segment;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) copy_valid_q <= 1'b0;
+    else copy_valid_q <= (state_q == ST_PERMUTE);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_PERMUTE) begin
+      copy_block_q  <= block_q;
+      copy_source_q <= map_q[block_q];
+    end
+  end
+
   always_comb begin
-    logic [SUBBLOCK_W-1:0] source;
-    source  = map_q[block_q];
     segment = '0;
     for (int s = 0; s < SHIFTS; s++) begin
       if (shift_q == N_LOG2_W'(s)) begin
         for (int t = 0; t < (1 << s); t++) begin
-          segment[t] = code_i[(32'(source)<<s)+32'(t)];
+          segment[t] = code_i[(32'(copy_source_q)<<s)+32'(t)];
         end
       end
     end
@@ -74,9 +88,9 @@ module cfy_enc_match
 
   always_comb begin
     buffer_d = buffer_q;
-    if (state_q == ST_PERMUTE) begin
+    if (copy_valid_q) begin
       for (int i = 0; i < NMAX; i++) begin
-        if ((i >> shift_q) == 32'(block_q)) begin
+        if ((i >> shift_q) == 32'(copy_block_q)) begin
           buffer_d[i] = segment[i&((1<<shift_q)-1)];
         end
       end
@@ -88,12 +102,23 @@ module cfy_enc_match
   end
 
   // ==========================================================================
-  // Output beats
+  // Output beats, stage 1: word fetch
   // ==========================================================================
 
+  // The two buffer words of a beat, its data mask and its keep are
+  // registered here. Stage 2 only shifts and masks.
+  logic                     fetch_take;
+  logic                     fetch_valid_q;
+  logic [2*ENC_TDATA_W-1:0] fetch_pair_q;
+  logic [  ENC_TDATA_W-1:0] fetch_mask_q;
+  logic [  ENC_TKEEP_W-1:0] fetch_keep_q;
+  logic                     fetch_last_q;
   logic [2*ENC_TDATA_W-1:0] window_pair;
-  logic [  ENC_TDATA_W-1:0] window;
   logic                     final_beat;
+  logic [  ENC_TDATA_W-1:0] data_mask;
+  logic [  ENC_TKEEP_W-1:0] keep;
+
+  assign fetch_take = (state_q == ST_EMIT) && (!fetch_valid_q || beat_ready_i);
 
   always_comb begin
     window_pair[ENC_TDATA_W-1:0] = buffer_q[32'(word_q[WORD_W-1:0])*ENC_TDATA_W+:ENC_TDATA_W];
@@ -103,24 +128,44 @@ module cfy_enc_match
       window_pair[2*ENC_TDATA_W-1:ENC_TDATA_W] =
           buffer_q[(32'(word_q[WORD_W-1:0])+1)*ENC_TDATA_W+:ENC_TDATA_W];
     end
-    window = ENC_TDATA_W'(window_pair >> bit_offset_q);
 
     // N = 32 in repetition fills a beat with two copies of the buffer
     if (tiny_q && mode_q == RR_REPEAT) begin
-      window = {buffer_q[NMIN-1:0], buffer_q[NMIN-1:0]};
+      window_pair[ENC_TDATA_W-1:0] = {buffer_q[NMIN-1:0], buffer_q[NMIN-1:0]};
     end
 
-    final_beat  = remain_q <= E_W'(ENC_TDATA_W);
-    beat_data_o = window;
-    beat_keep_o = '1;
+    final_beat = remain_q <= E_W'(ENC_TDATA_W);
+    data_mask  = '1;
+    keep       = '1;
     if (final_beat) begin
-      beat_data_o = window & ENC_TDATA_W'((65'(1) << remain_q) - 1);
-      beat_keep_o = ENC_TKEEP_W'((32'(1) << ((32'(remain_q) + 7) >> 3)) - 1);
+      for (int j = 0; j < ENC_TDATA_W; j++) data_mask[j] = E_W'(j) < remain_q;
+      for (int j = 0; j < ENC_TKEEP_W; j++) keep[j] = E_W'(8 * j) < remain_q;
     end
   end
 
-  assign beat_valid_o = (state_q == ST_EMIT);
-  assign beat_last_o  = final_beat;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fetch_valid_q <= 1'b0;
+    else if (fetch_take) fetch_valid_q <= 1'b1;
+    else if (beat_ready_i) fetch_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_take) begin
+      fetch_pair_q <= window_pair;
+      fetch_mask_q <= data_mask;
+      fetch_keep_q <= keep;
+      fetch_last_q <= final_beat;
+    end
+  end
+
+  // ==========================================================================
+  // Output beats, stage 2: alignment
+  // ==========================================================================
+
+  assign beat_valid_o = fetch_valid_q;
+  assign beat_data_o  = ENC_TDATA_W'(fetch_pair_q >> bit_offset_q) & fetch_mask_q;
+  assign beat_keep_o  = fetch_keep_q;
+  assign beat_last_o  = fetch_last_q;
 
   // ==========================================================================
   // Sequencer
@@ -145,7 +190,7 @@ module cfy_enc_match
       bit_offset_q <= '0;
       map_q        <= '0;
     end else begin
-      unique case (state_q)
+      case (state_q)
         ST_IDLE: begin
           if (start_i) begin
             state_q      <= ST_PERMUTE;
@@ -162,10 +207,13 @@ module cfy_enc_match
         end
         ST_PERMUTE: begin
           block_q <= block_q + 1'b1;
-          if (block_q == SUBBLOCK_W'(SUBBLOCKS - 1)) state_q <= ST_EMIT;
+          if (block_q == SUBBLOCK_W'(SUBBLOCKS - 1)) state_q <= ST_SETTLE;
+        end
+        ST_SETTLE: begin
+          state_q <= ST_EMIT;
         end
         ST_EMIT: begin
-          if (beat_ready_i) begin
+          if (fetch_take) begin
             remain_q <= remain_q - E_W'(ENC_TDATA_W);
             word_q   <= word_q + 1'b1;
             if (mode_q == RR_REPEAT && word_q + 1'b1 == word_wrap_q) word_q <= '0;
@@ -177,13 +225,13 @@ module cfy_enc_match
     end
   end
 
-  assign busy_o = (state_q != ST_IDLE);
+  assign busy_o = (state_q != ST_IDLE) || fetch_valid_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `CFY_ASSERT_NEVER(a_start_busy, start_i && state_q != ST_IDLE)
+  `CFY_ASSERT_NEVER(a_start_busy, start_i && busy_o)
   `CFY_ASSERT(a_start_e, start_i |-> e_i != '0)
   `CFY_ASSERT_STABLE_HS(a_beat_hs, beat_valid_o, beat_ready_i, {beat_data_o, beat_keep_o,
                                                                 beat_last_o})

@@ -183,7 +183,7 @@ module cfy_enc_transform
     end else begin
       done_q <= 1'b0;
       if (fetch_valid_q) info_ptr_q <= info_ptr_q + POS_W'(open_count);
-      unique case (state_q)
+      case (state_q)
         ST_IDLE: begin
           if (start_i) begin
             state_q      <= ST_PLACE;

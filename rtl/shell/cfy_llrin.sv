@@ -114,6 +114,8 @@ module cfy_llrin
   logic          [ BANK_LANES-1:0]              route_keep;
   logic          [       CB_W-1:0]              route_k0;
   logic                                         route_busy;
+  logic                                         pipe_busy;
+  logic          [            1:0]              bank_busy;
   logic          [   N_LOG2_W-1:0]              cfg_n_log2;
   subblock_map_t                                cfg_map;
   logic                                         fill_bank;
@@ -144,7 +146,7 @@ module cfy_llrin
       .route_ready_i       (route_ready),
       .route_keep_o        (route_keep),
       .route_k0_o          (route_k0),
-      .route_busy_i        (route_busy),
+      .route_busy_i        (pipe_busy),
       .cfg_n_log2_o        (cfg_n_log2),
       .cfg_map_o           (cfg_map),
       .fill_bank_o         (fill_bank),
@@ -237,9 +239,12 @@ module cfy_llrin
         .load_acc_i  (load_acc),
         .rd_row_i    (rd_row),
         .rd_acc_o    (rd_acc[b]),
-        .rd_written_o(rd_written[b])
+        .rd_written_o(rd_written[b]),
+        .busy_o      (bank_busy[b])
     );
   end
+
+  assign pipe_busy = route_busy || (|bank_busy);
 
   // ==========================================================================
   // Channel LLR read
@@ -258,23 +263,35 @@ module cfy_llrin
     return llr_t'(shifted);
   endfunction
 
-  logic [PCMS_PAIRS-1:0][LLR_W-1:0] rd_lo_q;
-  logic [PCMS_PAIRS-1:0][LLR_W-1:0] rd_hi_q;
+  // The bank rows are registered before the shift and clamp, so the read
+  // returns two cycles after the request.
+  logic                                  raw_valid_q;
+  acc_t [           1:0][BANK_LANES-1:0] raw_acc_q;
+  logic [           1:0][BANK_LANES-1:0] raw_written_q;
+  logic [   SHIFT_W-1:0]                 raw_shift_q;
+  logic                                  raw_shorten_q;
+  logic [PCMS_PAIRS-1:0][     LLR_W-1:0] rd_lo_q;
+  logic [PCMS_PAIRS-1:0][     LLR_W-1:0] rd_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) raw_valid_q <= 1'b0;
+    else raw_valid_q <= bank_rd_valid_i;
+  end
 
   always_ff @(posedge clk_i) begin
     if (bank_rd_valid_i) begin
+      raw_acc_q     <= rd_acc[bank_rd_bank_i];
+      raw_written_q <= rd_written[bank_rd_bank_i];
+      raw_shift_q   <= bank_shift[bank_rd_bank_i];
+      raw_shorten_q <= bank_shorten[bank_rd_bank_i];
+    end
+    if (raw_valid_q) begin
       for (int lane = 0; lane < BANK_LANES; lane++) begin
         rd_lo_q[lane] <= channel_llr(
-            rd_acc[bank_rd_bank_i][0][lane],
-            rd_written[bank_rd_bank_i][0][lane],
-            bank_shift[bank_rd_bank_i],
-            bank_shorten[bank_rd_bank_i]
+            raw_acc_q[0][lane], raw_written_q[0][lane], raw_shift_q, raw_shorten_q
         );
         rd_hi_q[lane] <= channel_llr(
-            rd_acc[bank_rd_bank_i][1][lane],
-            rd_written[bank_rd_bank_i][1][lane],
-            bank_shift[bank_rd_bank_i],
-            bank_shorten[bank_rd_bank_i]
+            raw_acc_q[1][lane], raw_written_q[1][lane], raw_shift_q, raw_shorten_q
         );
       end
     end

@@ -30,7 +30,10 @@ module cfy_llrin_bank
 
     input  logic [READ_PORTS-1:0][     ROW_W-1:0] rd_row_i,
     output acc_t [READ_PORTS-1:0][BANK_LANES-1:0] rd_acc_o,
-    output logic [READ_PORTS-1:0][BANK_LANES-1:0] rd_written_o
+    output logic [READ_PORTS-1:0][BANK_LANES-1:0] rd_written_o,
+
+    // Updates still in the pipeline
+    output logic busy_o
 );
 
   localparam int unsigned LANE_READS = READ_PORTS + 1;
@@ -39,7 +42,9 @@ module cfy_llrin_bank
   // Written flags
   // ==========================================================================
 
-  logic [ROWS-1:0][BANK_LANES-1:0] written_q;
+  logic [      ROWS-1:0][BANK_LANES-1:0] written_q;
+  logic [BANK_LANES-1:0]                 add_valid_q;
+  logic [BANK_LANES-1:0][     ROW_W-1:0] add_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,7 +53,7 @@ module cfy_llrin_bank
       written_q <= '0;
     end else begin
       for (int lane = 0; lane < BANK_LANES; lane++) begin
-        if (acc_valid_i[lane]) written_q[acc_row_i[lane]][lane] <= 1'b1;
+        if (add_valid_q[lane]) written_q[add_row_q[lane]][lane] <= 1'b1;
       end
     end
   end
@@ -57,14 +62,24 @@ module cfy_llrin_bank
   // Lanes
   // ==========================================================================
 
+  // The read-modify-write takes two cycles: the row is read in the first and
+  // the sum is written in the second. An update that reads the row being
+  // written in the same cycle takes the sum from the forwarding register.
   for (genvar lane = 0; lane < BANK_LANES; lane++) begin : g_lane
     logic        [LANE_READS-1:0][ROW_W-1:0] raddr;
     acc_t        [LANE_READS-1:0]            rdata;
+    acc_t                                    stored;
+    logic                                    forward;
+    llr_t                                    add_llr_q;
+    acc_t                                    add_old_q;
+    logic                                    add_forward_q;
+    acc_t                                    last_sum_q;
+    acc_t                                    old_acc;
+    logic signed [       ACC_W:0]            sum;
+    acc_t                                    sum_sat;
     logic                                    we;
     logic        [     ROW_W-1:0]            waddr;
     acc_t                                    wdata;
-    acc_t                                    old_acc;
-    logic signed [       ACC_W:0]            sum;
 
     assign raddr[0] = acc_row_i[lane];
     for (genvar port = 0; port < READ_PORTS; port++) begin : g_port
@@ -73,24 +88,38 @@ module cfy_llrin_bank
       assign rd_written_o[port][lane] = written_q[rd_row_i[port]][lane];
     end
 
-    // Read-modify-write in one cycle, so back-to-back updates of a position
-    // need no forwarding.
-    assign old_acc = (written_q[acc_row_i[lane]][lane] || loaded_i) ? rdata[0] : '0;
-    assign sum     = (ACC_W + 1)'(old_acc) + (ACC_W + 1)'(acc_llr_i[lane]);
+    // Read stage
+    assign stored  = (written_q[acc_row_i[lane]][lane] || loaded_i) ? rdata[0] : '0;
+    assign forward = add_valid_q[lane] && (add_row_q[lane] == acc_row_i[lane]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) add_valid_q[lane] <= 1'b0;
+      else add_valid_q[lane] <= acc_valid_i[lane];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (acc_valid_i[lane]) begin
+        add_row_q[lane] <= acc_row_i[lane];
+        add_llr_q       <= acc_llr_i[lane];
+        add_old_q       <= stored;
+        add_forward_q   <= forward;
+      end
+      if (add_valid_q[lane]) last_sum_q <= sum_sat;
+    end
+
+    // Add stage
+    assign old_acc = add_forward_q ? last_sum_q : add_old_q;
+    assign sum     = (ACC_W + 1)'(old_acc) + (ACC_W + 1)'(add_llr_q);
 
     always_comb begin
-      we    = acc_valid_i[lane] || load_valid_i[lane];
-      waddr = acc_valid_i[lane] ? acc_row_i[lane] : load_row_i;
-      if (!acc_valid_i[lane]) begin
-        wdata = load_acc_i[lane];
-      end else if (sum > (ACC_W + 1)'(ACC_MAX)) begin
-        wdata = acc_t'(ACC_MAX);
-      end else if (sum < -(ACC_W + 1)'(ACC_MAX)) begin
-        wdata = acc_t'(-ACC_MAX);
-      end else begin
-        wdata = acc_t'(sum);
-      end
+      if (sum > (ACC_W + 1)'(ACC_MAX)) sum_sat = acc_t'(ACC_MAX);
+      else if (sum < -(ACC_W + 1)'(ACC_MAX)) sum_sat = acc_t'(-ACC_MAX);
+      else sum_sat = acc_t'(sum);
     end
+
+    assign we    = add_valid_q[lane] || load_valid_i[lane];
+    assign waddr = add_valid_q[lane] ? add_row_q[lane] : load_row_i;
+    assign wdata = add_valid_q[lane] ? sum_sat : load_acc_i[lane];
 
     cfy_lane_ram #(
         .WIDTH   (ACC_W),
@@ -108,14 +137,18 @@ module cfy_llrin_bank
         .rdata_o(rdata)
     );
 
-    `CFY_ASSERT_NEVER(a_write_collision, acc_valid_i[lane] && load_valid_i[lane])
+    `CFY_ASSERT_NEVER(a_write_collision, add_valid_q[lane] && load_valid_i[lane])
+    `CFY_ASSERT_NEVER(a_load_during_read, acc_valid_i[lane] && load_valid_i[lane])
   end
+
+  assign busy_o = |add_valid_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `CFY_ASSERT_NEVER(a_clear_while_writing, clear_i && (|acc_valid_i || |load_valid_i))
+  `CFY_ASSERT_NEVER(a_clear_while_writing,
+                    clear_i && (|acc_valid_i || |add_valid_q || |load_valid_i))
   `CFY_ASSERT_KNOWN(a_ctrl_known, {clear_i, acc_valid_i, load_valid_i})
 
 endmodule

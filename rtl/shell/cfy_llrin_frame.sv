@@ -315,7 +315,7 @@ module cfy_llrin_frame
     alloc          = 1'b0;
     release_own    = 1'b0;
 
-    unique case (state_q)
+    case (state_q)
       ST_IDLE: begin
         if (cand_take) begin
           status_d       = cand_i.status;

@@ -36,46 +36,33 @@ module cfy_llrin_route
 );
 
   // ==========================================================================
-  // Saturation and sub-block map
+  // Saturation and circular-buffer index
   // ==========================================================================
 
-  logic [N_LOG2_W-1:0] block_shift;
-  assign block_shift = n_log2_i - N_LOG2_W'(LOG2_NMIN);
-
-  llr_t [BANK_LANES-1:0]            sat_llr;
-  logic [BANK_LANES-1:0][POS_W-1:0] position;
+  llr_t [BANK_LANES-1:0]           sat_llr;
+  logic [BANK_LANES-1:0][CB_W-1:0] index;
 
   always_comb begin
     for (int j = 0; j < BANK_LANES; j++) begin
-      logic signed [  LLR_IN_W-1:0] raw;
-      logic        [      CB_W-1:0] k;
-      logic        [SUBBLOCK_W-1:0] block;
-      logic        [     POS_W-1:0] within_mask;
-      logic        [     POS_W-1:0] base;
-
+      logic signed [LLR_IN_W-1:0] raw;
       raw = beat_data_i[j*LLR_IN_W+:LLR_IN_W];
       if (raw > LLR_IN_W'(LLR_MAX)) sat_llr[j] = llr_t'(LLR_MAX);
       else if (raw < -LLR_IN_W'(LLR_MAX)) sat_llr[j] = llr_t'(-LLR_MAX);
       else sat_llr[j] = llr_t'(raw);
-
-      k           = beat_k0_i + CB_W'(j);
-      block       = SUBBLOCK_W'(k >> block_shift);
-      within_mask = (POS_W'(1) << block_shift) - 1'b1;
-      base        = POS_W'(map_i[block]) << block_shift;
-      position[j] = base | (k[POS_W-1:0] & within_mask);
+      index[j] = beat_k0_i + CB_W'(j);
     end
   end
 
   // ==========================================================================
-  // Stage 1: positions
+  // Stage 1: indices
   // ==========================================================================
 
-  logic                             s1_valid_q;
-  logic [BANK_LANES-1:0]            s1_keep_q;
-  llr_t [BANK_LANES-1:0]            s1_llr_q;
-  logic [BANK_LANES-1:0][POS_W-1:0] s1_pos_q;
-  logic                             s1_take;
-  logic                             s2_load;
+  logic                            s1_valid_q;
+  logic [BANK_LANES-1:0]           s1_keep_q;
+  llr_t [BANK_LANES-1:0]           s1_llr_q;
+  logic [BANK_LANES-1:0][CB_W-1:0] s1_index_q;
+  logic                            s1_take;
+  logic                            s2_load;
 
   assign beat_ready_o = !s1_valid_q || s2_load;
   assign s1_take      = beat_valid_i && beat_ready_o;
@@ -90,9 +77,30 @@ module cfy_llrin_route
 
   always_ff @(posedge clk_i) begin
     if (s1_take) begin
-      s1_keep_q <= beat_keep_i;
-      s1_llr_q  <= sat_llr;
-      s1_pos_q  <= position;
+      s1_keep_q  <= beat_keep_i;
+      s1_llr_q   <= sat_llr;
+      s1_index_q <= index;
+    end
+  end
+
+  // ==========================================================================
+  // Sub-block map
+  // ==========================================================================
+
+  logic [N_LOG2_W-1:0] block_shift;
+  assign block_shift = n_log2_i - N_LOG2_W'(LOG2_NMIN);
+
+  logic [BANK_LANES-1:0][POS_W-1:0] position;
+
+  always_comb begin
+    for (int j = 0; j < BANK_LANES; j++) begin
+      logic [SUBBLOCK_W-1:0] block;
+      logic [     POS_W-1:0] within_mask;
+      logic [     POS_W-1:0] base;
+      block       = SUBBLOCK_W'(s1_index_q[j] >> block_shift);
+      within_mask = (POS_W'(1) << block_shift) - 1'b1;
+      base        = POS_W'(map_i[block]) << block_shift;
+      position[j] = base | (s1_index_q[j][POS_W-1:0] & within_mask);
     end
   end
 
@@ -149,7 +157,7 @@ module cfy_llrin_route
   always_ff @(posedge clk_i) begin
     if (s2_load) begin
       s2_llr_q <= s1_llr_q;
-      s2_pos_q <= s1_pos_q;
+      s2_pos_q <= position;
     end
   end
 

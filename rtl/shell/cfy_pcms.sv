@@ -41,8 +41,9 @@ module cfy_pcms
   logic             bank_q;
   logic [ROW_W-1:0] row_q;
   logic [ROW_W-1:0] row_d;
+  logic [ROW_W-1:0] hi_row_q;
+  logic [ROW_W-1:0] hi_row_d;
   logic [ROW_W-1:0] last_row_q;
-  logic [ROW_W-1:0] half_rows_q;
   logic             last_issue;
 
   // N/32 rows per half
@@ -54,29 +55,32 @@ module cfy_pcms
   always_comb begin
     active_d = active_q;
     row_d    = row_q;
+    hi_row_d = hi_row_q;
     if (start_i) begin
       active_d = 1'b1;
       row_d    = '0;
+      hi_row_d = start_half_rows;
     end else if (active_q) begin
-      row_d = row_q + 1'b1;
+      row_d    = row_q + 1'b1;
+      hi_row_d = hi_row_q + 1'b1;
       if (last_issue) active_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q    <= 1'b0;
-      bank_q      <= 1'b0;
-      row_q       <= '0;
-      last_row_q  <= '0;
-      half_rows_q <= '0;
+      active_q   <= 1'b0;
+      bank_q     <= 1'b0;
+      row_q      <= '0;
+      hi_row_q   <= '0;
+      last_row_q <= '0;
     end else begin
       active_q <= active_d;
       row_q    <= row_d;
+      hi_row_q <= hi_row_d;
       if (start_i) begin
-        bank_q      <= start_bank_i;
-        last_row_q  <= start_half_rows - 1'b1;
-        half_rows_q <= start_half_rows;
+        bank_q     <= start_bank_i;
+        last_row_q <= start_half_rows - 1'b1;
       end
     end
   end
@@ -84,25 +88,35 @@ module cfy_pcms
   assign bank_rd_valid_o  = active_q;
   assign bank_rd_bank_o   = bank_q;
   assign bank_rd_lo_row_o = row_q;
-  assign bank_rd_hi_row_o = row_q + half_rows_q;
+  assign bank_rd_hi_row_o = hi_row_q;
 
   // ==========================================================================
   // Read return
   // ==========================================================================
 
+  // Channel LLRs return two cycles after the row request
+  logic             read_valid_q;
+  logic             read_last_q;
+  logic [ROW_W-2:0] read_row_q;
   logic             data_valid_q;
   logic             data_last_q;
   logic [ROW_W-2:0] data_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+      read_row_q   <= '0;
       data_valid_q <= 1'b0;
       data_last_q  <= 1'b0;
       data_row_q   <= '0;
     end else begin
-      data_valid_q <= active_q;
-      data_last_q  <= last_issue;
-      if (active_q) data_row_q <= row_q[ROW_W-2:0];
+      read_valid_q <= active_q;
+      read_last_q  <= last_issue;
+      if (active_q) read_row_q <= row_q[ROW_W-2:0];
+      data_valid_q <= read_valid_q;
+      data_last_q  <= read_last_q;
+      if (read_valid_q) data_row_q <= read_row_q;
     end
   end
 
@@ -173,7 +187,8 @@ module cfy_pcms
   `CFY_ASSERT_CLK(
       a_idle_in_reset, clk_i, 1'b1,
       !rst_ni ##1 !rst_ni |-> !bank_rd_valid_o && !l1_wr_valid_o && !done_o && !bank_release_o)
-  `CFY_ASSERT_NEVER(a_start_busy, start_i && (active_q || data_valid_q || l1_valid_q))
+  `CFY_ASSERT_NEVER(a_start_busy,
+                    start_i && (active_q || read_valid_q || data_valid_q || l1_valid_q))
   `CFY_ASSERT(
       a_start_n_range,
       start_i |-> start_n_log2_i >= N_LOG2_W'(LOG2_NMIN) && start_n_log2_i <= N_LOG2_W'(LOG2_NMAX))

@@ -25,7 +25,7 @@ struct Cand {
   size_t stream_begin = 0, stream_end = 0;
   // expectations
   int exp_status = CRC_PASS, exp_updated = 0;
-  std::vector<int> exp_f, exp_g0, exp_g1;
+  std::vector<int> exp_f, exp_g0, exp_g1, exp_acc;
 };
 
 struct Beat {
@@ -87,6 +87,7 @@ struct Model {
       c.exp_g0[i] = b + a;
       c.exp_g1[i] = b - a;
     }
+    c.exp_acc = acc;
     if (write_back) buffer[c.comb_addr] = acc;
   }
 };
@@ -159,7 +160,8 @@ int main(int argc, char** argv) {
   std::vector<Event> aborts;
   std::map<uint64_t, int> rd_error_addr, wr_error_addr;
   std::map<uint64_t, std::vector<int>> init_buffer;
-  int kind_count[10] = {};
+  std::deque<size_t> wb_cands;  // candidates that send a write-back, in order
+  int kind_count[11] = {};
 
   auto random_cand = [&](Cand& c, int n_log2) {
     c.n_log2 = n_log2;
@@ -200,8 +202,9 @@ int main(int argc, char** argv) {
   for (int jn = 0; jn < njobs; jn++, tag = (tag + 1) & 0xff) {
     int kind = (jn == njobs - 1 || rate) ? 0 : int(rng.below(10));
     if (kind == 4 && !(prev_kind <= 3 || prev_kind == 9)) kind = 0;
+    if (jn == 0 && njobs > 1 && !rate) kind = 10;
     kind_count[kind]++;
-    int count = int(1 + rng.below(4));
+    int count = kind == 10 ? 4 : int(1 + rng.below(4));
     int n_log2 = int(5 + rng.below(6));
     if (rate) n_log2 = 5 + jn % 6;
     std::vector<uint64_t> pool = {addr_next, addr_next + 0x1000};
@@ -212,6 +215,20 @@ int main(int argc, char** argv) {
         buf.resize(1 << n_log2);
         for (auto& v : buf) v = rng.chance(10) ? int16_t(rng.bits(16)) : int(rng.below(201)) - 100;
         init_buffer[a] = buf;
+      }
+    }
+    // Directed combining job: punctured packets with an unaligned start, so
+    // that some positions are never reached, then a read of a written buffer.
+    std::vector<uint64_t> directed_addr;
+    if (kind == 10) {
+      for (int n : {256, 64}) {
+        uint64_t a = addr_next;
+        addr_next += 0x1000;
+        auto& buf = model.buffer[a];
+        buf.resize(n);
+        for (auto& v : buf) v = rng.chance(10) ? int16_t(rng.bits(16)) : int(rng.below(201)) - 100;
+        init_buffer[a] = buf;
+        directed_addr.push_back(a);
       }
     }
     if (kind == 4) {
@@ -233,6 +250,24 @@ int main(int argc, char** argv) {
       random_cand(c, kind == 9 ? n_log2 : int(5 + rng.below(6)));
       if (rate) random_cand(c, n_log2);
       if (rate) c.mode = (i % 2) ? PUNCTURE : REPEAT, c.e = (i % 2) ? (1 << n_log2) - 7 : std::min(8192, 8 << n_log2), c.llr.resize(c.e);
+      if (kind == 10) {
+        static const struct {
+          int n_log2, e, mode, shift, read, write, buffer;
+        } directed[4] = {{8, 245, PUNCTURE, 1, 1, 1, 0},
+                         {6, 53, PUNCTURE, 1, 1, 1, 1},
+                         {8, 600, REPEAT, 1, 1, 1, 0},
+                         {6, 50, SHORTEN, 2, 0, 1, 1}};
+        const auto& d = directed[i];
+        c.n_log2 = d.n_log2;
+        c.e = d.e;
+        c.mode = d.mode;
+        c.shift = d.shift;
+        c.comb_read = d.read;
+        c.comb_write = d.write;
+        c.comb_addr = directed_addr[d.buffer];
+        c.llr.resize(c.e);
+        for (auto& v : c.llr) v = rng.chance(20) ? int8_t(rng.bits(8)) : int(rng.below(41)) - 20;
+      }
       c.stream_begin = stream.size();
       bool marker = i == 0;
       int beats = (c.e + 15) / 16;
@@ -329,6 +364,7 @@ int main(int argc, char** argv) {
         bool ok = c.exp_status == CRC_PASS;
         model.receive(c, ok && c.comb_write);
         c.exp_updated = ok && c.comb_write;
+        if (c.comb_write) wb_cands.push_back(cands.size());
       }
       c.stream_end = stream.size();
       cands.push_back(c);
@@ -361,6 +397,7 @@ int main(int argc, char** argv) {
     uint64_t addr;
     int beats, got, delay;
     bool data_done;
+    size_t cand;
   };
   std::deque<Wr> wr_queue;
   int wb_outstanding = 0;
@@ -481,7 +518,12 @@ int main(int argc, char** argv) {
     if (wr_req) {
       uint64_t a = dut->comb_wr_req_addr_o;
       TB_CHECK(dut_buffer.count(a), "write-back to unknown address");
-      wr_queue.push_back({a, int(dut->comb_wr_req_beats_o), 0, int(1 + rng.below(30)), false});
+      TB_CHECK(!wb_cands.empty(), "write-back request with none expected");
+      size_t owner = wb_cands.front();
+      wb_cands.pop_front();
+      TB_CHECK(a == cands[owner].comb_addr, "write-back to 0x%llx, expected tag %d cand %d's buffer",
+               (unsigned long long)a, cands[owner].tag, cands[owner].index);
+      wr_queue.push_back({a, int(dut->comb_wr_req_beats_o), 0, int(1 + rng.below(30)), false, owner});
       wb_outstanding++;
     }
     if (wr_take) {
@@ -493,9 +535,14 @@ int main(int argc, char** argv) {
         }
       TB_CHECK(w, "write-back data without a request");
       auto& buf = dut_buffer[w->addr];
-      for (int e = 0; e < 8; e++)
-        if (!wr_error_addr.count(w->addr))
-          buf[w->got * 8 + e] = sext(get_bits(dut->comb_wr_data_o.data(), 16 * e, 16), 16);
+      const Cand& owner = cands[w->cand];
+      for (int e = 0; e < 8; e++) {
+        int p = w->got * 8 + e;
+        int value = sext(get_bits(dut->comb_wr_data_o.data(), 16 * e, 16), 16);
+        TB_CHECK(value == owner.exp_acc[p], "tag %d cand %d: combining entry %d written as %d, expected %d",
+                 owner.tag, owner.index, p, value, owner.exp_acc[p]);
+        if (!wr_error_addr.count(w->addr)) buf[p] = value;
+      }
       TB_CHECK(bool(dut->comb_wr_last_o) == (w->got == w->beats - 1), "write-back last misplaced");
       if (++w->got == w->beats) w->data_done = true;
     }
@@ -578,12 +625,16 @@ int main(int argc, char** argv) {
   TB_CHECK(!pcms_busy && pcms_queue.empty(), "pre-computation did not finish");
   for (auto& kv : model.buffer) {
     if (wr_error_addr.count(kv.first)) continue;
-    TB_CHECK(dut_buffer[kv.first] == kv.second, "combining buffer 0x%llx differs",
+    const auto& got = dut_buffer[kv.first];
+    TB_CHECK(got.size() == kv.second.size(), "combining buffer 0x%llx resized",
              (unsigned long long)kv.first);
+    for (size_t p = 0; p < got.size(); p++)
+      TB_CHECK(got[p] == kv.second[p], "combining buffer 0x%llx entry %zu: %d, expected %d",
+               (unsigned long long)kv.first, p, got[p], kv.second[p]);
   }
   TB_CHECK(!ctx->gotError(), "assertion failed");
   std::printf("kinds:");
-  for (int k = 0; k < 10; k++) std::printf(" %d", kind_count[k]);
+  for (int k = 0; k < 11; k++) std::printf(" %d", kind_count[k]);
   std::printf("\n");
   if (rate) {
     std::printf("ingest rate: %llu beats in %llu cycles\n", (unsigned long long)rate_beats,
