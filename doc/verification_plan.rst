@@ -81,9 +81,14 @@ field by field against ``cfy::rate_recover`` and ``cfy::decode_fixed``: the
 status, the CRC, early-termination and combining flags, the list position, the
 path metric, the normalization offset, the payload length, the candidate
 index and the tag. The payload is compared bit for bit, pad bits of the last
-beat must be zero, and the 16 bytes after the last beat must be untouched. A
-combining buffer that was written back is compared with the model's
-accumulators.
+beat must be zero, and the 16 bytes after the last beat must be untouched.
+
+A combining write-back is compared with the model's accumulators before the
+decode fields. It is assembled from the writes with the combining ID, in
+response order, and not read from memory, because a later candidate on the
+same buffer can write it back before this job's status word. The model
+starts a combining read from the scoreboard's copy of the buffer, or from the
+contents when the job was queued if the block has not written it.
 
 The candidate entry checks of the interface specification are computed by
 the scoreboard from the values it wrote, and a failing entry is expected to
@@ -91,13 +96,32 @@ give the malformed status. Outcomes that the model cannot know (bus errors,
 framing, length and abort) are set by the test from the interface
 specification. The six counters are compared at the end of every test.
 
+Position, path metric and offset are checked on every decoded record. An
+early-terminated record must carry position 0, path metric 0 and the offset
+after the symbol that stopped the candidate. The offset comes from the model,
+and position and path metric from the specification. After an all-frozen
+symbol position 0 need not hold the least metric, and the model then reports
+its metric, which is not 0.
+
+When a candidate list read fails, the candidates whose entries arrived before
+the failing beat are checked as above, and every later candidate's result
+record must be untouched. The candidates completed in the status word must
+equal the records written.
+
+A failing combining check reports the LLRs that reach the position and the
+buffer entry when the job was queued. A failing offset of an
+early-terminated candidate reports the symbol at which the model stops and
+the symbol after which the block's value is first reached.
+
 3. Tests
 ========
 
-Each test prints its seed first, then its measured rates, and exits non-zero
-on the first mismatch with the test name, seed, cycle and the values
-compared. The tests are listed in the table below with the design review
-findings they cover.
+Each test prints its seed first (``SEED=n``, as the test runner reads it),
+then its measured rates, and ends with its cover points and the cycles per
+candidate of every decode job checked. A failing test prints the same
+summary and exits non-zero on the first mismatch with the test name, seed,
+cycle and the values compared. The tests are listed in the table below with
+the design review findings they cover.
 
 ==============  ==========================================================  ==========
 Test            Stimulus and checks                                         Findings
@@ -111,26 +135,33 @@ multi_cand      Jobs of eight candidates whose consecutive N and frozen     R2
                 sets differ, results in list order
 rate_recovery   Repetition up to 8x (N = 128, E = 1,024 and N = 1,024,       R10, R11
                 E = 8,192), unaligned puncture offsets, shortening, every
-                shift, random sub-block maps, ingest rate measured
+                shift, random sub-block maps, ingest rate measured at
+                N = 128, 256, 512 and 1,024 in every mode
 table_share     Two jobs on one table address with different contents,      R4
                 three candidates each sharing it within the job
 errors          Malformed descriptors (six kinds), nine malformed           R8
                 candidate kinds, SLVERR and DECERR on a descriptor, a
-                candidate list, a frozen set, a map, a combining read, a
-                result record and a status word, each followed by an exact
-                job, interrupt causes and ERR_CAPTURE checked
+                frozen set, a map, a combining read, a result record and a
+                status word, a candidate list read error on entry 1 of 3
+                (the whole entry, then its last beat only) with every
+                packet sent, each followed by an exact job, interrupt
+                causes and ERR_CAPTURE checked
 framing         Missing marker, stale tag, marker inside a packet, short    R6, D1
                 and long packets, abort at the ring wrap with the aborted
                 job's packets sent, reset in the middle of a packet
 encoder         Encoder sweep over N, K, E, modes and CRC lengths, every    D3
                 third job decoded back without noise to its payload, table
-                read error and malformed table, payload one bit long and
-                one byte short, each followed by an exact job
+                read error and malformed table, payload one byte short and
+                one byte long (ENC_LENGTH), a final byte with set bits
+                past K - c (encoded normally), each followed by an exact
+                job
 reset           Reset under traffic on every interface, an APB read, a      R5
                 doorbell and a marked LLR beat in the first cycle after
                 reset, then exact decode and encode jobs
 symbol_sweep    M = 2 and 4, q = 1 to 2^M, L = 1 to 8, early termination    None
-                on the last symbol
+                on the last symbol (noise frames with u_{N-1} frozen, as
+                the best path's cost is zero on a symbol without frozen
+                bits)
 blind_search    32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
                 24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
                 noise elsewhere, own identifiers, early termination
@@ -156,23 +187,36 @@ bench, and R9 also by synthesis timing.
 ===============
 
 The scoreboard counts the cover points below for every checked candidate and
-prints them at the end of each test.
+job, and prints them at the end of each test. A test fails when a cover
+point its purpose depends on is not reached. Those tests are listed in the
+second column, and the third lists tests that reach the point without
+requiring it.
 
-==============================  ===============================================
-Cover point                     Tests that reach it
-==============================  ===============================================
-Every candidate status 0 to 7   errors, framing, abort, blind_search
-Every job status 0 to 7         errors, abort, encoder
-Every N from 32 to 1,024        m1_sweep, multi_cand, rate_recovery
-Every L, M and q                symbol_sweep (large variant for the full cross)
-Every CRC length used           m1_sweep
-Every rate-recovery mode        m1_sweep, rate_recovery, encoder
-Combining read and write-back   soft_combine
-Selected path metric at 4,095   blind_search, long_codeword
-Early termination, last symbol  symbol_sweep, blind_search
-Abort and completion together   abort (race sweep)
-Reset with bursts outstanding   reset
-==============================  ===============================================
+==============================  ==============================  ========================
+Cover point                     Required in                     Also reached in
+==============================  ==============================  ========================
+Candidate status 3 and 4        errors                          soft_combine (4)
+Candidate status 5, 6 and 7     framing                         soft_combine, abort
+Candidate status 0 and 2        blind_search                    symbol_sweep, defaults
+Job status 1 to 4               errors                          None
+Job status 5                    framing, abort                  soft_combine
+Job status 6 and 7              encoder                         None
+Every N from 32 to 1,024        m1_sweep, multi_cand            rate_recovery
+Every CRC length used           m1_sweep                        symbol_sweep
+Every rate-recovery mode        m1_sweep, rate_recovery,        Every decode test
+                                encoder
+L = 1 to 8 at M = 1             m1_sweep                        None
+Corners of L, M and q           symbol_sweep                    Large variant
+Ingest at N = 128 to 1,024      rate_recovery                   None
+Combining read and write-back   soft_combine                    None
+Early termination, last symbol  symbol_sweep                    None
+Encoder pad bits set            encoder                         None
+Abort and completion together   abort (both outcomes)           None
+Reset with bursts outstanding   reset                           None
+Queued job on old defaults      defaults                        None
+Selected path metric at 4,095   None                            blind_search,
+                                                                long_codeword
+==============================  ==============================  ========================
 
 The corner cases of the requirements (all-frozen symbols, a single
 information bit in a symbol, the list-growth phase, metric ties) arise in
@@ -191,9 +235,11 @@ Test              Measurement                                         Target
 blind_search      Doorbell to the status word's write response        36,000 cycles
 long_codeword     Last LLR beat to the result record's write          2,000 cycles
                   response, worst frame
-rate_recovery     Beats accepted per cycle over the second half of     1 beat per cycle
-                  an 8x repetition packet and of an unaligned
-                  puncture packet, with no source gaps
+rate_recovery     LLRs accepted per cycle over the second half of      16 for N of 512
+                  each measured packet (8x repetition at N = 128       and above, N/32
+                  and 1,024, unaligned puncture at N = 256 and         below
+                  512, shortening at N = 1,024), with no source
+                  gaps
 All decode tests  Cycles per candidate, printed                       None
 ================  ==================================================  ================
 
@@ -217,4 +263,7 @@ Target                    Function
 ``tb-selftest``           Runs the models against the loopback stand-in
 ========================  ====================================================
 
-A run takes ``+verbose`` to print every bus transfer and job event.
+A run takes ``+verbose`` to print every bus transfer and job event. The
+make variable ``TB_JOBS`` sets the Verilator build parallelism (default 2),
+and ``TB_VEXTRA`` passes extra Verilator options to a local build, for
+example a lint waiver. CI builds leave it empty.

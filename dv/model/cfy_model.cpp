@@ -633,7 +633,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
         result.early_term = true;
         result.crc_pass   = false;
         result.position   = 0;
-        result.best_pm    = pm[0];
+        result.best_pm    = 0;
         result.offset     = offset;
         result.symbols    = s + 1;
         return result;

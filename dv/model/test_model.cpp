@@ -235,7 +235,7 @@ cfy::DecResult plain_scl(const cfy::CodeParams& cp, const cfy::ListParams& lp,
       result.status = cfy::CandStatus::EarlyTerm;
       result.early_term = true;
       result.position = 0;
-      result.best_pm = paths[0].pm;
+      result.best_pm = 0;
       result.offset = offset;
       result.symbols = i + 1;
       return result;

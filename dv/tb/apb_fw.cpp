@@ -227,6 +227,14 @@ void Firmware::prepare(DecJob& job) {
     if ((cand.comb_read || cand.comb_write) && cand.comb_addr == 0) {
       cand.comb_addr = alloc(2ULL * n, 16);
     }
+    if (cand.comb_read || cand.comb_write) {
+      cand.comb_at_submit.assign(n, 0);
+      for (int i = 0; i < n; ++i) {
+        uint8_t bytes[2];
+        env_.mem.read_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
+        cand.comb_at_submit[i] = static_cast<int16_t>(bytes[0] | (bytes[1] << 8));
+      }
+    }
     if (cand.result_addr == 0) cand.result_addr = alloc(16 + 128 + 16, 16);
     env_.mem.fill(cand.result_addr, 16 + 128 + 16, 0xCD);
   }

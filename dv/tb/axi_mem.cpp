@@ -307,8 +307,12 @@ void AxiMem::commit(const WriteResponse& response) {
   event.address        = response.burst.address;
   event.beats          = response.burst.beats;
   event.resp           = response.resp;
-  write_log.push_back(event);
+  for (const auto& beat : response.beats) {
+    event.data.insert(event.data.end(), beat.data.begin(), beat.data.end());
+    event.strobe.push_back(beat.strobe);
+  }
   note("B id %d addr 0x%010" PRIx64 " resp %d", event.id, event.address, event.resp);
+  write_log.push_back(std::move(event));
 }
 
 void AxiMem::pick_read() {

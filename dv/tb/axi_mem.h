@@ -52,6 +52,10 @@ struct AxiWriteEvent {
   uint64_t address        = 0;
   int      beats          = 0;
   uint8_t  resp           = 0;
+
+  // Written bytes and byte strobes, sixteen a beat
+  std::vector<uint8_t>  data;
+  std::vector<uint16_t> strobe;
 };
 
 struct AxiReadEvent {

@@ -52,6 +52,7 @@ struct CandSpec {
   uint64_t        result_addr = 0;
   bool            write_tables = true;
 
+  std::vector<int>     comb_at_submit;  // buffer contents when queued
   std::vector<int>     llr;      // received packet, 8-bit values
   std::vector<uint8_t> payload;  // transmitted payload, for reports
   bool                 send_packet = true;
@@ -90,6 +91,9 @@ struct DecJob {
   int expect_first_fail = -1;
   // Candidates expected to complete, -1 = unchecked, -2 = from the status
   int expect_completed = -2;
+  // With LIST_BUS, the candidates whose entries arrived before the failing
+  // list beat. They are decoded and get records, and later ones get none.
+  int entries_read = 0;
   // The status word write is expected to fail
   bool status_lost = false;
   // Aborted while running: each candidate either completes exactly or,

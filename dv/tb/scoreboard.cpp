@@ -91,16 +91,13 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   int              n = 1 << cp.n_log2;
   std::vector<int> comb_in;
   if (cand.comb_read) {
+    // A buffer the block has not written holds what firmware put there when
+    // the job was queued. Memory is not read here, as a later candidate's
+    // write-back can already have reached it.
     auto it = comb_state.find(cand.comb_addr);
-    if (it != comb_state.end()) {
-      comb_in = it->second;
-    } else {
-      for (int i = 0; i < n; ++i) {
-        uint8_t bytes[2];
-        mem_.read_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
-        comb_in.push_back(static_cast<int16_t>(bytes[0] | (bytes[1] << 8)));
-      }
-    }
+    comb_in = it != comb_state.end() ? it->second : cand.comb_at_submit;
+    TB_CHECK(static_cast<int>(comb_in.size()) >= n, "no combining buffer contents for 0x%010" PRIx64,
+             cand.comb_addr);
   }
   cfy::RxResult  rx  = cfy::rate_recover(cp, cand.llr, cand.comb_read ? &comb_in : nullptr);
   cfy::DecResult dec = cfy::decode_fixed(cp, lp, rx.llr);
@@ -111,12 +108,51 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   x.early_term   = dec.early_term;
   x.position     = dec.position;
   x.pm           = dec.best_pm;
+  x.model_pm     = dec.best_pm;
   x.offset       = dec.offset;
+  x.last_symbol  = dec.early_term && dec.symbols == n / lp.m;
+
+  // An early-terminated record carries position 0 and PM 0 whatever the
+  // list holds. Position 0 can trail after an all-frozen symbol, where the
+  // model keeps its PM, so the spec value is used.
+  if (dec.early_term) {
+    x.position = 0;
+    x.pm       = 0;
+  }
   x.payload      = dec.payload;
   x.acc          = rx.acc;
   x.comb_updated = cand.comb_write;
   if (cand.comb_write) comb_state[cand.comb_addr] = rx.acc;
   return x;
+}
+
+bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>& values) {
+  uint64_t             bytes = 2ULL * entries;
+  std::vector<uint8_t> image(bytes, 0);
+  std::vector<uint8_t> seen(bytes, 0);
+  uint64_t             covered = 0;
+  size_t&              cursor  = comb_cursor_[address];
+  for (size_t i = cursor; i < mem_.write_log.size() && covered < bytes; ++i) {
+    const AxiWriteEvent& event = mem_.write_log[i];
+    if (event.id != 2 || event.resp != 0) continue;
+    if (event.address >= address + bytes || event.address + 16ULL * event.beats <= address) continue;
+    for (uint64_t at = 0; at < 16ULL * event.beats; ++at) {
+      uint64_t target = event.address + at;
+      if (target < address || target >= address + bytes) continue;
+      if (!(event.strobe[at / 16] & (1u << (at % 16)))) continue;
+      uint64_t offset = target - address;
+      if (seen[offset]) continue;
+      seen[offset]  = 1;
+      image[offset] = event.data[at];
+      ++covered;
+    }
+    cursor = i + 1;
+  }
+  values.assign(entries, 0);
+  for (int i = 0; i < entries; ++i) {
+    values[i] = static_cast<int16_t>(image[2 * i] | (image[2 * i + 1] << 8));
+  }
+  return covered == bytes;
 }
 
 void Scoreboard::count(int status) {
@@ -151,6 +187,61 @@ std::vector<uint8_t> Scoreboard::read_payload(uint64_t result_addr, int bits) co
 }
 
 // ============================================================================
+// Failure details
+// ============================================================================
+
+// LLRs that reach a codeword position and the buffer entry when queued
+std::string Scoreboard::comb_detail(const DecJob& job, const CandSpec& cand, int position) const {
+  cfy::CodeParams cp    = code_params(cand, job.effective);
+  std::string     text  = "reached by";
+  int             count = std::min<int>(cp.e, static_cast<int>(cand.llr.size()));
+  int             hits  = 0;
+  for (int e = 0; e < count; ++e) {
+    if (cfy::cb_position(cp, cfy::cb_index(cp, e)) != position) continue;
+    int value = std::max(-31, std::min(31, cand.llr[e]));
+    if (hits++ < 4) text += " e " + std::to_string(e) + " (LLR " + std::to_string(value) + ")";
+  }
+  if (hits == 0) text = "reached by no LLR";
+  if (hits > 4) text += " and " + std::to_string(hits - 4) + " more";
+  if (position < static_cast<int>(cand.comb_at_submit.size())) {
+    text += ", entry " + std::to_string(cand.comb_at_submit[position]) + " when queued";
+  }
+  text += cand.comb_read ? ", read flag set" : ", read flag clear";
+  return text;
+}
+
+// Symbol at which the model stops, and where the block's offset falls
+std::string Scoreboard::offset_detail(const DecJob& job, const CandSpec& cand, uint32_t got) const {
+  if (cand.comb_read) return "";
+  cfy::CodeParams cp = code_params(cand, job.effective);
+  cfy::ListParams lp = list_params(job.effective);
+  lp.et_threshold    = 0;
+  cfy::Trace trace;
+  auto       rx = cfy::rate_recover(cp, cand.llr, nullptr);
+  cfy::decode_fixed(cp, lp, rx.llr, &trace);
+  int stop = -1, reach = -1;
+  for (size_t s = 0; s < trace.symbols.size(); ++s) {
+    uint32_t offset = trace.symbols[s].offset;
+    if (stop < 0 && job.effective.et != 0 && offset > job.effective.et) stop = static_cast<int>(s);
+    if (reach < 0 && offset == got) reach = static_cast<int>(s);
+  }
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "; threshold %u, model stops after symbol %d of %zu, the block's offset is first "
+                "reached after symbol %d, final offset without early termination %u",
+                job.effective.et, stop, trace.symbols.size(), reach,
+                trace.symbols.empty() ? 0u : trace.symbols.back().offset);
+  return text;
+}
+
+void Scoreboard::require_cover(const std::vector<std::string>& points) const {
+  for (const auto& point : points) {
+    auto it = cover.find(point);
+    TB_CHECK(it != cover.end() && it->second > 0, "cover point [%s] not reached", point.c_str());
+  }
+}
+
+// ============================================================================
 // Decode job
 // ============================================================================
 
@@ -158,8 +249,11 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
   int total = static_cast<int>(job.cands.size());
   int job_status = job.expect_job_status;
   if (job_status == kJobOk && !descriptor_ok(job)) job_status = kJobDescFormat;
-  bool no_candidates =
+  bool job_error =
       job_status == kJobDescFormat || job_status == kJobDescBus || job_status == kJobListBus;
+  int processed = total;
+  if (job_status == kJobDescFormat || job_status == kJobDescBus) processed = 0;
+  if (job_status == kJobListBus) processed = std::min(total, std::max(0, job.entries_read));
 
   // Status word
   if (!job.status_lost) {
@@ -179,7 +273,7 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
     }
     int completed = job.expect_completed;
     if (completed == -2) {
-      completed = no_candidates ? 0 : (job_status == kJobAborted ? -1 : total);
+      completed = job_error ? processed : (job_status == kJobAborted ? -1 : total);
     }
     if (completed >= 0) {
       TB_CHECK(static_cast<int>(get(w1, CFY_JSW_COMPLETED_MASK, CFY_JSW_COMPLETED_LSB)) == completed,
@@ -188,19 +282,19 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
     }
   }
   ++jobs_checked;
+  ++cover["job status " + std::to_string(job_status)];
 
-  if (no_candidates) {
+  if (job_error) {
     ++expected.errors;
-    for (int index = 0; index < total; ++index) {
+    for (int index = processed; index < total; ++index) {
       uint32_t word = mem_.read32(job.cands[index].result_addr);
       TB_CHECK(word == 0xCDCDCDCD, "job %u with job status %d wrote candidate %d's record",
                job.number, job_status, index);
     }
-    return;
   }
 
   bool aborted_from = false;
-  for (int index = 0; index < total; ++index) {
+  for (int index = 0; index < processed; ++index) {
     const CandSpec& cand = job.cands[index];
     CandExpect      x    = expect(job, cand);
     uint32_t        r0   = mem_.read32(cand.result_addr);
@@ -236,21 +330,54 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
              "job %u cand %d: combining flag %u, expected %d", job.number, index, get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB),
              x.comb_updated);
 
+    // Write-back first, as rate recovery comes before the decode
+    if (x.comb_updated) {
+      int              n     = 1 << cand.cp.n_log2;
+      int              first = -1, wrong = 0, first_value = 0;
+      std::vector<int> written;
+      TB_CHECK(next_write_back(cand.comb_addr, n, written),
+               "job %u cand %d: combining write-back to 0x%010" PRIx64 " incomplete or missing",
+               job.number, index, cand.comb_addr);
+      for (int i = 0; i < n; ++i) {
+        int value = written[i];
+        if (value == x.acc[i]) continue;
+        note("job %u cand %d: combining entry %d is %d, expected %d (%s)", job.number, index, i,
+             value, x.acc[i], comb_detail(job, cand, i).c_str());
+        if (first < 0) {
+          first       = i;
+          first_value = value;
+        }
+        ++wrong;
+      }
+      TB_CHECK(first < 0,
+               "job %u cand %d (N %d E %d mode %d shift %d): combining entry %d is %d, expected %d "
+               "(%s), %d of %d entries differ",
+               job.number, index, n, cand.cp.e, static_cast<int>(cand.cp.mode), cand.cp.llr_shift,
+               first, first_value, first < 0 ? 0 : x.acc[first],
+               first < 0 ? "" : comb_detail(job, cand, first).c_str(), wrong, n);
+    }
     bool has_payload = x.status == kCandCrcPass || x.status == kCandCrcFail;
     int  bits        = has_payload ? static_cast<int>(x.payload.size()) : 0;
     TB_CHECK(static_cast<int>(get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB)) == bits,
              "job %u cand %d: payload length %u, expected %d", job.number, index, get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB),
              bits);
+    // Position, PM and offset of every decoded record, early-terminated ones
+    // included
     if (x.decoded) {
-      TB_CHECK(get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB) == x.offset, "job %u cand %d (status %d): offset %u, expected %u", job.number,
-               index, x.status, get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB), x.offset);
+      uint32_t position = get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB);
+      uint32_t pm       = get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB);
+      uint32_t offset   = get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB);
+      const JobParams& p    = job.effective;
+      char             where[96];
+      std::snprintf(where, sizeof where, "job %u cand %d (N %d L %d M %d q %d, status %d)", job.number,
+                    index, 1 << cand.cp.n_log2, 1 << p.l_log2, 1 << p.m_log2, p.q, x.status);
+      TB_CHECK(static_cast<int>(position) == x.position, "%s: list position %u, expected %d", where,
+               position, x.position);
+      TB_CHECK(pm == x.pm, "%s: path metric %u, expected %u (model %u)", where, pm, x.pm, x.model_pm);
+      TB_CHECK(offset == x.offset, "%s: offset %u, expected %u%s", where, offset, x.offset,
+               x.early_term ? offset_detail(job, cand, offset).c_str() : "");
     }
     if (has_payload) {
-      TB_CHECK(static_cast<int>(get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB)) == x.position,
-               "job %u cand %d: list position %u, expected %d", job.number, index,
-               get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB), x.position);
-      TB_CHECK(get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB) == x.pm, "job %u cand %d: path metric %u, expected %u",
-               job.number, index, get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB), x.pm);
       std::vector<uint8_t> got = read_payload(cand.result_addr, bits);
       for (int i = 0; i < bits; ++i) {
         TB_CHECK(got[i] == x.payload[i], "job %u cand %d: payload bit %d is %d, expected %d",
@@ -278,18 +405,6 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
       }
     }
 
-    if (x.comb_updated) {
-      int n = 1 << cand.cp.n_log2;
-      for (int i = 0; i < n; ++i) {
-        uint8_t bytes[2];
-        mem_.read_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
-        int value = static_cast<int16_t>(bytes[0] | (bytes[1] << 8));
-        TB_CHECK(value == x.acc[i],
-                 "job %u cand %d (N %d E %d mode %d shift %d): combining entry %d is %d, expected %d",
-                 job.number, index, n, cand.cp.e, static_cast<int>(cand.cp.mode), cand.cp.llr_shift,
-                 i, value, x.acc[i]);
-      }
-    }
     const JobParams& p = job.effective;
     ++cover["status " + std::to_string(x.status)];
     ++cover["mode " + std::to_string(static_cast<int>(cand.cp.mode) & 3)];
@@ -301,6 +416,7 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
       if (x.pm == 4095) ++cover["selected PM saturated"];
       if (cand.comb_read) ++cover["combining read"];
       if (x.comb_updated) ++cover["combining write-back"];
+      if (x.last_symbol) ++cover["early termination, last symbol"];
     }
     if (x.status == kCandCrcPass) ++crc_pass_seen;
     if (x.status == kCandEarlyTerm) ++early_term_seen;
@@ -322,6 +438,8 @@ void Scoreboard::check_encode(const EncJob& job, uint64_t slot_addr,
   TB_CHECK(get(w0, CFY_JSW_TAG_MASK, CFY_JSW_TAG_LSB) == job.tag, "encode job %u: tag %u, expected %u", job.number,
            get(w0, CFY_JSW_TAG_MASK, CFY_JSW_TAG_LSB), job.tag);
   ++jobs_checked;
+  ++cover["job status " + std::to_string(job.expect_job_status)];
+  ++cover["encode mode " + std::to_string(static_cast<int>(job.cp.mode))];
   if (job.expect_job_status != kJobOk) {
     TB_CHECK(packet == nullptr, "encode job %u with status %d sent code bits", job.number,
              job.expect_job_status);

@@ -32,7 +32,9 @@ struct CandExpect {
   bool                 comb_updated = false;
   int                  position     = 0;
   uint32_t             pm           = 0;
+  uint32_t             model_pm     = 0;  // the model's PM of the position
   uint32_t             offset       = 0;
+  bool                 last_symbol  = false;  // stopped early at the final symbol
   std::vector<uint8_t> payload;
   std::vector<int>     acc;
 };
@@ -62,6 +64,9 @@ class Scoreboard {
   std::map<std::string, uint64_t> cover;
   void                            print_cover() const;
 
+  // Fails the test on the first cover point not reached
+  void require_cover(const std::vector<std::string>& points) const;
+
   Counters expected;
   uint64_t candidates_checked = 0;
   uint64_t jobs_checked       = 0;
@@ -70,6 +75,15 @@ class Scoreboard {
 
  private:
   void count(int status);
+
+  // Entries of the next write-back to a combining buffer, from the writes
+  // with the combining ID in response order. A later candidate can write the
+  // same buffer before this job's status word, so memory is not read.
+  bool next_write_back(uint64_t address, int entries, std::vector<int>& values);
+  std::map<uint64_t, size_t> comb_cursor_;
+
+  std::string comb_detail(const DecJob& job, const CandSpec& cand, int position) const;
+  std::string offset_detail(const DecJob& job, const CandSpec& cand, uint32_t got) const;
   AxiMem& mem_;
 };
 

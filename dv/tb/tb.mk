@@ -21,6 +21,8 @@ TB_CFLAGS  := -std=c++17 -O2 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I
 TB_VFLAGS  := --cc --exe --build -j $(TB_JOBS) --assert -Wall --x-initial unique --x-assign unique -O2 \
               +define+CFY_ASSERT_ON --top-module cfy_top --prefix Vdut \
               $(wildcard syn/lint_waivers.vlt)
+# Extra Verilator options for local runs only (a lint waiver, for example)
+TB_VEXTRA  ?=
 TB_FILELIST ?= rtl/cfy_top.f
 TB_RTL     := $(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' $(TB_FILELIST))
 TB_RUN     := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED)
@@ -39,7 +41,7 @@ TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encod
 # locked make checks the binary again so that a waiting run does not rebuild.
 ifeq ($(TB_LOCKED),1)
 $(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST)
-	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/top -o Vtb \
+	verilator $(TB_VFLAGS) $(TB_VEXTRA) -Mdir $(TB_BUILD)/top -o Vtb \
 	  -CFLAGS "$(TB_CFLAGS)" -f $(TB_FILELIST) $(abspath $(TB_TOP_SRC) $(TB_MODEL))
 else
 $(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST)
@@ -49,7 +51,7 @@ endif
 
 $(TB_SELF): $(TB_SELF_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_DIR)/selftest/cfy_top.sv
 	@mkdir -p $(TB_BUILD)
-	flock $(TB_BUILD)/selftest.lock verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/selftest \
+	flock $(TB_BUILD)/selftest.lock verilator $(TB_VFLAGS) $(TB_VEXTRA) -Mdir $(TB_BUILD)/selftest \
 	  -o Vselftest -CFLAGS "$(TB_CFLAGS)" rtl/pkg/cfy_pkg.sv $(TB_DIR)/selftest/cfy_top.sv \
 	  $(abspath $(TB_SELF_SRC) $(TB_MODEL))
 

@@ -10,6 +10,7 @@ uint64_t    g_cycle   = 0;
 uint64_t    g_seed    = 0;
 std::string g_test;
 bool        g_verbose = false;
+void (*g_on_fail)()   = nullptr;
 
 Env::Env(VerilatedContext* context_in, uint64_t seed)
     : context(context_in),

@@ -35,7 +35,7 @@ int main(int argc, char** argv) {
   tb::g_verbose  = context->commandArgsPlusMatch("verbose")[0] != '\0';
   tb::g_seed     = seed.empty() ? 1 : std::strtoull(seed.c_str(), nullptr, 0);
   tb::g_test     = test;
-  std::printf("seed %" PRIu64 "\n", tb::g_seed);
+  std::printf("test %s SEED=%" PRIu64 "\n", test.c_str(), tb::g_seed);
 
   auto& tests = tb::registry();
   auto  found = tests.find(test);
@@ -46,12 +46,19 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  tb::Env env(context.get(), tb::g_seed);
+  static tb::Env* current = nullptr;
+  tb::Env         env(context.get(), tb::g_seed);
+  current       = &env;
+  tb::g_on_fail = [] {
+    current->sb.print_cover();
+    tb::print_rate("all decode jobs", tb::decode_totals());
+  };
   if (options.large) env.cycle_limit = 1'000'000'000;
   found->second(env, options);
+  tb::g_on_fail = nullptr;
   env.sb.print_cover();
   tb::print_rate("all decode jobs", tb::decode_totals());
-  std::printf("PASS %s seed %" PRIu64 " (%" PRIu64 " cycles, %" PRIu64 " candidates and %" PRIu64
+  std::printf("PASS %s SEED=%" PRIu64 " (%" PRIu64 " cycles, %" PRIu64 " candidates and %" PRIu64
               " jobs checked)\n",
               test.c_str(), tb::g_seed, tb::g_cycle, env.sb.candidates_checked,
               env.sb.jobs_checked);

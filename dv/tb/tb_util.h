@@ -46,14 +46,18 @@ extern uint64_t    g_seed;
 extern std::string g_test;
 extern bool        g_verbose;
 
+// Summary printed before a failing test exits, set by the test runner
+extern void (*g_on_fail)();
+
 [[noreturn]] inline void fail(const char* format, ...) {
   va_list args;
   va_start(args, format);
   char text[1024];
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
+  if (g_on_fail) g_on_fail();
   std::fflush(stdout);
-  std::fprintf(stderr, "FAIL %s seed %" PRIu64 " cycle %" PRIu64 ": %s\n", g_test.c_str(), g_seed,
+  std::fprintf(stderr, "FAIL %s SEED=%" PRIu64 " cycle %" PRIu64 ": %s\n", g_test.c_str(), g_seed,
                g_cycle, text);
   std::exit(1);
 }

@@ -49,7 +49,6 @@ RunStats& decode_totals() {
 void finish_decode(Env& env, DecJob& job) {
   env.fw.wait_decode(job, kJobLimit);
   job.done_cycle = write_response_cycle(env, dec_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
-  env.sb.check_decode(job, dec_slot_addr(env, job));
   if (!job.packet_ids.empty() && job.done_cycle > 0) {
     uint64_t first = env.llr.packets[job.packet_ids.front()].first_accept;
     if (first > 0 && job.done_cycle > first) {
@@ -57,6 +56,7 @@ void finish_decode(Env& env, DecJob& job) {
       decode_totals().candidates += job.cands.size();
     }
   }
+  env.sb.check_decode(job, dec_slot_addr(env, job));
 }
 
 RunStats run_decode(Env& env, std::vector<DecJob>& jobs, int depth) {

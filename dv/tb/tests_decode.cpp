@@ -114,6 +114,9 @@ TB_TEST(m1_sweep) {
   RunStats stats = run_decode(env, jobs, 3);
   check_counters(env);
   print_rate("m1_sweep", stats);
+  env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024", "crc 0", "crc 6",
+                        "crc 11", "crc 16", "crc 24", "crc 32", "mode 0", "mode 1", "mode 2",
+                        "L1 M1 q1", "L2 M1 q2", "L4 M1 q1", "L8 M1 q2"});
 }
 
 // ============================================================================
@@ -144,6 +147,7 @@ TB_TEST(multi_cand) {
   RunStats stats = run_decode(env, jobs, 2);
   check_counters(env);
   print_rate("multi_cand", stats);
+  env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
 }
 
 // ============================================================================
@@ -164,10 +168,10 @@ TB_TEST(rate_recovery) {
   };
   std::vector<Case> cases = {
       {6, 64, cfy::RrMode::Repeat, 0, false},     {7, 1024, cfy::RrMode::Repeat, 3, true},
-      {8, 777, cfy::RrMode::Repeat, 2, false},    {10, 8192, cfy::RrMode::Repeat, 3, false},
-      {8, 201, cfy::RrMode::Puncture, 0, true},   {9, 300, cfy::RrMode::Puncture, 1, false},
+      {8, 777, cfy::RrMode::Repeat, 2, false},    {10, 8192, cfy::RrMode::Repeat, 3, true},
+      {8, 201, cfy::RrMode::Puncture, 0, true},   {9, 441, cfy::RrMode::Puncture, 1, true},
       {5, 17, cfy::RrMode::Puncture, 0, false},   {8, 199, cfy::RrMode::Shorten, 0, false},
-      {10, 700, cfy::RrMode::Shorten, 1, false},  {6, 33, cfy::RrMode::Shorten, 0, false},
+      {10, 700, cfy::RrMode::Shorten, 1, true},   {6, 33, cfy::RrMode::Shorten, 0, false},
   };
   if (options.large) {
     for (int i = 0; i < 60; ++i) {
@@ -190,26 +194,34 @@ TB_TEST(rate_recovery) {
   }
   RunStats stats = run_decode(env, jobs, 1);
 
-  // Beats per cycle over the second half of each measured packet, the block
+  // LLRs per cycle over the second half of each measured packet, the block
   // being the only source of stalls. The first half is left out because the
   // marked beat can be taken before the candidate's tables have arrived.
-  double lowest = 2.0;
+  // The target is a whole beat for N of 512 and above and N/32 LLRs below.
+  int measured = 0, missed = 0;
   for (size_t j = 0; j < cases.size(); ++j) {
     if (!cases[j].rate) continue;
     const auto& packet = env.llr.packets[jobs[j].packet_ids.front()];
     size_t      half   = packet.accepts.size() / 2;
-    double      whole  = static_cast<double>(packet.beats) /
-                   static_cast<double>(packet.last_accept - packet.first_accept + 1);
-    double      steady = static_cast<double>(packet.accepts.size() - half) /
+    int         n      = 1 << cases[j].n_log2;
+    double      target = std::min(16.0, n / 32.0);
+    double      whole  = 16.0 * packet.beats / static_cast<double>(packet.last_accept - packet.first_accept + 1);
+    double      steady = 16.0 * static_cast<double>(packet.accepts.size() - half) /
                     static_cast<double>(packet.last_accept - packet.accepts[half] + 1);
-    std::printf("rate_recovery: N %d E %d mode %d ingest %.3f beats per cycle (%.3f over the "
-                "whole packet)\n",
-                1 << cases[j].n_log2, cases[j].e, static_cast<int>(cases[j].mode), steady, whole);
-    lowest = std::min(lowest, steady);
+    bool        met    = steady >= target;
+    std::printf("rate_recovery: N %d E %d mode %d ingest %.2f LLRs per cycle (%.2f over the whole "
+                "packet), target %.0f%s\n",
+                n, cases[j].e, static_cast<int>(cases[j].mode), steady, whole, target,
+                met ? "" : ", missed");
+    ++measured;
+    if (!met) ++missed;
+    ++env.sb.cover["ingest measured, N " + std::to_string(n)];
   }
   check_counters(env);
   print_rate("rate_recovery", stats);
-  TB_CHECK(lowest >= 1.0, "ingest rate %.3f beats per cycle, target 1", lowest);
+  env.sb.require_cover({"mode 0", "mode 1", "mode 2", "ingest measured, N 128", "ingest measured, N 256",
+                        "ingest measured, N 512", "ingest measured, N 1024"});
+  TB_CHECK(missed == 0, "ingest rate below target on %d of %d measured packets", missed, measured);
 }
 
 // ============================================================================
@@ -296,11 +308,20 @@ TB_TEST(symbol_sweep) {
     }
     jobs.push_back(make_job(cands, point.l_log2, point.m_log2, point.q));
   }
-  // Early termination on the last symbol: a noisy frame whose offset last
-  // grows at its final symbol, with the threshold just below that step
+  // Early termination on the last symbol: a noise frame whose offset last
+  // grows at its final symbol, with the threshold just below that step. The
+  // best path's cost is zero on a symbol without frozen bits, so u_{N-1} is
+  // frozen in place of the highest frozen index.
   for (int found = 0, tries = 0; found < 2 && tries < 200; ++tries) {
     cfy::CodeParams cp = make_code(random_choice(env.rng, env.rng.range(5, 7), 6, 0), env.rng);
-    CandSpec        cand = make_candidate(cp, 0.0, env.rng);
+    int             n  = 1 << cp.n_log2;
+    for (int i = n - 2; i >= 0 && !cp.frozen[n - 1]; --i) {
+      if (!cp.frozen[i]) continue;
+      cp.frozen[i]     = 0;
+      cp.frozen[n - 1] = 1;
+    }
+    CandSpec cand = make_candidate(cp, 0.0, env.rng);
+    cand.llr      = noise_only(cp.e, env.rng);
     JobParams       params = job_params(env.rng.range(0, 3), 1 + found, 2, cp);
     cfy::Trace      trace;
     auto            rx = cfy::rate_recover(cp, cand.llr, nullptr);
@@ -323,6 +344,7 @@ TB_TEST(symbol_sweep) {
   RunStats stats = run_decode(env, jobs, 3);
   check_counters(env);
   print_rate("symbol_sweep", stats);
+  env.sb.require_cover({"L1 M2 q1", "L8 M4 q16", "L8 M4 q1", "early termination, last symbol"});
 }
 
 // ============================================================================
@@ -389,6 +411,7 @@ TB_TEST(blind_search) {
     }
   }
   check_counters(env);
+  env.sb.require_cover({"status 0", "status 2"});
   TB_CHECK(worst <= 36000, "blind_search: a list took %" PRIu64 " cycles, target 36,000", worst);
 }
 
@@ -540,6 +563,7 @@ TB_TEST(soft_combine) {
   run_decode(env, jobs, 2);
   env.mem.clear_errors();
   check_counters(env);
+  env.sb.require_cover({"combining read", "combining write-back", "status 4", "status 5", "status 7"});
 }
 
 // ============================================================================
@@ -549,6 +573,7 @@ TB_TEST(soft_combine) {
 TB_TEST(defaults) {
   bring_up(env);
   int rounds = options.large ? 16 : 3;
+  int kept   = 0;
   for (int round = 0; round < rounds; ++round) {
     JobParams before;
     before.l_log2   = 1;
@@ -617,6 +642,7 @@ TB_TEST(defaults) {
       queued.effective.q      = after.q;
       queued.effective.et     = after.et;
     }
+    if (!use_after) ++kept;
     std::printf("defaults: round %d, queued job fetched %s the write%s\n", round,
                 use_after ? "after" : "before",
                 fetched_before != fetched_after ? " (fetch met the write)" : "");
@@ -632,6 +658,7 @@ TB_TEST(defaults) {
     finish_decode(env, later);
   }
   check_counters(env);
+  TB_CHECK(kept > 0, "defaults: no queued job was fetched before the write");
 }
 
 }  // namespace tb

@@ -128,23 +128,36 @@ TB_TEST(encoder) {
     run_encode(env, next);
   }
 
-  // Payload one byte short, then one bit long. The extra bit is set, so a
-  // block that counts kept bytes alone misses the second case.
-  for (int variant = 0; variant < 2; ++variant) {
+  // Length is checked in whole bytes. A packet one byte short and one a
+  // byte long give ENC_LENGTH, and one whose final byte carries set bits
+  // past K - c encodes its K - c bits. Each is followed by an exact job.
+  for (int variant = 0; variant < 3; ++variant) {
     EncJob wrong = random_enc_job(env.rng, 6);
-    wrong.expect_job_status = kJobEncLength;
-    if (variant == 1) {
-      wrong.sent_bits.push_back(1);
-    } else if (wrong.sent_bits.size() > 8) {
-      wrong.sent_bits.resize(wrong.sent_bits.size() - 8);
+    for (int tries = 0; tries < 100; ++tries) {
+      int bits = static_cast<int>(wrong.payload.size());
+      if (bits > 8 && (variant < 2 || bits % 8 != 0)) break;
+      wrong = random_enc_job(env.rng, 6);
+    }
+    int bits = static_cast<int>(wrong.payload.size());
+    TB_CHECK(bits > 8 && (variant < 2 || bits % 8 != 0), "encoder: no payload length for case %d",
+             variant);
+    if (variant == 0) {
+      wrong.sent_bits.resize(bits - 8);
+      wrong.expect_job_status = kJobEncLength;
+    } else if (variant == 1) {
+      for (int i = 0; i < 8; ++i) wrong.sent_bits.push_back(static_cast<uint8_t>(env.rng.bits(1)));
+      wrong.expect_job_status = kJobEncLength;
     } else {
-      wrong.sent_bits.resize(wrong.payload.size() + 8, 0);
+      while (wrong.sent_bits.size() % 8 != 0) wrong.sent_bits.push_back(1);
     }
     run_encode(env, wrong);
+    if (variant == 2) ++env.sb.cover["encoder pad bits set"];
     EncJob next = random_enc_job(env.rng, 9);
     run_encode(env, next);
   }
   check_counters(env);
+  env.sb.require_cover({"job status 0", "job status 6", "job status 7", "encode mode 0",
+                        "encode mode 1", "encode mode 2", "encoder pad bits set"});
 }
 
 }  // namespace tb

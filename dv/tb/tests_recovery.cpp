@@ -136,15 +136,21 @@ TB_TEST(errors) {
       env.mem.clear_errors();
     }
 
-    // Candidate list read error
-    {
-      DecJob job    = small_job(env.rng, 3);
+    // Candidate list read error on entry 1 of 3, first on the whole entry
+    // and then on its last beat only. Candidate 0 is decoded, candidate 1
+    // consumes its packet without a record and candidate 2 is dropped. The
+    // demapper sends all three packets, as it cannot know of the error, and
+    // the next job must be exact.
+    for (int variant = 0; variant < 2; ++variant) {
+      DecJob job    = small_job(env.rng, 3, 100.0);
       job.list_addr = env.fw.alloc(64 * 3, 64);
       AxiErrorRange error;
-      error.low             = job.list_addr + 64;
+      error.low             = job.list_addr + (variant == 0 ? 64 : 112);
       error.high            = job.list_addr + 128;
       error.write           = false;
+      error.resp            = variant == 0 ? 2 : 3;
       job.expect_job_status = kJobListBus;
+      job.entries_read      = 1;
       env.mem.add_error(error);
       with_next(env, job, kCauseJobError);
       env.mem.clear_errors();
@@ -215,6 +221,8 @@ TB_TEST(errors) {
     }
   }
   check_counters(env);
+  env.sb.require_cover({"status 3", "status 4", "job status 1", "job status 2", "job status 3",
+                        "job status 4"});
 }
 
 // ============================================================================
@@ -314,6 +322,7 @@ TB_TEST(framing) {
   std::vector<DecJob> next = {small_job(env.rng, 2), small_job(env.rng, 1)};
   run_decode(env, next, 2);
   check_counters(env);
+  env.sb.require_cover({"status 5", "status 6", "status 7", "job status 5"});
 }
 
 // ============================================================================
@@ -414,6 +423,10 @@ TB_TEST(abort) {
   std::printf("abort: race window gave %d aborted and %d missed outcomes\n", aborted_runs,
               missed_runs);
   check_counters(env);
+  env.sb.require_cover({"status 7", "job status 5"});
+  TB_CHECK(aborted_runs > 0 && missed_runs > 0,
+           "abort: race window gave %d aborted and %d missed outcomes, both are needed", aborted_runs,
+           missed_runs);
 }
 
 // ============================================================================

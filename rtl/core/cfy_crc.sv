@@ -17,6 +17,7 @@ module cfy_crc
     input  pm_t       [    LMAX-1:0] pm_i,
     input  logic      [OFFSET_W-1:0] offset_i,
     output logic                     early_term_o,
+    output logic      [OFFSET_W-1:0] early_term_offset_o,
     output logic                     sel_valid_o,
     output logic      [  SLOT_W-1:0] sel_position_o,
     output logic                     sel_pass_o
@@ -248,12 +249,14 @@ module cfy_crc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      et_done_q    <= 1'b0;
-      early_term_o <= 1'b0;
+      et_done_q           <= 1'b0;
+      early_term_o        <= 1'b0;
+      early_term_offset_o <= '0;
     end else begin
       early_term_o <= et_hit;
       if (cand_start_i) et_done_q <= 1'b0;
       else if (et_hit) et_done_q <= 1'b1;
+      if (et_hit) early_term_offset_o <= offset_i;
     end
   end
 

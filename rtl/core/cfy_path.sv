@@ -17,6 +17,7 @@ module cfy_path
     input  sym_info_t                                           surv_info_i,
     input  pm_t          [    LMAX-1:0]                         pm_i,
     input  logic         [OFFSET_W-1:0]                         offset_i,
+    input  logic         [OFFSET_W-1:0]                         early_term_offset_i,
     input  logic                                                frozen_valid_i,
     input  logic         [   SYM_W-1:0]                         frozen_symbol_i,
     input  logic                                                level_written_i,
@@ -250,7 +251,7 @@ module cfy_path
     end_entry.tag          = open_q ? info_q[cur_buf_q].tag : cfg_i.tag;
     end_entry.comb_updated = open_q ? info_q[cur_buf_q].comb_updated : cfg_i.comb_updated;
     end_entry.payload_bits = info_q[cur_buf_q].payload_bits;
-    end_entry.offset       = offset_i;
+    end_entry.offset       = (end_kind_i == END_EARLY_TERM) ? early_term_offset_i : offset_i;
   end
 
   cfy_fifo #(

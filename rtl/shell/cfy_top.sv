@@ -245,6 +245,7 @@ module cfy_top
   end_kind_e                        end_kind;
   cand_status_e                     end_status;
   logic                             early_term;
+  logic [OFFSET_W-1:0]              early_term_offset;
   logic                             sel_valid;
   logic [SLOT_W-1:0]                sel_position;
   logic                             sel_pass;
@@ -614,6 +615,7 @@ module cfy_top
     .surv_info_i           (surv_info),
     .pm_i                  (pm),
     .offset_i              (offset),
+    .early_term_offset_i   (early_term_offset),
     .frozen_valid_i        (frozen_valid),
     .frozen_symbol_i       (frozen_symbol),
     .level_written_i       (level_written),
@@ -650,7 +652,8 @@ module cfy_top
     .surv_info_i    (surv_info),
     .pm_i           (pm),
     .offset_i       (offset),
-    .early_term_o   (early_term),
+    .early_term_o        (early_term),
+    .early_term_offset_o (early_term_offset),
     .sel_valid_o    (sel_valid),
     .sel_position_o (sel_position),
     .sel_pass_o     (sel_pass)

@@ -42,7 +42,7 @@ int main(int argc, char** argv) {
   tb::g_seed           = seed_arg[0] ? std::strtoull(seed_arg + 6, nullptr, 0) : 1;
   tb::g_test           = "selftest";
   tb::g_verbose        = context->commandArgsPlusMatch("verbose")[0] != '\0';
-  std::printf("seed %" PRIu64 "\n", tb::g_seed);
+  std::printf("test selftest SEED=%" PRIu64 "\n", tb::g_seed);
 
   tb::Env env(context.get(), tb::g_seed);
   env.set_backpressure(40);
@@ -141,7 +141,7 @@ int main(int argc, char** argv) {
   env.mem.read_bytes(0x4000, got.data(), got.size());
   TB_CHECK(got == data, "copy after reset differs");
 
-  std::printf("PASS selftest seed %" PRIu64 " (%" PRIu64 " cycles, %" PRIu64 " read and %" PRIu64
+  std::printf("PASS selftest SEED=%" PRIu64 " (%" PRIu64 " cycles, %" PRIu64 " read and %" PRIu64
               " write beats)\n",
               tb::g_seed, tb::g_cycle, env.mem.read_beats, env.mem.write_beats);
   return 0;

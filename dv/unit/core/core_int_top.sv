@@ -372,6 +372,8 @@ module core_int_top
       .offset_o       (offset)
   );
 
+  logic [cfy_pkg::OFFSET_W-1:0] early_term_offset;
+
   cfy_path u_path (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -383,6 +385,7 @@ module core_int_top
       .surv_info_i          (surv_info),
       .pm_i                 (pm),
       .offset_i             (offset),
+      .early_term_offset_i  (early_term_offset),
       .frozen_valid_i       (frozen_valid),
       .frozen_symbol_i      (frozen_symbol),
       .level_written_i      (level_written),
@@ -420,6 +423,7 @@ module core_int_top
       .pm_i          (pm),
       .offset_i      (offset),
       .early_term_o  (early_term),
+      .early_term_offset_o (early_term_offset),
       .sel_valid_o   (sel_valid),
       .sel_position_o(sel_position),
       .sel_pass_o    (sel_pass)

@@ -84,6 +84,8 @@ module path_tb_top
     info.last       = surv_last_i;
   end
 
+  logic [cfy_pkg::OFFSET_W-1:0] early_term_offset;
+
   cfy_path u_path (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -95,6 +97,7 @@ module path_tb_top
       .surv_info_i          (info),
       .pm_i                 (pm_i),
       .offset_i             (offset_i),
+      .early_term_offset_i  (early_term_offset),
       .frozen_valid_i       (frozen_valid_i),
       .frozen_symbol_i      (frozen_symbol_i),
       .level_written_i      (level_written_i),
@@ -132,6 +135,7 @@ module path_tb_top
       .pm_i          (pm_i),
       .offset_i      (offset_i),
       .early_term_o  (early_term_o),
+      .early_term_offset_o (early_term_offset),
       .sel_valid_o   (sel_valid_o),
       .sel_position_o(sel_position),
       .sel_pass_o    (sel_pass)
