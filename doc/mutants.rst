@@ -193,3 +193,13 @@ m28    ``cfy_psum.sv`` 64, upper bits  Equivalent. With ``m_log2`` = 1 the ``x_b
 
 A full ``make mutants`` takes about 17 minutes with three copies in parallel.
 The ``unit_path`` builds (about 5 minutes each) set the length.
+
+After a later change of the decode core and the encoder, the lines of m07
+and m18 were gone, so both rows moved to ``dv/mutants/removed.tsv`` and a
+second draw added m31 and m32. m32 (``cfy_regs.sv``, a reserved field of
+ERR_CAPTURE read as one) is killed by ``unit_regs``. m31 (``cfy_lpn.sv``,
+the capture of the symbol information on an information symbol inverted)
+survives ``unit_lpn``. The captured value only differs when the screening
+outputs change between pulses, which ``cfy_mask`` never does, so a bench
+that drives ``cfy_lpn`` with changing side inputs is still needed. Both
+waivers are taken, so ``make mutants`` fails until that bench exists.
