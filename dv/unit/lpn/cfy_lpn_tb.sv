@@ -50,6 +50,19 @@ module cfy_lpn_tb
   sym_info_t                         surv_info;
   pm_t       [LMAX-1:0]              pm;
 
+  // Screening outputs are defined only with scr_valid, so +scramble_side
+  // inverts them in every other cycle to show that cfy_lpn ignores them there
+  logic                              scramble_side;
+  cost_t     [LMAX-1:0][HYP_MAX-1:0] lpn_cost;
+  logic      [LMAX-1:0][HYP_MAX-1:0] lpn_hyp_valid;
+  sym_info_t                         lpn_info;
+
+  initial scramble_side = $test$plusargs("scramble_side");
+
+  assign lpn_cost      = (scramble_side && !scr_valid_o) ? ~scr_cost : scr_cost;
+  assign lpn_hyp_valid = (scramble_side && !scr_valid_o) ? ~scr_hyp_valid : scr_hyp_valid;
+  assign lpn_info      = (scramble_side && !scr_valid_o) ? ~scr_info : scr_info;
+
   always_comb begin
     cfg            = '0;
     cfg.l_log2     = l_log2_i;
@@ -93,9 +106,9 @@ module cfy_lpn_tb
       .cand_start_i   (cand_start_i),
       .cfg_i          (cfg),
       .scr_valid_i    (scr_valid_o),
-      .scr_cost_i     (scr_cost),
-      .scr_hyp_valid_i(scr_hyp_valid),
-      .scr_info_i     (scr_info),
+      .scr_cost_i     (lpn_cost),
+      .scr_hyp_valid_i(lpn_hyp_valid),
+      .scr_info_i     (lpn_info),
       .pos_active_o   (pos_active_o),
       .surv_valid_o   (surv_valid_o),
       .surv_o         (surv),

@@ -30,6 +30,8 @@ VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
           +incdir+$(REPO)/rtl/include --top-module cfy_lpn_tb \
           -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/obj
 
+LPN_ARGS  ?=
+
 .PHONY: lpn-test lpn-formal lpn-lint
 
 $(SIM): $(RTL) $(TB) $(CPP)
@@ -37,7 +39,7 @@ $(SIM): $(RTL) $(TB) $(CPP)
 	$(VERILATOR) $(VFLAGS) $(RTL) $(TB) $(CPP)
 
 lpn-test: $(SIM)
-	$(SIM) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	$(SIM) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(LPN_ARGS)
 
 lpn-lint:
 	$(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON \
