@@ -49,32 +49,28 @@ the table below.
 3. Checks not yet in CI
 =======================
 
-The checks below exist as make targets but are not yet run by
-``.ci/run``.
+The checks below exist as make targets, or are required, but are not yet
+run by ``.ci/run``, which runs lint, test, elab and mutants.
 
 - ``make formal`` passed on its last run, which took about 21 minutes and
   came before the latest changes to the decode core. The pruning-network
   proof is bounded at depth 12, and the list-order part of the job-queue
   proof is bounded at depth 12. The pointer-manager and job-completion
   proofs are unbounded.
-- ``make mutants`` runs 30 rows. Mutant m31 (``cfy_lpn.sv``, the capture of
-  the symbol information inverted) survives ``unit_lpn``. It is equivalent
-  while ``cfy_mask`` holds its side outputs between pulses, which the unit
-  bench always does. A bench that drives ``cfy_lpn`` alone with changing
-  side inputs between pulses is needed, and the two waivers allowed are
-  already taken by m14 and m28.
 - ``make coverage`` is not written, so the 90% line and branch figure is
   not measured.
 
 4. Weaknesses
 =============
 
-- The CI run takes about 12 minutes on eight cores, above the ten-minute
-  aim. The top-level testbench build takes about 7 minutes of it.
+- The CI run takes about 12 minutes on eight cores for lint, test and elab,
+  above the ten-minute aim, and the mutants add about 15 minutes more. The
+  top-level testbench build takes about 7 minutes.
 - The long codeword meets its target by a small margin, 1,981 cycles
   against 2,000 (``tb_long_codeword``, four frames). The g look-ahead during
-  pruning is not built, and normalization still costs one cycle per pruned
-  symbol.
+  pruning is not built. Instead the next op issues in the cycle after the
+  survivors, with partial sums that already hold the decision. Screening
+  and normalization each still cost one cycle per pruned symbol.
 - Table fetch in ``cfy_jobq`` handles one candidate at a time, and a
   combining buffer load stalls the LLR stream while it runs.
 - The encoder runs one job at a time, about K/16 + N/16 + E/64 cycles plus

@@ -199,7 +199,9 @@ and m18 were gone, so both rows moved to ``dv/mutants/removed.tsv`` and a
 second draw added m31 and m32. m32 (``cfy_regs.sv``, a reserved field of
 ERR_CAPTURE read as one) is killed by ``unit_regs``. m31 (``cfy_lpn.sv``,
 the capture of the symbol information on an information symbol inverted)
-survives ``unit_lpn``. The captured value only differs when the screening
-outputs change between pulses, which ``cfy_mask`` never does, so a bench
-that drives ``cfy_lpn`` with changing side inputs is still needed. Both
-waivers are taken, so ``make mutants`` fails until that bench exists.
+first survived ``unit_lpn``, because the captured value only differs when
+the screening outputs change between pulses, which ``cfy_mask`` never does.
+``unit_lpn`` now also runs the bench with ``+scramble_side``, which inverts
+every screening output in the cycles without ``scr_valid``, and that run
+kills m31. The table now holds 28 killed rows and the two waived rows m14
+and m28.

@@ -267,3 +267,24 @@ Workload                                              Target                    
 Blind search of 32 candidates, L = 8, M = 4           ≤ 36,000 cycles for the      blind_search
                                                       list
 ====================================================  ===========================  ==============
+
+Each unit is built to the budget listed in the table below. The measured
+column comes from ``make -f dv/unit/core/core_int.mk run`` with ``--perf``
+and from the unit benches.
+
+=============================================  ===========================  ==========================
+Step                                           Budget (cycles)              Measured (cycles)
+=============================================  ===========================  ==========================
+Dependent B-TRANS op                           1 per chunk of W elements,   1 per chunk
+                                               min(W, 32) reading level 1
+S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    1 / 1 / 1, costs one cycle
+                                                                            after the leaf op
+Screening                                      folded into pruning          1
+Pruning, first stage                           2                            2
+Pruning, second stage, L = 8 / 4 / 2 / 1       6 / 3 / 1 / 0                6 / 3 / 1 / 0
+Normalization and survivor update              0 to 1                       1, next op in the cycle
+                                                                            after the survivors
+All-frozen symbol, beyond its ops              0                            0
+Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
+Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
+=============================================  ===========================  ==========================

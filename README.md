@@ -50,7 +50,7 @@ compiler, Python 3 with NumPy and galois. `.ci/run` installs what is missing
 and runs the same command as below.
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it does |
@@ -78,7 +78,7 @@ come from a synthesis before placement, on an earlier snapshot of the RTL.
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz | ≥ 0 ps | -1,048.0 ps | `make synth` |
 | Cells, whole design | | 912,481 | `make synth` |
-| Mutants killed | 30, at most two waived | 27 killed, 2 waived, 1 survivor | `make mutants` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
 
@@ -86,6 +86,6 @@ The full list, with reasons, is in `doc/known_issues.rst`.
 
 - The 450 MHz clock is not met: -1,048.0 ps worst slack before placement.
 - `make pnr` and `make coverage` are not written.
-- `make formal` and `make mutants` are not yet part of CI. Mutant m31
-  survives its test.
-- CI takes about 12 minutes, above the ten-minute aim.
+- `make formal` is not yet part of CI.
+- CI takes about 12 minutes for lint, test and elab, above the ten-minute
+  aim, plus about 15 minutes of mutants.
