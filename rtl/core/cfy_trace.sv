@@ -268,6 +268,26 @@ module cfy_trace
     compact_out.count = rank;
   end
 
+  // Compacted row register, so the compaction tree does not reach the macro pins
+  logic                   decision_we_q;
+  logic [      ROW_W-1:0] decision_waddr_q;
+  decision_row_t          decision_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_we_q <= 1'b0;
+    end else begin
+      decision_we_q <= compact_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compact_valid_q) begin
+      decision_waddr_q <= compact_row_q;
+      decision_wdata_q <= compact_out;
+    end
+  end
+
   decision_row_t             decision_rdata;
   logic                      decision_re;
   logic          [ROW_W-1:0] decision_raddr;
@@ -278,9 +298,9 @@ module cfy_trace
   ) u_decision_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (compact_valid_q),
-      .waddr_i(compact_row_q),
-      .wdata_i(compact_out),
+      .we_i   (decision_we_q),
+      .waddr_i(decision_waddr_q),
+      .wdata_i(decision_wdata_q),
       .re_i   (decision_re),
       .raddr_i(decision_raddr),
       .rdata_o(decision_rdata)
@@ -375,7 +395,7 @@ module cfy_trace
           if (reads_left_q == '0) state_q <= TB_DRAIN;
         end
         TB_DRAIN: begin
-          if (!trace_valid_q && !compact_valid_q) state_q <= TB_PACK;
+          if (!trace_valid_q && !compact_valid_q && !decision_we_q) state_q <= TB_PACK;
         end
         TB_PACK: begin
           if (emit && beat_last_o) state_q <= TB_IDLE;
