@@ -113,20 +113,22 @@ module cfy_llrin
   logic                                         route_ready;
   logic          [ BANK_LANES-1:0]              route_keep;
   logic          [       CB_W-1:0]              route_k0;
-  logic                                         route_busy;
-  logic                                         pipe_busy;
+  logic                                         route_bank;
+  logic          [            1:0]              route_busy;
+  logic          [            1:0]              pipe_busy;
   logic          [            1:0]              bank_busy;
   logic          [   N_LOG2_W-1:0]              cfg_n_log2;
   subblock_map_t                                cfg_map;
-  logic                                         fill_bank;
   logic          [            1:0]              bank_clear;
   logic          [            1:0]              bank_loaded;
   logic          [            1:0][SHIFT_W-1:0] bank_shift;
   logic          [            1:0]              bank_shorten;
+  logic                                         load_bank;
   logic          [ BANK_LANES-1:0]              load_valid;
   logic          [      ROW_W-1:0]              load_row;
   acc_t          [ BANK_LANES-1:0]              load_acc;
   logic                                         wb_active;
+  logic                                         wb_bank;
   logic          [COMB_BEAT_W-1:0]              wb_beat;
   logic          [ AXI_DATA_W-1:0]              wb_data;
 
@@ -146,18 +148,20 @@ module cfy_llrin
       .route_ready_i       (route_ready),
       .route_keep_o        (route_keep),
       .route_k0_o          (route_k0),
-      .route_busy_i        (pipe_busy),
+      .route_bank_o        (route_bank),
       .cfg_n_log2_o        (cfg_n_log2),
       .cfg_map_o           (cfg_map),
-      .fill_bank_o         (fill_bank),
+      .pipe_busy_i         (pipe_busy),
       .bank_clear_o        (bank_clear),
       .bank_loaded_o       (bank_loaded),
       .bank_shift_o        (bank_shift),
       .bank_shorten_o      (bank_shorten),
+      .load_bank_o         (load_bank),
       .load_valid_o        (load_valid),
       .load_row_o          (load_row),
       .load_acc_o          (load_acc),
       .wb_active_o         (wb_active),
+      .wb_bank_o           (wb_bank),
       .wb_beat_o           (wb_beat),
       .wb_data_i           (wb_data),
       .comb_rd_req_valid_o (comb_rd_req_valid_o),
@@ -193,12 +197,14 @@ module cfy_llrin
   logic [BANK_LANES-1:0]            acc_valid;
   logic [BANK_LANES-1:0][ROW_W-1:0] acc_row;
   llr_t [BANK_LANES-1:0]            acc_llr;
+  logic                             acc_bank;
 
   cfy_llrin_route u_route (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .n_log2_i    (cfg_n_log2),
       .map_i       (cfg_map),
+      .bank_i      (route_bank),
       .beat_valid_i(route_valid),
       .beat_ready_o(route_ready),
       .beat_data_i (beat.data),
@@ -207,6 +213,7 @@ module cfy_llrin
       .acc_valid_o (acc_valid),
       .acc_row_o   (acc_row),
       .acc_llr_o   (acc_llr),
+      .acc_bank_o  (acc_bank),
       .busy_o      (route_busy)
   );
 
@@ -214,27 +221,28 @@ module cfy_llrin
   // Banks
   // ==========================================================================
 
-  // Read port 0 serves the low PCMS row or the write-back, port 1 the high row
+  // Read port 0 serves the low PCMS row or the write-back, port 1 the high
+  // row. A bank under write-back has not been handed to PCMS yet.
   acc_t [1:0][1:0][BANK_LANES-1:0] rd_acc;
   logic [1:0][1:0][BANK_LANES-1:0] rd_written;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic                  filling;
+    logic                  writing_back;
     logic [1:0][ROW_W-1:0] rd_row;
 
-    assign filling   = (fill_bank == 1'(b));
-    assign rd_row[0] = (wb_active && filling) ? ROW_W'(wb_beat >> 1) : bank_rd_lo_row_i;
-    assign rd_row[1] = bank_rd_hi_row_i;
+    assign writing_back = wb_active && wb_bank == 1'(b);
+    assign rd_row[0]    = writing_back ? ROW_W'(wb_beat >> 1) : bank_rd_lo_row_i;
+    assign rd_row[1]    = bank_rd_hi_row_i;
 
     cfy_llrin_bank u_bank (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .clear_i     (bank_clear[b]),
         .loaded_i    (bank_loaded[b]),
-        .acc_valid_i (filling ? acc_valid : '0),
+        .acc_valid_i (acc_bank == 1'(b) ? acc_valid : '0),
         .acc_row_i   (acc_row),
         .acc_llr_i   (acc_llr),
-        .load_valid_i(filling ? load_valid : '0),
+        .load_valid_i(load_bank == 1'(b) ? load_valid : '0),
         .load_row_i  (load_row),
         .load_acc_i  (load_acc),
         .rd_row_i    (rd_row),
@@ -244,7 +252,7 @@ module cfy_llrin
     );
   end
 
-  assign pipe_busy = route_busy || (|bank_busy);
+  assign pipe_busy = route_busy | bank_busy;
 
   // ==========================================================================
   // Channel LLR read
@@ -310,8 +318,8 @@ module cfy_llrin
       int unsigned lane;
       acc_t        value;
       lane = 32'(wb_beat[0]) * COMB_LANES + 32'(e);
-      value = (rd_written[fill_bank][0][lane] || bank_loaded[fill_bank]) ?
-              rd_acc[fill_bank][0][lane] : '0;
+      value = (rd_written[wb_bank][0][lane] || bank_loaded[wb_bank]) ?
+              rd_acc[wb_bank][0][lane] : '0;
       wb_data[e*COMB_W+:COMB_W] = COMB_W'(value);
     end
   end
@@ -327,8 +335,7 @@ module cfy_llrin
   `CFY_ASSERT_CLK(
       a_idle_in_reset, clk_i, 1'b1,
       !rst_ni ##1 !rst_ni |-> !s_llr_tready_o && !cand_ready_o && !bank_valid_o && !comb_rd_req_valid_o && !comb_rd_ready_o && !comb_wr_req_valid_o && !comb_wr_valid_o)
-  `CFY_ASSERT_NEVER(a_pcms_reads_filling,
-                    bank_rd_valid_i && wb_active && bank_rd_bank_i == fill_bank)
+  `CFY_ASSERT_NEVER(a_pcms_reads_wb, bank_rd_valid_i && wb_active && bank_rd_bank_i == wb_bank)
   `CFY_ASSERT_KNOWN(a_out_known, {s_llr_tready_o, cand_ready_o, bank_valid_o, comb_rd_req_valid_o,
                                   comb_wr_req_valid_o, comb_wr_valid_o})
 

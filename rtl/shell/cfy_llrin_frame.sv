@@ -36,24 +36,28 @@ module cfy_llrin_frame
     input  logic                           route_ready_i,
     output logic          [BANK_LANES-1:0] route_keep_o,
     output logic          [      CB_W-1:0] route_k0_o,
-    input  logic                           route_busy_i,
+    output logic                           route_bank_o,
     output logic          [  N_LOG2_W-1:0] cfg_n_log2_o,
     output subblock_map_t                  cfg_map_o,
 
+    // Updates still in flight, by bank
+    input logic [1:0] pipe_busy_i,
+
     // Bank state
-    output logic                    fill_bank_o,
     output logic [1:0]              bank_clear_o,
     output logic [1:0]              bank_loaded_o,
     output logic [1:0][SHIFT_W-1:0] bank_shift_o,
     output logic [1:0]              bank_shorten_o,
 
-    // Combining load into the fill bank
+    // Combining load into a bank ahead of its packet
+    output logic                  load_bank_o,
     output logic [BANK_LANES-1:0] load_valid_o,
     output logic [     ROW_W-1:0] load_row_o,
     output acc_t [BANK_LANES-1:0] load_acc_o,
 
-    // Write-back read of the fill bank
+    // Write-back read of a received bank
     output logic                   wb_active_o,
+    output logic                   wb_bank_o,
     output logic [COMB_BEAT_W-1:0] wb_beat_o,
     input  logic [ AXI_DATA_W-1:0] wb_data_i,
 
@@ -85,72 +89,33 @@ module cfy_llrin_frame
     input logic bank_release_id_i
 );
 
-  typedef enum logic [3:0] {
-    ST_IDLE      = 4'd0,
-    ST_ALLOC     = 4'd1,
-    ST_COMB_REQ  = 4'd2,
-    ST_COMB_LOAD = 4'd3,
-    ST_RECV      = 4'd4,
-    ST_FLUSH     = 4'd5,
-    ST_WB_REQ    = 4'd6,
-    ST_WB_DATA   = 4'd7,
-    ST_WB_DONE   = 4'd8,
-    ST_EMIT      = 4'd9
-  } state_e;
+  // Candidates pass through three stages in list order. The prepare stage
+  // takes a bank and loads the combining buffer while the packet ahead is
+  // still arriving, the receive stage takes the packet, and the finish stage
+  // waits for the last update, writes the bank back and hands it on.
+  typedef enum logic [2:0] {
+    P_ALLOC,
+    P_WAIT,
+    P_REQ,
+    P_LOAD,
+    P_READY
+  } prep_e;
+
+  typedef enum logic [0:0] {
+    R_RECV,
+    R_HAND
+  } recv_e;
+
+  typedef enum logic [2:0] {
+    D_FLUSH,
+    D_WB_REQ,
+    D_WB_READ,
+    D_WB_RESP,
+    D_EMIT
+  } done_e;
 
   // ==========================================================================
-  // State
-  // ==========================================================================
-
-  state_e                                      state_q;
-  state_e                                      state_d;
-  cand_token_t                                 cur_q;
-  cand_status_e                                status_q;
-  cand_status_e                                status_d;
-  logic                                        discard_q;
-  logic                                        discard_d;
-  logic                                        has_bank_q;
-  logic                                        has_bank_d;
-  logic                                        fill_bank_q;
-  logic                                        fill_bank_d;
-  logic                                        comb_updated_q;
-  logic                                        comb_updated_d;
-  logic         [        E_W-1:0]              remain_q;
-  logic         [        E_W-1:0]              remain_d;
-  logic         [       CB_W-1:0]              k0_q;
-  logic         [       CB_W-1:0]              k0_d;
-  logic                                        cur_abort_q;
-  logic                                        comb_error_q;
-  logic                                        comb_error_d;
-  logic         [COMB_BEAT_W-1:0]              comb_beat_q;
-  logic         [COMB_BEAT_W-1:0]              comb_beat_d;
-  logic                                        wb_done_q;
-  logic                                        wb_done_d;
-  logic                                        wb_error_q;
-  logic                                        wb_error_d;
-
-  // Job and stream
-  logic         [      TAG_W-1:0]              job_tag_q;
-  logic                                        job_framed_q;
-  logic                                        job_framed_d;
-  logic                                        job_aborted_q;
-  logic                                        job_aborted_d;
-  logic                                        need_marker_q;
-  logic                                        need_marker_d;
-  logic                                        drain_tlast_q;
-  logic                                        drain_tlast_d;
-  logic                                        pend_abort_q;
-  logic         [      TAG_W-1:0]              pend_abort_tag_q;
-
-  // Banks
-  logic         [            1:0]              bank_busy_q;
-  logic                                        next_bank_q;
-  logic         [            1:0]              bank_loaded_q;
-  logic         [            1:0][SHIFT_W-1:0] bank_shift_q;
-  logic         [            1:0]              bank_shorten_q;
-
-  // ==========================================================================
-  // Candidate decode
+  // Helpers
   // ==========================================================================
 
   function automatic logic tag_is_older(logic [TAG_W-1:0] tag, logic [TAG_W-1:0] ref_tag);
@@ -159,43 +124,191 @@ module cfy_llrin_frame
     return diff[TAG_W-1];
   endfunction
 
-  logic                 cand_take;
-  logic                 cand_aborted;
-  logic                 cand_framed;
-  logic                 abort_cur;
-  logic                 cur_aborted;
-  logic [      POS_W:0] n_value;
-  logic [     CB_W-1:0] k0_start;
-  logic [COMB_BEAT_W:0] comb_beats;
+  function automatic logic [COMB_BEAT_W:0] comb_beat_count(logic [N_LOG2_W-1:0] n_log2);
+    return (COMB_BEAT_W + 1)'(((POS_W + 1)'(1) << n_log2) >> $clog2(COMB_LANES));
+  endfunction
 
-  logic                 run_q;
+  logic run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) run_q <= 1'b0;
     else run_q <= 1'b1;
   end
 
-  assign cand_ready_o = (state_q == ST_IDLE) && run_q;
-  assign cand_take = cand_valid_i && cand_ready_o;
+  // ==========================================================================
+  // Bank choice
+  // ==========================================================================
 
+  logic [1:0] bank_busy_q;
+  logic       next_bank_q;
+  logic [1:0] bank_loaded_q;
+  logic       bank_free;
+  logic       bank_pick;
+  logic       alloc;
+  logic       release_own;
+
+  assign bank_free = !(&bank_busy_q);
+  assign bank_pick = bank_busy_q[next_bank_q] ? !next_bank_q : next_bank_q;
+
+  // ==========================================================================
+  // Prepare stage
+  // ==========================================================================
+
+  logic                             prep_valid_q;
+  prep_e                            prep_state_q;
+  cand_token_t                      prep_q;
+  cand_status_e                     prep_status_q;
+  logic                             prep_abort_q;
+  logic                             prep_has_bank_q;
+  logic                             prep_bank_q;
+  logic         [COMB_BEAT_W-1:0]   load_beat_q;
+  logic                             load_error_q;
+  logic                             pend_abort_q;
+  logic         [      TAG_W-1:0]   pend_abort_tag_q;
+
+  logic                             cand_take;
+  logic                             cand_aborted;
+  logic                             prep_aborted;
+  logic                             prep_ready;
+  logic                             recv_take;
+  logic                             wb_ahead;
+  logic                             load_beat;
+  logic         [  COMB_BEAT_W:0]   load_beats;
+
+  assign cand_ready_o = !prep_valid_q && run_q;
+  assign cand_take    = cand_valid_i && cand_ready_o;
   assign cand_aborted = (cand_i.status == CST_ABORTED) ||
                         (pend_abort_q && pend_abort_tag_q == cand_i.tag) ||
-                        (abort_valid_i && abort_tag_i == cand_i.tag) ||
-                        (!cand_i.first && job_aborted_q);
-  assign cand_framed = !cand_i.first && job_framed_q;
+                        (abort_valid_i && abort_tag_i == cand_i.tag);
+  assign prep_aborted = prep_abort_q || (abort_valid_i && abort_tag_i == prep_q.tag);
+  assign prep_ready   = prep_valid_q && prep_state_q == P_READY;
+  assign load_beats   = comb_beat_count(prep_q.n_log2);
+  assign load_beat    = prep_state_q == P_LOAD && comb_rd_valid_i;
 
-  assign abort_cur = (state_q != ST_IDLE) && abort_valid_i && (abort_tag_i == cur_q.tag);
-  assign cur_aborted = cur_abort_q || abort_cur;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_valid_q    <= 1'b0;
+      prep_state_q    <= P_READY;
+      prep_status_q   <= CST_CRC_PASS;
+      prep_abort_q    <= 1'b0;
+      prep_has_bank_q <= 1'b0;
+      prep_bank_q     <= 1'b0;
+      load_beat_q     <= '0;
+      load_error_q    <= 1'b0;
+      pend_abort_q    <= 1'b0;
+    end else begin
+      if (recv_take) prep_valid_q <= 1'b0;
+      if (abort_valid_i && abort_tag_i == prep_q.tag) prep_abort_q <= 1'b1;
 
-  assign n_value = (POS_W + 1)'(1) << cur_q.n_log2;
-  assign k0_start     = (cand_i.mode == RR_PUNCTURE) ?
-                        CB_W'((E_W + 1)'(1 << cand_i.n_log2) - (E_W + 1)'(cand_i.e)) : '0;
-  assign comb_beats = (COMB_BEAT_W + 1)'(n_value >> $clog2(COMB_LANES));
+      if (cand_take) begin
+        prep_valid_q    <= 1'b1;
+        prep_status_q   <= cand_i.status;
+        prep_abort_q    <= cand_aborted;
+        prep_has_bank_q <= 1'b0;
+        prep_state_q    <= (cand_i.status == CST_CRC_PASS && !cand_aborted) ? P_ALLOC : P_READY;
+      end else begin
+        case (prep_state_q)
+          P_ALLOC: begin
+            if (prep_aborted) begin
+              prep_state_q <= P_READY;
+            end else if (bank_free) begin
+              prep_has_bank_q <= 1'b1;
+              prep_bank_q     <= bank_pick;
+              prep_state_q    <= prep_q.comb_read ? P_WAIT : P_READY;
+            end
+          end
+
+          // Every write-back of an earlier candidate must have its response
+          // before the read is issued, including one not yet started.
+          P_WAIT: begin
+            if (prep_aborted) prep_state_q <= P_READY;
+            else if (!wb_ahead) prep_state_q <= P_REQ;
+          end
+
+          P_REQ: begin
+            load_beat_q  <= '0;
+            load_error_q <= 1'b0;
+            if (comb_rd_req_ready_i) prep_state_q <= P_LOAD;
+          end
+
+          // The load always runs to its last beat, so that no read data is
+          // left behind in the job queue.
+          P_LOAD: begin
+            if (comb_rd_valid_i) begin
+              load_beat_q  <= load_beat_q + 1'b1;
+              load_error_q <= load_error_q || comb_rd_error_i;
+              if (comb_rd_last_i) begin
+                if (load_error_q || comb_rd_error_i) prep_status_q <= CST_BUS_ERROR;
+                prep_state_q <= P_READY;
+              end
+            end
+          end
+
+          default: ;
+        endcase
+      end
+
+      // Every abort is also kept for tokens still to come. A token of a later
+      // job retires it, because tags only move forward.
+      if (abort_valid_i) begin
+        pend_abort_q <= 1'b1;
+      end else if (cand_take && pend_abort_q && !tag_is_older(cand_i.tag, pend_abort_tag_q)) begin
+        pend_abort_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cand_take) prep_q <= cand_i;
+    if (abort_valid_i) pend_abort_tag_q <= abort_tag_i;
+  end
+
+  assign alloc = prep_valid_q && prep_state_q == P_ALLOC && !prep_aborted && bank_free;
 
   // ==========================================================================
+  // Receive stage
+  // ==========================================================================
+
+  logic                             recv_valid_q;
+  recv_e                            recv_state_q;
+  cand_token_t                      recv_q;
+  cand_status_e                     recv_status_q;
+  cand_status_e                     recv_status_d;
+  logic                             recv_abort_q;
+  logic                             recv_has_bank_q;
+  logic                             recv_bank_q;
+  logic                             discard_q;
+  logic         [        E_W-1:0]   remain_q;
+  logic         [        E_W-1:0]   remain_d;
+  logic         [       CB_W-1:0]   k0_q;
+  logic         [       CB_W-1:0]   k0_d;
+  logic                             recv_finish;
+  logic                             recv_hand;
+  logic                             recv_aborted;
+
+  // Job and stream
+  logic         [      TAG_W-1:0]   job_tag_q;
+  logic                             job_framed_q;
+  logic                             job_framed_d;
+  logic                             job_aborted_q;
+  logic                             job_aborted_d;
+  logic                             need_marker_q;
+  logic                             need_marker_d;
+  logic                             drain_tlast_q;
+  logic                             drain_tlast_d;
+
+  logic         [      POS_W:0]     recv_n;
+  logic         [       CB_W-1:0]   k0_start;
+  logic                             enter_aborted;
+  logic                             enter_framed;
+
+  assign recv_aborted = recv_valid_q &&
+                        (recv_abort_q || (abort_valid_i && abort_tag_i == recv_q.tag));
+  assign recv_n = (POS_W + 1)'(1) << recv_q.n_log2;
+  assign k0_start     = (prep_q.mode == RR_PUNCTURE) ?
+                        CB_W'((E_W + 1)'(1 << prep_q.n_log2) - (E_W + 1)'(prep_q.e)) : '0;
+
   // Stream classification
-  // ==========================================================================
-
   logic             marked;
   logic [TAG_W-1:0] tag_diff;
   logic             beat_skip;
@@ -206,14 +319,14 @@ module cfy_llrin_frame
   logic             route_take;
 
   assign marked   = beat_user_i[0];
-  assign tag_diff = beat_user_i[TAG_W:1] - cur_q.tag;
+  assign tag_diff = beat_user_i[TAG_W:1] - recv_q.tag;
 
   always_comb begin
     beat_skip    = 1'b0;
     beat_data    = 1'b0;
     beat_framing = 1'b0;
     beat_drain   = 1'b0;
-    if (state_q == ST_RECV && beat_valid_i && !cur_aborted) begin
+    if (recv_valid_q && recv_state_q == R_RECV && beat_valid_i && !recv_aborted) begin
       if (drain_tlast_q) begin
         beat_drain = !marked;
       end else if (need_marker_q) begin
@@ -238,34 +351,248 @@ module cfy_llrin_frame
     if (!beat_full) route_keep_o = BANK_LANES'((32'(1) << remain_q) - 1);
   end
   assign route_k0_o   = k0_q;
-  assign cfg_n_log2_o = cur_q.n_log2;
-  assign cfg_map_o    = cur_q.map;
+  assign route_bank_o = recv_bank_q;
+  assign cfg_n_log2_o = recv_q.n_log2;
+  assign cfg_map_o    = recv_q.map;
+
+  // Packet
+  always_comb begin
+    recv_status_d = recv_status_q;
+    remain_d      = remain_q;
+    k0_d          = k0_q;
+    job_framed_d  = job_framed_q;
+    job_aborted_d = job_aborted_q || (abort_valid_i && abort_tag_i == job_tag_q) ||
+                    (recv_valid_q && abort_valid_i && abort_tag_i == recv_q.tag);
+    need_marker_d = need_marker_q;
+    drain_tlast_d = drain_tlast_q;
+    recv_finish   = 1'b0;
+
+    if (recv_valid_q && recv_state_q == R_RECV) begin
+      if (recv_aborted) begin
+        recv_status_d = CST_ABORTED;
+        recv_finish   = 1'b1;
+      end else if (beat_drain) begin
+        if (beat_last_i) drain_tlast_d = 1'b0;
+      end else if (beat_valid_i && drain_tlast_q && marked) begin
+        drain_tlast_d = 1'b0;
+      end else if (beat_framing) begin
+        recv_status_d = CST_FRAMING;
+        job_framed_d  = 1'b1;
+        need_marker_d = 1'b1;
+        recv_finish   = 1'b1;
+      end else if (beat_data && discard_q) begin
+        need_marker_d = 1'b0;
+        if (beat_last_i) recv_finish = 1'b1;
+      end else if (route_take) begin
+        need_marker_d = 1'b0;
+        if (beat_full) begin
+          remain_d = remain_q - E_W'(BANK_LANES);
+          k0_d     = k0_q + CB_W'(BANK_LANES);
+          if (recv_q.mode == RR_REPEAT && k0_d == CB_W'(recv_n)) k0_d = '0;
+          if (beat_last_i) begin
+            recv_status_d = CST_LENGTH;
+            recv_finish   = 1'b1;
+          end
+        end else begin
+          recv_finish = 1'b1;
+          if (!beat_last_i) begin
+            recv_status_d = CST_LENGTH;
+            drain_tlast_d = 1'b1;
+          end
+        end
+      end
+    end
+
+    // A candidate that enters in the same cycle sees the job state left by
+    // the one that leaves.
+    enter_aborted = prep_aborted || (!prep_q.first && job_aborted_d);
+    enter_framed  = !prep_q.first && job_framed_d;
+    if (recv_take && prep_q.first) begin
+      job_framed_d  = 1'b0;
+      job_aborted_d = prep_aborted;
+      need_marker_d = 1'b1;
+    end else if (recv_take && enter_aborted) begin
+      job_aborted_d = 1'b1;
+    end
+  end
 
   // ==========================================================================
-  // Bank choice
+  // Finish stage
   // ==========================================================================
 
-  logic bank_free;
-  logic bank_pick;
-  logic alloc;
-  logic release_own;
+  logic                             done_valid_q;
+  done_e                            done_state_q;
+  cand_token_t                      done_q;
+  cand_status_e                     done_status_q;
+  logic                             done_abort_q;
+  logic                             done_has_bank_q;
+  logic                             done_bank_q;
+  logic                             comb_updated_q;
+  logic         [COMB_BEAT_W-1:0]   wb_beat_q;
+  logic                             wb_done_q;
+  logic                             wb_error_q;
+  logic                             done_aborted;
+  logic                             done_flushed;
+  logic         [  COMB_BEAT_W:0]   wb_beats;
+  logic                             wb_last_read;
+  logic                             wb_push_ready;
+  logic                             out_ready;
 
-  assign bank_free = !(&bank_busy_q);
-  assign bank_pick = bank_busy_q[next_bank_q] ? !next_bank_q : next_bank_q;
+  assign recv_hand    = recv_valid_q && (recv_state_q == R_HAND || recv_finish) && !done_valid_q;
+  assign recv_take    = prep_ready && (!recv_valid_q || recv_hand);
+  assign done_aborted = done_abort_q || (abort_valid_i && abort_tag_i == done_q.tag);
+  assign done_flushed = !done_has_bank_q || !pipe_busy_i[done_bank_q];
+  assign wb_beats     = comb_beat_count(done_q.n_log2);
+  assign wb_last_read = wb_beat_q == COMB_BEAT_W'(wb_beats - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recv_valid_q    <= 1'b0;
+      recv_state_q    <= R_RECV;
+      recv_status_q   <= CST_CRC_PASS;
+      recv_abort_q    <= 1'b0;
+      recv_has_bank_q <= 1'b0;
+      recv_bank_q     <= 1'b0;
+      discard_q       <= 1'b0;
+      remain_q        <= '0;
+      k0_q            <= '0;
+      job_tag_q       <= '0;
+      job_framed_q    <= 1'b0;
+      job_aborted_q   <= 1'b0;
+      need_marker_q   <= 1'b1;
+      drain_tlast_q   <= 1'b0;
+    end else begin
+      recv_status_q <= recv_status_d;
+      remain_q      <= remain_d;
+      k0_q          <= k0_d;
+      job_framed_q  <= job_framed_d;
+      job_aborted_q <= job_aborted_d;
+      need_marker_q <= need_marker_d;
+      drain_tlast_q <= drain_tlast_d;
+      if (recv_aborted) recv_abort_q <= 1'b1;
+      if (recv_finish) recv_state_q <= R_HAND;
+      if (recv_hand) recv_valid_q <= 1'b0;
+
+      if (recv_take) begin
+        recv_valid_q    <= 1'b1;
+        recv_state_q    <= (enter_aborted || enter_framed) ? R_HAND : R_RECV;
+        recv_abort_q    <= enter_aborted;
+        recv_has_bank_q <= prep_has_bank_q;
+        recv_bank_q     <= prep_bank_q;
+        discard_q       <= prep_status_q != CST_CRC_PASS;
+        remain_q        <= prep_q.e;
+        k0_q            <= k0_start;
+        if (enter_aborted) recv_status_q <= CST_ABORTED;
+        else if (enter_framed) recv_status_q <= CST_FRAMING;
+        else recv_status_q <= prep_status_q;
+        if (prep_q.first) job_tag_q <= prep_q.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (recv_take) recv_q <= prep_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q    <= 1'b0;
+      done_state_q    <= D_FLUSH;
+      done_status_q   <= CST_CRC_PASS;
+      done_abort_q    <= 1'b0;
+      done_has_bank_q <= 1'b0;
+      done_bank_q     <= 1'b0;
+      comb_updated_q  <= 1'b0;
+      wb_beat_q       <= '0;
+      wb_done_q       <= 1'b0;
+      wb_error_q      <= 1'b0;
+    end else begin
+      if (done_aborted) done_abort_q <= 1'b1;
+      if (comb_wr_done_valid_i) begin
+        wb_done_q  <= 1'b1;
+        wb_error_q <= wb_error_q || comb_wr_done_error_i;
+      end
+
+      if (recv_hand) begin
+        done_valid_q    <= 1'b1;
+        done_state_q    <= D_FLUSH;
+        done_status_q   <= recv_status_d;
+        done_abort_q    <= recv_aborted;
+        done_has_bank_q <= recv_has_bank_q;
+        done_bank_q     <= recv_bank_q;
+        comb_updated_q  <= 1'b0;
+      end else if (done_valid_q) begin
+        case (done_state_q)
+          D_FLUSH: begin
+            if (done_flushed) begin
+              if (done_aborted) begin
+                done_status_q <= CST_ABORTED;
+                done_state_q  <= D_EMIT;
+              end else if (done_status_q == CST_CRC_PASS && done_q.comb_write) begin
+                done_state_q <= D_WB_REQ;
+              end else begin
+                done_state_q <= D_EMIT;
+              end
+            end
+          end
+
+          // Once the request is out the write-back always completes.
+          D_WB_REQ: begin
+            wb_beat_q  <= '0;
+            wb_done_q  <= 1'b0;
+            wb_error_q <= 1'b0;
+            if (comb_wr_req_ready_i) done_state_q <= D_WB_READ;
+          end
+
+          D_WB_READ: begin
+            if (wb_push_ready) begin
+              wb_beat_q <= wb_beat_q + 1'b1;
+              if (wb_last_read) done_state_q <= D_WB_RESP;
+            end
+          end
+
+          D_WB_RESP: begin
+            if (wb_done_q) begin
+              comb_updated_q <= !wb_error_q;
+              if (done_aborted) done_status_q <= CST_ABORTED;
+              else if (wb_error_q) done_status_q <= CST_BUS_ERROR;
+              done_state_q <= D_EMIT;
+            end
+          end
+
+          D_EMIT: begin
+            if (out_ready) done_valid_q <= 1'b0;
+          end
+
+          default: done_state_q <= D_EMIT;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (recv_hand) done_q <= recv_q;
+  end
+
+  assign release_own = done_valid_q && done_state_q == D_EMIT && out_ready && done_has_bank_q &&
+                       done_status_q != CST_CRC_PASS;
+
+  // Some write-back may be outstanding ahead of a combining read
+  assign wb_ahead = (recv_valid_q && recv_q.comb_write) ||
+                    (done_valid_q && done_q.comb_write && done_state_q != D_EMIT);
 
   // ==========================================================================
   // Output queue
   // ==========================================================================
 
-  logic              out_ready;
-  logic        [1:0] out_count;
-  bank_token_t       out_token;
+  logic              [1:0] out_count;
+  bank_token_t             out_token;
 
   always_comb begin
     out_token              = '0;
-    out_token.cand         = cur_q;
-    out_token.cand.status  = status_q;
-    out_token.bank         = (status_q == CST_CRC_PASS) ? fill_bank_q : 1'b0;
+    out_token.cand         = done_q;
+    out_token.cand.status  = done_status_q;
+    out_token.bank         = (done_status_q == CST_CRC_PASS) ? done_bank_q : 1'b0;
     out_token.comb_updated = comb_updated_q;
   end
 
@@ -279,7 +606,7 @@ module cfy_llrin_frame
   ) u_out_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(state_q == ST_EMIT),
+      .push_valid_i(done_valid_q && done_state_q == D_EMIT),
       .push_ready_o(out_ready),
       .push_data_i (out_token),
       .pop_valid_o (bank_valid_o),
@@ -289,291 +616,51 @@ module cfy_llrin_frame
   );
 
   // ==========================================================================
-  // Sequencer
-  // ==========================================================================
-
-  logic comb_last_beat;
-  assign comb_last_beat = (comb_beat_q == COMB_BEAT_W'(comb_beats - 1'b1));
-
-  always_comb begin
-    state_d        = state_q;
-    status_d       = status_q;
-    discard_d      = discard_q;
-    has_bank_d     = has_bank_q;
-    fill_bank_d    = fill_bank_q;
-    comb_updated_d = comb_updated_q;
-    remain_d       = remain_q;
-    k0_d           = k0_q;
-    comb_error_d   = comb_error_q;
-    comb_beat_d    = comb_beat_q;
-    wb_done_d      = wb_done_q || comb_wr_done_valid_i;
-    wb_error_d     = wb_error_q || (comb_wr_done_valid_i && comb_wr_done_error_i);
-    job_framed_d   = job_framed_q;
-    job_aborted_d  = job_aborted_q || abort_cur || (abort_valid_i && abort_tag_i == job_tag_q);
-    need_marker_d  = need_marker_q;
-    drain_tlast_d  = drain_tlast_q;
-    alloc          = 1'b0;
-    release_own    = 1'b0;
-
-    case (state_q)
-      ST_IDLE: begin
-        if (cand_take) begin
-          status_d       = cand_i.status;
-          discard_d      = (cand_i.status != CST_CRC_PASS);
-          has_bank_d     = 1'b0;
-          comb_updated_d = 1'b0;
-          remain_d       = cand_i.e;
-          k0_d           = k0_start;
-          wb_done_d      = 1'b0;
-          wb_error_d     = 1'b0;
-          if (cand_i.first) begin
-            job_framed_d  = 1'b0;
-            job_aborted_d = 1'b0;
-            need_marker_d = 1'b1;
-          end
-          if (cand_aborted) begin
-            status_d      = CST_ABORTED;
-            job_aborted_d = 1'b1;
-            state_d       = ST_EMIT;
-          end else if (cand_framed) begin
-            status_d = CST_FRAMING;
-            state_d  = ST_EMIT;
-          end else if (cand_i.status != CST_CRC_PASS) begin
-            state_d = ST_RECV;
-          end else begin
-            state_d = ST_ALLOC;
-          end
-        end
-      end
-
-      ST_ALLOC: begin
-        if (cur_aborted) begin
-          status_d = CST_ABORTED;
-          state_d  = ST_EMIT;
-        end else if (bank_free) begin
-          alloc       = 1'b1;
-          has_bank_d  = 1'b1;
-          fill_bank_d = bank_pick;
-          state_d     = cur_q.comb_read ? ST_COMB_REQ : ST_RECV;
-        end
-      end
-
-      // The request is held until taken, and the load always runs to its
-      // last beat so that no read data is left behind in the job queue.
-      ST_COMB_REQ: begin
-        comb_beat_d  = '0;
-        comb_error_d = 1'b0;
-        if (comb_rd_req_ready_i) state_d = ST_COMB_LOAD;
-      end
-
-      ST_COMB_LOAD: begin
-        if (comb_rd_valid_i) begin
-          comb_beat_d  = comb_beat_q + 1'b1;
-          comb_error_d = comb_error_q || comb_rd_error_i;
-          if (comb_rd_last_i) begin
-            if (cur_aborted) begin
-              status_d = CST_ABORTED;
-              state_d  = ST_EMIT;
-            end else if (comb_error_q || comb_rd_error_i) begin
-              status_d  = CST_BUS_ERROR;
-              discard_d = 1'b1;
-              state_d   = ST_RECV;
-            end else begin
-              state_d = ST_RECV;
-            end
-          end
-        end
-      end
-
-      ST_RECV: begin
-        if (cur_aborted) begin
-          status_d = CST_ABORTED;
-          state_d  = ST_FLUSH;
-        end else if (beat_drain) begin
-          if (beat_last_i) drain_tlast_d = 1'b0;
-        end else if (beat_valid_i && drain_tlast_q && marked) begin
-          drain_tlast_d = 1'b0;
-        end else if (beat_framing) begin
-          status_d      = CST_FRAMING;
-          job_framed_d  = 1'b1;
-          need_marker_d = 1'b1;
-          state_d       = ST_FLUSH;
-        end else if (beat_data && discard_q) begin
-          need_marker_d = 1'b0;
-          if (beat_last_i) state_d = ST_FLUSH;
-        end else if (route_take) begin
-          need_marker_d = 1'b0;
-          if (beat_full) begin
-            remain_d = remain_q - E_W'(BANK_LANES);
-            k0_d     = k0_q + CB_W'(BANK_LANES);
-            if (cur_q.mode == RR_REPEAT && k0_d == CB_W'(n_value)) k0_d = '0;
-            if (beat_last_i) begin
-              status_d = CST_LENGTH;
-              state_d  = ST_FLUSH;
-            end
-          end else begin
-            state_d = ST_FLUSH;
-            if (!beat_last_i) begin
-              status_d      = CST_LENGTH;
-              drain_tlast_d = 1'b1;
-            end
-          end
-        end
-      end
-
-      ST_FLUSH: begin
-        if (!route_busy_i) begin
-          if (cur_aborted) begin
-            status_d = CST_ABORTED;
-            state_d  = ST_EMIT;
-          end else if (status_q == CST_CRC_PASS && cur_q.comb_write) begin
-            state_d = ST_WB_REQ;
-          end else begin
-            state_d = ST_EMIT;
-          end
-        end
-      end
-
-      // Once the request is out the write-back always completes.
-      ST_WB_REQ: begin
-        comb_beat_d = '0;
-        wb_done_d   = 1'b0;
-        wb_error_d  = 1'b0;
-        if (comb_wr_req_ready_i) state_d = ST_WB_DATA;
-      end
-
-      ST_WB_DATA: begin
-        if (comb_wr_ready_i) begin
-          comb_beat_d = comb_beat_q + 1'b1;
-          if (comb_last_beat) state_d = ST_WB_DONE;
-        end
-      end
-
-      ST_WB_DONE: begin
-        if (wb_done_d) begin
-          comb_updated_d = !wb_error_d;
-          if (cur_aborted) status_d = CST_ABORTED;
-          else if (wb_error_d) status_d = CST_BUS_ERROR;
-          state_d = ST_EMIT;
-        end
-      end
-
-      ST_EMIT: begin
-        if (out_ready) begin
-          release_own = has_bank_q && (status_q != CST_CRC_PASS);
-          state_d     = ST_IDLE;
-        end
-      end
-
-      default: state_d = ST_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q          <= ST_IDLE;
-      status_q         <= CST_CRC_PASS;
-      discard_q        <= 1'b0;
-      has_bank_q       <= 1'b0;
-      fill_bank_q      <= 1'b0;
-      comb_updated_q   <= 1'b0;
-      remain_q         <= '0;
-      k0_q             <= '0;
-      cur_abort_q      <= 1'b0;
-      comb_error_q     <= 1'b0;
-      comb_beat_q      <= '0;
-      wb_done_q        <= 1'b0;
-      wb_error_q       <= 1'b0;
-      job_tag_q        <= '0;
-      job_framed_q     <= 1'b0;
-      job_aborted_q    <= 1'b0;
-      need_marker_q    <= 1'b1;
-      drain_tlast_q    <= 1'b0;
-      pend_abort_q     <= 1'b0;
-      pend_abort_tag_q <= '0;
-    end else begin
-      state_q        <= state_d;
-      status_q       <= status_d;
-      discard_q      <= discard_d;
-      has_bank_q     <= has_bank_d;
-      fill_bank_q    <= fill_bank_d;
-      comb_updated_q <= comb_updated_d;
-      remain_q       <= remain_d;
-      k0_q           <= k0_d;
-      comb_error_q   <= comb_error_d;
-      comb_beat_q    <= comb_beat_d;
-      wb_done_q      <= wb_done_d;
-      wb_error_q     <= wb_error_d;
-      job_framed_q   <= job_framed_d;
-      job_aborted_q  <= job_aborted_d;
-      need_marker_q  <= need_marker_d;
-      drain_tlast_q  <= drain_tlast_d;
-
-      if (cand_take) begin
-        cur_abort_q <= 1'b0;
-        if (cand_i.first) job_tag_q <= cand_i.tag;
-      end else if (abort_cur) begin
-        cur_abort_q <= 1'b1;
-      end
-
-      // Every abort is also kept for tokens still to come. A token of a later
-      // job retires it, because tags only move forward.
-      if (abort_valid_i) begin
-        pend_abort_q     <= 1'b1;
-        pend_abort_tag_q <= abort_tag_i;
-      end else if (cand_take && pend_abort_q && !tag_is_older(cand_i.tag, pend_abort_tag_q)) begin
-        pend_abort_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cand_take) cur_q <= cand_i;
-  end
-
-  // ==========================================================================
   // Bank bookkeeping
   // ==========================================================================
 
+  logic [1:0][SHIFT_W-1:0] bank_shift_q;
+  logic [1:0]              bank_shorten_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_busy_q    <= '0;
-      next_bank_q    <= 1'b0;
-      bank_loaded_q  <= '0;
-      bank_shift_q   <= '0;
-      bank_shorten_q <= '0;
+      bank_busy_q   <= '0;
+      next_bank_q   <= 1'b0;
+      bank_loaded_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
         if (bank_release_i && bank_release_id_i == 1'(b)) bank_busy_q[b] <= 1'b0;
       end
-      if (release_own) bank_busy_q[fill_bank_q] <= 1'b0;
+      if (release_own) bank_busy_q[done_bank_q] <= 1'b0;
       if (alloc) begin
-        bank_busy_q[bank_pick]    <= 1'b1;
-        next_bank_q               <= !bank_pick;
-        bank_loaded_q[bank_pick]  <= 1'b0;
-        bank_shift_q[bank_pick]   <= cur_q.llr_shift;
-        bank_shorten_q[bank_pick] <= (cur_q.mode == RR_SHORTEN);
+        bank_busy_q[bank_pick]   <= 1'b1;
+        next_bank_q              <= !bank_pick;
+        bank_loaded_q[bank_pick] <= 1'b0;
       end
-      if (state_q == ST_COMB_LOAD && comb_rd_valid_i && comb_rd_last_i) begin
-        bank_loaded_q[fill_bank_q] <= 1'b1;
-      end
+      if (load_beat && comb_rd_last_i) bank_loaded_q[prep_bank_q] <= 1'b1;
     end
   end
 
-  assign fill_bank_o    = fill_bank_q;
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      bank_shift_q[bank_pick]   <= prep_q.llr_shift;
+      bank_shorten_q[bank_pick] <= (prep_q.mode == RR_SHORTEN);
+    end
+  end
+
   assign bank_clear_o   = {alloc && bank_pick, alloc && !bank_pick};
   assign bank_loaded_o  = bank_loaded_q;
   assign bank_shift_o   = bank_shift_q;
   assign bank_shorten_o = bank_shorten_q;
 
   // ==========================================================================
-  // Combining traffic
+  // Combining load
   // ==========================================================================
 
   always_comb begin
     load_valid_o = '0;
     load_acc_o   = '0;
-    load_row_o   = ROW_W'(comb_beat_q >> 1);
+    load_row_o   = ROW_W'(load_beat_q >> 1);
     for (int e = 0; e < COMB_LANES; e++) begin
       logic signed [8*COMB_ENTRY_BYTES-1:0] entry;
       acc_t                                 clamped;
@@ -581,28 +668,75 @@ module cfy_llrin_frame
       if (entry > 16'(ACC_MAX)) clamped = acc_t'(ACC_MAX);
       else if (entry < -16'(ACC_MAX)) clamped = acc_t'(-ACC_MAX);
       else clamped = acc_t'(entry);
-      load_acc_o[comb_beat_q[0]*COMB_LANES+e]   = clamped;
-      load_valid_o[comb_beat_q[0]*COMB_LANES+e] = (state_q == ST_COMB_LOAD) && comb_rd_valid_i;
+      load_acc_o[load_beat_q[0]*COMB_LANES+e]   = clamped;
+      load_valid_o[load_beat_q[0]*COMB_LANES+e] = load_beat;
     end
   end
 
-  assign comb_rd_req_valid_o = (state_q == ST_COMB_REQ);
-  assign comb_rd_req_addr_o  = cur_q.comb_addr;
-  assign comb_rd_req_beats_o = 8'(comb_beats);
-  assign comb_rd_ready_o     = (state_q == ST_COMB_LOAD);
+  assign load_bank_o         = prep_bank_q;
+  assign comb_rd_req_valid_o = prep_valid_q && prep_state_q == P_REQ;
+  assign comb_rd_req_addr_o  = prep_q.comb_addr;
+  assign comb_rd_req_beats_o = 8'(load_beats);
+  assign comb_rd_ready_o     = prep_valid_q && prep_state_q == P_LOAD;
 
-  assign comb_wr_req_valid_o = (state_q == ST_WB_REQ);
-  assign comb_wr_req_addr_o  = cur_q.comb_addr;
-  assign comb_wr_req_beats_o = 8'(comb_beats);
-  assign comb_wr_valid_o     = (state_q == ST_WB_DATA);
-  assign comb_wr_data_o      = wb_data_i;
-  assign comb_wr_last_o      = comb_last_beat;
-  assign wb_active_o         = (state_q == ST_WB_DATA);
-  assign wb_beat_o           = comb_beat_q;
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+
+  // The bank rows are read into a short queue, so that the write data leaves
+  // from a register rather than from the lane arrays.
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } wb_beat_t;
+
+  wb_beat_t       wb_push;
+  wb_beat_t       wb_pop;
+  logic     [1:0] wb_count;
+  logic           wb_push_valid;
+
+  assign wb_push_valid = done_valid_q && done_state_q == D_WB_READ;
+  assign wb_push.data  = wb_data_i;
+  assign wb_push.last  = wb_last_read;
+
+  cfy_fifo #(
+      .DEPTH        (2),
+      .T            (wb_beat_t),
+      .CHECK_PUSH_HS(1'b0)
+  ) u_wb_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wb_push_valid),
+      .push_ready_o(wb_push_ready),
+      .push_data_i (wb_push),
+      .pop_valid_o (comb_wr_valid_o),
+      .pop_ready_i (comb_wr_ready_i),
+      .pop_data_o  (wb_pop),
+      .count_o     (wb_count)
+  );
+
+  logic unused_wb_count;
+  assign unused_wb_count = ^wb_count;
+
+  assign comb_wr_req_valid_o = done_valid_q && done_state_q == D_WB_REQ;
+  assign comb_wr_req_addr_o  = done_q.comb_addr;
+  assign comb_wr_req_beats_o = 8'(wb_beats);
+  assign comb_wr_data_o      = wb_pop.data;
+  assign comb_wr_last_o      = wb_pop.last;
+  assign wb_active_o         = wb_push_valid;
+  assign wb_bank_o           = done_bank_q;
+  assign wb_beat_o           = wb_beat_q;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  logic [2:0] held;
+  logic [2:0] held_bank;
+
+  assign held      = {prep_valid_q && prep_has_bank_q, recv_valid_q && recv_has_bank_q,
+                      done_valid_q && done_has_bank_q};
+  assign held_bank = {prep_bank_q, recv_bank_q, done_bank_q};
 
   `CFY_ASSERT_STABLE_HS(a_cand_hs, cand_valid_i, cand_ready_o, cand_i)
   `CFY_ASSERT_STABLE_HS(a_comb_rd_req_hs, comb_rd_req_valid_o, comb_rd_req_ready_i, {
@@ -613,28 +747,36 @@ module cfy_llrin_frame
                                                                          comb_wr_last_o})
   // An abort may withdraw a beat offered to rate recovery, nothing else may
   `CFY_ASSERT(a_route_hold, route_valid_o && !route_ready_i |=> (route_valid_o && $stable
-                            (route_k0_o)) || cur_aborted)
-  `CFY_ASSERT_NEVER(a_comb_rd_stray, comb_rd_valid_i && state_q != ST_COMB_LOAD)
-  `CFY_ASSERT_NEVER(a_comb_rd_short,
-                    state_q == ST_COMB_LOAD && comb_rd_valid_i && comb_rd_last_i != comb_last_beat)
-  `CFY_ASSERT_NEVER(a_wb_done_stray,
-                    comb_wr_done_valid_i && !(state_q inside {ST_WB_DATA, ST_WB_DONE}))
+                            (route_k0_o)) || recv_aborted)
+  `CFY_ASSERT_NEVER(a_comb_rd_stray, comb_rd_valid_i && !comb_rd_ready_o)
+  `CFY_ASSERT_NEVER(a_comb_rd_short, load_beat &&
+                    comb_rd_last_i != (load_beat_q == COMB_BEAT_W'(load_beats - 1'b1)))
+  `CFY_ASSERT_NEVER(a_comb_rd_after_wb, comb_rd_req_valid_o && wb_ahead)
+  `CFY_ASSERT_NEVER(a_wb_done_stray, comb_wr_done_valid_i &&
+                    !(done_valid_q && done_state_q inside {D_WB_READ, D_WB_RESP}))
   `CFY_ASSERT_NEVER(a_release_free, bank_release_i && !bank_busy_q[bank_release_id_i])
-  `CFY_ASSERT_NEVER(
-      a_release_filling,
-      bank_release_i && has_bank_q && bank_release_id_i == fill_bank_q && state_q != ST_IDLE)
-  `CFY_ASSERT(a_bank_owned, has_bank_q && state_q != ST_IDLE |-> bank_busy_q[fill_bank_q])
-  `CFY_ASSERT_NEVER(a_flush_route_idle, state_q == ST_IDLE && route_busy_i)
-  `CFY_ASSERT(a_ok_has_bank, state_q == ST_EMIT && status_q == CST_CRC_PASS |-> has_bank_q)
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {state_q, beat_ready_o, cand_ready_o, route_valid_o,
-                                   comb_rd_req_valid_o, comb_wr_req_valid_o, comb_wr_valid_o,
-                                   bank_valid_o})
+  `CFY_ASSERT_NEVER(a_release_held, bank_release_i && (|(held & ~(held_bank ^ {3{
+                    bank_release_id_i}}))))
+  `CFY_ASSERT_NEVER(a_bank_shared, held[0] && held[1] && held_bank[0] == held_bank[1] ||
+                    held[0] && held[2] && held_bank[0] == held_bank[2] ||
+                    held[1] && held[2] && held_bank[1] == held_bank[2])
+  `CFY_ASSERT_NEVER(a_bank_unowned, (held[0] && !bank_busy_q[held_bank[0]]) ||
+                    (held[1] && !bank_busy_q[held_bank[1]]) ||
+                    (held[2] && !bank_busy_q[held_bank[2]]))
+  `CFY_ASSERT(a_ok_has_bank, done_valid_q && done_state_q == D_EMIT &&
+              done_status_q == CST_CRC_PASS |-> done_has_bank_q)
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {prep_valid_q, recv_valid_q, done_valid_q, beat_ready_o,
+                                   cand_ready_o, route_valid_o, comb_rd_req_valid_o,
+                                   comb_wr_req_valid_o, comb_wr_valid_o, bank_valid_o})
   `CFY_COVER(c_framing_later_tag, beat_framing && need_marker_q)
   `CFY_COVER(c_framing_inside, beat_framing && !need_marker_q)
   `CFY_COVER(c_earlier_tag_drop, beat_skip && marked)
-  `CFY_COVER(c_length_long, state_q == ST_RECV && drain_tlast_d && !drain_tlast_q)
-  `CFY_COVER(c_abort_in_recv, state_q == ST_RECV && abort_cur)
+  `CFY_COVER(c_length_long, recv_finish && drain_tlast_d && !drain_tlast_q)
+  `CFY_COVER(c_abort_in_recv, recv_valid_q && recv_state_q == R_RECV && recv_aborted)
   `CFY_COVER(c_both_banks_busy, &bank_busy_q)
   `CFY_COVER(c_out_queue_full, out_count == 2'd2)
+  `CFY_COVER(c_load_beside_packet, load_beat && route_take)
+  `CFY_COVER(c_wb_beside_packet, wb_push_valid && route_take)
+  `CFY_COVER(c_packet_back_to_back, recv_hand && recv_take)
 
 endmodule

@@ -16,9 +16,10 @@ module cfy_llrin_route
     input logic clk_i,
     input logic rst_ni,
 
-    // Candidate configuration, held while beats are in flight
+    // Candidate configuration, taken with each beat
     input logic          [N_LOG2_W-1:0] n_log2_i,
     input subblock_map_t                map_i,
+    input logic                         bank_i,
 
     // Beat of received LLRs, LLR j at circular-buffer index k0 + j
     input  logic                   beat_valid_i,
@@ -31,8 +32,10 @@ module cfy_llrin_route
     output logic [BANK_LANES-1:0]            acc_valid_o,
     output logic [BANK_LANES-1:0][ROW_W-1:0] acc_row_o,
     output llr_t [BANK_LANES-1:0]            acc_llr_o,
+    output logic                             acc_bank_o,
 
-    output logic busy_o
+    // Beats in flight by bank
+    output logic [1:0] busy_o
 );
 
   // ==========================================================================
@@ -61,6 +64,9 @@ module cfy_llrin_route
   logic [BANK_LANES-1:0]           s1_keep_q;
   llr_t [BANK_LANES-1:0]           s1_llr_q;
   logic [BANK_LANES-1:0][CB_W-1:0] s1_index_q;
+  logic [  N_LOG2_W-1:0]           s1_n_log2_q;
+  subblock_map_t                   s1_map_q;
+  logic                            s1_bank_q;
   logic                            s1_take;
   logic                            s2_load;
 
@@ -79,7 +85,10 @@ module cfy_llrin_route
     if (s1_take) begin
       s1_keep_q  <= beat_keep_i;
       s1_llr_q   <= sat_llr;
-      s1_index_q <= index;
+      s1_index_q  <= index;
+      s1_n_log2_q <= n_log2_i;
+      s1_map_q    <= map_i;
+      s1_bank_q   <= bank_i;
     end
   end
 
@@ -88,7 +97,7 @@ module cfy_llrin_route
   // ==========================================================================
 
   logic [N_LOG2_W-1:0] block_shift;
-  assign block_shift = n_log2_i - N_LOG2_W'(LOG2_NMIN);
+  assign block_shift = s1_n_log2_q - N_LOG2_W'(LOG2_NMIN);
 
   logic [BANK_LANES-1:0][POS_W-1:0] position;
 
@@ -99,7 +108,7 @@ module cfy_llrin_route
       logic [     POS_W-1:0] base;
       block       = SUBBLOCK_W'(s1_index_q[j] >> block_shift);
       within_mask = (POS_W'(1) << block_shift) - 1'b1;
-      base        = POS_W'(map_i[block]) << block_shift;
+      base        = POS_W'(s1_map_q[block]) << block_shift;
       position[j] = base | (s1_index_q[j][POS_W-1:0] & within_mask);
     end
   end
@@ -113,6 +122,8 @@ module cfy_llrin_route
   logic [BANK_LANES-1:0]            s2_pend_q;
   llr_t [BANK_LANES-1:0]            s2_llr_q;
   logic [BANK_LANES-1:0][POS_W-1:0] s2_pos_q;
+  logic                             s2_bank_q;
+  logic                             s2_large_q;
   logic [BANK_LANES-1:0]            s2_issued;
   logic [BANK_LANES-1:0]            issue_valid;
   logic [BANK_LANES-1:0][ROW_W-1:0] issue_row;
@@ -156,8 +167,10 @@ module cfy_llrin_route
 
   always_ff @(posedge clk_i) begin
     if (s2_load) begin
-      s2_llr_q <= s1_llr_q;
-      s2_pos_q <= position;
+      s2_llr_q   <= s1_llr_q;
+      s2_pos_q   <= position;
+      s2_bank_q  <= s1_bank_q;
+      s2_large_q <= s1_n_log2_q >= N_LOG2_W'(9);
     end
   end
 
@@ -168,6 +181,7 @@ module cfy_llrin_route
   logic [BANK_LANES-1:0]            s3_valid_q;
   logic [BANK_LANES-1:0][ROW_W-1:0] s3_row_q;
   llr_t [BANK_LANES-1:0]            s3_llr_q;
+  logic                             s3_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,14 +192,21 @@ module cfy_llrin_route
   end
 
   always_ff @(posedge clk_i) begin
-    s3_row_q <= issue_row;
-    s3_llr_q <= issue_llr;
+    s3_row_q  <= issue_row;
+    s3_llr_q  <= issue_llr;
+    s3_bank_q <= s2_bank_q;
   end
 
   assign acc_valid_o = s3_valid_q;
   assign acc_row_o   = s3_row_q;
   assign acc_llr_o   = s3_llr_q;
-  assign busy_o      = s1_valid_q || (|s2_pend_q) || (|s3_valid_q);
+  assign acc_bank_o  = s3_bank_q;
+
+  for (genvar b = 0; b < 2; b++) begin : g_busy
+    assign busy_o[b] = (s1_valid_q && s1_bank_q == 1'(b)) ||
+                       ((|s2_pend_q) && s2_bank_q == 1'(b)) ||
+                       ((|s3_valid_q) && s3_bank_q == 1'(b));
+  end
 
   // ==========================================================================
   // Assertions
@@ -194,7 +215,7 @@ module cfy_llrin_route
   `CFY_ASSERT_NEVER(a_issue_mismatch, (|s2_issued) != (|issue_valid))
   `CFY_ASSERT(a_n_range,
               beat_valid_i |-> n_log2_i >= N_LOG2_W'(LOG2_NMIN) && n_log2_i <= N_LOG2_W'(LOG2_NMAX))
-  `CFY_ASSERT(a_full_rate_large, n_log2_i >= N_LOG2_W'(9) |-> (s2_pend_q & ~s2_issued) == '0)
+  `CFY_ASSERT(a_full_rate_large, s2_large_q |-> (s2_pend_q & ~s2_issued) == '0)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {beat_ready_o, acc_valid_o, busy_o})
   `CFY_COVER(c_multi_cycle_beat, s1_valid_q && !s2_load)
 

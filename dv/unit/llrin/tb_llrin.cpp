@@ -25,6 +25,9 @@ struct Cand {
   size_t stream_begin = 0, stream_end = 0;
   // expectations
   int exp_status = CRC_PASS, exp_updated = 0;
+  // The abort may also reach this candidate, which can still be in its
+  // finish stage when the abort lands.
+  bool abort_may_hit = false;
   std::vector<int> exp_f, exp_g0, exp_g1, exp_acc;
 };
 
@@ -113,9 +116,12 @@ int main(int argc, char** argv) {
   ctx->fatalOnError(false);
   const uint64_t seed = tb::plusarg_u64(*ctx, "seed", 1);
   const int njobs = int(tb::plusarg_u64(*ctx, "jobs", 60));
-  const bool rate = ctx->commandArgsPlusMatch("rate")[0] != '\0';
-  std::printf("tb_llrin: jobs=%d%s SEED=%llu\n", njobs, rate ? " (rate)" : "",
-              (unsigned long long)seed);
+  const bool comb_rate = ctx->commandArgsPlusMatch("comb_rate")[0] != '\0';
+  const bool rate = !comb_rate && ctx->commandArgsPlusMatch("rate")[0] != '\0';
+  // Memory latency in cycles for the combining rate runs
+  const int mem_latency = int(tb::plusarg_u64(*ctx, "latency", 12));
+  std::printf("tb_llrin: jobs=%d%s SEED=%llu\n", njobs,
+              rate ? " (rate)" : (comb_rate ? " (combining rate)" : ""), (unsigned long long)seed);
   tb::Rng rng(seed);
   uint64_t cycle = 0;
   const bool reset_test = ctx->commandArgsPlusMatch("reset")[0] != '\0';
@@ -196,17 +202,35 @@ int main(int argc, char** argv) {
     }
   };
 
-  int tag = rate ? 0 : int(rng.below(256));
+  // Combining rate jobs: N, E as a multiple of N, and which candidates read
+  // and write back their buffers (0 both, 1 read, 2 write-back, 3 every
+  // other candidate both, 4 none). Jobs marked full must run at one beat per
+  // cycle by the stall rule of the interface specification.
+  struct CombRate {
+    int n_log2, e_times, pattern;
+    bool full;
+  };
+  static const CombRate comb_rate_jobs[] = {
+      {9, 1, 0, false},  {9, 2, 0, false},  {9, 4, 0, false}, {9, 1, 1, false},
+      {9, 2, 1, false},  {9, 4, 1, true},   {9, 1, 2, false}, {9, 2, 2, false},
+      {9, 4, 2, true},   {9, 1, 3, false},  {9, 4, 3, false}, {7, 1, 0, false},
+      {7, 4, 0, false},  {10, 1, 0, false}, {10, 4, 0, false}, {10, 8, 0, false},
+      {10, 4, 1, true},  {10, 4, 2, true},  {9, 2, 4, true},  {5, 1, 4, false}};
+  const int comb_rate_count = int(sizeof(comb_rate_jobs) / sizeof(comb_rate_jobs[0]));
+  if (comb_rate) njobs = comb_rate_count;
+
+  int tag = (rate || comb_rate) ? 0 : int(rng.below(256));
   int prev_kind = 0;
   uint64_t addr_next = 0x1000;
   for (int jn = 0; jn < njobs; jn++, tag = (tag + 1) & 0xff) {
-    int kind = (jn == njobs - 1 || rate) ? 0 : int(rng.below(10));
+    int kind = (jn == njobs - 1 || rate || comb_rate) ? 0 : int(rng.below(10));
     if (kind == 4 && !(prev_kind <= 3 || prev_kind == 9)) kind = 0;
-    if (jn == 0 && njobs > 1 && !rate) kind = 10;
+    if (jn == 0 && njobs > 1 && !rate && !comb_rate) kind = 10;
     kind_count[kind]++;
     int count = kind == 10 ? 4 : int(1 + rng.below(4));
     int n_log2 = int(5 + rng.below(6));
     if (rate) n_log2 = 5 + jn % 6;
+    if (comb_rate) count = 8, n_log2 = comb_rate_jobs[jn].n_log2;
     std::vector<uint64_t> pool = {addr_next, addr_next + 0x1000};
     addr_next += 0x2000;
     if (kind == 9) {
@@ -248,7 +272,25 @@ int main(int argc, char** argv) {
       c.first = i == 0;
       c.last = i == count - 1;
       random_cand(c, kind == 9 ? n_log2 : int(5 + rng.below(6)));
-      if (rate) random_cand(c, n_log2);
+      if (rate || comb_rate) random_cand(c, n_log2);
+      if (comb_rate) {
+        const CombRate& r = comb_rate_jobs[jn];
+        c.mode = REPEAT;
+        c.e = std::min(8192, r.e_times << n_log2);
+        c.llr.resize(c.e);
+        for (auto& v : c.llr) v = int(rng.below(41)) - 20;
+        bool both = r.pattern == 0 || (r.pattern == 3 && i % 2 == 0);
+        c.comb_read = both || r.pattern == 1;
+        c.comb_write = both || r.pattern == 2;
+        if (c.comb_read || c.comb_write) {
+          c.comb_addr = addr_next;
+          addr_next += 0x1000;
+          auto& buf = model.buffer[c.comb_addr];
+          buf.resize(1 << n_log2);
+          for (auto& v : buf) v = int(rng.below(201)) - 100;
+          init_buffer[c.comb_addr] = buf;
+        }
+      }
       if (rate) c.mode = (i % 2) ? PUNCTURE : REPEAT, c.e = (i % 2) ? (1 << n_log2) - 7 : std::min(8192, 8 << n_log2), c.llr.resize(c.e);
       if (kind == 10) {
         static const struct {
@@ -326,6 +368,10 @@ int main(int argc, char** argv) {
             job_dead = true;
             beat_at = int(stream.size()) + 3 + int(rng.below(beats - 7));
             aborts.push_back({uint64_t(beat_at), tag});
+            for (auto it = cands.rbegin(); it != cands.rend() && it->tag == tag; ++it) {
+              if (it->comb_write || it->exp_status != CRC_PASS) break;
+              it->abort_may_hit = true;
+            }
           }
           packet(c, marker, 0, true);
           break;
@@ -391,6 +437,7 @@ int main(int argc, char** argv) {
   struct Rd {
     uint64_t addr;
     int beats, sent;
+    uint64_t ready_at;
   };
   std::deque<Rd> rd_queue;
   struct Wr {
@@ -405,7 +452,9 @@ int main(int argc, char** argv) {
 
   unsigned p_stream = rng.chance(50) ? 100 : 70, p_bank = 80, p_cand = 60, p_comb = 70;
   if (rate) p_stream = p_bank = p_cand = 100;
-  uint64_t rate_cycles = 0, rate_beats = 0;
+  if (comb_rate) p_stream = p_bank = p_cand = p_comb = 100;
+  const int rd_latency = comb_rate ? mem_latency : 0;
+  uint64_t rate_cycles = 0, rate_beats = 0, stall_cycles = 0;
   std::vector<uint64_t> taken_at(stream.size(), 0);
   uint64_t limit = 400000 + stream.size() * 20;
 
@@ -453,7 +502,10 @@ int main(int argc, char** argv) {
     dut->comb_rd_req_ready_i = rng.chance(p_comb);
     dut->comb_wr_req_ready_i = rng.chance(p_comb);
     dut->comb_wr_ready_i = rng.chance(p_comb);
-    if (!rd_hold) dut->comb_rd_valid_i = !rd_queue.empty() && rng.chance(p_comb);
+    if (!rd_hold) {
+      dut->comb_rd_valid_i =
+          !rd_queue.empty() && cycle >= rd_queue.front().ready_at && rng.chance(p_comb);
+    }
     if (dut->comb_rd_valid_i) {
       Rd& r = rd_queue.front();
       auto& buf = dut_buffer[r.addr];
@@ -470,7 +522,7 @@ int main(int argc, char** argv) {
       wb_outstanding--;
     }
     dut->pcms_start_i = 0;
-    if (!pcms_busy && !pcms_queue.empty() && rng.chance(50)) {
+    if (!pcms_busy && !pcms_queue.empty() && rng.chance(comb_rate ? 100 : 50)) {
       pcms_cur = pcms_queue.front();
       pcms_queue.pop_front();
       pcms_busy = true;
@@ -496,6 +548,7 @@ int main(int argc, char** argv) {
     if (rate && !stream.empty() && beat_next < stream.size() && beats_taken > 0) {
       rate_cycles++;
     }
+    if (comb_rate && stream_hold && beats_taken > 0) stall_cycles++;
     if (cand_take) cand_next++;
     if (beat_take) {
       taken_at[beat_next] = cycle;
@@ -510,7 +563,7 @@ int main(int argc, char** argv) {
       TB_CHECK(dut_buffer.count(a), "combining read of unknown address 0x%llx", (unsigned long long)a);
       TB_CHECK(int(dut->comb_rd_req_beats_o) * 8 == int(dut_buffer[a].size()),
                "combining read of %d beats", int(dut->comb_rd_req_beats_o));
-      rd_queue.push_back({a, int(dut->comb_rd_req_beats_o), 0});
+      rd_queue.push_back({a, int(dut->comb_rd_req_beats_o), 0, cycle + uint64_t(rd_latency)});
     }
     if (rd_take) {
       if (++rd_queue.front().sent == rd_queue.front().beats) rd_queue.pop_front();
@@ -523,7 +576,8 @@ int main(int argc, char** argv) {
       wb_cands.pop_front();
       TB_CHECK(a == cands[owner].comb_addr, "write-back to 0x%llx, expected tag %d cand %d's buffer",
                (unsigned long long)a, cands[owner].tag, cands[owner].index);
-      wr_queue.push_back({a, int(dut->comb_wr_req_beats_o), 0, int(1 + rng.below(30)), false, owner});
+      int delay = comb_rate ? mem_latency : int(1 + rng.below(30));
+      wr_queue.push_back({a, int(dut->comb_wr_req_beats_o), 0, delay, false, owner});
       wb_outstanding++;
     }
     if (wr_take) {
@@ -576,6 +630,12 @@ int main(int argc, char** argv) {
       TB_CHECK(int(dut->bank_tag_o) == c.tag && int(dut->bank_index_o) == c.index,
                "token tag %d index %d, expected tag %d index %d", int(dut->bank_tag_o),
                int(dut->bank_index_o), c.tag, c.index);
+      if (c.abort_may_hit && status == ABORTED) {
+        for (size_t i = expect_next + 1; i < cands.size() && cands[i].tag == c.tag; i++) {
+          if (cands[i].abort_may_hit) cands[i].exp_status = ABORTED;
+        }
+        c.exp_status = ABORTED;
+      }
       TB_CHECK(status == c.exp_status, "tag %d cand %d: status %d, expected %d", c.tag, c.index, status,
                c.exp_status);
       TB_CHECK(int(dut->bank_comb_updated_o) == c.exp_updated, "tag %d cand %d: comb_updated %d",
@@ -651,6 +711,38 @@ int main(int argc, char** argv) {
       std::printf("  N=%4d %-10s E=%5d: %4zu beats, %.2f LLRs per cycle (target %.0f)\n", n,
                   c.mode == REPEAT ? "repetition" : "puncture", c.e, beats, llrs, need);
       TB_CHECK(llrs >= need * 0.99, "ingest rate %.2f below %.0f LLRs per cycle at N=%d", llrs, need, n);
+    }
+  }
+  if (comb_rate) {
+    // Accepted beats per cycle from the first beat of each job's third
+    // candidate to its last beat, so that the job before it does not count.
+    // The stream, the tokens and PCMS never wait.
+    std::printf("stall cycles: %llu, memory latency %d cycles\n", (unsigned long long)stall_cycles,
+                mem_latency);
+    size_t c0 = 0;
+    for (int jn = 0; jn < comb_rate_count; jn++) {
+      size_t c1 = c0;
+      while (c1 < cands.size() && cands[c1].tag == cands[c0].tag) c1++;
+      size_t b0 = cands[c0 + 2].stream_begin, b1 = cands[c1 - 1].stream_end - 1;
+      uint64_t span = taken_at[b1] - taken_at[b0] + 1;
+      const CombRate& r = comb_rate_jobs[jn];
+      static const char* pattern[] = {"read+write", "read", "write", "alternate", "none"};
+      double beats_per_cycle = double(b1 - b0 + 1) / double(span);
+      std::printf("  N=%4d E=%dN %-10s: %5zu beats in %6llu cycles, %.3f beats per cycle%s\n",
+                  1 << r.n_log2, r.e_times, pattern[r.pattern], b1 - b0 + 1,
+                  (unsigned long long)span, beats_per_cycle, r.full ? " (target 1)" : "");
+      if (getenv("TB_GAPS")) {
+        for (size_t c = c0; c < c1; c++) {
+          std::printf("    gap before cand %zu: %lld, in-packet stalls at", c - c0,
+                      (long long)(c == c0 ? 0 : taken_at[cands[c].stream_begin] - taken_at[cands[c - 1].stream_end - 1]));
+          for (size_t b = cands[c].stream_begin + 1; b < cands[c].stream_end; b++)
+            if (taken_at[b] - taken_at[b - 1] != 1) std::printf(" %zu", b - cands[c].stream_begin);
+          std::printf("\n");
+        }
+      }
+      c0 = c1;
+      TB_CHECK(!r.full || beats_per_cycle >= 0.99, "combining rate %.3f below one beat per cycle",
+               beats_per_cycle);
     }
   }
   std::printf("checked: %llu pre-computations, %llu pairs, %llu write-backs\n",
