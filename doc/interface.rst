@@ -402,7 +402,53 @@ whose table read fails, still consumes its packet, which is discarded. The
 packets of a job whose descriptor or list read fails, or which is aborted,
 are discarded at the next job's start.
 
-7.3 Encoder streams
+7.3 LLR flow control
+--------------------
+
+The LLR stream enters through a two-beat buffer, and ``s_llr_tready_o`` is
+low exactly while that buffer is full. The buffer fills when the front end
+takes no beat from it. Inside a packet the front end takes one beat per cycle
+for N of 512 and above, and at least N/32 LLRs per cycle below that, because
+a beat that places two LLRs in one bank lane takes one cycle per LLR of that
+lane. Discarded beats are taken at one per cycle.
+
+Candidates pass the front end in list order through three stages. The
+prepare stage takes the candidate's token from the job queue, takes a free
+bank and loads the combining buffer into it. The receive stage takes the
+packet. The finish stage waits for the last accumulation, performs the
+write-back, waits for its response and hands the bank to the decoder. A
+candidate enters the prepare stage in the cycle after the candidate ahead of
+it enters the receive stage. The front end takes the first beat of a packet
+in the cycle after the previous packet's last beat only when the conditions
+listed below hold. Otherwise it waits until they do, and the buffer fills.
+
+==============================================  ============================================
+Condition for the first beat of candidate k     Holds once
+==============================================  ============================================
+The token of candidate k has arrived            ``cfy_jobq`` has fetched its entry and
+                                                tables and checked them
+A bank is held for candidate k                  A bank is free. A bank is freed when PCMS
+                                                has read it, or when its candidate leaves
+                                                the front end with an error status
+The combining read of candidate k is complete   Every write-back of an earlier candidate
+(read flag only)                                has its response, and then the read has
+                                                returned all of its N/8 beats
+The finish stage is free                        The write-back of candidate k - 2 has its
+                                                response and its bank has been handed on
+==============================================  ============================================
+
+Two banks serve three candidates, so a bank is held from the cycle after its
+candidate enters the prepare stage until PCMS has read it, which is after the
+packet, the write-back and its response, and the wait for the decoder. The
+combining read of a candidate never starts before the write-back response of
+the candidate ahead of it, whatever the buffer addresses, so that through a
+run of candidates that both read and write back their buffers the stream
+stops after each packet for about N/4 cycles plus one write and one read
+latency. A candidate whose token carries an error status, or which is
+aborted before it takes a bank, takes no bank and no combining read, so its
+packet waits only for its token and for the finish stage.
+
+7.4 Encoder streams
 -------------------
 
 Each encode job, including one that fails, consumes exactly one input packet

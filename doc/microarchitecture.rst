@@ -33,9 +33,11 @@ and exactly one result record.
    its error status and is not received.
 2. ``cfy_jobq`` loads the frozen set into a free half of the ``cfy_mask``
    table and sends a ``table_token_t`` to ``cfy_seq``, in the same order.
-3. ``cfy_llrin`` receives the packet into a free bank (or drains it), performs
-   any combining write-back, waits for its response, and sends a
-   ``bank_token_t`` to ``cfy_seq``.
+3. ``cfy_llrin`` takes a free bank for the candidate and loads its combining
+   buffer while the packet ahead is still arriving, receives the packet into
+   the bank (or drains it), and then performs any write-back while the next
+   packet arrives. It sends the ``bank_token_t`` to ``cfy_seq`` once the
+   write-back has its response.
 4. ``cfy_seq`` pops one bank token and one table token, starts ``cfy_pcms``
    on the bank, broadcasts the candidate configuration with ``cand_start``,
    runs the symbol loop, and ends the candidate at ``cfy_path``. The table
@@ -43,10 +45,31 @@ and exactly one result record.
 5. ``cfy_path`` writes the result record and the payload as a beat stream to
    ``cfy_jobq``, which stores them at the candidate's result address.
 
-3. Decode core contracts
+3. Front end
+============
+
+``cfy_llrin`` holds up to three candidates, one in each of its prepare,
+receive and finish stages (``cfy_llrin_frame``), and each stage owns at most
+one bank. The rate-recovery pipeline (``cfy_llrin_route``) carries the bank
+and the candidate configuration with every beat, so the next packet follows
+the last beat of the previous one without a gap. The finish stage waits
+until no beat of its bank remains in that pipeline before it writes the bank
+back or hands it on. Write-back rows are read from the bank into a two-entry
+queue, so ``comb_wr_data_o`` leaves from a register.
+
+Three rules order the combining traffic. A combining read is requested only
+when neither the receive nor the finish stage holds a candidate with the
+write-back flag, so it follows the responses of every earlier write-back. A
+bank is handed to ``cfy_seq`` only after its write-back has the response, so
+PCMS never reads a bank that is still being written back, and the bank is
+free again only after PCMS has read it. The load into the prepared bank runs
+to its last beat even when the candidate is aborted, so that no read data is
+left in the job queue.
+
+4. Decode core contracts
 ========================
 
-3.1 Candidate start
+4.1 Candidate start
 -------------------
 
 ``cfy_seq`` asserts ``cand_start`` for one cycle with ``core_cfg`` valid from
@@ -57,7 +80,7 @@ per-candidate state to its start value: position 0 active with PM 0, offset
 0, the slot table at identity, every read pointer of slot s at s, partial
 sums zero, and every CRC register at the initial value.
 
-3.2 Symbol look-up
+4.2 Symbol look-up
 ------------------
 
 A request (``sym_req_valid``, ``sym_req_symbol``) in cycle t returns the
@@ -65,7 +88,7 @@ frozen bits of that symbol (``sym_frozen``, bit j for u_{sM+j}, zero for
 j ≥ M) and ``sym_all_frozen`` in cycle t+1, from the table half named in
 ``core_cfg``.
 
-3.3 Partial-sum look-up
+4.3 Partial-sum look-up
 -----------------------
 
 A request (``psum_req_valid``, ``psum_req_level``, ``psum_req_base``) in cycle
@@ -79,7 +102,7 @@ W = 128 / L, and carries β_ℓ[base + (j mod W)] of the path that holds that
 slot, where β_ℓ is the partial-sum vector used by the right child at level ℓ
 (N/2^ℓ elements). Elements beyond the node read as 0.
 
-3.4 Read pointers
+4.4 Read pointers
 -----------------
 
 ``cfy_path`` drives ``rd_ptr[slot][level]``, the slot whose lane slice holds
@@ -87,7 +110,7 @@ that slot's messages of that level. When ``cfy_seq`` pulses
 ``level_written`` with a level, every ``rd_ptr[s][level]`` becomes s from
 the next cycle. On a fork the new slot takes the source slot's pointers.
 
-3.5 Costs to screening
+4.5 Costs to screening
 ----------------------
 
 ``cfy_mpu`` pulses ``cost_valid`` with ``cost[slot][h]`` for every slot and
@@ -95,7 +118,7 @@ hypothesis and the ``sym_info_t`` of the symbol. For an all-frozen symbol only
 ``cost[slot][0]`` is meaningful. ``cfy_mask`` maps slots to positions through
 ``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``.
 
-3.6 Pruning
+4.6 Pruning
 -----------
 
 ``cfy_lpn`` accepts one input per cycle, keeps inputs in order, and makes
@@ -105,7 +128,7 @@ the ``sym_info_t``, the new ``pm[position]`` and the new ``offset``. An
 all-frozen symbol gives ``surv[i] = {active_i, i, 0}``. ``pm`` and ``offset``
 hold their values between pulses.
 
-3.7 Decisions
+4.7 Decisions
 -------------
 
 On ``surv_valid`` of a symbol with an information bit in cycle t,
@@ -118,7 +141,7 @@ pulses with the symbol index once the symbol's leaf is reached, and a
 look-up requested from the cycle after that pulse sees them. The next
 symbol's ops therefore never wait for an all-frozen symbol's PM update.
 
-3.8 Candidate end
+4.8 Candidate end
 -----------------
 
 ``cfy_seq`` ends every candidate with one ``end_valid`` pulse and an
