@@ -436,24 +436,39 @@ TB_TEST(long_codeword) {
   cfy::CodeParams cp = make_code(choice, env.rng);
   TB_CHECK(cp.k == 480, "long_codeword: K became %d", cp.k);
 
-  uint64_t worst = 0;
+  // Eb/N0 per payload bit, chosen so that about a quarter of the frames
+  // fail the CRC
+  const double eb_n0 = 1.35;
+  double       es_n0 = eb_n0 + 10.0 * std::log10(static_cast<double>(cp.k - cp.crc_len) / 1024.0);
+  std::printf("long_codeword: Eb/N0 %.2f dB per payload bit, Es/N0 %.2f dB\n", eb_n0, es_n0);
+
+  uint64_t worst = 0, sum = 0, crc_fail = 0;
   RunStats total;
   for (int frame = 0; frame < frames; ++frame) {
-    std::vector<DecJob> jobs = {make_job({make_candidate(cp, -1.5, env.rng)}, 2, 2, 4)};
+    std::vector<DecJob> jobs = {make_job({make_candidate(cp, es_n0, env.rng)}, 2, 2, 4)};
     RunStats            stats = run_decode(env, jobs, 1);
     const auto& packet  = env.llr.packets[jobs[0].packet_ids.front()];
     uint64_t    result  = write_response_cycle(env, jobs[0].cands[0].result_addr, packet.last_accept);
     TB_CHECK(result > packet.last_accept, "long_codeword: no result write after the last LLR");
     worst = std::max(worst, result - packet.last_accept);
+    sum += result - packet.last_accept;
+    uint32_t word = env.mem.read32(jobs[0].cands[0].result_addr);
+    if (get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandCrcFail) ++crc_fail;
     total.candidates += stats.candidates;
     total.cycles += stats.cycles;
   }
-  std::printf("long_codeword: %d frames, worst %" PRIu64 " cycles from the last LLR to the result\n",
-              frames, worst);
+  std::printf("long_codeword: %d frames at Eb/N0 %.2f dB, %" PRIu64 " failed the CRC, worst %" PRIu64
+              " and mean %.1f cycles from the last LLR to the result, target 2,000\n",
+              frames, eb_n0, crc_fail, worst, static_cast<double>(sum) / frames);
   print_rate("long_codeword", total);
   check_counters(env);
   TB_CHECK(worst <= 2000, "long_codeword: %" PRIu64 " cycles from the last LLR to the result, target 2,000",
            worst);
+  if (frames >= 100) {
+    TB_CHECK(crc_fail * 20 >= static_cast<uint64_t>(frames) && crc_fail * 20 <= 19ULL * frames,
+             "long_codeword: %" PRIu64 " of %d frames failed the CRC, outside 5%% to 95%%", crc_fail,
+             frames);
+  }
 }
 
 // ============================================================================

@@ -1,0 +1,732 @@
+// ============================================================================
+// tests_accept.cpp : acceptance workloads and parameter sweeps
+// ============================================================================
+
+#include <cfy_regs.h>
+
+#include <algorithm>
+#include <cmath>
+#include <numeric>
+#include <set>
+
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+// ============================================================================
+// Common helpers
+// ============================================================================
+
+const int kSweepCrcs[] = {0, 6, 11, 16, 24, 32};
+
+int log2_floor(int value) {
+  int result = 0;
+  while ((2 << result) <= value) ++result;
+  return result;
+}
+
+// Shift that brings r-fold repetition back to the scale of one reception
+int repeat_shift(int n, int e) { return std::min(3, log2_floor(std::max(1, e / n))); }
+
+// Write bursts of ID 4 that touch [low, high), latest AW accept at or after since
+uint64_t last_result_accept(const Env& env, uint64_t low, uint64_t high, uint64_t since) {
+  uint64_t latest = 0;
+  for (const auto& event : env.mem.write_log) {
+    if (event.id != 4 || event.cycle_accept < since) continue;
+    if (event.address >= high || event.address + 16ULL * event.beats <= low) continue;
+    latest = std::max(latest, event.cycle_accept);
+  }
+  return latest;
+}
+
+// First AW accept of the burst holding a record, at or after since
+uint64_t record_accept(const Env& env, uint64_t address, uint64_t since) {
+  uint64_t first = 0;
+  for (const auto& event : env.mem.write_log) {
+    if (event.id != 4 || event.cycle_accept < since) continue;
+    if (event.address > address || address >= event.address + 16ULL * event.beats) continue;
+    if (first == 0 || event.cycle_accept < first) first = event.cycle_accept;
+  }
+  return first;
+}
+
+// Records must be written in list order
+void check_list_order(const Env& env, const DecJob& job) {
+  uint64_t previous = 0;
+  for (size_t c = 0; c < job.cands.size(); ++c) {
+    uint64_t accept = record_accept(env, job.cands[c].result_addr, job.submit_cycle);
+    TB_CHECK(accept > 0, "job %u cand %zu: no record write seen", job.number, c);
+    TB_CHECK(accept > previous,
+             "job %u: record of candidate %zu written at cycle %" PRIu64
+             ", not after candidate %zu's at %" PRIu64,
+             job.number, c, accept, c - 1, previous);
+    previous = accept;
+  }
+}
+
+DecJob single_job(const std::vector<CandSpec>& cands, int l_log2, int m_log2, int q) {
+  DecJob job;
+  job.cands  = cands;
+  job.params = job_params(l_log2, m_log2, q, cands.front().cp);
+  return job;
+}
+
+cfy::DecResult model_decode(const CandSpec& cand, const JobParams& params) {
+  cfy::CodeParams cp = Scoreboard::code_params(cand, params);
+  auto            rx = cfy::rate_recover(cp, cand.llr, nullptr);
+  return cfy::decode_fixed(cp, Scoreboard::list_params(params), rx.llr);
+}
+
+struct Figures {
+  uint64_t count = 0;
+  uint64_t worst = 0;
+  uint64_t total = 0;
+  void     add(uint64_t value) {
+    ++count;
+    total += value;
+    worst = std::max(worst, value);
+  }
+  double mean() const { return count ? static_cast<double>(total) / static_cast<double>(count) : 0.0; }
+};
+
+// ============================================================================
+// Per-unit cycle budget of one candidate
+// ============================================================================
+
+// Last LLR to result, built from the per-unit budget of the specification:
+// pre-computation, every B-TRANS op by chunks, the per-symbol steps of each
+// symbol with an information bit, and selection with the result write.
+struct Budget {
+  int pcms    = 0;
+  int ops     = 0;
+  int symbols = 0;
+  int select  = 0;
+  int total() const { return pcms + ops + symbols + select; }
+};
+
+Budget unit_budget(const cfy::CodeParams& cp, int l_log2, int m_log2) {
+  const int scombs[]  = {0, 1, 2};
+  const int second[]  = {0, 1, 3, 6};
+  int       n         = 1 << cp.n_log2;
+  int       m         = 1 << m_log2;
+  int       width     = 128 >> l_log2;
+  int       leaf      = cp.n_log2 - m_log2;
+  Budget    budget;
+  budget.pcms   = n / 32 + 8;
+  budget.select = 100;
+  for (int s = 0; s < n / m; ++s) {
+    // The first new node on the walk from the previous leaf is a right child
+    int first = 1;
+    if (s > 0) first = leaf - log2_floor(s ^ (s - 1));
+    for (int level = std::max(2, first); level <= leaf; ++level) {
+      int size  = n >> level;
+      int chunk = level == 2 ? std::min(width, 32) : width;
+      budget.ops += (size + chunk - 1) / chunk;
+    }
+    bool all_frozen = true;
+    for (int j = 0; j < m; ++j) all_frozen = all_frozen && cp.frozen[s * m + j];
+    if (!all_frozen) budget.symbols += scombs[m_log2] + 2 + second[l_log2] + 1;
+  }
+  return budget;
+}
+
+// ============================================================================
+// Sweep points
+// ============================================================================
+
+struct SweepPoint {
+  CodeChoice choice;
+  int        l_log2 = 0;
+  int        m_log2 = 0;
+  int        q      = 1;
+  double     snr    = 100.0;
+};
+
+const int kSweepCorners = 14;
+
+// Random point, with fixed corners at the first indices and N fixed when
+// n_log2 is given. decodable keeps the rate at or below one half, for frames
+// decoded back without noise.
+SweepPoint sweep_point(Rng& rng, int index, bool decodable = false, int n_log2 = 0) {
+  SweepPoint point;
+  CodeChoice& choice = point.choice;
+  choice.n_log2      = n_log2 ? n_log2 : rng.range(5, 10);
+  point.m_log2       = rng.range(0, 2);
+  point.l_log2       = rng.range(0, 3);
+  int hyps           = 1 << (1 << point.m_log2);
+  point.q            = rng.chance(20) ? hyps : (rng.chance(20) ? 1 : rng.range(1, hyps));
+  choice.crc_len     = rng.chance(25) ? rng.range(1, 32) : kSweepCrcs[rng.below(6)];
+  choice.random_map  = rng.chance(50);
+  choice.id          = static_cast<uint16_t>(rng.bits(16));
+  choice.design_db   = rng.chance(50) ? 1.0 : 3.0;
+  switch (rng.below(3)) {
+    case 0: choice.mode = cfy::RrMode::Repeat; break;
+    case 1: choice.mode = cfy::RrMode::Puncture; break;
+    default: choice.mode = cfy::RrMode::Shorten; break;
+  }
+  int repeats = rng.range(1, 8);
+  point.snr   = rng.chance(35) ? 100.0 : 0.5 * rng.range(0, 9);
+
+  switch (index) {
+    case 0:  // N = 32 at K near N/2, M = 1 with L = 1
+      choice.n_log2  = 5;
+      choice.crc_len = 6;
+      choice.mode    = cfy::RrMode::Repeat;
+      repeats        = 1;
+      point.l_log2   = 0;
+      point.m_log2   = 0;
+      point.q        = 1;
+      break;
+    case 1: point.m_log2 = 0, point.l_log2 = 0, point.q = 1; break;
+    case 2: point.m_log2 = 0, point.q = 2; break;
+    case 3: point.m_log2 = 1, point.q = 1; break;
+    case 4: point.m_log2 = 1, point.q = 4; break;
+    case 5: point.m_log2 = 2, point.q = 1; break;
+    case 6: point.m_log2 = 2, point.q = 16, point.l_log2 = 3; break;
+    case 7: choice.n_log2 = 10, choice.mode = cfy::RrMode::Repeat, repeats = 8; break;
+    case 8: choice.n_log2 = 5, choice.mode = cfy::RrMode::Repeat, repeats = 8; break;
+    case 9: choice.crc_len = 0; break;
+    case 10: choice.crc_len = 32, choice.n_log2 = std::max(choice.n_log2, 7); break;
+    case 11: choice.mode = cfy::RrMode::Puncture; break;
+    case 12: choice.mode = cfy::RrMode::Shorten; break;
+    case 13: choice.n_log2 = 5, point.m_log2 = 2, point.q = 16, point.l_log2 = 3; break;
+    default: break;
+  }
+
+  int n = 1 << choice.n_log2;
+  if (choice.crc_len >= n / 2) choice.crc_len = kSweepCrcs[rng.range(0, choice.n_log2 <= 5 ? 2 : 3)];
+  choice.crc_poly = crc_poly_for(choice.crc_len, rng);
+  choice.crc_init = choice.crc_len ? static_cast<uint32_t>(rng.bits(choice.crc_len)) : 0;
+
+  switch (choice.mode) {
+    case cfy::RrMode::Repeat:
+      choice.e         = std::min(8192, n * repeats + (repeats < 8 ? static_cast<int>(rng.below(n)) : 0));
+      choice.llr_shift = rng.chance(70) ? repeat_shift(n, choice.e) : rng.range(0, 3);
+      break;
+    case cfy::RrMode::Puncture:
+      choice.e         = rng.range(decodable ? n * 5 / 8 : std::max(1, n / 4), n);
+      choice.llr_shift = rng.range(0, 1);
+      break;
+    default:
+      choice.e         = rng.range(n * 5 / 8, n);
+      choice.llr_shift = rng.range(0, 1);
+      break;
+  }
+  choice.k = rng.range(choice.crc_len + 1, n);
+  if (index == 0) choice.k = 16;
+  if (decodable) choice.k = std::max(choice.crc_len + 1, std::min(choice.k, choice.e / 2));
+  return point;
+}
+
+std::string point_name(const cfy::CodeParams& cp, const JobParams& params) {
+  char text[160];
+  std::snprintf(text, sizeof text, "N %d K %d E %d mode %d shift %d c %d L %d M %d q %d",
+                1 << cp.n_log2, cp.k, cp.e, static_cast<int>(cp.mode), cp.llr_shift, params.crc_len,
+                1 << params.l_log2, 1 << params.m_log2, params.q);
+  return text;
+}
+
+void cover_point(Env& env, const JobParams& params, const cfy::CodeParams& cp) {
+  int hyps = 1 << (1 << params.m_log2);
+  int m    = 1 << params.m_log2;
+  if (params.q == 1) ++env.sb.cover["sweep q 1 at M " + std::to_string(m)];
+  if (params.q == hyps) ++env.sb.cover["sweep q 2^M at M " + std::to_string(m)];
+  if (params.l_log2 == 0 && params.m_log2 == 0) ++env.sb.cover["sweep L 1 M 1"];
+  if (cp.mode == cfy::RrMode::Repeat && cp.e >= 8 * (1 << cp.n_log2)) ++env.sb.cover["sweep repetition 8x"];
+  if (cp.n_log2 == 5 && cp.k >= 14 && cp.k <= 18) ++env.sb.cover["sweep N 32 at K near N/2"];
+  if (cp.id != 0 && params.crc_len > 0) ++env.sb.cover["sweep identifier"];
+  if (params.et != 0) ++env.sb.cover["sweep early termination on"];
+}
+
+const std::vector<std::string> kSweepCover = {
+    "sweep q 1 at M 1",   "sweep q 1 at M 2",     "sweep q 1 at M 4",       "sweep q 2^M at M 1",
+    "sweep q 2^M at M 2", "sweep q 2^M at M 4",   "sweep L 1 M 1",          "sweep repetition 8x",
+    "sweep N 32 at K near N/2", "sweep identifier", "crc 0", "crc 32", "mode 0", "mode 1", "mode 2"};
+
+// ============================================================================
+// Blind search lists
+// ============================================================================
+
+const double kBlindSnr = 2.0;
+
+CodeChoice blind_choice(Rng& rng, uint32_t crc_init, uint16_t id) {
+  CodeChoice choice;
+  choice.n_log2   = rng.range(7, 9);
+  int n           = 1 << choice.n_log2;
+  choice.crc_len  = 24;
+  choice.crc_poly = crc_poly_for(24, rng);
+  choice.crc_init = crc_init & 0xFFFFFFu;
+  choice.id       = id;
+  choice.k        = rng.range(25, std::min(140, n * 3 / 4));
+  int kind        = static_cast<int>(rng.below(3));
+  // Puncturing and shortening keep the rate at or below two thirds
+  if (kind != 0 && choice.k * 3 / 2 > n - 1) kind = 0;
+  switch (kind) {
+    case 0:
+      choice.mode      = cfy::RrMode::Repeat;
+      choice.e         = std::min(8 * n, n * rng.range(1, 8) + static_cast<int>(rng.below(n)));
+      choice.llr_shift = repeat_shift(n, choice.e);
+      choice.random_map = rng.chance(50);
+      break;
+    case 1:
+      // A random map spreads punctured and shortened positions over u, which
+      // can leave a weak code, so these keep the bit-reversal map
+      choice.mode = cfy::RrMode::Puncture;
+      choice.e    = rng.range(std::max(choice.k * 3 / 2, n * 5 / 8), n - 1);
+      break;
+    default:
+      choice.mode = cfy::RrMode::Shorten;
+      choice.e    = rng.range(std::max(choice.k * 3 / 2, n * 3 / 4), n - 1);
+      break;
+  }
+  return choice;
+}
+
+// Valid frame that the model decodes to its payload with early termination off
+CandSpec valid_frame(Rng& rng, const cfy::CodeParams& cp, const JobParams& params) {
+  JobParams full = params;
+  full.et        = 0;
+  for (int tries = 0; tries < 50; ++tries) {
+    CandSpec cand = make_candidate(cp, kBlindSnr, rng);
+    auto     dec  = model_decode(cand, full);
+    if (dec.crc_pass && dec.payload == cand.payload) return cand;
+  }
+  fail("no decodable frame for %s", point_name(cp, params).c_str());
+}
+
+// Threshold as firmware would set it: the largest final offset of valid
+// frames of the same kind, drawn apart from the lists, with a margin of one
+// half.
+uint32_t firmware_threshold(Rng& rng, const JobParams& params, int frames, uint32_t* largest) {
+  uint32_t worst = 0;
+  for (int f = 0; f < frames; ++f) {
+    cfy::CodeParams cp   = make_code(blind_choice(rng, params.crc_init, static_cast<uint16_t>(rng.bits(16))), rng);
+    CandSpec        cand = valid_frame(rng, cp, params);
+    worst                = std::max(worst, model_decode(cand, params).offset);
+  }
+  *largest = worst;
+  return std::min<uint32_t>(0xFFFFF, worst + worst / 2 + 16);
+}
+
+void run_blind(Env& env, const Options& options, bool early_term) {
+  bring_up(env);
+  env.set_backpressure(5);
+  env.mem.config.read_latency_max  = 8;
+  env.mem.config.write_latency_max = 8;
+  env.llr.gap_percent              = 0;
+  int lists = options.frames > 0 ? options.frames : (options.large ? 20 : 1);
+
+  JobParams base;
+  base.l_log2   = 3;
+  base.m_log2   = 2;
+  base.q        = 4;
+  base.crc_len  = 24;
+  base.crc_poly = crc_poly_for(24, env.rng);
+  base.crc_init = static_cast<uint32_t>(env.rng.bits(24));
+  uint32_t largest = 0;
+  if (early_term) {
+    base.et = firmware_threshold(env.rng, base, 64, &largest);
+    std::printf("blind search: early-termination threshold %u, from the largest final offset %u of "
+                "64 valid frames\n",
+                base.et, largest);
+  } else {
+    std::printf("blind search: early termination off\n");
+  }
+
+  Figures  cycles;
+  uint64_t overlapped = 0, later = 0, stopped = 0;
+  for (int list = 0; list < lists; ++list) {
+    std::set<int> valid;
+    while (valid.size() < 3) valid.insert(env.rng.range(0, 31));
+    std::set<uint16_t>    ids;
+    std::vector<CandSpec> cands;
+    for (int c = 0; c < 32; ++c) {
+      uint16_t id;
+      do id = static_cast<uint16_t>(env.rng.bits(16));
+      while (!ids.insert(id).second);
+      cfy::CodeParams cp = make_code(blind_choice(env.rng, base.crc_init, id), env.rng);
+      CandSpec        cand;
+      if (valid.count(c)) {
+        cand = valid_frame(env.rng, cp, base);
+      } else {
+        cand     = make_candidate(cp, 0.0, env.rng);
+        cand.llr = noise_only(cp.e, env.rng);
+      }
+      cands.push_back(cand);
+    }
+    DecJob job;
+    job.cands  = cands;
+    job.params = base;
+    for (int c : valid) {
+      auto dec = model_decode(job.cands[c], base);
+      TB_CHECK(dec.crc_pass, "blind search list %d: the threshold %u stops valid candidate %d in the "
+               "model (offset %u)", list, base.et, c, dec.offset);
+    }
+
+    uint64_t early_before = env.sb.early_term_seen;
+    uint64_t pass_before  = env.sb.crc_pass_seen;
+    env.fw.submit(job);
+    uint64_t doorbell = g_cycle;
+    env.fw.send_packets(job);
+    finish_decode(env, job);
+    check_list_order(env, job);
+    uint64_t took = job.done_cycle - doorbell;
+    cycles.add(took);
+
+    // Packets taken in full before the previous candidate's record
+    for (size_t c = 1; c < job.cands.size(); ++c) {
+      uint64_t previous = record_accept(env, job.cands[c - 1].result_addr, doorbell);
+      ++later;
+      if (env.llr.packets[job.packet_ids[c]].last_accept < previous) ++overlapped;
+    }
+    uint64_t passed = env.sb.crc_pass_seen - pass_before;
+    uint64_t early  = env.sb.early_term_seen - early_before;
+    stopped += early;
+    std::printf("blind search: list %d in %" PRIu64 " cycles, %" PRIu64 " passed, %" PRIu64
+                " stopped early, valid at", list, took, passed, early);
+    for (int c : valid) std::printf(" %d", c);
+    std::printf("\n");
+    for (int c : valid) {
+      const CandSpec& cand = job.cands[c];
+      uint32_t        word = env.mem.read32(cand.result_addr);
+      TB_CHECK(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandCrcPass,
+               "blind search list %d: valid candidate %d has status %u", list, c,
+               get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+      auto got = env.sb.read_payload(cand.result_addr, static_cast<int>(cand.payload.size()));
+      TB_CHECK(got == cand.payload, "blind search list %d: valid candidate %d payload differs from "
+               "the one sent", list, c);
+    }
+    TB_CHECK(passed == 3, "blind search list %d: %" PRIu64 " candidates passed the CRC, expected 3",
+             list, passed);
+  }
+  check_counters(env);
+  std::printf("blind search: %d lists, early termination %s, worst %" PRIu64 " and mean %.0f cycles "
+              "from doorbell to status word, target 36,000\n",
+              lists, early_term ? "on" : "off", cycles.worst, cycles.mean());
+  std::printf("blind search: %" PRIu64 " of %" PRIu64 " packets taken in full before the previous "
+              "candidate's record, %" PRIu64 " candidates stopped early\n",
+              overlapped, later, stopped);
+  env.sb.require_cover({"status 0", "mode 0", "mode 1", "mode 2", "N 128", "N 256", "N 512"});
+  env.sb.require_cover({early_term ? "status 2" : "status 1"});
+  TB_CHECK(cycles.worst <= 36000, "blind search: a list took %" PRIu64 " cycles, target 36,000",
+           cycles.worst);
+}
+
+}  // namespace
+
+// ============================================================================
+// Blind search with rate recovery
+// ============================================================================
+
+TB_TEST(blind_rate) { run_blind(env, options, true); }
+
+TB_TEST(blind_rate_full) { run_blind(env, options, false); }
+
+// ============================================================================
+// Parameter sweep
+// ============================================================================
+
+TB_TEST(param_sweep) {
+  bring_up(env);
+  env.set_backpressure(20);
+  int jobs_to_run = options.frames > 0 ? options.frames : (options.large ? 1000 : 40);
+
+  struct Row {
+    Figures measured;
+    Figures budget;
+    int     missed     = 0;
+    int64_t worst_over = 0;
+  };
+  std::map<std::tuple<int, int, int>, Row> rows;
+
+  for (int j = 0; j < jobs_to_run; ++j) {
+    SweepPoint      point = sweep_point(env.rng, j);
+    cfy::CodeParams cp    = make_code(point.choice, env.rng);
+    CandSpec        first = make_candidate(cp, point.snr, env.rng);
+    if (point.snr < 0.25) first.llr = noise_only(cp.e, env.rng);
+    std::vector<CandSpec> cands = {first};
+
+    // More candidates of other sizes under the same CRC
+    int extra = env.rng.chance(30) ? env.rng.range(1, 2) : 0;
+    for (int c = 0; c < extra; ++c) {
+      SweepPoint other;
+      do other = sweep_point(env.rng, kSweepCorners);
+      while ((1 << other.choice.n_log2) <= 2 * point.choice.crc_len);
+      other.choice.crc_len  = point.choice.crc_len;
+      other.choice.crc_poly = point.choice.crc_poly;
+      other.choice.crc_init = point.choice.crc_init;
+      other.choice.k = std::max(other.choice.k, other.choice.crc_len + 1);
+      other.choice.k = std::min(other.choice.k, 1 << other.choice.n_log2);
+      cands.push_back(make_candidate(make_code(other.choice, env.rng), other.snr, env.rng));
+    }
+    DecJob job = single_job(cands, point.l_log2, point.m_log2, point.q);
+
+    // Early termination on some jobs, below the first candidate's final offset
+    if (env.rng.chance(15)) {
+      uint32_t offset = model_decode(first, job.params).offset;
+      job.params.et   = std::max<uint32_t>(1, offset * static_cast<uint32_t>(env.rng.range(3, 9)) / 10);
+    }
+    cover_point(env, job.params, cp);
+
+    std::vector<DecJob> jobs = {job};
+    run_decode(env, jobs, 1);
+    check_list_order(env, jobs[0]);
+
+    // Last LLR to the result of the first candidate
+    const DecJob& done   = jobs[0];
+    uint32_t      word   = env.mem.read32(done.cands[0].result_addr);
+    int           status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+    if (status != kCandCrcPass && status != kCandCrcFail) continue;
+    uint64_t last   = env.llr.packets[done.packet_ids.front()].last_accept;
+    int      bits   = std::max(1, cp.k - done.params.crc_len);
+    uint64_t high   = done.cands[0].result_addr + 16 + 16ULL * ((bits + 127) / 128);
+    uint64_t result = last_result_accept(env, done.cands[0].result_addr, high, last);
+    TB_CHECK(result > last, "param sweep job %d: no result write after the last LLR", j);
+    Budget budget = unit_budget(Scoreboard::code_params(done.cands[0], done.params), point.l_log2,
+                                point.m_log2);
+    uint64_t measured = result - last;
+    Row&     row      = rows[{cp.n_log2, point.l_log2, point.m_log2}];
+    row.measured.add(measured);
+    row.budget.add(static_cast<uint64_t>(budget.total()));
+    int64_t over = static_cast<int64_t>(measured) - budget.total();
+    if (over > 0) {
+      ++row.missed;
+      row.worst_over = std::max(row.worst_over, over);
+    }
+    note("param sweep job %d: %s, %" PRIu64 " cycles, budget %d (pcms %d, ops %d, symbols %d)", j,
+         point_name(cp, done.params).c_str(), measured, budget.total(), budget.pcms, budget.ops,
+         budget.symbols);
+  }
+
+  // Cycle figures against the per-unit budget, rows that miss only
+  std::printf("param sweep: last LLR to result write against the per-unit budget, missed "
+              "configurations\n");
+  std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst over\n");
+  int missed_rows = 0, measured_total = 0;
+  for (const auto& [key, row] : rows) {
+    measured_total += static_cast<int>(row.measured.count);
+    if (row.missed == 0) continue;
+    ++missed_rows;
+    std::printf("  %4d  %d  %d  %8" PRIu64 "  %6d  %11.0f  %11.0f  %10" PRId64 "\n",
+                1 << std::get<0>(key), 1 << std::get<1>(key), 1 << std::get<2>(key),
+                row.measured.count, row.missed, row.measured.mean(), row.budget.mean(),
+                row.worst_over);
+  }
+  std::printf("param sweep: %d jobs, %d first candidates measured, %d of %zu configurations miss "
+              "the budget\n",
+              jobs_to_run, measured_total, missed_rows, rows.size());
+  check_counters(env);
+  env.sb.require_cover(kSweepCover);
+  env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
+}
+
+// ============================================================================
+// Soft combining over the sweep
+// ============================================================================
+
+TB_TEST(comb_sweep) {
+  bring_up(env);
+  env.set_backpressure(20);
+  int pairs = options.frames > 0 ? options.frames : (options.large ? 200 : 12);
+
+  int same_job = 0, above = 0;
+  for (int p = 0; p < pairs; ++p) {
+    SweepPoint point = sweep_point(env.rng, kSweepCorners + p, false, 5 + p % 6);
+    int        n     = 1 << point.choice.n_log2;
+    // E above N on every other pair
+    if (p % 2 == 0) {
+      point.choice.mode      = cfy::RrMode::Repeat;
+      point.choice.e         = std::min(8192, n * env.rng.range(1, 8) + 1 + static_cast<int>(env.rng.below(n)));
+      point.choice.llr_shift = env.rng.range(0, 3);
+      point.choice.k         = std::min(point.choice.k, n);
+    }
+    cfy::CodeParams cp   = make_code(point.choice, env.rng);
+    uint64_t        comb = env.fw.alloc(2ULL * n, 16);
+    if (cp.e > n) ++above;
+
+    // Stale contents, partly beyond the accumulator range
+    for (int i = 0; i < n; ++i) {
+      int16_t value    = static_cast<int16_t>(env.rng.range(-700, 700));
+      uint8_t bytes[2] = {static_cast<uint8_t>(value), static_cast<uint8_t>(value >> 8)};
+      env.mem.write_bytes(comb + 2ULL * i, bytes, 2);
+    }
+    env.sb.comb_state.erase(comb);
+
+    double   snr        = env.rng.chance(30) ? 100.0 : 0.5 * env.rng.range(-4, 6);
+    CandSpec first      = make_candidate(cp, snr, env.rng);
+    first.comb_addr     = comb;
+    first.comb_read     = env.rng.chance(40);
+    first.comb_write    = true;
+    CandSpec second     = first;
+    second.llr          = channel(cfy::encode(cp, first.payload), snr, 2.0, env.rng);
+    second.comb_read    = true;
+    second.comb_write   = env.rng.chance(70);
+    second.result_addr  = 0;
+
+    std::vector<DecJob> jobs;
+    if (env.rng.chance(50)) {
+      ++same_job;
+      jobs.push_back(single_job({first, second}, point.l_log2, point.m_log2, point.q));
+    } else {
+      jobs.push_back(single_job({first}, point.l_log2, point.m_log2, point.q));
+      jobs.push_back(single_job({second}, point.l_log2, point.m_log2, point.q));
+    }
+    for (auto& job : jobs) cover_point(env, job.params, cp);
+    run_decode(env, jobs, 2);
+  }
+  std::printf("soft combining: %d pairs, %d in one job, %d with E above N\n", pairs, same_job, above);
+  check_counters(env);
+  env.sb.require_cover({"combining read", "combining write-back", "mode 0", "N 32", "N 1024"});
+}
+
+// ============================================================================
+// Encoder over the sweep, decoded back
+// ============================================================================
+
+namespace {
+
+std::vector<uint8_t> encode_and_check(Env& env, EncJob& job) {
+  env.fw.submit(job);
+  env.fw.wait_encode(job, kJobLimit);
+  env.wait_until([&] { return !env.enc_out.packets.empty(); }, 200000, "encoder output packet");
+  job.done_cycle = write_response_cycle(env, enc_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
+  const std::vector<EncBeat>& packet = env.enc_out.packets.front();
+  env.sb.check_encode(job, enc_slot_addr(env, job), &packet);
+  std::vector<uint8_t> bits;
+  for (int e = 0; e < job.cp.e; ++e) bits.push_back((packet[e / 64].data >> (e % 64)) & 1);
+  env.enc_out.packets.pop_front();
+  return bits;
+}
+
+}  // namespace
+
+TB_TEST(enc_loopback) {
+  bring_up(env);
+  env.set_backpressure(30);
+  int jobs_to_run = options.frames > 0 ? options.frames : (options.large ? 1000 : 20);
+
+  int      redrawn = 0;
+  Figures  cycles;
+  for (int j = 0; j < jobs_to_run; ++j) {
+    // A point the model decodes back without noise, with its LLR magnitudes
+    SweepPoint       point;
+    cfy::CodeParams  cp;
+    std::vector<int> magnitude;
+    std::vector<uint8_t> payload;
+    JobParams        params;
+    for (int tries = 0;; ++tries) {
+      TB_CHECK(tries < 50, "enc_loopback job %d: no point decodes back", j);
+      point = j < kSweepCorners ? sweep_point(env.rng, j, true)
+                                : sweep_point(env.rng, kSweepCorners, true, 5 + j % 6);
+      cp    = make_code(point.choice, env.rng);
+      payload = random_bits(env.rng, cp.k - cp.crc_len);
+      magnitude.assign(cp.e, 0);
+      for (auto& value : magnitude) value = env.rng.range(20, 100);
+      params = job_params(point.l_log2, point.m_log2, point.q, cp);
+      CandSpec probe;
+      probe.cp = cp;
+      std::vector<uint8_t> code = cfy::encode(cp, payload);
+      for (int e = 0; e < cp.e; ++e) probe.llr.push_back(code[e] ? -magnitude[e] : magnitude[e]);
+      auto dec = model_decode(probe, params);
+      if (dec.crc_pass && dec.payload == payload) break;
+      ++redrawn;
+    }
+
+    EncJob enc;
+    enc.cp        = cp;
+    enc.payload   = payload;
+    enc.sent_bits = payload;
+    std::vector<uint8_t> bits = encode_and_check(env, enc);
+    cycles.add(enc.done_cycle - enc.submit_cycle);
+
+    CandSpec cand;
+    cand.cp      = cp;
+    cand.payload = payload;
+    for (int e = 0; e < cp.e; ++e) cand.llr.push_back(bits[e] ? -magnitude[e] : magnitude[e]);
+    std::vector<DecJob> list = {single_job({cand}, point.l_log2, point.m_log2, point.q)};
+    cover_point(env, list[0].params, cp);
+    run_decode(env, list, 1);
+    auto got = env.sb.read_payload(list[0].cands[0].result_addr, static_cast<int>(payload.size()));
+    TB_CHECK(got == payload, "enc_loopback job %d (%s): decoded back to a different payload", j,
+             point_name(cp, list[0].params).c_str());
+  }
+  std::printf("enc_loopback: %d jobs encoded and decoded back, %d points redrawn as the model could "
+              "not decode them back, %.1f cycles per encode job (worst %" PRIu64 ")\n",
+              jobs_to_run, redrawn, cycles.mean(), cycles.worst);
+  check_counters(env);
+  env.sb.require_cover({"encode mode 0", "encode mode 1", "encode mode 2", "N 32", "N 1024", "status 0"});
+}
+
+// ============================================================================
+// LLR ingest through combined candidates
+// ============================================================================
+
+// Runs of three candidates, which the two banks take without waiting for the
+// decoder. Every candidate reads its combining buffer and none writes one
+// back, because a buffer read waits for every earlier write-back. E is at
+// least 4N, so the buffer read needs at most half the beats of its packet.
+TB_TEST(comb_ingest) {
+  bring_up(env);
+  env.llr.gap_percent = 0;
+
+  struct Case {
+    int  n_log2, e;
+    bool combine;
+  };
+  std::vector<Case> cases = {{9, 2048, true},  {9, 4096, true},  {10, 4096, true},
+                             {10, 8192, true}, {10, 4096, false}};
+  int measured = 0, missed = 0;
+  for (const auto& test_case : cases) {
+    CodeChoice choice;
+    choice.n_log2    = test_case.n_log2;
+    choice.k         = 100;
+    choice.e         = test_case.e;
+    choice.mode      = cfy::RrMode::Repeat;
+    choice.llr_shift = repeat_shift(1 << choice.n_log2, choice.e);
+    choice.crc_len   = 16;
+    choice.crc_poly  = 0x1021;
+    choice.random_map = true;
+    int n = 1 << choice.n_log2;
+    std::vector<CandSpec> cands;
+    for (int c = 0; c < 3; ++c) {
+      cfy::CodeParams cp   = make_code(choice, env.rng);
+      CandSpec        cand = make_candidate(cp, 1.0, env.rng);
+      if (test_case.combine) {
+        cand.comb_read = true;
+        cand.comb_addr = env.fw.alloc(2ULL * n, 16);
+        for (int i = 0; i < n; ++i) {
+          int16_t value    = static_cast<int16_t>(env.rng.range(-100, 100));
+          uint8_t bytes[2] = {static_cast<uint8_t>(value), static_cast<uint8_t>(value >> 8)};
+          env.mem.write_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
+        }
+        env.sb.comb_state.erase(cand.comb_addr);
+      }
+      cands.push_back(cand);
+    }
+    std::vector<DecJob> jobs = {single_job(cands, 0, 2, 1)};
+    run_decode(env, jobs, 1);
+
+    // From the second packet's first beat to the third packet's last
+    const auto& second = env.llr.packets[jobs[0].packet_ids[1]];
+    const auto& third  = env.llr.packets[jobs[0].packet_ids[2]];
+    uint64_t    beats  = static_cast<uint64_t>(second.beats + third.beats);
+    uint64_t    span   = third.last_accept - second.first_accept + 1;
+    double      rate   = static_cast<double>(beats) / static_cast<double>(span);
+    bool        met    = span == beats;
+    std::printf("comb_ingest: N %d E %d %s, %" PRIu64 " beats in %" PRIu64 " cycles, %.3f beats per "
+                "cycle, target 1%s\n",
+                n, test_case.e, test_case.combine ? "combined" : "not combined", beats, span, rate,
+                met ? "" : ", missed");
+    if (!test_case.combine) continue;
+    ++measured;
+    if (!met) ++missed;
+  }
+  check_counters(env);
+  env.sb.require_cover({"combining read"});
+  TB_CHECK(missed == 0, "comb_ingest: combined candidates stalled the LLR stream in %d of %d runs",
+           missed, measured);
+}
+
+}  // namespace tb
