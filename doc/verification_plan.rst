@@ -166,7 +166,7 @@ blind_search    32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
                 24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
                 noise elsewhere, own identifiers, early termination
 long_codeword   (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4, q = 4,       R9
-                BPSK over AWGN at Es/N0 = -1.5 dB
+                BPSK over AWGN at Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB)
 soft_combine    Two receptions combined, back-to-back jobs on one buffer    R1, D2
                 with slow write responses and a fast read path, buffer
                 untouched after a short packet and after an abort,
@@ -267,3 +267,99 @@ A run takes ``+verbose`` to print every bus transfer and job event. The
 make variable ``TB_JOBS`` sets the Verilator build parallelism (default 2),
 and ``TB_VEXTRA`` passes extra Verilator options to a local build, for
 example a lint waiver. CI builds leave it empty.
+
+7. Acceptance
+=============
+
+``make accept`` (``mk/accept.mk``) builds the testbench and runs the use cases
+of the requirements at their acceptance sizes, outside CI. Each run writes
+``build/accept/<test>.log``, and the target fails when any run fails. CI runs
+the same tests at the small sizes given in the table below, on seed 1. Every
+decoded record is checked field by field against the model (Section 2.2),
+and every test checks that the records of a job are written in list order.
+
+The acceptance runs are listed in the table below.
+
+=========  ===============  ===========  ===========  ==================================================
+Use case   Test             CI size      Accept size  Stimulus and checks
+=========  ===============  ===========  ===========  ==================================================
+1          blind_rate       1 list       20 lists     32 candidates, N = 128 to 512, K = 25 to 140
+                                                      with a 24-bit CRC, L = 8, M = 4, q = 4, own
+                                                      identifiers, repetition up to 8x, puncturing and
+                                                      shortening, three valid frames at Es/N0 = 2 dB
+                                                      in random positions and noise elsewhere. The
+                                                      early-termination threshold is set as firmware
+                                                      would set it, from 64 valid frames drawn apart
+                                                      from the lists. The three payloads must be
+                                                      those sent
+1          blind_rate_full  1 list       20 lists     The same lists with early termination off, so
+                                                      that all 32 candidates decode fully
+2          long_codeword    4 frames     2,000        (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4,
+                                         frames       q = 4, BPSK over AWGN at Eb/N0 = 1.35 dB per
+                                                      payload bit, where about a quarter of the frames
+                                                      fail the CRC. From 100 frames on, 5% to 95% must
+                                                      fail it
+4          param_sweep      40 jobs      1,000 jobs   Seeded points over N, K, E, mode, shift, L, M,
+                                                      q, CRC length (0 to 32), initial value and
+                                                      identifier, one to three candidates a job, early
+                                                      termination on some jobs, 20% backpressure. The
+                                                      first 14 jobs are fixed corners: N = 32 at
+                                                      K = 16 with M = 1 and L = 1, q = 1 and q = 2^M
+                                                      at every M, 8x repetition at N = 32 and 1,024,
+                                                      CRC lengths 0 and 32, puncturing, shortening
+5          comb_sweep       12 pairs     200 pairs    Two receptions of one candidate on one buffer, N
+                                                      cycled through 32 to 1,024, E above N on every
+                                                      other pair, stale contents beyond the
+                                                      accumulator range, in one job or in two
+7          enc_loopback     20 jobs      1,000 jobs   Encoder over the sweep's points at a rate of at
+                                                      most one half, then its code bits sent back as
+                                                      LLRs of random magnitude and decoded to the
+                                                      payload, 30% backpressure on every stream
+None       comb_ingest      Full         Full         LLR beats per cycle through combined
+                                                      candidates, Section 7.2
+=========  ===============  ===========  ===========  ==================================================
+
+Use cases 3 (accuracy) and 6 (recovery) are not part of ``make accept``. The
+accuracy comparison runs on the model alone, and recovery is covered by the
+errors, framing, abort and reset tests of Section 3. A point of
+enc_loopback that the model itself cannot decode back without noise is drawn
+again, and the test prints how many were.
+
+7.1 Cycle budget
+----------------
+
+param_sweep measures, for the first candidate of each job that completes its
+decode, the cycles from its last LLR beat to the address handshake of its
+last result burst. The budget for the same candidate is built from the
+per-unit budget of the specification (Section 7) as listed below.
+
+=====================================  ==============================================
+Step                                   Cycles
+=====================================  ==============================================
+Level-1 pre-computation                N/32 + 8
+B-TRANS ops of the tree walk           One per chunk of W = 128/L elements, min(W, 32)
+                                       for ops reading level 1, all-frozen symbols
+                                       included, level 1 itself free
+Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first pruning
+                                       stage 2, second stage (6, 3, 1, 0 at L = 8, 4,
+                                       2, 1), normalization 1
+Selection and result                   100
+=====================================  ==============================================
+
+The test prints the configurations (N, L, M) in which any job took longer
+than its budget, with the mean measured and budget figures and the worst
+excess. A missed budget is reported and does not fail the test.
+
+7.2 Ingest of combined candidates
+---------------------------------
+
+comb_ingest sends jobs of three candidates, which the two banks take without
+waiting for the decoder, at N = 512 and 1,024 and E = 4N and 8N, with the
+harness memory at its default latency (1 to 12 cycles, 20% ready stalls) and
+no source gaps. Every candidate reads its combining buffer, and the beats of
+the second and third packets must be taken at one per cycle. E is at least 4N
+so that the buffer read (N/8 beats) needs at most half of the packet's beats.
+The candidates do not write their buffers back, because a buffer read waits
+for every earlier write-back (Interface, Section 5.4), which stalls the
+stream after every candidate that writes back. A job of the same size
+without combining is printed for reference.
