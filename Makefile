@@ -71,7 +71,9 @@ help:
 	@echo "make formal       SymbiYosys proofs in dv/formal/*/*.sby"
 	@echo "make synth        full-design synthesis and timing (mk/synth.mk)"
 	@echo "make mutants      mutation table in dv/mutants/mutants.tsv"
-	@echo "make coverage|pnr not implemented yet (exit 1)"
+	@echo "make coverage     the suite with line and branch counts, then coverage-report"
+	@echo "make coverage-report  RTL coverage and cover points of the last test run"
+	@echo "make pnr          not implemented yet (exit 1)"
 
 lint: lint-top lint-common
 
@@ -116,10 +118,11 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 	@mkdir -p $(@D)
 	$(PYTHON) syn/gen_macro_stubs.py $@ $(ASAP7_MACROS)
 
+# Models are built with coverage counts, which make coverage-report reads
 test:
-	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --coverage $(COVERAGE_DATA) $(TEST_ARGS)
 
-coverage pnr:
+pnr:
 	@echo "make $@: not implemented yet" >&2; exit 1
 
 clean:

@@ -22,6 +22,7 @@ Usage: dv/run_tests.py [-j N] [--timeout S] [NAME_OR_GLOB ...]
 import argparse
 import concurrent.futures
 import fnmatch
+import json
 import os
 import re
 import signal
@@ -94,15 +95,39 @@ def kill_group(proc):
         pass
 
 
-def run_one(name, command, timeout, logdir):
+def coverage_env(name, cov_dir):
+    """Environment of a test whose Verilator models count coverage."""
+    env = dict(os.environ)
+    env["PATH"] = os.path.join(ROOT, "dv", "coverage", "bin") + os.pathsep + env.get("PATH", "")
+    env["CFY_COVERAGE_DIR"] = cov_dir
+    env["CFY_TEST_NAME"] = name
+    return env
+
+
+def clear_coverage(name, cov_dir):
+    for entry in os.listdir(cov_dir):
+        if entry.startswith(name + ".") and entry.endswith(".dat"):
+            os.remove(os.path.join(cov_dir, entry))
+
+
+def count_coverage(name, cov_dir):
+    return sum(1 for e in os.listdir(cov_dir) if e.startswith(name + ".") and e.endswith(".dat"))
+
+
+def run_one(name, command, timeout, logdir, cov_dir=None):
     log = os.path.join(logdir, name + ".log")
     start = time.monotonic()
+    env = None
+    if cov_dir:
+        clear_coverage(name, cov_dir)
+        env = coverage_env(name, cov_dir)
     with open(log, "w") as f:
         f.write(f"# test: {name}\n# command: {command}\n# timeout: {timeout:g} s\n")
         f.flush()
         proc = subprocess.Popen(
             ["bash", "-c", command],
             cwd=ROOT,
+            env=env,
             stdin=subprocess.DEVNULL,
             stdout=f,
             stderr=subprocess.STDOUT,
@@ -146,6 +171,8 @@ def main():
     ap.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     ap.add_argument("--logdir", default=os.path.join(ROOT, "build", "logs"))
     ap.add_argument("--timeout", type=float, default=900.0, help="default per-test wall limit, seconds")
+    ap.add_argument("--coverage", metavar="DIR",
+                    help="build models with coverage counts and write them to DIR (see dv/coverage)")
     ap.add_argument("select", nargs="*", help="test names or globs to run (default: all)")
     args = ap.parse_args()
 
@@ -176,6 +203,15 @@ def main():
         return 1
 
     os.makedirs(args.logdir, exist_ok=True)
+    cov_dir = None
+    runs = {}
+    if args.coverage:
+        cov_dir = os.path.abspath(args.coverage)
+        os.makedirs(cov_dir, exist_ok=True)
+        runs_path = os.path.join(cov_dir, "runs.json")
+        if os.path.exists(runs_path):
+            with open(runs_path) as f:
+                runs = json.load(f)
     jobs = max(1, args.jobs)
     passed = failed = xfailed = 0
     width = max(len(n) for n in names)
@@ -185,6 +221,9 @@ def main():
         rc, timed_out, secs, log = result
         rel = os.path.relpath(log, ROOT)
         ok = rc == 0 and not timed_out
+        if cov_dir:
+            runs[name] = {"command": tests[name][0], "passed": ok, "seconds": round(secs, 1),
+                          "files": count_coverage(name, cov_dir), "finished": time.time()}
         if name in known and not timed_out:
             if ok:
                 status, note = "XPASS", f"listed in known_failures but passed: remove it ({rel})"
@@ -210,7 +249,8 @@ def main():
 
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     try:
-        futs = {pool.submit(run_one, n, tests[n][0], tests[n][1], args.logdir): n for n in names}
+        futs = {pool.submit(run_one, n, tests[n][0], tests[n][1], args.logdir, cov_dir): n
+                for n in names}
         for fut in concurrent.futures.as_completed(futs):
             report(futs[fut], fut.result())
     except KeyboardInterrupt:
@@ -222,6 +262,11 @@ def main():
         print(f"{passed} passed, {failed + 1} failed")
         return 130
     pool.shutdown()
+
+    # Which tests left coverage counts, for the coverage report
+    if cov_dir:
+        with open(os.path.join(cov_dir, "runs.json"), "w") as f:
+            json.dump(runs, f, indent=1, sort_keys=True)
 
     if xfailed:
         print(f"({xfailed} known failure{'s' if xfailed != 1 else ''} listed in "

@@ -100,7 +100,8 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
              cand.comb_addr);
   }
   cfy::RxResult  rx  = cfy::rate_recover(cp, cand.llr, cand.comb_read ? &comb_in : nullptr);
-  cfy::DecResult dec = cfy::decode_fixed(cp, lp, rx.llr);
+  cfy::Trace     trace;
+  cfy::DecResult dec = cfy::decode_fixed(cp, lp, rx.llr, &trace);
 
   x.status       = static_cast<int>(dec.status);
   x.decoded      = true;
@@ -111,6 +112,7 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   x.model_pm     = dec.best_pm;
   x.offset       = dec.offset;
   x.last_symbol  = dec.early_term && dec.symbols == n / lp.m;
+  x.corners      = corners(lp, trace);
 
   // An early-terminated record carries position 0 and PM 0 whatever the
   // list holds. Position 0 can trail after an all-frozen symbol, where the
@@ -124,6 +126,47 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   x.comb_updated = cand.comb_write;
   if (cand.comb_write) comb_state[cand.comb_addr] = rx.acc;
   return x;
+}
+
+// Corner cases of the decode, read from the model's trace
+std::vector<std::string> Scoreboard::corners(const cfy::ListParams& lp, const cfy::Trace& trace) {
+  const uint32_t pm_max = (1u << cfy::Widths().pm) - 1;
+  const int      hyps   = 1 << lp.m;
+  bool all_frozen = false, one_info = false, growth = false, saturated = false, tie = false;
+  for (const cfy::TraceSymbol& ts : trace.symbols) {
+    int free_bits = 0;
+    for (int bit = 0; bit < lp.m; ++bit) free_bits += (ts.frozen >> bit) & 1 ? 0 : 1;
+    if (lp.m > 1 && free_bits == 0) all_frozen = true;
+    if (lp.m > 1 && free_bits == 1) one_info = true;
+    int survivors = static_cast<int>(ts.pm.size());
+    if (lp.l > 1 && ts.active_in < lp.l && survivors > ts.active_in) growth = true;
+    for (uint32_t pm : ts.pm) saturated |= pm == pm_max;
+    if (ts.all_frozen) continue;
+
+    // Tie at the cut: the last survivor's sum equals the first dropped one's.
+    // Each path offers its q best valid hypotheses.
+    std::vector<uint32_t> sums;
+    int                   keep = std::min(std::min(lp.q, hyps), lp.l);
+    for (int p = 0; p < ts.active_in; ++p) {
+      std::vector<int> costs;
+      for (int h = 0; h < hyps; ++h) {
+        if ((h & ts.frozen) == 0) costs.push_back(ts.cost[p][h]);
+      }
+      std::sort(costs.begin(), costs.end());
+      for (int r = 0; r < keep && r < static_cast<int>(costs.size()); ++r) {
+        sums.push_back(ts.pm_in[p] + static_cast<uint32_t>(costs[r]));
+      }
+    }
+    std::sort(sums.begin(), sums.end());
+    if (static_cast<int>(sums.size()) > lp.l && sums[lp.l - 1] == sums[lp.l]) tie = true;
+  }
+  std::vector<std::string> found;
+  if (all_frozen) found.push_back("all-frozen symbol");
+  if (one_info) found.push_back("one information bit in a symbol");
+  if (growth) found.push_back("list growth before L");
+  if (saturated) found.push_back("PM saturated in the list");
+  if (tie) found.push_back("PM tie at the cut");
+  return found;
 }
 
 bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>& values) {
@@ -417,6 +460,7 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
       if (cand.comb_read) ++cover["combining read"];
       if (x.comb_updated) ++cover["combining write-back"];
       if (x.last_symbol) ++cover["early termination, last symbol"];
+      for (const auto& corner : x.corners) ++cover[corner];
     }
     if (x.status == kCandCrcPass) ++crc_pass_seen;
     if (x.status == kCandEarlyTerm) ++early_term_seen;

@@ -35,6 +35,7 @@ struct CandExpect {
   uint32_t             model_pm     = 0;  // the model's PM of the position
   uint32_t             offset       = 0;
   bool                 last_symbol  = false;  // stopped early at the final symbol
+  std::vector<std::string> corners;          // corner cases met in the model's decode
   std::vector<uint8_t> payload;
   std::vector<int>     acc;
 };
@@ -48,6 +49,7 @@ class Scoreboard {
   static bool        descriptor_ok(const DecJob& job);
   static cfy::CodeParams code_params(const CandSpec& cand, const JobParams& params);
   static cfy::ListParams list_params(const JobParams& params);
+  static std::vector<std::string> corners(const cfy::ListParams& lp, const cfy::Trace& trace);
 
   CandExpect expect(const DecJob& job, const CandSpec& cand);
   void       check_decode(const DecJob& job, uint64_t slot_addr);

@@ -3,7 +3,7 @@
 # ============================================================================
 
 TB_DIR     := dv/tb
-TB_BUILD   := build/tb
+TB_BUILD   ?= build/tb
 TB_SEED    ?= 1
 TB_JOBS    ?= $(shell nproc)
 TB_BIN     := $(TB_BUILD)/top/Vtb

@@ -1,0 +1,325 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : RTL line, branch and cover-point coverage report
+# ============================================================================
+
+import argparse
+import fnmatch
+import glob
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
+TARGET = 90.0
+
+# Units by RTL file. A sub-module counts with the unit that instantiates it,
+# and the common cells are one unit wherever they are placed.
+UNITS = [
+    ("cfy_regs", ["rtl/shell/cfy_regs.sv"]),
+    ("cfy_jobq", ["rtl/shell/cfy_jobq*.sv", "rtl/shell/cfy_axi_rd.sv", "rtl/shell/cfy_axi_wr.sv"]),
+    ("cfy_llrin", ["rtl/shell/cfy_llrin*.sv"]),
+    ("cfy_pcms", ["rtl/shell/cfy_pcms.sv"]),
+    ("cfy_mpu", ["rtl/core/cfy_mpu.sv", "rtl/core/cfy_pu.sv"]),
+    ("cfy_lmem", ["rtl/core/cfy_lmem.sv", "rtl/core/cfy_l1_store.sv"]),
+    ("cfy_mask", ["rtl/core/cfy_mask.sv"]),
+    ("cfy_lpn", ["rtl/core/cfy_lpn*.sv", "rtl/core/cfy_cmp_swap.sv"]),
+    ("cfy_path", ["rtl/core/cfy_path.sv", "rtl/core/cfy_ptr.sv", "rtl/core/cfy_psum.sv",
+                  "rtl/core/cfy_trace.sv"]),
+    ("cfy_crc", ["rtl/core/cfy_crc.sv"]),
+    ("cfy_enc", ["rtl/shell/cfy_enc*.sv"]),
+    ("cfy_seq", ["rtl/core/cfy_seq*.sv"]),
+    ("common", ["rtl/common/*.sv"]),
+    ("cfy_top", ["rtl/shell/cfy_top.sv", "rtl/pkg/*.sv"]),
+]
+
+# ============================================================================
+# Inputs
+# ============================================================================
+
+
+class Fail(Exception):
+    pass
+
+
+def unit_of(path):
+    for unit, patterns in UNITS:
+        if any(fnmatch.fnmatchcase(path, p) for p in patterns):
+            return unit
+    return None
+
+
+def parse_lines(text):
+    """Source lines of a point's S field: "48", "49-51", "5-7,9"."""
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        lo, _, hi = part.partition("-")
+        lines.update(range(int(lo), int(hi or lo) + 1))
+    return lines
+
+
+def read_points(path):
+    """Points of a SystemC::Coverage-3 file as (key fields, count)."""
+    points = []
+    with open(path, errors="replace") as f:
+        header = f.readline()
+        if not header.startswith("# SystemC::Coverage-3"):
+            raise Fail(f"{path}: not a Verilator coverage file")
+        for num, raw in enumerate(f, 2):
+            m = re.match(r"^C '(.*)' (\d+)$", raw.rstrip("\n"))
+            if not m:
+                raise Fail(f"{path}:{num}: unparsed line")
+            fields = {}
+            for item in m.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(m.group(2))))
+    return points
+
+
+def write_points(path, points):
+    with open(path, "w") as f:
+        f.write("# SystemC::Coverage-3\n")
+        for fields, count in points:
+            text = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+            f.write(f"C '{text}' {count}\n")
+
+
+def relative(path):
+    full = os.path.normpath(os.path.join(ROOT, path))
+    return os.path.relpath(full, ROOT) if full.startswith(ROOT + os.sep) else path
+
+
+def read_exclusions(path):
+    """Exclusions: FILE:LINE[-LINE] line|branch[/COMMENT] REASON, or test NAME REASON."""
+    code, tests = [], {}
+    for num, line in run_tests.read_lines(path):
+        parts = line.split(None, 2)
+        if parts[0] == "test":
+            if len(parts) < 3:
+                raise Fail(f"{path}:{num}: a test exclusion needs a name and a reason")
+            tests[parts[1]] = parts[2]
+            continue
+        m = re.match(r"^(rtl/\S+):(\d+)(?:-(\d+))?$", parts[0])
+        kind = parts[1] if len(parts) > 1 else ""
+        kind, _, comment = kind.partition("/")
+        if not m or kind not in ("line", "branch") or len(parts) < 3:
+            raise Fail(f"{path}:{num}: expected FILE:LINE[-LINE] line|branch[/COMMENT] REASON")
+        lo = int(m.group(2))
+        hi = int(m.group(3) or lo)
+        code.append({"file": m.group(1), "lines": set(range(lo, hi + 1)), "kind": kind,
+                     "comment": comment, "where": f"{path}:{num}", "used": False})
+    return code, tests
+
+
+def read_cover_points(path):
+    return [line for _, line in run_tests.read_lines(path)]
+
+
+# ============================================================================
+# Report
+# ============================================================================
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    ap = argparse.ArgumentParser(description="RTL coverage report of a test run")
+    ap.add_argument("--data", default=os.path.join(ROOT, "build", "coverage", "data"))
+    ap.add_argument("--out", default=os.path.join(ROOT, "build", "coverage"))
+    ap.add_argument("--logs", default=os.path.join(ROOT, "build", "logs"))
+    ap.add_argument("--tests", default=os.path.join(ROOT, "dv", "tests.txt"))
+    ap.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    ap.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
+    ap.add_argument("--points", default=os.path.join(ROOT, "dv", "coverage", "cover_points.txt"))
+    args = ap.parse_args()
+
+    errors = []
+    tests = run_tests.parse_tests(args.tests, 900.0)
+    known = run_tests.parse_known(args.known)
+    code_excl, test_excl = read_exclusions(args.exclusions)
+    required = read_cover_points(args.points)
+
+    # Every test of the list ran, and every one that runs a model left counts
+    runs_path = os.path.join(args.data, "runs.json")
+    if not os.path.exists(runs_path):
+        raise Fail(f"no coverage run in {os.path.relpath(args.data, ROOT)} (run make coverage)")
+    with open(runs_path) as f:
+        runs = json.load(f)
+    newest = max(os.path.getmtime(p) for p in glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"),
+                                                         recursive=True))
+    for name, (command, _) in tests.items():
+        run = runs.get(name)
+        if run is None:
+            errors.append(f"test {name} is not in the coverage run")
+            continue
+        if run["finished"] < newest:
+            errors.append(f"test {name} ran before the last change to rtl/")
+        if run["command"] != command:
+            errors.append(f"test {name} ran another command than dv/tests.txt now gives")
+        if not run["passed"] and name not in known:
+            errors.append(f"test {name} failed in the coverage run")
+        if name in test_excl:
+            if run["files"]:
+                errors.append(f"test {name} is excluded as having no model but left counts")
+        elif not run["files"]:
+            errors.append(f"test {name} left no coverage counts (a model built without "
+                          f"dv/coverage/bin on PATH is reused: make clean)")
+    for name in test_excl:
+        if name not in tests:
+            errors.append(f"exclusion of test {name}, which is not in dv/tests.txt")
+
+    # Paths made relative and hierarchy dropped, then merged by verilator_coverage
+    files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    if not files:
+        raise Fail("no coverage counts")
+    norm_dir = os.path.join(args.out, "normalized")
+    shutil.rmtree(norm_dir, ignore_errors=True)
+    os.makedirs(norm_dir)
+    for path in files:
+        points = []
+        for fields, count in read_points(path):
+            fields = {k: v for k, v in fields.items() if k != "h"}
+            fields["f"] = relative(fields.get("f", ""))
+            points.append((fields, count))
+        write_points(os.path.join(norm_dir, os.path.basename(path)), points)
+    merged = os.path.join(args.out, "merged.dat")
+    subprocess.run(["verilator_coverage", "--write", merged]
+                   + sorted(glob.glob(os.path.join(norm_dir, "*.dat"))), check=True, cwd=ROOT)
+    annotated = os.path.join(args.out, "annotated")
+    shutil.rmtree(annotated, ignore_errors=True)
+    subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate", annotated, merged],
+                   check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
+
+    # Lines and branches of rtl/ by file
+    lines = {}     # (file, line) -> count
+    branches = {}  # (file, line, column, comment) -> count
+    for fields, count in read_points(merged):
+        path = fields.get("f", "")
+        if not path.startswith("rtl/"):
+            continue
+        if unit_of(path) is None:
+            errors.append(f"{path} belongs to no unit of the report")
+            continue
+        kind = fields.get("t")
+        if kind not in ("line", "branch"):
+            errors.append(f"{path}:{fields.get('l')}: point of unknown type {kind}")
+            continue
+        for number in parse_lines(fields.get("S", "")):
+            lines[(path, number)] = lines.get((path, number), 0) + count
+        if kind == "branch":
+            key = (path, int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+            branches[key] = branches.get(key, 0) + count
+
+    # Exclusions, each of which must still match something
+    excluded_lines, excluded_branches = set(), set()
+    for ex in code_excl:
+        if ex["kind"] == "line":
+            for number in ex["lines"]:
+                if (ex["file"], number) in lines:
+                    excluded_lines.add((ex["file"], number))
+                    ex["used"] = True
+        else:
+            for key in branches:
+                if key[0] == ex["file"] and key[1] in ex["lines"] and \
+                        (not ex["comment"] or key[3] == ex["comment"]):
+                    excluded_branches.add(key)
+                    ex["used"] = True
+        if not ex["used"]:
+            errors.append(f"{ex['where']}: exclusion matches no point (stale)")
+
+    # Totals by unit
+    table = {unit: [0, 0, 0, 0] for unit, _ in UNITS}
+    missed = []
+    for key, count in sorted(lines.items()):
+        if key in excluded_lines:
+            continue
+        row = table[unit_of(key[0])]
+        row[1] += 1
+        row[0] += count > 0
+        if count == 0:
+            missed.append(f"{key[0]}:{key[1]}  line")
+    for key, count in sorted(branches.items()):
+        if key in excluded_branches:
+            continue
+        row = table[unit_of(key[0])]
+        row[3] += 1
+        row[2] += count > 0
+        if count == 0:
+            missed.append(f"{key[0]}:{key[1]}  branch {key[3]} (column {key[2]})")
+    with open(os.path.join(args.out, "missed.txt"), "w") as f:
+        f.write("\n".join(missed) + "\n")
+
+    print(f"{'unit':<10} {'lines':>15} {'%':>6}  {'branches':>15} {'%':>6}")
+    total = [0, 0, 0, 0]
+    below = []
+    for unit, _ in UNITS:
+        row = table[unit]
+        if row[1] == 0 and row[3] == 0:
+            errors.append(f"unit {unit}: no coverage points")
+            continue
+        total = [a + b for a, b in zip(total, row)]
+        lp, bp = percent(row[0], row[1]), percent(row[2], row[3])
+        flag = "" if lp >= TARGET and bp >= TARGET else "  below target"
+        if flag:
+            below.append(unit)
+        print(f"{unit:<10} {row[0]:>7}/{row[1]:<7} {lp:6.1f}  {row[2]:>7}/{row[3]:<7} {bp:6.1f}{flag}")
+    lp, bp = percent(total[0], total[1]), percent(total[2], total[3])
+    flag = "" if lp >= TARGET and bp >= TARGET else "  below target"
+    if flag:
+        below.append("total")
+    print(f"{'total':<10} {total[0]:>7}/{total[1]:<7} {lp:6.1f}  {total[2]:>7}/{total[3]:<7} {bp:6.1f}{flag}")
+    print(f"target {TARGET:.0f}% of lines and of branches, total and by unit; "
+          f"{len(excluded_lines)} lines and {len(excluded_branches)} branches excluded")
+    print(f"unreached lines and branches: {os.path.relpath(args.out, ROOT)}/missed.txt, "
+          f"annotated sources: {os.path.relpath(annotated, ROOT)}/")
+
+    # Functional cover points over the top-level tests
+    hits = {}
+    for name, (command, _) in tests.items():
+        if "dv/tb/tb.mk tb-" not in command or "tb-selftest" in command:
+            continue
+        log = os.path.join(args.logs, name + ".log")
+        found = None
+        if os.path.exists(log):
+            with open(log, errors="replace") as f:
+                for line in f:
+                    if line.startswith("cover:"):
+                        found = line
+        if found is None:
+            errors.append(f"test {name}: no cover line in {os.path.relpath(log, ROOT)}")
+            continue
+        for point, count in re.findall(r"\[([^\]]+)\] (\d+)", found):
+            hits[point] = hits.get(point, 0) + int(count)
+    missed_points = [p for p in required if hits.get(p, 0) == 0]
+    print(f"cover points: {len(required) - len(missed_points)} of {len(required)} hit")
+    for point in required:
+        print(f"  {'hit   ' if hits.get(point, 0) else 'MISSED'} {point:<36} {hits.get(point, 0)}")
+
+    for e in errors:
+        print(f"ERROR: {e}")
+    ok = not errors and not below and not missed_points
+    print(f"coverage: {'PASS' if ok else 'FAIL'}"
+          + (f" (below target: {', '.join(below)})" if below else "")
+          + (f" ({len(missed_points)} cover points missed)" if missed_points else "")
+          + (f" ({len(errors)} errors)" if errors else ""))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (Fail, run_tests.ListError, OSError, subprocess.CalledProcessError) as e:
+        print(f"ERROR: {e}")
+        print("coverage: FAIL")
+        sys.exit(1)
