@@ -1,6 +1,6 @@
-# Comfrey-SCL build and checks. The full check is `make lint test elab`.
-# Tools come from PATH (verilator, slang, yosys; .ci/run installs the rest).
-# Outputs go under build/ (ignored by git). Fragments in mk/*.mk are included.
+# ============================================================================
+# Makefile : Comfrey-SCL checks, tests and flows
+# ============================================================================
 
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c

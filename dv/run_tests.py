@@ -1,23 +1,7 @@
 #!/usr/bin/env python3
-"""Comfrey-SCL test runner.
-
-Reads the test list (dv/tests.txt), one test per line:
-    name  [timeout=SECONDS]  command...
-The command runs with bash from the repository root; exit 0 is a pass. Blank
-lines and lines starting with '#' are ignored. The default wall limit is 900 s.
-
-Known failures (dv/known_failures.txt), one per line:
-    name  reason...
-A listed test that fails is XFAIL (neither passed nor failing the run); one that
-passes is XPASS and counts as a failure, so the list stays current. A time-out
-is always a failure. A listed name missing from the test list is an error.
-
-Each test's output goes to build/logs/<name>.log. The run prints one line per
-test and ends with the line "N passed, N failed". Exit status 0 only when no
-test failed, there was no error, and at least one test ran.
-
-Usage: dv/run_tests.py [-j N] [--timeout S] [NAME_OR_GLOB ...]
-"""
+# ============================================================================
+# run_tests.py : test runner for the list in dv/tests.txt
+# ============================================================================
 
 import argparse
 import concurrent.futures
@@ -165,7 +149,10 @@ def seed_of(log):
 
 
 def main():
-    ap = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    ap = argparse.ArgumentParser(
+        description="Runs the tests of dv/tests.txt, each logged to build/logs/NAME.log. A test in "
+                    "dv/known_failures.txt that fails is XFAIL, one that passes is XPASS and fails "
+                    "the run. The run ends with the line 'N passed, N failed'.")
     ap.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 1, 4))
     ap.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
     ap.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Usage: dv/verilate.sh NAME FILELIST TOP TB.cpp... [verilator args, e.g. -GDEPTH=8] [-- sim args]
-# Builds TOP (class Vdut, each -GP=V also seen by the C++ as P_P) into build/NAME/ and runs it from a random initial state with seed $CFY_SEED (a fixed seed from the test's name and arguments if unset); CFY_BUILD_ONLY=1 skips the run.
+# ============================================================================
+# verilate.sh : build and run one Verilator unit bench
+# ============================================================================
+
 set -euo pipefail
 
 if [[ $# -lt 4 ]]; then
-  sed -n '2,3p' "$0" >&2
+  echo "usage: dv/verilate.sh NAME FILELIST TOP TB.cpp... [-GP=V...] [verilator args] [-- sim args]" >&2
   exit 2
 fi
 name=$1 filelist=$2 top=$3
@@ -13,6 +15,7 @@ shift 3
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 cd "$root"
 
+# Each -GP=V is also seen by the C++ as P_P
 vargs=() sim_args=() cflags=()
 while [[ $# -gt 0 ]]; do
   case $1 in
@@ -47,6 +50,7 @@ mkdir -p "$obj"
 
 [[ ${CFY_BUILD_ONLY:-0} == 1 ]] && exit 0
 
+# Random initial state, seeded from the name and arguments unless CFY_SEED is set
 seed=${CFY_SEED:-$(( $(printf '%s' "$name ${sim_args[*]}" | cksum | cut -d' ' -f1) % 2147483646 + 1 ))}
 echo "SEED=$seed ($name; rerun with CFY_SEED=$seed)"
 exec "$obj/V$name" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" "${sim_args[@]}"

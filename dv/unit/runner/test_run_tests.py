@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Self-test of dv/run_tests.py on made-up test lists in a temporary folder."""
+# ============================================================================
+# test_run_tests.py : self-test of the test runner on made-up lists
+# ============================================================================
 
 import os
 import subprocess
