@@ -267,3 +267,72 @@ A run takes ``+verbose`` to print every bus transfer and job event. The
 make variable ``TB_JOBS`` sets the Verilator build parallelism (default 2),
 and ``TB_VEXTRA`` passes extra Verilator options to a local build, for
 example a lint waiver. CI builds leave it empty.
+
+7. Coverage
+===========
+
+Code coverage is collected by Verilator over the whole test list, unit
+benches and top-level tests alike. ``make test`` builds every model with
+``--coverage-line``, which counts each statement block and each arm of every
+``if`` and ``case``, and each test writes its counts to
+``build/coverage/data``. ``make coverage-report`` reads the counts of the last
+``make test``, and ``make coverage`` runs the whole list on fresh counts and
+then the report, so CI pays for the top-level build once.
+
+The counts are merged by ``verilator_coverage`` and reported by
+``dv/coverage/report.py`` for the files under ``rtl/`` only. A source line is
+reached when a block that holds it ran, and a branch is reached when its arm
+was taken. The counts are summed over every instance and parameter set, so
+code in a generate branch that no test elaborates is not counted at all.
+Sub-modules count with the unit that instantiates them, as listed below.
+
+=========  ======================================================================
+Unit       Files
+=========  ======================================================================
+cfy_regs   ``cfy_regs``
+cfy_jobq   ``cfy_jobq*``, ``cfy_axi_rd``, ``cfy_axi_wr``
+cfy_llrin  ``cfy_llrin*``
+cfy_pcms   ``cfy_pcms``
+cfy_mpu    ``cfy_mpu``, ``cfy_pu``
+cfy_lmem   ``cfy_lmem``, ``cfy_l1_store``
+cfy_mask   ``cfy_mask``
+cfy_lpn    ``cfy_lpn*``, ``cfy_cmp_swap``
+cfy_path   ``cfy_path``, ``cfy_ptr``, ``cfy_psum``, ``cfy_trace``
+cfy_crc    ``cfy_crc``
+cfy_enc    ``cfy_enc*``
+cfy_seq    ``cfy_seq*``
+common     ``rtl/common``
+cfy_top    ``cfy_top`` and the packages
+=========  ======================================================================
+
+The report fails when lines or branches fall below 90%, for the whole design
+or for any unit, when a cover point of ``dv/coverage/cover_points.txt`` is not
+reached by any top-level test, and when the data are incomplete: a test that
+did not run, failed outside the known failures, ran before the last RTL
+change or left no counts. Unreached lines and branches are listed in
+``build/coverage/missed.txt`` and annotated sources are written to
+``build/coverage/annotated``.
+
+Code that no input can reach is excluded in ``dv/coverage/exclusions.txt``,
+each entry with its reason. An entry that no longer matches a line or branch
+fails the report, so the list follows the RTL. Tests that build no model
+are listed there as well.
+
+The cover points are those the tests of section 4 require, plus the corner
+cases of the decode below. The scoreboard finds them in the reference
+model's trace of each checked candidate, not in the design.
+
+===============================  ==============================================
+Cover point                      Condition in the model's decode
+===============================  ==============================================
+all-frozen symbol                M of 2 or 4 and a decoded symbol with every
+                                 bit frozen
+one information bit in a symbol  M of 2 or 4 and a decoded symbol with
+                                 exactly one unfrozen bit
+list growth before L             L above 1 and a symbol that enters with fewer
+                                 than L paths and leaves with more
+PM saturated in the list         A survivor's normalized metric at 4,095
+PM tie at the cut                The L-th and (L+1)-th smallest valid sums of
+                                 a symbol are equal
+early termination, last symbol   The decode stops at the final symbol
+===============================  ==============================================

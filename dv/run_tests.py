@@ -211,6 +211,8 @@ def main():
         if cov_dir:
             runs[name] = {"command": tests[name][0], "passed": ok, "seconds": round(secs, 1),
                           "files": count_coverage(name, cov_dir), "finished": time.time()}
+            with open(os.path.join(cov_dir, "runs.json"), "w") as f:
+                json.dump(runs, f, indent=1, sort_keys=True)
         if name in known and not timed_out:
             if ok:
                 status, note = "XPASS", f"listed in known_failures but passed: remove it ({rel})"
@@ -249,11 +251,6 @@ def main():
         print(f"{passed} passed, {failed + 1} failed")
         return 130
     pool.shutdown()
-
-    # Which tests left coverage counts, for the coverage report
-    if cov_dir:
-        with open(os.path.join(cov_dir, "runs.json"), "w") as f:
-            json.dump(runs, f, indent=1, sort_keys=True)
 
     if xfailed:
         print(f"({xfailed} known failure{'s' if xfailed != 1 else ''} listed in "

@@ -260,7 +260,7 @@ def main():
     with open(os.path.join(args.out, "missed.txt"), "w") as f:
         f.write("\n".join(missed) + "\n")
 
-    print(f"{'unit':<10} {'lines':>15} {'%':>6}  {'branches':>15} {'%':>6}")
+    print(f"{'unit':<10} {'lines':^15} {'%':>6}  {'branches':^15} {'%':>6}")
     total = [0, 0, 0, 0]
     below = []
     for unit, _ in UNITS:
