@@ -1,27 +1,12 @@
 #!/usr/bin/env python3
-"""Comfrey-SCL test runner.
-
-Reads the test list (dv/tests.txt), one test per line:
-    name  [timeout=SECONDS]  command...
-The command runs with bash from the repository root; exit 0 is a pass. Blank
-lines and lines starting with '#' are ignored. The default wall limit is 900 s.
-
-Known failures (dv/known_failures.txt), one per line:
-    name  reason...
-A listed test that fails is XFAIL (neither passed nor failing the run); one that
-passes is XPASS and counts as a failure, so the list stays current. A time-out
-is always a failure. A listed name missing from the test list is an error.
-
-Each test's output goes to build/logs/<name>.log. The run prints one line per
-test and ends with the line "N passed, N failed". Exit status 0 only when no
-test failed, there was no error, and at least one test ran.
-
-Usage: dv/run_tests.py [-j N] [--timeout S] [NAME_OR_GLOB ...]
-"""
+# ============================================================================
+# run_tests.py : test runner for the list in dv/tests.txt
+# ============================================================================
 
 import argparse
 import concurrent.futures
 import fnmatch
+import json
 import os
 import re
 import signal
@@ -94,15 +79,39 @@ def kill_group(proc):
         pass
 
 
-def run_one(name, command, timeout, logdir):
+def coverage_env(name, cov_dir):
+    """Environment of a test whose Verilator models count coverage."""
+    env = dict(os.environ)
+    env["PATH"] = os.path.join(ROOT, "dv", "coverage", "bin") + os.pathsep + env.get("PATH", "")
+    env["CFY_COVERAGE_DIR"] = cov_dir
+    env["CFY_TEST_NAME"] = name
+    return env
+
+
+def clear_coverage(name, cov_dir):
+    for entry in os.listdir(cov_dir):
+        if entry.startswith(name + ".") and entry.endswith(".dat"):
+            os.remove(os.path.join(cov_dir, entry))
+
+
+def count_coverage(name, cov_dir):
+    return sum(1 for e in os.listdir(cov_dir) if e.startswith(name + ".") and e.endswith(".dat"))
+
+
+def run_one(name, command, timeout, logdir, cov_dir=None):
     log = os.path.join(logdir, name + ".log")
     start = time.monotonic()
+    env = None
+    if cov_dir:
+        clear_coverage(name, cov_dir)
+        env = coverage_env(name, cov_dir)
     with open(log, "w") as f:
         f.write(f"# test: {name}\n# command: {command}\n# timeout: {timeout:g} s\n")
         f.flush()
         proc = subprocess.Popen(
             ["bash", "-c", command],
             cwd=ROOT,
+            env=env,
             stdin=subprocess.DEVNULL,
             stdout=f,
             stderr=subprocess.STDOUT,
@@ -140,12 +149,17 @@ def seed_of(log):
 
 
 def main():
-    ap = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    ap = argparse.ArgumentParser(
+        description="Runs the tests of dv/tests.txt, each logged to build/logs/NAME.log. A test in "
+                    "dv/known_failures.txt that fails is XFAIL, one that passes is XPASS and fails "
+                    "the run. The run ends with the line 'N passed, N failed'.")
     ap.add_argument("-j", "--jobs", type=int, default=min(os.cpu_count() or 1, 4))
     ap.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
     ap.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     ap.add_argument("--logdir", default=os.path.join(ROOT, "build", "logs"))
     ap.add_argument("--timeout", type=float, default=900.0, help="default per-test wall limit, seconds")
+    ap.add_argument("--coverage", metavar="DIR",
+                    help="build models with coverage counts and write them to DIR (see dv/coverage)")
     ap.add_argument("select", nargs="*", help="test names or globs to run (default: all)")
     args = ap.parse_args()
 
@@ -176,6 +190,15 @@ def main():
         return 1
 
     os.makedirs(args.logdir, exist_ok=True)
+    cov_dir = None
+    runs = {}
+    if args.coverage:
+        cov_dir = os.path.abspath(args.coverage)
+        os.makedirs(cov_dir, exist_ok=True)
+        runs_path = os.path.join(cov_dir, "runs.json")
+        if os.path.exists(runs_path):
+            with open(runs_path) as f:
+                runs = json.load(f)
     jobs = max(1, args.jobs)
     passed = failed = xfailed = 0
     width = max(len(n) for n in names)
@@ -185,6 +208,11 @@ def main():
         rc, timed_out, secs, log = result
         rel = os.path.relpath(log, ROOT)
         ok = rc == 0 and not timed_out
+        if cov_dir:
+            runs[name] = {"command": tests[name][0], "passed": ok, "seconds": round(secs, 1),
+                          "files": count_coverage(name, cov_dir), "finished": time.time()}
+            with open(os.path.join(cov_dir, "runs.json"), "w") as f:
+                json.dump(runs, f, indent=1, sort_keys=True)
         if name in known and not timed_out:
             if ok:
                 status, note = "XPASS", f"listed in known_failures but passed: remove it ({rel})"
@@ -210,7 +238,8 @@ def main():
 
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
     try:
-        futs = {pool.submit(run_one, n, tests[n][0], tests[n][1], args.logdir): n for n in names}
+        futs = {pool.submit(run_one, n, tests[n][0], tests[n][1], args.logdir, cov_dir): n
+                for n in names}
         for fut in concurrent.futures.as_completed(futs):
             report(futs[fut], fut.result())
     except KeyboardInterrupt:
