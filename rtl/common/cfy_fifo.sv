@@ -1,8 +1,6 @@
-// Synchronous FIFO with flop storage and valid/ready on both sides.
-// No fall-through: data pushed in cycle t can be popped from cycle t+1.
-// push_ready_o and pop_valid_o depend only on state (no combinational path
-// from pop_ready_i or push_valid_i), so a full FIFO does not accept a push in
-// the same cycle as a pop. Storage is not reset (data only).
+// ============================================================================
+// cfy_fifo.sv : synchronous FIFO with flop storage
+// ============================================================================
 
 `include "cfy_assert.svh"
 
@@ -10,7 +8,6 @@ module cfy_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,  // power of two, >= 2
     parameter type T = logic [WIDTH-1:0],
-    // Also check that the producer holds push_valid_i/push_data_i until taken.
     parameter bit CHECK_PUSH_HS = 1'b1,
     localparam int unsigned AW = $clog2(DEPTH),
     localparam int unsigned CW = $clog2(DEPTH + 1)
@@ -32,7 +29,7 @@ module cfy_fifo #(
   `CFY_ELAB_ASSERT(g_depth_chk, DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0,
                    "cfy_fifo: DEPTH must be a power of two >= 2")
 
-  // Pointers carry one extra wrap bit: equal = empty, differ only in MSB = full.
+  // Pointers with a wrap bit
   logic [AW:0] wr_ptr_q, rd_ptr_q;
   logic push, pop, full, empty;
   T mem_q[DEPTH];
@@ -40,6 +37,8 @@ module cfy_fifo #(
   assign full = (wr_ptr_q[AW] != rd_ptr_q[AW]) && (wr_ptr_q[AW-1:0] == rd_ptr_q[AW-1:0]);
   assign empty = (wr_ptr_q == rd_ptr_q);
 
+  // Ready and valid come from the pointers alone, so a full FIFO refuses a
+  // push in the cycle of a pop.
   assign push_ready_o = !full;
   assign pop_valid_o = !empty;
   assign push = push_valid_i && push_ready_o;
@@ -55,14 +54,16 @@ module cfy_fifo #(
     end
   end
 
+  // Storage, not reset
   always_ff @(posedge clk_i) begin
     if (push) mem_q[wr_ptr_q[AW-1:0]] <= push_data_i;
   end
 
   assign pop_data_o = mem_q[rd_ptr_q[AW-1:0]];
 
-  assign count_o = wr_ptr_q - rd_ptr_q;  // CW == AW + 1 for a power-of-two DEPTH
+  assign count_o = wr_ptr_q - rd_ptr_q;
 
+  // Assertions
   `CFY_ASSERT_NEVER(a_push_full, push && full)
   `CFY_ASSERT_NEVER(a_pop_empty, pop && empty)
   `CFY_ASSERT(a_count_range, count_o <= CW'(DEPTH))

@@ -1,13 +1,6 @@
-// Per-lane flop array: one write port and NREAD independent read ports, each
-// with its own address, for arrays that need an address per lane (one
-// instance per lane). Read mode by REG_READ:
-//   0: combinational, rdata_o[i] = mem[raddr_i[i]] in the same cycle;
-//      re_i[i] only qualifies the address assertion.
-//   1: registered, a read (re_i[i]) at cycle t returns data at t+1;
-//      rdata_o[i] holds otherwise.
-// A read of the address being written returns the OLD data in both modes.
-// Storage and read registers are deliberately not reset (data only); rst_ni
-// feeds the assertions only.
+// ============================================================================
+// cfy_lane_ram.sv : flop array with a read address per lane
+// ============================================================================
 
 `include "cfy_assert.svh"
 
@@ -39,6 +32,7 @@ module cfy_lane_ram #(
     if (we_i) mem_q[waddr_i] <= wdata_i;
   end
 
+  // Read ports. A read of the address being written returns the old data.
   for (genvar i = 0; i < NREAD; i++) begin : g_rd
     if (REG_READ) begin : g_reg
       logic [WIDTH-1:0] rdata_q;
@@ -57,6 +51,7 @@ module cfy_lane_ram #(
     assign unused_re = ^re_i;
   end
 
+  // Assertions
   `CFY_ASSERT_KNOWN(a_we_known, we_i)
   `CFY_ASSERT(a_waddr_known, we_i |-> !$isunknown(waddr_i))
   `CFY_ASSERT(a_waddr_range, we_i |-> 32'(waddr_i) < DEPTH)

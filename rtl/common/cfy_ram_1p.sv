@@ -1,23 +1,14 @@
-// One-port RAM wrapper, no write mask, synchronous read.
-// A read (req_i && !we_i) at cycle t returns mem[addr_i] on rdata_o at t+1.
-// rdata_o is defined only in the cycle after a read: the behavioural model
-// holds it, a macro may not. A write (req_i && we_i) returns no data.
-// Storage is not reset (data only); rst_ni feeds the assertions only.
-//
-// Default: behavioural array. With CFY_ASAP7_MACROS defined the array is
-// tiled from ASAP7 fakeram7_<D>x<W> macros (ports clk, ce_in, we_in, addr_in,
-// wd_in, rd_out): the macro whose tiling takes the least area is chosen,
-// then WIDTH is split across ceil(WIDTH/W) macros and DEPTH across
-// ceil(DEPTH/D) banks (a registered bank select muxes the read data). Elaboration fails ($error) on a shape that would use less than
-// MIN_UTIL_PCT percent of the macro bits, or more than MAX_MACROS macros.
+// ============================================================================
+// cfy_ram_1p.sv : one-port RAM wrapper
+// ============================================================================
 
 `include "cfy_assert.svh"
 
 module cfy_ram_1p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
-    parameter int unsigned MIN_UTIL_PCT = 50,  // macro mapping only
-    parameter int unsigned MAX_MACROS = 64,  // macro mapping only
+    parameter int unsigned MIN_UTIL_PCT = 50,
+    parameter int unsigned MAX_MACROS = 64,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,
@@ -35,6 +26,8 @@ module cfy_ram_1p #(
 
 `ifndef CFY_ASAP7_MACROS
 
+  // Behavioural array. Only it holds the read data past the cycle after a
+  // read, so users must not rely on that.
   logic [WIDTH-1:0] mem_q[DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
@@ -49,8 +42,7 @@ module cfy_ram_1p #(
 
 `else  // CFY_ASAP7_MACROS
 
-  // fakeram7 shapes in $FLOW_HOME/platforms/asap7 (lef/, lib/NLDM/): depth,
-  // width, and LEF SIZE x/y in nm.
+  // ASAP7 fakeram7 shapes (depth, width, LEF size in nm)
   localparam int NMAC = 9;
   localparam int unsigned MAC_D[NMAC] = '{256, 256, 256, 64, 64, 64, 64, 128, 2048};
   localparam int unsigned MAC_W[NMAC] = '{32, 34, 256, 21, 25, 28, 256, 64, 39};
@@ -81,8 +73,8 @@ module cfy_ram_1p #(
     return (a + b - 1) / b;
   endfunction
 
-  // Index of the macro whose tiling has the least area, each macro counted
-  // with a 1 um ring around it so that many small macros cost their halos.
+  // Tiling of least area. Each macro is counted with a 1 um ring, so that
+  // many small macros pay for their halos.
   function automatic int pick_macro();
     int best = 0;
     longint unsigned best_cost = 0;
@@ -101,8 +93,8 @@ module cfy_ram_1p #(
   localparam int unsigned MD = MAC_D[SEL];
   localparam int unsigned MW = MAC_W[SEL];
   localparam int unsigned MAW = $clog2(MD);
-  localparam int unsigned NW = cdiv(WIDTH, MW);  // macros across the width
-  localparam int unsigned ND = cdiv(DEPTH, MD);  // banks across the depth
+  localparam int unsigned NW = cdiv(WIDTH, MW);
+  localparam int unsigned ND = cdiv(DEPTH, MD);
   localparam int unsigned UTIL_PCT = 32'((64'(100) * WIDTH * DEPTH) / (64'(NW) * ND * MW * MD));
 
   if (UTIL_PCT < MIN_UTIL_PCT || NW * ND > MAX_MACROS) begin : g_unsupported
@@ -243,7 +235,7 @@ module cfy_ram_1p #(
     end
   end
 
-  // Padding columns are never read.
+  // Unread padding columns
   if (NW * MW > WIDTH) begin : g_pad_sink
     logic [ND-1:0] unused_pad;
     for (genvar d = 0; d < ND; d++) begin : g_pd
@@ -253,6 +245,7 @@ module cfy_ram_1p #(
 
 `endif  // CFY_ASAP7_MACROS
 
+  // Assertions
   `CFY_ASSERT_KNOWN(a_ctrl_known, req_i)
   `CFY_ASSERT(a_addr_known, req_i |-> !$isunknown({we_i, addr_i}))
   `CFY_ASSERT(a_addr_range, req_i |-> 32'(addr_i) < DEPTH)

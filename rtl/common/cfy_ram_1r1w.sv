@@ -1,16 +1,6 @@
-// One-read one-write RAM wrapper, no write mask, synchronous read.
-// A read (re_i) at cycle t returns mem[raddr_i] on rdata_o at t+1; rdata_o is
-// defined only in the cycle after a read. A write (we_i) updates mem[waddr_i]
-// at the clock edge.
-// Read-during-write of the same address returns the OLD data. Set
-// RDW_ALLOWED = 0 to have an assertion flag every same-address read and write.
-// Storage is not reset (data only); rst_ni feeds the assertions only.
-//
-// Default: behavioural array. With CFY_ASAP7_MACROS defined the array is
-// tiled from ASAP7 fakeregfile_<D>x<W> macros (ports rclk, ren_in, raddr_in,
-// rdata_out, wclk, wen_in, waddr_in, wdata_in, wmask_in; wmask tied to ones),
-// chosen and tiled as in cfy_ram_1p (least area; elaboration $error
-// below MIN_UTIL_PCT percent use or above MAX_MACROS macros).
+// ============================================================================
+// cfy_ram_1r1w.sv : one-read one-write RAM wrapper
+// ============================================================================
 
 `include "cfy_assert.svh"
 
@@ -18,8 +8,8 @@ module cfy_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 64,
     parameter bit RDW_ALLOWED = 1'b1,
-    parameter int unsigned MIN_UTIL_PCT = 50,  // macro mapping only
-    parameter int unsigned MAX_MACROS = 64,  // macro mapping only
+    parameter int unsigned MIN_UTIL_PCT = 50,
+    parameter int unsigned MAX_MACROS = 64,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,
@@ -40,6 +30,8 @@ module cfy_ram_1r1w #(
 
 `ifndef CFY_ASAP7_MACROS
 
+  // Behavioural array. A read of the address being written returns the old
+  // data, and RDW_ALLOWED = 0 makes that case an assertion failure.
   logic [WIDTH-1:0] mem_q[DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
@@ -55,8 +47,7 @@ module cfy_ram_1r1w #(
 
 `else  // CFY_ASAP7_MACROS
 
-  // fakeregfile shapes in $FLOW_HOME/platforms/asap7 (lef/, lib/NLDM/):
-  // depth, width, and LEF SIZE x/y in nm.
+  // ASAP7 fakeregfile shapes (depth, width, LEF size in nm)
   localparam int NMAC = 3;
   localparam int unsigned MAC_D[NMAC] = '{64, 128, 32};
   localparam int unsigned MAC_W[NMAC] = '{64, 64, 46};
@@ -67,8 +58,7 @@ module cfy_ram_1r1w #(
     return (a + b - 1) / b;
   endfunction
 
-  // Index of the macro whose tiling has the least area, each macro counted
-  // with a 1 um ring around it so that many small macros cost their halos.
+  // Tiling of least area, as in cfy_ram_1p
   function automatic int pick_macro();
     int best = 0;
     longint unsigned best_cost = 0;
@@ -87,8 +77,8 @@ module cfy_ram_1r1w #(
   localparam int unsigned MD = MAC_D[SEL];
   localparam int unsigned MW = MAC_W[SEL];
   localparam int unsigned MAW = $clog2(MD);
-  localparam int unsigned NW = cdiv(WIDTH, MW);  // macros across the width
-  localparam int unsigned ND = cdiv(DEPTH, MD);  // banks across the depth
+  localparam int unsigned NW = cdiv(WIDTH, MW);
+  localparam int unsigned ND = cdiv(DEPTH, MD);
   localparam int unsigned UTIL_PCT = 32'((64'(100) * WIDTH * DEPTH) / (64'(NW) * ND * MW * MD));
 
   if (UTIL_PCT < MIN_UTIL_PCT || NW * ND > MAX_MACROS) begin : g_unsupported
@@ -183,7 +173,7 @@ module cfy_ram_1r1w #(
     end
   end
 
-  // Padding columns are never read.
+  // Unread padding columns
   if (NW * MW > WIDTH) begin : g_pad_sink
     logic [ND-1:0] unused_pad;
     for (genvar d = 0; d < ND; d++) begin : g_pd
@@ -193,6 +183,7 @@ module cfy_ram_1r1w #(
 
 `endif  // CFY_ASAP7_MACROS
 
+  // Assertions
   `CFY_ASSERT_KNOWN(a_en_known, {re_i, we_i})
   `CFY_ASSERT(a_raddr_known, re_i |-> !$isunknown(raddr_i))
   `CFY_ASSERT(a_waddr_known, we_i |-> !$isunknown(waddr_i))

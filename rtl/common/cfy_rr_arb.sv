@@ -1,9 +1,6 @@
-// Round-robin arbiter over N requesters.
-// gnt_o is one-hot (or zero when no request) and combinational from req_i and
-// the priority state. The priority moves past the granted requester only in a
-// cycle where accept_i is high, so an unaccepted grant stays put while its
-// request stays up. After reset requester 0 has the highest priority.
-// accept_i must only be high in a cycle with a grant.
+// ============================================================================
+// cfy_rr_arb.sv : round-robin arbiter
+// ============================================================================
 
 `include "cfy_assert.svh"
 
@@ -22,17 +19,16 @@ module cfy_rr_arb #(
 
   `CFY_ELAB_ASSERT(g_n_chk, N >= 1, "cfy_rr_arb: N must be >= 1")
 
-  // mask_q: requesters at or after the priority pointer (thermometer code).
+  // Requesters at or after the priority pointer
   logic [N-1:0] mask_q, mask_d, req_masked, gnt_masked, gnt_unmasked;
 
   assign req_masked = req_i & mask_q;
-  // Lowest set bit: x & -x.
+  // Lowest set bit
   assign gnt_masked = req_masked & (~req_masked + 1'b1);
   assign gnt_unmasked = req_i & (~req_i + 1'b1);
   assign gnt_o = (|req_masked) ? gnt_masked : gnt_unmasked;
 
-  // Next priority: every requester strictly above the granted one; after the
-  // top one the mask is all-zero, so the unmasked path picks from 0.
+  // Next priority mask
   for (genvar i = 0; i < N; i++) begin : g_mask
     if (i == 0) begin : g_lsb
       assign mask_d[i] = 1'b0;
@@ -53,6 +49,7 @@ module cfy_rr_arb #(
     end
   end
 
+  // Assertions
   `CFY_ASSERT(a_gnt_onehot, $onehot0(gnt_o))
   `CFY_ASSERT_NEVER(a_gnt_no_req, |(gnt_o & ~req_i))
   `CFY_ASSERT(a_gnt_if_req, |req_i |-> |gnt_o)

@@ -1,7 +1,6 @@
-// Active-low reset synchronizer: rst_no asserts asynchronously with rst_ni and
-// deasserts synchronously, STAGES clk_i edges after rst_ni rises.
-// ASAP7 has no dedicated synchronizer cell, so the stages are plain flops;
-// keep them together in placement (no logic between them).
+// ============================================================================
+// cfy_rst_sync.sv : reset synchronizer
+// ============================================================================
 
 `include "cfy_assert.svh"
 
@@ -9,12 +8,14 @@ module cfy_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
     input  logic clk_i,
-    input  logic rst_ni,  // asynchronous
-    output logic rst_no   // async assert, sync deassert
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   `CFY_ELAB_ASSERT(g_stages_chk, STAGES >= 2, "cfy_rst_sync: STAGES must be >= 2")
 
+  // ASAP7 has no synchronizer cell, so the stages are plain flops. Keep them
+  // together in placement with no logic between them.
   logic [STAGES-1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,9 +1,6 @@
-// Two-entry skid buffer: registered output, registered in_ready_o, one
-// transfer per cycle when the output is not stalled. It cuts the valid/data
-// path and the ready path between producer and consumer.
-// Entry 0 (out_*_q) drives the output; entry 1 (skid) catches the item that
-// was accepted while the output stalled. in_ready_o = "skid entry empty".
-// Data registers are not reset (data only).
+// ============================================================================
+// cfy_skid.sv : two-entry skid buffer
+// ============================================================================
 
 `include "cfy_assert.svh"
 
@@ -29,7 +26,6 @@ module cfy_skid #(
 
   assign in_ready_o = !skid_valid_q;
   assign in_take = in_valid_i && in_ready_o;
-  // The output register can take a new item when it is empty or being drained.
   assign out_load = !out_valid_q || out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -37,7 +33,7 @@ module cfy_skid #(
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
     end else if (out_load) begin
-      // Skid entry first (it is older); it is refilled only on a stall.
+      // Skid entry first, as it is older
       out_valid_q  <= skid_valid_q || in_valid_i;
       skid_valid_q <= 1'b0;
     end else if (in_take) begin
@@ -56,6 +52,7 @@ module cfy_skid #(
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;
 
+  // Assertions
   `CFY_ASSERT_STABLE_HS(a_out_hs, out_valid_o, out_ready_i, out_data_o)
   `CFY_ASSERT_NEVER(a_skid_only, skid_valid_q && !out_valid_q)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {in_ready_o, out_valid_o})

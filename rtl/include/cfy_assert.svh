@@ -1,18 +1,6 @@
-// Comfrey-SCL assertion macros.
-//
-// Use inside a module body, without a trailing semicolon:
-//   `CFY_ASSERT(a_no_ovf, push && !full |=> cnt != 0)
-// CFY_ASSERT, CFY_ASSERT_KNOWN, CFY_ASSERT_STABLE_HS, CFY_ASSERT_NEVER and
-// CFY_COVER sample on posedge clk_i and are disabled while !rst_ni; the _CLK
-// forms take the clock and the active-low reset explicitly.
-// The checks exist only when CFY_ASSERT_ON is defined and SYNTHESIS is not
-// (Verilator builds and lint define CFY_ASSERT_ON; Yosys/synthesis do not),
-// otherwise every macro expands to nothing.
-// CFY_ELAB_ASSERT is an elaboration-time parameter check that is always on.
-// Properties may use |->, |=>, ##N, $stable, $past and $isunknown. Do not use
-// `or`, `within` or [->N]: the Verilator release in use (5.052) accepts them
-// but misses failures. Icarus and Yosys/SBY do not take these concurrent
-// properties: leave CFY_ASSERT_ON undefined there.
+// ============================================================================
+// cfy_assert.svh : assertion macros
+// ============================================================================
 
 `ifndef CFY_ASSERT_SVH
 `define CFY_ASSERT_SVH
@@ -23,8 +11,7 @@
 `endif
 `endif
 
-// Elaboration-time check in module/generate scope, active in every tool.
-// `name` labels the generate block, so use a unique identifier.
+// Elaboration check, on in every tool
 `define CFY_ELAB_ASSERT(name, cond, msg) \
   if (!(cond)) begin : name \
     $error(msg); \
@@ -32,6 +19,8 @@
 
 `ifdef CFY_ASSERT_ENABLED
 
+// Concurrent properties. Verilator 5.052 accepts "or", "within" and [->N]
+// but misses their failures, so properties must not use them.
 `define CFY_ASSERT_CLK(name, clk, rst_n, expr) \
   name : assert property (@(posedge clk) disable iff (!(rst_n)) (expr)) \
   else begin \
@@ -41,15 +30,14 @@
 `define CFY_ASSERT(name, expr) \
   `CFY_ASSERT_CLK(name, clk_i, rst_ni, expr)
 
-// Signal has no X/Z bit outside reset.
+// No X or Z outside reset
 `define CFY_ASSERT_KNOWN_CLK(name, clk, rst_n, sig) \
   `CFY_ASSERT_CLK(name, clk, rst_n, !$isunknown(sig))
 
 `define CFY_ASSERT_KNOWN(name, sig) \
   `CFY_ASSERT_KNOWN_CLK(name, clk_i, rst_ni, sig)
 
-// Valid/ready handshake: once valid is up and not taken, valid and the payload
-// are held until ready.
+// Valid and payload held until ready
 `define CFY_ASSERT_STABLE_HS_CLK(name, clk, rst_n, valid, ready, payload) \
   `CFY_ASSERT_CLK(name, clk, rst_n, (valid) && !(ready) |=> (valid) && $stable(payload))
 

@@ -1,6 +1,7 @@
-// Small helpers shared by the common-cell unit benches (dv/unit/common).
-// Each bench builds with dv/verilate.sh (model class Vdut, -GP=V seen as P_P)
-// and takes +seed=N (printed as SEED=N) and +cycles=N.
+// ============================================================================
+// tb_common.h : helpers of the common-cell benches
+// ============================================================================
+
 #pragma once
 
 #include <verilated.h>
@@ -28,7 +29,6 @@ class Rng {
  public:
   explicit Rng(uint64_t seed) : gen_(seed) {}
   uint64_t bits(unsigned width) { return gen_() & mask(width); }
-  // True with probability pct/100.
   bool chance(unsigned pct) { return (gen_() % 100) < pct; }
   uint64_t below(uint64_t n) { return n ? gen_() % n : 0; }
 
@@ -36,7 +36,7 @@ class Rng {
   std::mt19937_64 gen_;
 };
 
-// Failure report: prints the cycle and seed and exits non-zero.
+// Failure report
 [[noreturn]] inline void fail(uint64_t seed, uint64_t cycle, const char* what) {
   std::fflush(stdout);
   std::fprintf(stderr, "FAIL at cycle %" PRIu64 " (SEED=%" PRIu64 "): %s\n", cycle, seed, what);

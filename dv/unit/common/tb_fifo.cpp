@@ -1,8 +1,7 @@
-// Self-checking bench for cfy_fifo (and cfy_skid with -CFLAGS -DTB_SKID): seeded
-// random push/pop with phases of backpressure and rare mid-run resets, against
-// a queue model that is exact to the cycle (count, ready, valid, data).
-// +violate drops push_valid while it is not taken: the handshake assertion must
-// then stop the run (exit 3 if it does not).
+// ============================================================================
+// tb_fifo.cpp : FIFO and skid buffer testbench
+// ============================================================================
+
 #include <deque>
 #include <memory>
 
@@ -61,7 +60,7 @@ int main(int argc, char** argv) {
     ctx->timeInc(1);
   };
 
-  // Reset with random inputs.
+  // Reset with random inputs
   dut->rst_ni = 0;
   dut->PUSH_VALID = rng.bits(1);
   dut->PUSH_DATA = rng.bits(P_WIDTH);
@@ -75,7 +74,7 @@ int main(int argc, char** argv) {
   half(0);
 
   unsigned p_push = 50, p_pop = 50;
-  bool pending = false;  // push offered last cycle and not taken: must hold
+  bool pending = false;
   uint64_t pend_data = 0;
   int reset_left = 0;
   bool violated = false;
@@ -86,7 +85,7 @@ int main(int argc, char** argv) {
       p_push = pct[rng.below(5)];
       p_pop = pct[rng.below(5)];
     }
-    // Rare asynchronous reset in the middle of the run, while the clock is low.
+    // Rare mid-run reset, clock low
     if (reset_left == 0 && cycle > 100 && rng.below(5000) == 0) {
       reset_left = 1 + (int)rng.below(3);
       dut->rst_ni = 0;
@@ -97,14 +96,14 @@ int main(int argc, char** argv) {
       dut->rst_ni = 1;
     }
 
-    // Drive inputs (clock low).
+    // Drive inputs, clock low
     bool pv;
     uint64_t pd;
     if (pending && !(violate && !violated && cycle > 1000)) {
       pv = true;
       pd = pend_data;
     } else {
-      if (pending) violated = true;  // dropping a pending push on purpose
+      if (pending) violated = true;
       pv = rng.chance(p_push);
       pd = rng.bits(P_WIDTH);
     }
@@ -163,7 +162,7 @@ int main(int argc, char** argv) {
   std::printf("tb_fifo: %llu pushes, %llu pops, %llu cycles full, %llu empty+ready, %llu push&pop, %llu resets\n",
               (unsigned long long)n_push, (unsigned long long)n_pop, (unsigned long long)n_full,
               (unsigned long long)n_empty_stall, (unsigned long long)n_both, (unsigned long long)n_resets);
-  // The random phases must have reached the interesting states.
+  // Coverage of the phases
   TB_CHECK(n_push > ncycles / 10 && n_full > 0 && n_empty_stall > 0 && n_both > 0, "weak stimulus");
   std::printf("PASS\n");
   return 0;

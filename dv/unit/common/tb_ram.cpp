@@ -1,8 +1,7 @@
-// Self-checking bench for the RAM cells, one per build:
-//   -CFLAGS -DTB_RAM_1P    cfy_ram_1p    (read data one cycle after req && !we)
-//   -CFLAGS -DTB_RAM_1R1W  cfy_ram_1r1w  (read-during-write returns old data)
-//   -CFLAGS -DTB_LANE_RAM  cfy_lane_ram  (NREAD ports, REG_READ 0 or 1)
-// Seeded random traffic against an array model; only written words are checked.
+// ============================================================================
+// tb_ram.cpp : RAM wrapper and lane RAM testbench
+// ============================================================================
+
 #include <memory>
 #include <vector>
 
@@ -53,7 +52,7 @@ int main(int argc, char** argv) {
   dut->rst_ni = 1;
   half(0);
 
-  // Expected read data per port for the current cycle (registered reads).
+  // Expected read data per port
   std::vector<bool> exp_ok(P_NREAD, false);
   std::vector<uint64_t> exp(P_NREAD, 0);
   unsigned p_we = 50, p_re = 50;
@@ -64,7 +63,7 @@ int main(int argc, char** argv) {
       p_we = pct[rng.below(3)];
       p_re = pct[rng.below(3)];
     }
-    // Addresses from a small hot set half the time, to hit read-during-write.
+    // Half from a hot set, to hit read-during-write
     auto addr = [&]() { return rng.chance(50) ? rng.below(P_DEPTH < 4 ? P_DEPTH : 4) : rng.below(P_DEPTH); };
     const bool we = rng.chance(p_we);
     const uint64_t wa = addr(), wd = rng.bits(P_WIDTH);
@@ -119,7 +118,7 @@ int main(int argc, char** argv) {
     for (unsigned i = 0; i < P_NREAD; i++) {
       const uint64_t got = ((uint64_t)dut->rdata_o >> (i * P_WIDTH)) & tb::mask(P_WIDTH);
       if (!P_REG_READ) {
-        exp_ok[i] = valid[ra[i]];  // combinational: this cycle, before the write
+        exp_ok[i] = valid[ra[i]];
         exp[i] = mem[ra[i]];
       }
       if (exp_ok[i]) {
@@ -127,7 +126,7 @@ int main(int argc, char** argv) {
                  (unsigned long long)exp[i]);
         n_checked++;
       }
-      if (P_REG_READ && ((re >> i) & 1)) {  // registered: next cycle; holds otherwise
+      if (P_REG_READ && ((re >> i) & 1)) {
         exp_ok[i] = valid[ra[i]];
         exp[i] = mem[ra[i]];
       }

@@ -1,6 +1,7 @@
-// Self-checking bench for cfy_rr_arb: seeded random requests and accepts with
-// phases of load, against a round-robin model exact to the cycle (grant,
-// grant index, pointer moving only on accept), plus a fairness bound.
+// ============================================================================
+// tb_rr_arb.cpp : round-robin arbiter testbench
+// ============================================================================
+
 #include <memory>
 #include <vector>
 
@@ -24,7 +25,7 @@ int main(int argc, char** argv) {
   tb::Rng rng(seed);
   auto dut = std::make_unique<Vdut>(ctx.get());
   uint64_t cycle = 0;
-  unsigned ptr = 0;  // model: highest-priority requester
+  unsigned ptr = 0;
   std::vector<uint64_t> wait(P_N, 0), grants(P_N, 0);
   uint64_t max_wait = 0, n_accept = 0, n_hold = 0;
 
@@ -44,14 +45,14 @@ int main(int argc, char** argv) {
   half(0);
 
   unsigned p_req = 50, p_acc = 50;
-  uint64_t held = 0;  // requests held up until granted ("sticky" requesters)
+  uint64_t held = 0;
   for (cycle = 0; cycle < ncycles; cycle++) {
     if (cycle % 200 == 0) {
       static const unsigned pct[] = {5, 30, 70, 100};
       p_req = pct[rng.below(4)];
       p_acc = pct[rng.below(4)];
     }
-    if (rng.below(4000) == 0) {  // rare asynchronous reset
+    if (rng.below(4000) == 0) {
       dut->rst_ni = 0;
       half(0);
       half(1);
@@ -61,8 +62,7 @@ int main(int argc, char** argv) {
       held = 0;
       wait.assign(P_N, 0);
     }
-    // Half the requesters keep their request until granted and accepted; the
-    // others are independent random.
+    // Half the requests held until accepted
     uint64_t req = 0;
     for (unsigned i = 0; i < P_N; i++) {
       const bool sticky = i % 2 == 0;
@@ -74,7 +74,7 @@ int main(int argc, char** argv) {
     dut->accept_i = 0;
     dut->eval();
 
-    // Model grant: first requester at or after ptr, cyclically.
+    // Model grant
     uint64_t exp = 0;
     unsigned exp_idx = 0;
     for (unsigned k = 0; k < P_N; k++) {
@@ -101,7 +101,7 @@ int main(int argc, char** argv) {
     } else if (exp) {
       n_hold++;
     }
-    // Fairness: a requester that holds its request waits < N accepted grants.
+    // Fairness bound
     for (unsigned i = 0; i < P_N; i++) {
       if (((req >> i) & 1) && !(acc && exp_idx == i)) {
         if (acc) wait[i]++;
