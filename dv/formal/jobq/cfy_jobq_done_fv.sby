@@ -21,7 +21,7 @@ prep -top cfy_jobq_done_fv
 
 [files]
 include/cfy_assert.svh ../../../rtl/include/cfy_assert.svh
-include/cfy_jobq_fv.svh cfy_jobq_fv.svh
+include/cfy_fv.svh ../cfy_fv.svh
 cfy_pkg.sv ../../../rtl/pkg/cfy_pkg.sv
 cfy_fifo.sv ../../../rtl/common/cfy_fifo.sv
 cfy_rr_arb.sv ../../../rtl/common/cfy_rr_arb.sv

@@ -2,7 +2,7 @@
 // cfy_jobq_done_fv.sv : formal harness of job completion order
 // ============================================================================
 
-`include "cfy_jobq_fv.svh"
+`include "cfy_fv.svh"
 
 module cfy_jobq_done_fv
   import cfy_pkg::*;

@@ -2,7 +2,7 @@
 // cfy_jobq_fv_wr.sv : write engine model for the job queue proofs
 // ============================================================================
 
-`include "cfy_jobq_fv.svh"
+`include "cfy_fv.svh"
 
 module cfy_jobq_fv_wr
   import cfy_pkg::*;

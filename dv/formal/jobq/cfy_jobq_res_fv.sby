@@ -36,7 +36,7 @@ prep -top cfy_jobq_res_fv
 
 [files]
 include/cfy_assert.svh ../../../rtl/include/cfy_assert.svh
-include/cfy_jobq_fv.svh cfy_jobq_fv.svh
+include/cfy_fv.svh ../cfy_fv.svh
 cfy_pkg.sv ../../../rtl/pkg/cfy_pkg.sv
 cfy_fifo.sv ../../../rtl/common/cfy_fifo.sv
 cfy_jobq_res.sv ../../../rtl/shell/cfy_jobq_res.sv

@@ -2,7 +2,7 @@
 // cfy_jobq_res_fv.sv : formal harness of result write-back order
 // ============================================================================
 
-`include "cfy_jobq_fv.svh"
+`include "cfy_fv.svh"
 
 module cfy_jobq_res_fv
   import cfy_pkg::*;

@@ -1,12 +1,12 @@
 // ============================================================================
-// cfy_jobq_fv.svh : property macros of the job queue proofs
+// cfy_fv.svh : property macros shared by proofs and benches
 // ============================================================================
 
 // Yosys takes immediate assertions only, so the same expression becomes a
 // concurrent property when assertions are on for simulation.
 
-`ifndef CFY_JOBQ_FV_SVH
-`define CFY_JOBQ_FV_SVH
+`ifndef CFY_FV_SVH
+`define CFY_FV_SVH
 
 `include "cfy_assert.svh"
 
@@ -40,4 +40,4 @@
 
 `endif
 
-`endif  // CFY_JOBQ_FV_SVH
+`endif  // CFY_FV_SVH
