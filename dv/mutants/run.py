@@ -5,6 +5,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import shutil
 import signal
@@ -18,6 +19,7 @@ import draw  # noqa: E402
 
 ROOT = draw.ROOT
 WORK = os.path.join(ROOT, "build", "mutants")
+DURATIONS = os.path.join(WORK, "durations.json")
 TESTS = os.path.join(ROOT, "dv", "tests.txt")
 COPIED = ["rtl", "dv", "include", "syn", "mk", "Makefile"]
 MAX_PARALLEL = 3
@@ -43,10 +45,11 @@ def read_tests():
                 continue
             name, rest = (line.split(None, 1) + [""])[:2]
             timeout = DEFAULT_TIMEOUT
-            if rest.startswith("timeout="):
+            explicit = rest.startswith("timeout=")
+            if explicit:
                 value, rest = (rest.split(None, 1) + [""])[:2]
                 timeout = float(value.split("=", 1)[1])
-            tests[name] = (rest.strip(), timeout)
+            tests[name] = (rest.strip(), timeout, explicit)
     return tests
 
 
@@ -173,6 +176,26 @@ def kill_group(proc):
 
 
 # ----------------------------------------------------------------------------
+# Schedule
+# ----------------------------------------------------------------------------
+
+# Runs start longest first, so that no long build is left for the end. A
+# test's length is its time in the last run, or else its wall limit, and a
+# test with a limit of its own goes ahead of one with the default.
+def read_durations():
+    try:
+        with open(DURATIONS) as f:
+            return json.load(f)
+    except (OSError, ValueError):
+        return {}
+
+
+def write_durations(durations):
+    with open(DURATIONS, "w") as f:
+        json.dump(durations, f, indent=1, sort_keys=True)
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 
@@ -213,28 +236,40 @@ def main():
 
     os.makedirs(WORK, exist_ok=True)
     jobs = max(1, min(args.jobs, MAX_PARALLEL))
-    limit = {name: args.timeout or timeout for name, (_, timeout) in tests.items()}
+    limit = {name: args.timeout or timeout for name, (_, timeout, _) in tests.items()}
     started = time.monotonic()
+
+    durations = read_durations()
+    runs = []
+    if not args.no_baseline:
+        for test in sorted({r["test"] for r in rows}):
+            runs.append(("base", test, f"base_{test}", None, False))
+    for row in rows:
+        runs.append(("mutant", row["id"], row["id"], row, args.keep))
+
+    def length(run):
+        test = run[1] if run[0] == "base" else run[3]["test"]
+        return (durations.get(test, tests[test][1]), tests[test][2])
+
+    runs.sort(key=length, reverse=True)
 
     baseline = {}
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {}
-        if not args.no_baseline:
-            for test in sorted({r["test"] for r in rows}):
-                fut = pool.submit(run_in_copy, f"base_{test}", None, tests[test][0],
-                                  limit[test], False, args.rev, args.setup)
-                futures[fut] = ("base", test)
-        for row in rows:
-            fut = pool.submit(run_in_copy, row["id"], row, tests[row["test"]][0],
-                              limit[row["test"]], args.keep, args.rev, args.setup)
-            futures[fut] = ("mutant", row["id"])
+        for kind, key, label, row, keep in runs:
+            test = key if kind == "base" else row["test"]
+            fut = pool.submit(run_in_copy, label, row, tests[test][0], limit[test], keep,
+                              args.rev, args.setup)
+            futures[fut] = (kind, key)
         try:
             for fut in concurrent.futures.as_completed(futures):
                 kind, key = futures[fut]
                 result, secs, log = fut.result()
                 if kind == "base":
                     baseline[key] = result == "survived"
+                    if baseline[key]:
+                        durations[key] = round(secs, 1)
                     state = "PASS" if baseline[key] else f"FAIL ({result})"
                     print(f"baseline {key:<20} {state:<10} {secs:6.1f} s  {log}", flush=True)
                 else:
@@ -265,6 +300,7 @@ def main():
         print(f"{row['id']:<5} {row['class']:<8} {row['test']:<18} {shown:<17} {secs:6.1f}s  "
               f"{row['file']}:{row['line']}")
     total = time.monotonic() - started
+    write_durations(durations)
     summary = ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
     print(f"\nmutants: {'FAIL' if failed else 'OK'} {len(rows)} run ({summary}) in {total:.0f} s")
 

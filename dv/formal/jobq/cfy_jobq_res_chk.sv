@@ -22,6 +22,9 @@ module cfy_jobq_res_chk
     input logic                  wr_req_ready_i,
     input logic [AXI_ADDR_W-1:0] wr_req_addr_o,
     input logic [           8:0] wr_req_beats_o,
+    input logic                  wr_valid_o,
+    input logic                  wr_ready_i,
+    input logic [AXI_DATA_W-1:0] wr_data_o,
     input logic                  wr_done_valid_i,
     input logic                  wr_done_error_i,
     input logic                  sum_valid_o,
@@ -42,6 +45,7 @@ module cfy_jobq_res_chk
     logic [AXI_ADDR_W-1:0] addr;
     count_t                job;
     logic [CAND_IDX_W-1:0] index;
+    logic [8:0]            beats;
   } write_t;
 
   typedef struct packed {
@@ -63,17 +67,23 @@ module cfy_jobq_res_chk
   count_t write_in_q;
   count_t write_out_q;
   count_t flight_out_q;
+  count_t data_out_q;
+  logic [8:0] beat_q;
   count_t job_in_q;
   count_t sums_q;
   logic   push_take;
   logic   req_take;
   logic   sum_take;
-  write_t write_next;
+  logic   beat_take;
+  logic   beat_last;
   job_t   push_job;
   job_t   resp_job;
   // Only some fields of these are checked
   // verilator lint_off UNUSEDSIGNAL
+  write_t write_next;
   write_t resp_write;
+  write_t data_write;
+  logic [AXI_DATA_W-1:0] beat_data;
   job_t   sum_job;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -82,6 +92,10 @@ module cfy_jobq_res_chk
   assign sum_take   = sum_valid_o && sum_ready_i;
   assign write_next = writes_q[write_out_q[INDEX_W-1:0]];
   assign resp_write = flight_q[flight_out_q[INDEX_W-1:0]];
+  assign data_write = flight_q[data_out_q[INDEX_W-1:0]];
+  assign beat_take  = wr_valid_o && wr_ready_i;
+  assign beat_last  = beat_q + 1'b1 == data_write.beats;
+  assign beat_data  = wr_data_o;
   assign push_job   = jobs_q[job_in_q[INDEX_W-1:0]];
   assign resp_job   = jobs_q[resp_write.job[INDEX_W-1:0]];
   assign sum_job    = jobs_q[sums_q[INDEX_W-1:0]];
@@ -91,6 +105,8 @@ module cfy_jobq_res_chk
       write_in_q   <= '0;
       write_out_q  <= '0;
       flight_out_q <= '0;
+      data_out_q   <= '0;
+      beat_q       <= '0;
       job_in_q     <= '0;
       sums_q       <= '0;
     end else begin
@@ -98,6 +114,10 @@ module cfy_jobq_res_chk
       if (push_take && push_last_i) job_in_q <= job_in_q + 1'b1;
       if (req_take) write_out_q <= write_out_q + 1'b1;
       if (wr_done_valid_i) flight_out_q <= flight_out_q + 1'b1;
+      if (beat_take) begin
+        beat_q <= beat_last ? '0 : beat_q + 1'b1;
+        if (beat_last) data_out_q <= data_out_q + 1'b1;
+      end
       if (sum_take) sums_q <= sums_q + 1'b1;
     end
   end
@@ -133,9 +153,10 @@ module cfy_jobq_res_chk
 
   always_ff @(posedge clk_i) begin
     if (push_take && push_write_i) begin
-      writes_q[write_in_q[INDEX_W-1:0]] <= '{push_addr_i, job_in_q, push_index_i};
+      writes_q[write_in_q[INDEX_W-1:0]] <= '{push_addr_i, job_in_q, push_index_i, 9'd0};
     end
-    if (req_take) flight_q[write_out_q[INDEX_W-1:0]] <= write_next;
+    if (req_take) flight_q[write_out_q[INDEX_W-1:0]] <= '{write_next.addr, write_next.job,
+                                                           write_next.index, wr_req_beats_o};
     if (push_take) jobs_q[job_in_q[INDEX_W-1:0]] <= push_job_d;
     if (wr_done_valid_i && !(push_take && resp_same)) begin
       jobs_q[resp_write.job[INDEX_W-1:0]] <= resp_job_d;
@@ -150,7 +171,11 @@ module cfy_jobq_res_chk
   `CFY_ASSERT(a_req_written, req_take |-> write_out_q != write_in_q)
   `CFY_ASSERT(a_req_order, req_take |-> wr_req_addr_o == write_next.addr)
   `CFY_ASSERT(a_req_beats, req_take |-> wr_req_beats_o >= 9'd1 && wr_req_beats_o <= 9'(1 + BEATS))
-  `CFY_ASSERT(a_resp_after_req, wr_done_valid_i |-> flight_out_q != write_out_q)
+  `CFY_ASSERT(a_beat_after_req, beat_take |-> data_out_q != write_out_q)
+  `CFY_ASSERT(a_resp_after_data, wr_done_valid_i |-> flight_out_q != data_out_q)
+
+  // every burst starts with the record of its own candidate
+  `CFY_ASSERT(a_rec_first, beat_take && beat_q == '0 |-> beat_data[29:24] == 6'(data_write.index))
 
   // one summary per job, in job order, after every response of the job
   `CFY_ASSERT(a_sum_closed, sum_valid_o |-> sums_q != job_in_q)
