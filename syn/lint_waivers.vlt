@@ -1,8 +1,9 @@
 `verilator_config
-// Lint waivers for Comfrey-SCL (Verilator). Every waiver states its reason.
-// Keep them narrow: one rule, one file pattern, and a line or signal if
-// possible. Do not start a comment with the tool's name (it is read as a
-// pragma).
+// ============================================================================
+// lint_waivers.vlt : lint waivers, each with its reason
+// ============================================================================
+
+// A comment must not start with the tool's name, which is read as a pragma.
 
 // Package constants and types are shared by many modules; a given build (a
 // unit bench, a single-cell lint) uses only some of them.

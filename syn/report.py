@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 # ============================================================================
-# report.py : synthesis and timing summary by unit
+# report.py : synthesis, layout and timing summary by unit
 # ============================================================================
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -71,7 +72,7 @@ def instance_of(pin):
 
 
 def parse_path(block, where):
-    path = {"start": None, "end": None, "group": None, "slack": None, "stages": []}
+    path = {"start": None, "end": None, "group": None, "type": None, "slack": None, "stages": []}
     arrival = True
     for line in block:
         if line.startswith("Startpoint:"):
@@ -80,7 +81,9 @@ def parse_path(block, where):
             path["end"] = line.split()[1]
         elif line.startswith("Path Group:"):
             path["group"] = line.split(":", 1)[1].strip()
-        elif line.startswith(("Path Type:", "Corner:")) or not line.strip():
+        elif line.startswith("Path Type:"):
+            path["type"] = line.split(":", 1)[1].strip()
+        elif line.startswith("Corner:") or not line.strip():
             continue
         elif re.match(r"^\s*Delay\s+Time\s+Description", line) or re.match(r"^-+$", line.strip()):
             continue
@@ -96,8 +99,17 @@ def parse_path(block, where):
                 raise ReportError(f"{where}: unparsed path line: {line.strip()}")
         elif not re.match(rf"^\s*(?:{NUMBER}\s+)?{NUMBER}\s+[\^v]?\s*\S", line):
             raise ReportError(f"{where}: unparsed path line: {line.strip()}")
-    if None in (path["start"], path["end"], path["group"], path["slack"]) or not path["stages"]:
+    if None in (path["start"], path["end"], path["group"], path["type"], path["slack"]) or not path["stages"]:
         raise ReportError(f"{where}: incomplete path report")
+    if path["type"] not in ("max", "min"):
+        raise ReportError(f"{where}: unknown path type {path['type']}")
+
+    # Clock tree cells come before the launching register once clocks are
+    # propagated, so the data path starts at the start point.
+    starts = [i for i, (pin, _) in enumerate(path["stages"]) if instance_of(pin) == path["start"]]
+    if not starts:
+        raise ReportError(f"{where}: start point {path['start']} not on the path")
+    path["stages"] = path["stages"][starts[0]:]
     ends = {instance_of(path["stages"][0][0]), instance_of(path["stages"][-1][0])}
     cells = []
     for pin, cell in path["stages"]:
@@ -115,6 +127,7 @@ def parse_timing(path):
     if lines[-1].strip() != "end":
         raise ReportError(f"{path}: report is truncated")
     design = lines[0].split()[1]
+    header = {}
     corners = {}
     corner = None
     block = []
@@ -129,6 +142,10 @@ def parse_timing(path):
             close_block(number)
             corner = line.split()[1]
             corners[corner] = {"setup": None, "hold": None, "tns": None, "paths": []}
+            continue
+        match = re.match(rf"^(period|unrouted) ({NUMBER})\s*$", line)
+        if match and corner is None:
+            header[match.group(1)] = float(match.group(2))
             continue
         if corner is None:
             raise ReportError(f"{path}:{number}: line before the first corner")
@@ -154,7 +171,7 @@ def parse_timing(path):
     for name, data in corners.items():
         if None in (data["setup"], data["hold"], data["tns"]):
             raise ReportError(f"{path}: corner {name} lacks worst setup, worst hold or TNS")
-    return design, corners
+    return design, header, corners
 
 
 # ----------------------------------------------------------------------------
@@ -170,15 +187,47 @@ def unit_of(design, group):
     return "cfy_" + group[2:] if group.startswith("u_") else group
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: report.py REPORTS_DIR", file=sys.stderr)
-        return 1
-    folder = Path(sys.argv[1])
+def print_paths(design, corners, kinds):
+    """Prints the worst path of each unit per corner and check; returns True on a failure."""
+    failed = False
+    for name, data in corners.items():
+        for kind, check in kinds:
+            units = {}
+            for path in data["paths"]:
+                if path["type"] == kind:
+                    units.setdefault(unit_of(design, path["group"]), []).append(path)
+            order = sorted(units, key=lambda u: min(p["slack"] for p in units[u]))
+            failing = [u for u in order if min(p["slack"] for p in units[u]) < 0]
+            if failing:
+                print(f"\nfailing {check} paths at {name} (slack ps, logic depth, start -> end)")
+            for unit in failing:
+                for path in sorted(units[unit], key=lambda p: p["slack"]):
+                    if path["slack"] < 0:
+                        print(f"  {unit:20} {path['slack']:8.1f} {path['depth']:4}  "
+                              f"{path['start']} -> {path['end']}")
+            passing = [u for u in order if u not in failing]
+            if passing:
+                print(f"\npassing {check} at {name} (worst slack ps, logic depth)")
+                for unit in passing:
+                    path = min(units[unit], key=lambda p: p["slack"])
+                    print(f"  {unit:20} {path['slack']:8.1f} {path['depth']:4}  "
+                          f"{path['start']} -> {path['end']}")
+            if data[check] < 0:
+                failed = True
+    return failed
+
+
+def print_corners(corners):
+    for name, data in corners.items():
+        print(f"corner {name:3}  worst setup {data['setup']:9.1f} ps  TNS {data['tns']:11.1f} ps"
+              f"  worst hold {data['hold']:8.1f} ps")
+
+
+def synth_main(folder):
     try:
         cells, area, types = parse_stat(folder / "synth_stat.txt")
         problems = parse_check(folder / "synth_check.txt")
-        design, corners = parse_timing(folder / "cfy_timing.rpt")
+        design, _, corners = parse_timing(folder / "cfy_timing.rpt")
     except ReportError as error:
         print(f"report.py: FAIL {error}", file=sys.stderr)
         return 1
@@ -193,38 +242,135 @@ def main():
     print(f"flops    {flops}")
     print(f"latches  {latches}")
     print(f"problems {problems} (yosys check)")
-    for name, data in corners.items():
-        print(f"corner {name:3}  worst setup {data['setup']:9.1f} ps  TNS {data['tns']:11.1f} ps"
-              f"  worst hold {data['hold']:8.1f} ps")
+    print_corners(corners)
 
     failed = latches > 0 or problems > 0
-    for name, data in corners.items():
-        units = {}
-        for path in data["paths"]:
-            units.setdefault(unit_of(design, path["group"]), []).append(path)
-        order = sorted(units, key=lambda u: min(p["slack"] for p in units[u]))
-        failing = [u for u in order if min(p["slack"] for p in units[u]) < 0]
-        if failing:
-            print(f"\nfailing setup paths at {name} (slack ps, logic depth, start -> end)")
-        for unit in failing:
-            for path in sorted(units[unit], key=lambda p: p["slack"]):
-                if path["slack"] < 0:
-                    print(f"  {unit:20} {path['slack']:8.1f} {path['depth']:4}  "
-                          f"{path['start']} -> {path['end']}")
-        passing = [u for u in order if u not in failing]
-        if passing:
-            print(f"\npassing at {name} (worst slack ps, logic depth)")
-            for unit in passing:
-                path = min(units[unit], key=lambda p: p["slack"])
-                print(f"  {unit:20} {path['slack']:8.1f} {path['depth']:4}  "
-                      f"{path['start']} -> {path['end']}")
-        if data["setup"] < 0:
-            failed = True
-
+    failed |= print_paths(design, corners, [("max", "setup")])
     if failed:
         print("\nreport.py: FAIL negative setup slack, latches or check problems", file=sys.stderr)
         return 2
     return 0
+
+
+# ----------------------------------------------------------------------------
+# Layout summary
+# ----------------------------------------------------------------------------
+
+# ASAP7 at 450 MHz, in ps
+CLOCK_PERIOD = 2222.0
+CORNERS = ("WC", "BC")
+DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox\s*=|comment:|layer:|type:)")
+STEP_LOG = re.compile(r"^\d_\d+_\w+\.log$|^\d_\w+\.log$")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
+
+
+def parse_drc(path):
+    count = 0
+    for number, line in enumerate(read_lines(path), start=1):
+        if not line.strip():
+            continue
+        if not DRC_LINE.match(line):
+            raise ReportError(f"{path}:{number}: unparsed line: {line.strip()}")
+        if line.lstrip().startswith("violation type:"):
+            count += 1
+    return count
+
+
+def parse_metrics(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: report missing")
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    keys = {
+        "instances": "finish__design__instance__count__stdcell",
+        "area": "finish__design__instance__area",
+        "utilization": "finish__design__instance__utilization",
+        "macros": "finish__design__instance__count__macros",
+    }
+    values = {}
+    for name, key in keys.items():
+        if key not in metrics:
+            raise ReportError(f"{path}: {key} not found")
+        values[name] = float(metrics[key])
+    return values
+
+
+def parse_logs(folder):
+    """Sums the run time of the flow steps and takes their peak memory."""
+    seconds = 0
+    peak_kb = 0
+    logs = sorted(p for p in folder.glob("*.log") if STEP_LOG.match(p.name))
+    if not logs:
+        raise ReportError(f"{folder}: no step logs")
+    for log in logs:
+        found = None
+        for line in log.read_text(errors="replace").splitlines():
+            match = ELAPSED.search(line)
+            if match:
+                found = match
+        if found is None:
+            raise ReportError(f"{log}: elapsed time line not found")
+        hours, minutes, secs, kb = found.groups()
+        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + int(secs)
+        peak_kb = max(peak_kb, int(kb))
+    return seconds, peak_kb
+
+
+def pnr_main(reports, logs):
+    try:
+        cells, _, _ = parse_stat(reports / "synth_stat.txt")
+        design, header, corners = parse_timing(reports / "cfy_pnr.rpt")
+        drc = parse_drc(reports / "5_route_drc.rpt")
+        metrics = parse_metrics(logs / "6_report.json")
+        seconds, peak_kb = parse_logs(logs)
+        for key in ("period", "unrouted"):
+            if key not in header:
+                raise ReportError(f"{reports / 'cfy_pnr.rpt'}: {key} line missing")
+        for corner in CORNERS:
+            if corner not in corners:
+                raise ReportError(f"{reports / 'cfy_pnr.rpt'}: corner {corner} missing")
+    except ReportError as error:
+        print(f"report.py: FAIL {error}", file=sys.stderr)
+        return 1
+
+    unrouted = int(header["unrouted"])
+    print(f"design      {design}")
+    print(f"cells       {cells} (synthesis), {int(metrics['instances'])} standard cells after routing")
+    print(f"macros      {int(metrics['macros'])}")
+    print(f"area        {metrics['area']:.1f} um2, utilization {100 * metrics['utilization']:.1f}%")
+    print(f"period      {header['period']:.1f} ps")
+    print(f"unrouted    {unrouted}")
+    print(f"drc         {drc}")
+    print(f"run time    {seconds // 3600}:{seconds // 60 % 60:02}:{seconds % 60:02}"
+          f"  peak memory {peak_kb / 1024:.0f} MB")
+    print_corners(corners)
+
+    failed = print_paths(design, corners, [("max", "setup"), ("min", "hold")])
+    problems = []
+    if header["period"] != CLOCK_PERIOD:
+        problems.append(f"clock period {header['period']} ps, not {CLOCK_PERIOD} ps")
+    if unrouted:
+        problems.append(f"{unrouted} unrouted nets")
+    if drc:
+        problems.append(f"{drc} router DRC violations")
+    if failed:
+        problems.append("negative setup or hold slack")
+    if problems:
+        print(f"\nreport.py: FAIL {design}: " + ", ".join(problems), file=sys.stderr)
+        return 2
+    return 0
+
+
+def main():
+    args = sys.argv[1:]
+    if len(args) == 1:
+        return synth_main(Path(args[0]))
+    if len(args) == 3 and args[0] == "--pnr":
+        return pnr_main(Path(args[1]), Path(args[2]))
+    print("usage: report.py REPORTS_DIR | report.py --pnr REPORTS_DIR LOGS_DIR", file=sys.stderr)
+    return 1
 
 
 if __name__ == "__main__":
