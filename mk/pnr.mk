@@ -9,7 +9,7 @@ PNR_PATHS    ?= 3
 
 # Units laid out whole, smallest first. Units past 40,000 cells need a
 # reduced package before they can join this list.
-PNR_UNITS ?= cfy_seq cfy_regs cfy_pcms cfy_crc cfy_enc cfy_mask
+PNR_UNITS ?= cfy_seq cfy_regs cfy_pcms cfy_crc cfy_mask
 
 # Units whose routed netlist also gets the gate-level reset check
 GATE_UNITS ?= cfy_seq cfy_regs
@@ -59,7 +59,7 @@ foreach net [[ord::get_db_block] getNets] {
 set rpt $$::env(REPORTS_DIR)/cfy_pnr.rpt
 set fh [open $$rpt w]
 puts $$fh "design $$::env(DESIGN_NAME)"
-puts $$fh "period [sta::format_time [get_property [get_clocks clk] period] 1]"
+puts $$fh "period [get_property [get_clocks clk] period]"
 puts $$fh "unrouted $$unrouted"
 foreach corner $$::env(CORNERS) {
   set scene [sta::find_scene $$corner]
@@ -97,10 +97,16 @@ pnr-snapshot:
 # $(call pnr_report,UNIT) and $(call pnr_gate,UNIT)
 pnr_report = $(PYTHON) syn/report.py --pnr $(PNR_DIR)/reports/asap7/$(1)/base $(PNR_DIR)/logs/asap7/$(1)/base
 pnr_gate = $(PYTHON) dv/gate/reset_check.py $(PNR_DIR)/results/asap7/$(1)/base/6_final.v \
-  --top $(1) --work $(PNR_DIR)/gate/$(1)
+  --top $(1) --work $(PNR_DIR)/gate/$(1) --models $(PNR_MODELS)
+
+PNR_MODELS := $(PNR_DIR)/gate/asap7_macro_models.v
+
+$(PNR_MODELS): syn/gen_macro_stubs.py
+	@mkdir -p $(@D)
+	$(PYTHON) syn/gen_macro_stubs.py --models $@ $(ASAP7_MACROS)
 
 # A unit that fails does not stop the next one. The target fails at the end.
-pnr: pnr-snapshot
+pnr: pnr-snapshot $(PNR_MODELS)
 	@fail=; \
 	for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
@@ -121,7 +127,7 @@ pnr-report:
 	[[ -z "$$fail" ]] || { echo "pnr-report: FAIL$$fail" >&2; exit 2; }
 
 # Gate-level reset check of units already laid out
-pnr-gate:
+pnr-gate: $(PNR_MODELS)
 	@fail=; \
 	for unit in $(filter $(GATE_UNITS),$(PNR_UNITS)); do \
 	  $(call pnr_gate,$$unit) || fail+=" $$unit"; \

@@ -285,6 +285,7 @@ def parse_metrics(path):
         raise ReportError(f"{path}: {error}") from error
     keys = {
         "instances": "finish__design__instance__count__stdcell",
+        "taps": "finish__design__instance__count__class:tap_cell",
         "area": "finish__design__instance__area",
         "utilization": "finish__design__instance__utilization",
         "macros": "finish__design__instance__count__macros",
@@ -337,7 +338,8 @@ def pnr_main(reports, logs):
 
     unrouted = int(header["unrouted"])
     print(f"design      {design}")
-    print(f"cells       {cells} (synthesis), {int(metrics['instances'])} standard cells after routing")
+    print(f"cells       {cells} after synthesis, {int(metrics['instances'])} after routing"
+          f" ({int(metrics['taps'])} tap cells)")
     print(f"macros      {int(metrics['macros'])}")
     print(f"area        {metrics['area']:.1f} um2, utilization {100 * metrics['utilization']:.1f}%")
     print(f"period      {header['period']:.1f} ps")
