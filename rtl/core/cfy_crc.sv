@@ -56,11 +56,8 @@ module cfy_crc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      poly_q    <= '0;
-      crc_len_q <= '0;
-    end else if (cand_start_i) begin
+  always_ff @(posedge clk_i) begin
+    if (cand_start_i) begin
       poly_q    <= poly_aligned;
       crc_len_q <= cfg_i.crc_len;
     end
@@ -157,10 +154,8 @@ module cfy_crc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      crc_q <= '0;
-    end else if (cand_start_i) begin
+  always_ff @(posedge clk_i) begin
+    if (cand_start_i) begin
       for (int i = 0; i < LMAX; i++) crc_q[i] <= init_aligned;
     end else begin
       crc_q <= crc_next;
@@ -225,16 +220,16 @@ module cfy_crc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_valid_o    <= 1'b0;
-      sel_position_o <= '0;
-      sel_pass_o     <= 1'b0;
+      sel_valid_o <= 1'b0;
+      sel_pass_o  <= 1'b0;
     end else begin
       sel_valid_o <= rank_valid_q && !cand_start_i;
-      if (rank_valid_q) begin
-        sel_position_o <= winner_position;
-        sel_pass_o     <= winner_pass;
-      end
+      if (rank_valid_q) sel_pass_o <= winner_pass;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_valid_q) sel_position_o <= winner_position;
   end
 
   // ==========================================================================
@@ -249,15 +244,17 @@ module cfy_crc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      et_done_q           <= 1'b0;
-      early_term_o        <= 1'b0;
-      early_term_offset_o <= '0;
+      et_done_q    <= 1'b0;
+      early_term_o <= 1'b0;
     end else begin
       early_term_o <= et_hit;
       if (cand_start_i) et_done_q <= 1'b0;
       else if (et_hit) et_done_q <= 1'b1;
-      if (et_hit) early_term_offset_o <= offset_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (et_hit) early_term_offset_o <= offset_i;
   end
 
   logic unused_inputs;

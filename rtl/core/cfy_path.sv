@@ -118,14 +118,15 @@ module cfy_path
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frozen_q        <= 1'b0;
-      frozen_symbol_q <= '0;
-      info_symbol_q   <= '0;
+      frozen_q <= 1'b0;
     end else begin
       frozen_q <= frozen_valid_i && !cand_start_i;
-      if (frozen_valid_i) frozen_symbol_q <= frozen_symbol_i;
-      if (surv_valid_i && !surv_info_i.all_frozen) info_symbol_q <= surv_info_i.symbol;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frozen_valid_i) frozen_symbol_q <= frozen_symbol_i;
+    if (surv_valid_i && !surv_info_i.all_frozen) info_symbol_q <= surv_info_i.symbol;
   end
 
   always_comb begin
@@ -198,9 +199,7 @@ module cfy_path
       await_sel_q    <= 1'b0;
       await_buf_q    <= 1'b0;
       sel_done_q     <= '0;
-      sel_position_q <= '0;
       sel_pass_q     <= '0;
-      sel_pm_q       <= '0;
     end else begin
       if (release_buf) busy_q[release_id] <= 1'b0;
 
@@ -222,11 +221,16 @@ module cfy_path
       end
 
       if (sel_valid_i && await_sel_q) begin
-        sel_done_q[await_buf_q]     <= 1'b1;
-        sel_position_q[await_buf_q] <= sel_position_i;
-        sel_pass_q[await_buf_q]     <= sel_pass_i;
-        sel_pm_q[await_buf_q]       <= pm_i[sel_position_i];
+        sel_done_q[await_buf_q] <= 1'b1;
+        sel_pass_q[await_buf_q] <= sel_pass_i;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_valid_i && await_sel_q) begin
+      sel_position_q[await_buf_q] <= sel_position_i;
+      sel_pm_q[await_buf_q]       <= pm_i[sel_position_i];
     end
   end
 

@@ -118,10 +118,8 @@ module cfy_psum
     assign psum_d[s][0] = 1'b0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      psum_q <= '0;
-    end else if (cand_start_i) begin
+  always_ff @(posedge clk_i) begin
+    if (cand_start_i) begin
       psum_q <= '0;
     end else if (upd_valid_i) begin
       psum_q <= psum_d;
@@ -161,16 +159,11 @@ module cfy_psum
   assign port_base_d  = {psum_l1_hi_base_i, psum_l1_lo_base_i, psum_req_base_i};
   assign req_level_ok = psum_req_level_i != '0 && psum_req_level_i <= LEVEL_W'(cfg_i.n_log2);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_level_q <= '0;
-      port_base_q  <= '0;
-    end else begin
-      for (int p = 0; p < PORTS; p++) begin
-        if (port_req[p]) begin
-          port_level_q[p] <= port_level_d[p];
-          port_base_q[p]  <= port_base_d[p];
-        end
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_req[p]) begin
+        port_level_q[p] <= port_level_d[p];
+        port_base_q[p]  <= port_base_d[p];
       end
     end
   end

@@ -167,28 +167,31 @@ module cfy_trace
     if (!rst_ni) begin
       trace_valid_q  <= 1'b0;
       trace_first_q  <= 1'b0;
-      trace_row_q    <= '0;
-      read_row_q     <= '0;
       reads_left_q   <= '0;
       rows_q         <= '0;
-      last_entry_q   <= '0;
       tb_buf_q       <= 1'b0;
       payload_bits_q <= '0;
     end else begin
       trace_valid_q <= row_re;
       trace_first_q <= tb_start_i;
-      if (row_re) trace_row_q <= tb_start_i ? start_row : read_row_q;
       if (tb_start_i) begin
         tb_buf_q       <= tb_buf_i;
         payload_bits_q <= tb_payload_bits_i;
         rows_q         <= start_rows;
-        last_entry_q   <= 3'(start_count - COUNT_W'(1));
-        read_row_q     <= start_row - ROW_W'(1);
         reads_left_q   <= (start_rows == '0) ? '0 : start_rows - (ROW_W + 1)'(1);
       end else if (row_re) begin
-        read_row_q   <= read_row_q - ROW_W'(1);
         reads_left_q <= reads_left_q - (ROW_W + 1)'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_re) trace_row_q <= tb_start_i ? start_row : read_row_q;
+    if (tb_start_i) begin
+      last_entry_q <= 3'(start_count - COUNT_W'(1));
+      read_row_q   <= start_row - ROW_W'(1);
+    end else if (row_re) begin
+      read_row_q <= read_row_q - ROW_W'(1);
     end
   end
 
@@ -213,10 +216,8 @@ module cfy_trace
     traced_position = position;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      position_q <= '0;
-    end else if (tb_start_i) begin
+  always_ff @(posedge clk_i) begin
+    if (tb_start_i) begin
       position_q <= tb_position_i;
     end else if (trace_valid_q) begin
       position_q <= traced_position;
@@ -358,24 +359,30 @@ module cfy_trace
     if (!rst_ni) begin
       pack_row_q   <= '0;
       pack_valid_q <= 1'b0;
-      acc_q        <= '0;
       fill_q       <= '0;
       taken_q      <= '0;
       beats_left_q <= '0;
     end else if (tb_start_i) begin
       pack_row_q   <= '0;
       pack_valid_q <= 1'b0;
-      acc_q        <= '0;
       fill_q       <= '0;
       taken_q      <= '0;
       beats_left_q <= K_W'((32'(tb_payload_bits_i) + AXI_DATA_W - 1) >> $clog2(AXI_DATA_W));
     end else begin
       pack_valid_q <= decision_re;
       if (decision_re) pack_row_q <= pack_row_q + 1'b1;
-      acc_q   <= acc_d;
       fill_q  <= fill_after_emit + FILL_W'(absorb_count);
       taken_q <= taken_q + K_W'(absorb_count);
       if (emit) beats_left_q <= beats_left_q - K_W'(1);
+    end
+  end
+
+  // Bits are ORed in, so the accumulator starts from zero
+  always_ff @(posedge clk_i) begin
+    if (tb_start_i) begin
+      acc_q <= '0;
+    end else begin
+      acc_q <= acc_d;
     end
   end
 
