@@ -93,17 +93,33 @@ the next cycle. On a fork the new slot takes the source slot's pointers.
 ``cfy_mpu`` pulses ``cost_valid`` with ``cost[slot][h]`` for every slot and
 hypothesis and the ``sym_info_t`` of the symbol. For an all-frozen symbol only
 ``cost[slot][0]`` is meaningful. ``cfy_mask`` maps slots to positions through
-``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``.
+``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``
+in the same cycle (``scr_valid``). Screening has no register of its own, so
+``slot_of_pos`` and ``pos_active`` are sampled in the cycle of
+``cost_valid``.
 
 3.6 Pruning
 -----------
 
 ``cfy_lpn`` accepts one input per cycle, keeps inputs in order, and makes
-each input see the PMs left by every earlier input. For each input it pulses
-``surv_valid`` with ``surv[position]`` (active, source position, hypothesis),
-the ``sym_info_t``, the new ``pm[position]`` and the new ``offset``. An
-all-frozen symbol gives ``surv[i] = {active_i, i, 0}``. ``pm`` and ``offset``
-hold their values between pulses.
+each input see the PMs left by every earlier input. After an input with an
+information bit, the next input may arrive from the cycle in which its
+survivors are released. For each input it pulses ``surv_valid`` with
+``surv[position]`` (active, source position, hypothesis), the
+``sym_info_t``, the new ``pm[position]``, the new ``offset`` and the new
+``pos_active``. An all-frozen symbol gives ``surv[i] = {active_i, i, 0}``.
+``pm``, ``offset`` and ``pos_active`` hold their values between pulses.
+
+Normalization runs in the release cycle, beside the survivors, and its
+result is registered for the next input. The latency from ``cost_valid`` to
+``surv_valid`` is given in the table below.
+
+=========================================  ================
+Input                                      Cycles
+=========================================  ================
+All-frozen symbol                          1
+Information bit, L = 1 / 2 / 4 / 8         2 / 3 / 5 / 8
+=========================================  ================
 
 3.7 Decisions
 -------------

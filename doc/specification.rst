@@ -279,10 +279,10 @@ Dependent B-TRANS op                           1 per chunk of W elements,   1 pe
                                                min(W, 32) reading level 1
 S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    1 / 1 / 1, costs one cycle
                                                                             after the leaf op
-Screening                                      folded into pruning          1
+Screening                                      folded into pruning          0, in the first ranking cycle
 Pruning, first stage                           2                            2
 Pruning, second stage, L = 8 / 4 / 2 / 1       6 / 3 / 1 / 0                6 / 3 / 1 / 0
-Normalization and survivor update              0 to 1                       1, next op in the cycle
+Normalization and survivor update              0 to 1                       0, next op in the cycle
                                                                             after the survivors
 All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4

@@ -86,14 +86,15 @@ module cfy_lpn
     end
   end
 
-  // Only one symbol with an information bit is in flight
+  // Only one symbol with an information bit is in flight. The next input may
+  // arrive in the cycle its list is released.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-    end else if (cand_start_i || merge_valid) begin
+    end else if (cand_start_i) begin
       busy_q <= 1'b0;
-    end else if (info_valid) begin
-      busy_q <= 1'b1;
+    end else begin
+      busy_q <= info_valid || (busy_q && !merge_valid);
     end
   end
 
@@ -184,13 +185,14 @@ module cfy_lpn
   // Second stage, L = 4: two levels in three cycles
   // ==========================================================================
 
-  // The first level ends one layer into its second cycle, and the second
-  // level's half-cleaner shares that cycle.
+  // The first level's final layer moves into the second level, where it
+  // shares a cycle with the half-cleaner
   for (genvar u = 0; u < 2; u++) begin : g_l4_level1
     cfy_lpn_merge #(
-        .WIDTH   (4),
-        .KEY_W   (KEY_W),
-        .REG_MASK(32'b010)
+        .WIDTH    (4),
+        .KEY_W    (KEY_W),
+        .REG_MASK (32'b10),
+        .PAIRS_OUT(1'b1)
     ) u_merge (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -206,7 +208,8 @@ module cfy_lpn
   cfy_lpn_merge #(
       .WIDTH   (4),
       .KEY_W   (KEY_W),
-      .REG_MASK(32'b101)
+      .REG_MASK(32'b101),
+      .PAIRS_IN(1'b1)
   ) u_l4_level2 (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -278,19 +281,19 @@ module cfy_lpn
       .surv_valid_o  (surv_valid_o),
       .surv_o        (surv_o),
       .surv_info_o   (surv_info_o),
-      .pm_o          (pm),
+      .pm_o          (pm_o),
+      .pm_state_o    (pm),
       .offset_o      (offset_o),
       .pos_active_o  (pos_active)
   );
 
-  assign pm_o         = pm;
   assign pos_active_o = pos_active;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `CFY_ASSERT_NEVER(a_input_while_busy, scr_valid_i && busy_q)
+  `CFY_ASSERT_NEVER(a_input_while_busy, scr_valid_i && busy_q && !merge_valid)
   `CFY_ASSERT_NEVER(a_input_at_start, scr_valid_i && cand_start_i)
   `CFY_ASSERT(a_cfg_q, scr_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
   `CFY_ASSERT(a_cfg_m, scr_valid_i |-> cfg_i.m_log2 <= 2'd2)

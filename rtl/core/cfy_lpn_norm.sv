@@ -26,6 +26,7 @@ module cfy_lpn_norm
     output survivor_t [    LMAX-1:0]            surv_o,
     output sym_info_t                           surv_info_o,
     output pm_t       [    LMAX-1:0]            pm_o,
+    output pm_t       [    LMAX-1:0]            pm_state_o,
     output logic      [OFFSET_W-1:0]            offset_o,
     output logic      [    LMAX-1:0]            pos_active_o
 );
@@ -54,9 +55,9 @@ module cfy_lpn_norm
   survivor_t [    LMAX-1:0]           frozen_surv;
   logic      [OFFSET_W-1:0]           frozen_offset;
 
-  logic                               surv_valid_q;
-  survivor_t [    LMAX-1:0]           surv_q;
-  sym_info_t                          surv_info_q;
+  logic                               frozen_valid_q;
+  cost_t     [    LMAX-1:0]           frozen_cost_q;
+  sym_info_t                          frozen_info_q;
   pm_t       [    LMAX-1:0]           pm_q;
   logic      [OFFSET_W-1:0]           offset_q;
   logic      [    LMAX-1:0]           pos_active_q;
@@ -93,13 +94,30 @@ module cfy_lpn_norm
   // All-frozen symbol
   // ==========================================================================
 
+  // The costs are registered first, so that a symbol arriving in the cycle
+  // the merged list is released still sees the new PMs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_valid_q <= 1'b0;
+    end else begin
+      frozen_valid_q <= frozen_valid_i && !cand_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (frozen_valid_i) begin
+      frozen_cost_q <= frozen_cost_i;
+      frozen_info_q <= frozen_info_i;
+    end
+  end
+
   // The least sum is found by all-pairs comparison, and every position takes
   // its own difference to the winner. This keeps the loop from pm_q back to
   // pm_q at one adder and a select, so all-frozen symbols can follow each
   // other on consecutive cycles.
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
-      frozen_sum[p] = pm_sum_t'(pm_q[p]) + pm_sum_t'(frozen_cost_i[p]);
+      frozen_sum[p] = pm_sum_t'(pm_q[p]) + pm_sum_t'(frozen_cost_q[p]);
     end
   end
 
@@ -145,47 +163,54 @@ module cfy_lpn_norm
   // List state
   // ==========================================================================
 
+  // Both kinds of update are released in the cycle they are computed, with
+  // their PMs and offset. The registers carry the list to the next symbol.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      surv_valid_q <= 1'b0;
-      surv_q       <= '0;
-      surv_info_q  <= '0;
-      pm_q         <= '0;
-      offset_q     <= '0;
       pos_active_q <= LMAX'(1);
     end else if (cand_start_i) begin
-      surv_valid_q <= 1'b0;
-      pm_q         <= '0;
-      offset_q     <= '0;
       pos_active_q <= LMAX'(1);
     end else if (merge_valid_i) begin
-      surv_valid_q <= 1'b1;
-      surv_q       <= merge_surv;
-      surv_info_q  <= merge_info_i;
-      pm_q         <= merge_pm;
-      offset_q     <= merge_offset;
       pos_active_q <= merge_active;
-    end else if (frozen_valid_i) begin
-      surv_valid_q <= 1'b1;
-      surv_q       <= frozen_surv;
-      surv_info_q  <= frozen_info_i;
-      pm_q         <= frozen_pm;
-      offset_q     <= frozen_offset;
-    end else begin
-      surv_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cand_start_i) begin
+      pm_q     <= '0;
+      offset_q <= '0;
+    end else if (merge_valid_i) begin
+      pm_q     <= merge_pm;
+      offset_q <= merge_offset;
+    end else if (frozen_valid_q) begin
+      pm_q     <= frozen_pm;
+      offset_q <= frozen_offset;
     end
   end
 
   for (genvar i = 0; i < LMAX; i++) begin : g_pm_zero
-    assign pm_zero[i] = pm_q[i] == '0;
+    assign pm_zero[i] = pm_o[i] == '0;
   end
 
-  assign surv_valid_o = surv_valid_q;
-  assign surv_o       = surv_q;
-  assign surv_info_o  = surv_info_q;
-  assign pm_o         = pm_q;
-  assign offset_o     = offset_q;
-  assign pos_active_o = pos_active_q;
+  assign pm_state_o = pm_q;
+
+  always_comb begin
+    if (merge_valid_i) begin
+      surv_valid_o = 1'b1;
+      surv_o       = merge_surv;
+      surv_info_o  = merge_info_i;
+      pm_o         = merge_pm;
+      offset_o     = merge_offset;
+      pos_active_o = merge_active;
+    end else begin
+      surv_valid_o = frozen_valid_q;
+      surv_o       = frozen_surv;
+      surv_info_o  = frozen_info_q;
+      pm_o         = frozen_valid_q ? frozen_pm : pm_q;
+      offset_o     = frozen_valid_q ? frozen_offset : offset_q;
+      pos_active_o = pos_active_q;
+    end
+  end
 
   // ==========================================================================
   // Assertions
@@ -194,32 +219,33 @@ module cfy_lpn_norm
   `CFY_ELAB_ASSERT(g_key_width_check, KEY_W == $bits(lpn_key_t),
                    "cfy_lpn_norm: KEY_W does not match the key layout")
 
-  `CFY_ASSERT_NEVER(a_both_updates, merge_valid_i && frozen_valid_i)
+  `CFY_ASSERT_NEVER(a_both_updates, merge_valid_i && frozen_valid_q)
   `CFY_ASSERT(a_merge_best_valid, merge_valid_i |-> !merge_key[0].invalid)
-  `CFY_ASSERT(a_frozen_one_best, frozen_valid_i |-> $onehot(frozen_best))
+  `CFY_ASSERT(a_frozen_one_best, frozen_valid_q |-> $onehot(frozen_best))
   // Position 0 holds the best path after pruning; an all-frozen symbol keeps
   // positions in place, so its best PM of 0 can sit at any active position.
-  `CFY_ASSERT(a_pm_zero, surv_valid_q && !surv_info_q.all_frozen |-> pm_q[0] == '0)
-  `CFY_ASSERT(a_pm_zero_frozen, surv_valid_q |-> (pos_active_q & pm_zero) != '0)
-  `CFY_ASSERT(a_pos0_active, surv_valid_q |-> surv_q[0].active && pos_active_q[0])
-  `CFY_ASSERT_KNOWN(a_known_valid, surv_valid_q)
+  `CFY_ASSERT(a_pm_zero, surv_valid_o && !surv_info_o.all_frozen |-> pm_o[0] == '0)
+  `CFY_ASSERT(a_pm_zero_frozen, frozen_valid_q |-> (pos_active_q & pm_zero) != '0)
+  `CFY_ASSERT(a_pos0_active, surv_valid_o |-> surv_o[0].active)
+  `CFY_ASSERT_KNOWN(a_known_valid, surv_valid_o)
 
   for (genvar i = 1; i < LMAX; i++) begin : g_chk_order
     `CFY_ASSERT(a_merge_sorted,
                 merge_valid_i && !merge_key[i].invalid |-> merge_key[i-1] < merge_key[i])
-    `CFY_ASSERT(a_prefix, surv_valid_q && surv_q[i].active |-> surv_q[i-1].active)
-    `CFY_ASSERT(
-        a_pm_sorted,
-        surv_valid_q && surv_q[i].active && !surv_info_q.all_frozen |-> pm_q[i-1] <= pm_q[i])
+    `CFY_ASSERT(a_prefix, surv_valid_o && surv_o[i].active |-> surv_o[i-1].active)
+    `CFY_ASSERT(a_pm_sorted,
+                surv_valid_o && surv_o[i].active && !surv_info_o.all_frozen |-> pm_o[i-1] <= pm_o[i])
   end
 
   for (genvar i = 0; i < LMAX; i++) begin : g_chk_distinct
-    `CFY_ASSERT(a_active_state, surv_valid_q |-> pos_active_q[i] == surv_q[i].active)
+    `CFY_ASSERT(a_active_state, surv_valid_o |-> pos_active_o[i] == surv_o[i].active)
+    `CFY_ASSERT(a_active_next,
+                merge_valid_i && !cand_start_i |=> pos_active_q[i] == $past(surv_o[i].active))
 
     for (genvar j = i + 1; j < LMAX; j++) begin : g_pair
       `CFY_ASSERT(a_distinct,
-                  surv_valid_q && surv_q[i].active && surv_q[j].active
-                  |-> {surv_q[i].source, surv_q[i].hyp} != {surv_q[j].source, surv_q[j].hyp})
+                  surv_valid_o && surv_o[i].active && surv_o[j].active
+                  |-> {surv_o[i].source, surv_o[i].hyp} != {surv_o[j].source, surv_o[j].hyp})
     end
   end
 

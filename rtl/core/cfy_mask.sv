@@ -38,14 +38,12 @@ module cfy_mask
 );
 
   localparam int unsigned BEATS = NMAX / AXI_DATA_W;
-  localparam int unsigned GROUP_W = $clog2(NMAX / MMAX);
-  localparam int unsigned IN_BEAT_W = $clog2(AXI_DATA_W / MMAX);
 
   logic      [        1:0][  BEATS-1:0][AXI_DATA_W-1:0] table_q;
 
-  logic      [  POS_W-1:0]                              sym_base;
-  logic      [GROUP_W-1:0]                              sym_group;
-  logic      [   MMAX-1:0]                              sym_bits;
+  logic      [        1:0]                              sym_bits_m1;
+  logic      [        1:0][      1:0]                   sym_bits_m2;
+  logic      [        1:0][ MMAX-1:0]                   sym_bits_m4;
   logic      [   MMAX-1:0]                              sym_frozen_d;
   logic                                                 sym_all_frozen_d;
   logic      [   MMAX-1:0]                              sym_frozen_q;
@@ -55,16 +53,11 @@ module cfy_mask
   logic      [HYP_MAX-1:0]                              hyp_allowed;
   cost_t     [   LMAX-1:0][HYP_MAX-1:0]                 scr_cost_d;
   logic      [   LMAX-1:0][HYP_MAX-1:0]                 scr_hyp_valid_d;
-  logic                                                 scr_valid_q;
-  cost_t     [   LMAX-1:0][HYP_MAX-1:0]                 scr_cost_q;
-  logic      [   LMAX-1:0][HYP_MAX-1:0]                 scr_hyp_valid_q;
-  sym_info_t                                            scr_info_q;
 
   // ==========================================================================
   // Frozen-set tables
   // ==========================================================================
 
-  // Table contents are data written before use and need no reset
   always_ff @(posedge clk_i) begin
     if (ftab_wr_valid_i) begin
       table_q[ftab_wr_half_i][ftab_wr_addr_i] <= ftab_wr_data_i;
@@ -75,38 +68,50 @@ module cfy_mask
   // Symbol look-up
   // ==========================================================================
 
-  // Symbols are at most four bits wide and aligned, so one four-bit group is
-  // read and the symbol's bits are picked from it
-  assign sym_base = POS_W'(sym_req_symbol_i) << cfg_i.m_log2;
-  assign sym_group = sym_base[POS_W-1:LOG2_MMAX];
-  assign sym_bits  = table_q[cfg_i.table_half][sym_group[GROUP_W-1:IN_BEAT_W]]
-                            [sym_group[IN_BEAT_W-1:0]*MMAX+:MMAX];
+  // Each symbol size reads both table halves with the symbol index alone as
+  // the select. The configuration arrives late from cfy_seq, so it only picks
+  // among the results.
+  always_comb begin
+    logic [1:0][NMAX-1:0]                flat;
+    logic [1:0][NMAX/2-1:0][1:0]         flat_pairs;
+    logic [1:0][NMAX/MMAX-1:0][MMAX-1:0] flat_groups;
+    flat        = table_q;
+    flat_pairs  = table_q;
+    flat_groups = table_q;
+    for (int half = 0; half < 2; half++) begin
+      sym_bits_m1[half] = flat[half][sym_req_symbol_i];
+      sym_bits_m2[half] = flat_pairs[half][sym_req_symbol_i[SYM_W-2:0]];
+      sym_bits_m4[half] = flat_groups[half][sym_req_symbol_i[SYM_W-3:0]];
+    end
+  end
 
   always_comb begin
     case (cfg_i.m_log2)
       2'd0: begin
-        sym_frozen_d     = MMAX'(sym_bits[sym_base[1:0]]);
-        sym_all_frozen_d = sym_frozen_d[0];
+        sym_frozen_d     = MMAX'(sym_bits_m1[cfg_i.table_half]);
+        sym_all_frozen_d = sym_bits_m1[cfg_i.table_half];
       end
       2'd1: begin
-        sym_frozen_d     = MMAX'(sym_base[1] ? sym_bits[3:2] : sym_bits[1:0]);
-        sym_all_frozen_d = &sym_frozen_d[1:0];
+        sym_frozen_d     = MMAX'(sym_bits_m2[cfg_i.table_half]);
+        sym_all_frozen_d = &sym_bits_m2[cfg_i.table_half];
       end
       default: begin
-        sym_frozen_d     = sym_bits;
-        sym_all_frozen_d = &sym_bits;
+        sym_frozen_d     = sym_bits_m4[cfg_i.table_half];
+        sym_all_frozen_d = &sym_bits_m4[cfg_i.table_half];
       end
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sym_frozen_q     <= '0;
       sym_all_frozen_q <= 1'b0;
     end else if (sym_req_valid_i) begin
-      sym_frozen_q     <= sym_frozen_d;
       sym_all_frozen_q <= sym_all_frozen_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sym_req_valid_i) sym_frozen_q <= sym_frozen_d;
   end
 
   assign sym_frozen_o     = sym_frozen_q;
@@ -144,26 +149,12 @@ module cfy_mask
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scr_valid_q <= 1'b0;
-    end else begin
-      scr_valid_q <= cost_valid_i && !cand_start_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cost_valid_i) begin
-      scr_cost_q      <= scr_cost_d;
-      scr_hyp_valid_q <= scr_hyp_valid_d;
-      scr_info_q      <= cost_info_i;
-    end
-  end
-
-  assign scr_valid_o     = scr_valid_q;
-  assign scr_cost_o      = scr_cost_q;
-  assign scr_hyp_valid_o = scr_hyp_valid_q;
-  assign scr_info_o      = scr_info_q;
+  // Screening has no register of its own. It lands in the same cycle as the
+  // first ranking step of cfy_lpn, which registers the result.
+  assign scr_valid_o     = cost_valid_i && !cand_start_i;
+  assign scr_cost_o      = scr_cost_d;
+  assign scr_hyp_valid_o = scr_hyp_valid_d;
+  assign scr_info_o      = cost_info_i;
 
   // ==========================================================================
   // Assertions

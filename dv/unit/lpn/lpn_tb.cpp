@@ -550,7 +550,7 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
     exp.frozen = frozen;
     exp.all_frozen = all_frozen;
     exp.last = last;
-    exp.start_cycle = cycle_ + 1;
+    exp.start_cycle = cycle_;
     exp.l = l_log2;
     exp.m = m_log2;
     if (all_frozen) {
@@ -642,7 +642,7 @@ int Bench::run(int candidates) {
     run_candidate(l_log2, m_log2, q, static_cast<int>(rand_below(4)), density, chance(0.2));
   }
 
-  std::printf("cycles per prune, scr_valid to surv_valid (add one from cost_valid)\n");
+  std::printf("cycles per prune, cost_valid to surv_valid\n");
   std::printf("  %-4s %-4s %-8s %-8s\n", "L", "M", "min", "max");
   for (const auto& [key, range] : stats_.latency) {
     std::printf("  %-4d %-4d %-8" PRIu64 " %-8" PRIu64 "\n", key.first, key.second, range.first,
