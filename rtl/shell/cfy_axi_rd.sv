@@ -101,7 +101,6 @@ module cfy_axi_rd
       if (!rst_ni) begin
         busy_q[p]  <= 1'b0;
         fresh_q[p] <= 1'b0;
-        addr_q[p]  <= '0;
         left_q[p]  <= '0;
         blen_q[p]  <= '0;
       end else begin
@@ -109,14 +108,17 @@ module cfy_axi_rd
         blen_q[p]  <= len_next;
         if (req_valid_i[p] && req_ready_o[p]) begin
           busy_q[p] <= 1'b1;
-          addr_q[p] <= req_addr_i[p];
           left_q[p] <= req_beats_i[p];
         end else if (granted) begin
           busy_q[p] <= left_q[p] != BEATS_W'(blen_q[p]);
-          addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen_q[p], 4'b0000});
           left_q[p] <= left_q[p] - BEATS_W'(blen_q[p]);
         end
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_valid_i[p] && req_ready_o[p]) addr_q[p] <= req_addr_i[p];
+      else if (granted) addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen_q[p], 4'b0000});
     end
 
     // Credits count free buffer entries, so read data is always accepted and
@@ -152,16 +154,16 @@ module cfy_axi_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arvalid_q <= 1'b0;
-      arid_q    <= '0;
-      araddr_q  <= '0;
-      arlen_q   <= '0;
     end else if (ar_load) begin
       arvalid_q <= |arb_gnt;
-      if (|arb_gnt) begin
-        arid_q   <= AXI_ID_W'(arb_idx);
-        araddr_q <= addr_q[arb_idx];
-        arlen_q  <= AXI_LEN_W'(blen_q[arb_idx] - 1'b1);
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load && |arb_gnt) begin
+      arid_q   <= AXI_ID_W'(arb_idx);
+      araddr_q <= addr_q[arb_idx];
+      arlen_q  <= AXI_LEN_W'(blen_q[arb_idx] - 1'b1);
     end
   end
 

@@ -101,7 +101,6 @@ module cfy_axi_wr
       if (!rst_ni) begin
         busy_q[p]  <= 1'b0;
         fresh_q[p] <= 1'b0;
-        addr_q[p]  <= '0;
         left_q[p]  <= '0;
         blen_q[p]  <= '0;
       end else begin
@@ -109,14 +108,17 @@ module cfy_axi_wr
         blen_q[p]  <= len_next;
         if (req_valid_i[p] && req_ready_o[p]) begin
           busy_q[p] <= 1'b1;
-          addr_q[p] <= req_addr_i[p];
           left_q[p] <= req_beats_i[p];
         end else if (granted) begin
           busy_q[p] <= left_q[p] != BEATS_W'(blen_q[p]);
-          addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen_q[p], 4'b0000});
           left_q[p] <= left_q[p] - BEATS_W'(blen_q[p]);
         end
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_valid_i[p] && req_ready_o[p]) addr_q[p] <= req_addr_i[p];
+      else if (granted) addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen_q[p], 4'b0000});
     end
 
     `CFY_ASSERT(a_req_hs,
@@ -142,16 +144,16 @@ module cfy_axi_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awvalid_q <= 1'b0;
-      awid_q    <= '0;
-      awaddr_q  <= '0;
-      awlen_q   <= '0;
     end else if (aw_load) begin
       awvalid_q <= |arb_gnt;
-      if (|arb_gnt) begin
-        awid_q   <= PORT_ID[arb_idx];
-        awaddr_q <= addr_q[arb_idx];
-        awlen_q  <= AXI_LEN_W'(blen_q[arb_idx] - 1'b1);
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load && |arb_gnt) begin
+      awid_q   <= PORT_ID[arb_idx];
+      awaddr_q <= addr_q[arb_idx];
+      awlen_q  <= AXI_LEN_W'(blen_q[arb_idx] - 1'b1);
     end
   end
 

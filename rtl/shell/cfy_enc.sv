@@ -256,6 +256,17 @@ module cfy_enc
     else run_q <= 1'b1;
   end
 
+  // CRC datapath
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_INPUT && in_take && s_enc_tlast_i) begin
+      crc_q  <= init_aligned;
+      poly_q <= poly_aligned;
+    end
+    if (state_q inside {ST_CRC_FETCH, ST_CRC}) crc_bits_q <= info_q[crc_chunk_q*CRC_STEP+:CRC_STEP];
+    if (state_q == ST_CRC) crc_q <= crc_next;
+    if (state_q == ST_CRC_FIELD) field_q <= crc_field;
+  end
+
   assign job_ready_o  = (state_q == ST_IDLE) && run_q;
   assign done_valid_o = (state_q == ST_DONE);
   assign done_o       = '{tag: job_q.tag, status: status_q};
@@ -267,11 +278,7 @@ module cfy_enc
       bytes_q     <= '0;
       in_beat_q   <= '0;
       crc_chunk_q <= '0;
-      crc_bits_q  <= '0;
       crc_left_q  <= '0;
-      crc_q       <= '0;
-      poly_q      <= '0;
-      field_q     <= '0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -289,8 +296,6 @@ module cfy_enc
             if (s_enc_tlast_i) begin
               crc_chunk_q <= '0;
               crc_left_q  <= payload_bits_q;
-              crc_q       <= init_aligned;
-              poly_q      <= poly_aligned;
               if (!job_q.valid_job) begin
                 state_q <= ST_DONE;
               end else if (bytes_sum != (BYTE_COUNT_W + 1)'(bytes_expected)) begin
@@ -304,18 +309,14 @@ module cfy_enc
         end
         ST_CRC_FETCH: begin
           crc_chunk_q <= crc_chunk_q + 1'b1;
-          crc_bits_q  <= info_q[crc_chunk_q*CRC_STEP+:CRC_STEP];
           state_q     <= ST_CRC;
         end
         ST_CRC: begin
           crc_chunk_q <= crc_chunk_q + 1'b1;
-          crc_bits_q  <= info_q[crc_chunk_q*CRC_STEP+:CRC_STEP];
           crc_left_q  <= crc_left_q - K_W'(CRC_STEP);
-          crc_q       <= crc_next;
           if (crc_final) state_q <= ST_CRC_FIELD;
         end
         ST_CRC_FIELD: begin
-          field_q <= crc_field;
           state_q <= ST_CRC_PUT;
         end
         ST_CRC_PUT: begin

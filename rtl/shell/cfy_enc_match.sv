@@ -188,7 +188,6 @@ module cfy_enc_match
       word_q       <= '0;
       word_wrap_q  <= '0;
       bit_offset_q <= '0;
-      map_q        <= '0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -199,7 +198,6 @@ module cfy_enc_match
             tiny_q       <= (n_log2_i == N_LOG2_W'(LOG2_NMIN));
             mode_q       <= mode_i;
             remain_q     <= e_i;
-            map_q        <= map_i;
             word_q       <= (WORD_W + 1)'(skipped >> $clog2(ENC_TDATA_W));
             bit_offset_q <= skipped[$clog2(ENC_TDATA_W)-1:0];
             word_wrap_q  <= (WORD_W + 1)'(n_value >> $clog2(ENC_TDATA_W));
@@ -223,6 +221,10 @@ module cfy_enc_match
         default: state_q <= ST_IDLE;
       endcase
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_IDLE && start_i) map_q <= map_i;
   end
 
   assign busy_o = (state_q != ST_IDLE) || fetch_valid_q;

@@ -152,13 +152,10 @@ module cfy_jobq_desc
       seq_q        <= '0;
       slot_q       <= '0;
       tag_q        <= '0;
-      def_q        <= '0;
       desc_beat_q  <= 1'b0;
       desc_error_q <= 1'b0;
       status_q     <= JST_OK;
-      job_q        <= '0;
       count_q      <= '0;
-      list_addr_q  <= '0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -167,7 +164,6 @@ module cfy_jobq_desc
             seq_q        <= seq_q + 1'b1;
             slot_q       <= fetch_q;
             tag_q        <= seq_q;
-            def_q        <= defaults_i;
             desc_beat_q  <= 1'b0;
             desc_error_q <= 1'b0;
             state_q      <= S_DESC;
@@ -181,9 +177,7 @@ module cfy_jobq_desc
           end
         end
         S_CHECK: begin
-          job_q       <= job;
-          count_q     <= count;
-          list_addr_q <= list_addr;
+          count_q <= count;
           if (desc_error_q) status_q <= JST_DESC_BUS;
           else if (!format_ok) status_q <= JST_DESC_FORMAT;
           else status_q <= JST_OK;
@@ -204,6 +198,11 @@ module cfy_jobq_desc
   end
 
   always_ff @(posedge clk_i) begin
+    if (state_q == S_IDLE && fetch_take) def_q <= defaults_i;
+    if (state_q == S_CHECK) begin
+      job_q       <= job;
+      list_addr_q <= list_addr;
+    end
     if (state_q == S_DESC && rd_valid_i) begin
       if (desc_beat_q) desc_list_q <= rd_data_i[39:0];
       else desc_q <= rd_data_i[115:0];

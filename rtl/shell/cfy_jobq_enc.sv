@@ -322,10 +322,8 @@ module cfy_jobq_enc
 
   enc_job_t job_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q <= '0;
-    end else if (info_push) begin
+  always_ff @(posedge clk_i) begin
+    if (info_push) begin
       job_q.tag       <= tag_q;
       job_q.valid_job <= status_q == JST_OK;
       job_q.n_log2    <= n_log2;

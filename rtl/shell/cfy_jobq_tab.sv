@@ -200,15 +200,6 @@ module cfy_jobq_tab
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= T_IDLE;
-      cur_q        <= '0;
-      high_q       <= '0;
-      index_q      <= '0;
-      first_q      <= 1'b0;
-      last_q       <= 1'b0;
-      list_error_q <= 1'b0;
-      slot_q       <= '0;
-      tag_q        <= '0;
-      job_q        <= '0;
       status_q     <= CST_CRC_PASS;
       map_sel_q    <= '0;
       frz_sel_q    <= '0;
@@ -219,18 +210,7 @@ module cfy_jobq_tab
     end else begin
       case (state_q)
         T_IDLE: begin
-          if (ent_valid_i) begin
-            cur_q        <= ent_i;
-            high_q       <= ent_high_i;
-            index_q      <= ent_index_i;
-            first_q      <= ent_first_i;
-            last_q       <= ent_last_i;
-            list_error_q <= ent_list_error_i;
-            slot_q       <= ent_slot_i;
-            tag_q        <= ent_tag_i;
-            job_q        <= ent_job_i;
-            state_q      <= T_CHECK;
-          end
+          if (ent_valid_i) state_q <= T_CHECK;
         end
         T_CHECK: begin
           map_miss_q <= !(|map_match);
@@ -276,6 +256,20 @@ module cfy_jobq_tab
         end
         default: state_q <= T_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == T_IDLE && ent_valid_i) begin
+      cur_q        <= ent_i;
+      high_q       <= ent_high_i;
+      index_q      <= ent_index_i;
+      first_q      <= ent_first_i;
+      last_q       <= ent_last_i;
+      list_error_q <= ent_list_error_i;
+      slot_q       <= ent_slot_i;
+      tag_q        <= ent_tag_i;
+      job_q        <= ent_job_i;
     end
   end
 
@@ -342,14 +336,7 @@ module cfy_jobq_tab
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       map_valid_q   <= '0;
-      map_tag_q     <= '0;
-      map_error_q   <= '0;
-      map_perm_q    <= '0;
       frz_valid_q   <= '0;
-      frz_tag_q     <= '0;
-      frz_n_q       <= '0;
-      frz_error_q   <= '0;
-      frz_ones_q    <= '0;
       map_pending_q <= 1'b0;
       frz_pending_q <= 1'b0;
       map_half_q    <= 1'b0;
@@ -357,10 +344,8 @@ module cfy_jobq_tab
       frz_err_acc_q <= 1'b0;
       map_err_acc_q <= 1'b0;
       seen_q        <= '0;
-      chunk_q       <= '0;
       chunk_valid_q <= 1'b0;
       chunk_last_q  <= 1'b0;
-      ones_acc_q    <= '0;
     end else begin
       // every job starts with empty caches
       if (state_q == T_IDLE && ent_valid_i && ent_first_i) begin
@@ -371,7 +356,6 @@ module cfy_jobq_tab
       // a miss claims its entry when the read is requested
       if (state_q == T_MAP_REQ && map_miss_q && rd_req_ready_i) begin
         map_valid_q[map_sel_q] <= 1'b0;
-        map_tag_q[map_sel_q]   <= cur_q.map_addr;
         map_pending_q          <= 1'b1;
         map_half_q             <= 1'b0;
         map_err_acc_q          <= 1'b0;
@@ -379,12 +363,9 @@ module cfy_jobq_tab
       end
       if (state_q == T_FRZ_REQ && frz_miss_q && rd_req_ready_i) begin
         frz_valid_q[frz_sel_q] <= 1'b0;
-        frz_tag_q[frz_sel_q]   <= cur_q.frozen_addr;
-        frz_n_q[frz_sel_q]     <= cur_q.n_log2;
         frz_pending_q          <= 1'b1;
         frz_row_q              <= '0;
         frz_err_acc_q          <= 1'b0;
-        ones_acc_q             <= '0;
       end
 
       if (map_beat) begin
@@ -394,8 +375,6 @@ module cfy_jobq_tab
         if (rd_last_i) begin
           map_pending_q          <= 1'b0;
           map_valid_q[map_sel_q] <= 1'b1;
-          map_error_q[map_sel_q] <= map_err_acc_q || rd_error_i;
-          map_perm_q[map_sel_q]  <= &(seen_q | seen_beat);
         end
       end
 
@@ -404,25 +383,34 @@ module cfy_jobq_tab
       if (frz_beat) begin
         frz_row_q     <= frz_row_q + 1'b1;
         frz_err_acc_q <= frz_err_acc_q || rd_error_i;
-        for (int c = 0; c < 4; c++) begin
-          chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
-        end
-        if (rd_last_i) begin
-          frz_pending_q          <= 1'b0;
-          frz_error_q[frz_sel_q] <= frz_err_acc_q || rd_error_i;
-        end
+        if (rd_last_i) frz_pending_q <= 1'b0;
       end
-      if (chunk_valid_q) begin
-        ones_acc_q <= ones_sum;
-        if (chunk_last_q) begin
-          frz_ones_q[frz_sel_q]  <= ones_sum;
-          frz_valid_q[frz_sel_q] <= 1'b1;
-        end
-      end
+      if (chunk_valid_q && chunk_last_q) frz_valid_q[frz_sel_q] <= 1'b1;
     end
   end
 
+  // Cache contents
   always_ff @(posedge clk_i) begin
+    if (state_q == T_MAP_REQ && map_miss_q && rd_req_ready_i) map_tag_q[map_sel_q] <= cur_q.map_addr;
+    if (state_q == T_FRZ_REQ && frz_miss_q && rd_req_ready_i) begin
+      frz_tag_q[frz_sel_q] <= cur_q.frozen_addr;
+      frz_n_q[frz_sel_q]   <= cur_q.n_log2;
+      ones_acc_q           <= '0;
+    end
+    if (map_beat && rd_last_i) begin
+      map_error_q[map_sel_q] <= map_err_acc_q || rd_error_i;
+      map_perm_q[map_sel_q]  <= &(seen_q | seen_beat);
+    end
+    if (frz_beat) begin
+      for (int c = 0; c < 4; c++) begin
+        chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
+      end
+      if (rd_last_i) frz_error_q[frz_sel_q] <= frz_err_acc_q || rd_error_i;
+    end
+    if (chunk_valid_q) begin
+      ones_acc_q <= ones_sum;
+      if (chunk_last_q) frz_ones_q[frz_sel_q] <= ones_sum;
+    end
     if (map_beat) begin
       for (int b = 0; b < BEAT_BYTES; b++) begin
         map_data_q[map_sel_q][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
@@ -464,28 +452,30 @@ module cfy_jobq_tab
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_q <= 1'b0;
-      cand_q       <= '0;
     end else begin
       if (cand_valid_q && cand_ready_i) cand_valid_q <= 1'b0;
-      if (out_take) begin
-        cand_valid_q      <= 1'b1;
-        cand_q.tag        <= tag_q;
-        cand_q.index      <= index_q;
-        cand_q.first      <= first_q;
-        cand_q.last       <= last_q;
-        cand_q.status     <= out_status;
-        cand_q.job        <= job_q;
-        cand_q.n_log2     <= cur_q.n_log2;
-        cand_q.k          <= cur_q.k;
-        cand_q.e          <= cur_q.e;
-        cand_q.mode       <= cur_q.mode;
-        cand_q.llr_shift  <= cur_q.llr_shift;
-        cand_q.comb_read  <= cur_q.comb_read;
-        cand_q.comb_write <= cur_q.comb_write;
-        cand_q.comb_addr  <= cur_q.comb_addr;
-        cand_q.id         <= cur_q.id;
-        cand_q.map        <= (out_status == CST_CRC_PASS) ? map_data_q[map_sel_q] : '0;
-      end
+      if (out_take) cand_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_take) begin
+      cand_q.tag        <= tag_q;
+      cand_q.index      <= index_q;
+      cand_q.first      <= first_q;
+      cand_q.last       <= last_q;
+      cand_q.status     <= out_status;
+      cand_q.job        <= job_q;
+      cand_q.n_log2     <= cur_q.n_log2;
+      cand_q.k          <= cur_q.k;
+      cand_q.e          <= cur_q.e;
+      cand_q.mode       <= cur_q.mode;
+      cand_q.llr_shift  <= cur_q.llr_shift;
+      cand_q.comb_read  <= cur_q.comb_read;
+      cand_q.comb_write <= cur_q.comb_write;
+      cand_q.comb_addr  <= cur_q.comb_addr;
+      cand_q.id         <= cur_q.id;
+      cand_q.map        <= (out_status == CST_CRC_PASS) ? map_data_q[map_sel_q] : '0;
     end
   end
 
