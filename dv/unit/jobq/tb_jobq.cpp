@@ -366,6 +366,11 @@ int main(int argc, char** argv) {
   bool comb = tb::plusarg_u64(*ctx, "comb", 1) != 0;
   max_cands = (unsigned)tb::plusarg_u64(*ctx, "maxcands", 24);
   u64 reset_at = tb::plusarg_u64(*ctx, "reset_at", 0);
+  // Token rate: the consumers never wait and table halves come back at once,
+  // so the gaps between candidate tokens show the table fetch alone.
+  bool token_rate = tb::plusarg_u64(*ctx, "token_rate", 0) != 0;
+  unsigned rd_latency = (unsigned)tb::plusarg_u64(*ctx, "latency", 12);
+  if (token_rate) stall = 0, errors = false, aborts = false, comb = false;
   tb::Rng r(seed);
   bool dbg = getenv("TBDBG") != nullptr;
   rng = &r;
@@ -520,6 +525,7 @@ int main(int argc, char** argv) {
     return it == comb_shadow.end() ? mem.rd8(a) : it->second;
   };
 
+  std::vector<u64> token_cycles;
   u64 limit = 400000 + 20000ULL * njobs;
   u64 finish_at = 0;
   auto stall_ok = [&]() { return !r.chance(stall); };
@@ -646,8 +652,8 @@ int main(int argc, char** argv) {
     // ------------------------------------------------------------------------
     // Stand-in decode core and encoder outputs
     // ------------------------------------------------------------------------
-    top->cand_ready_i = cand_q.size() < 3 && stall_ok();
-    top->table_ready_i = table_q.size() < 3 && stall_ok();
+    top->cand_ready_i = (token_rate || cand_q.size() < 3) && stall_ok();
+    top->table_ready_i = (token_rate || table_q.size() < 3) && stall_ok();
     top->table_release_i = 0;
     if (!releases.empty() && releases.front().first <= cycle) {
       top->table_release_i = 1;
@@ -667,7 +673,7 @@ int main(int argc, char** argv) {
         TB_CHECK(tt.loaded == (t.status == CRC_PASS), "table loaded %u status %u", tt.loaded,
                  t.status);
       }
-      if (tt.loaded) {
+      if (tt.loaded && !token_rate) {
         TB_CHECK(half_held[tt.half], "loaded half %u not owned", tt.half);
         const Table& tb = tables[c.frozen_table];
         unsigned beats = tb.bytes.size() / 16;
@@ -832,7 +838,7 @@ int main(int argc, char** argv) {
       b.id = top->m_axi_arid_o;
       b.addr = top->m_axi_araddr_o;
       b.len = top->m_axi_arlen_o;
-      b.ready_at = cycle + 4 + r.below(30);
+      b.ready_at = token_rate ? cycle + rd_latency : cycle + 4 + r.below(30);
       TB_CHECK(top->m_axi_arsize_o == 4 && top->m_axi_arburst_o == 1, "AR size or burst");
       TB_CHECK(b.len < 16, "AR len %u", b.len);
       TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AR crosses 4 KB at %llx",
@@ -878,6 +884,7 @@ int main(int argc, char** argv) {
     }
 
     if (cand_fire) {
+      token_cycles.push_back(cycle);
       Token t;
       t.tag = top->cand_tag_o;
       t.index = top->cand_index_o;
@@ -942,6 +949,7 @@ int main(int argc, char** argv) {
     if (table_fire) {
       TableTok tt{top->table_half_o, top->table_loaded_o, top->table_status_o};
       if (tt.loaded) half_held[tt.half] = true;
+      if (tt.loaded && token_rate) releases.emplace_back(cycle + 1, tt.half);
       table_q.push_back(tt);
     }
     if (top->ftab_wr_valid_o) {
@@ -1124,6 +1132,30 @@ int main(int argc, char** argv) {
              events_count[4], events_count[3], events_count[2], cand_pass, cand_fail, cand_et);
     TB_CHECK(events_count[0] == cand_errors + job_errors_expected,
              "error events %u expected %u", events_count[0], cand_errors + job_errors_expected);
+  }
+
+  if (token_rate) {
+    // Gap between consecutive tokens of one job, by whether the candidate
+    // shares the previous candidate's frozen set
+    u64 gap_sum[2] = {0, 0}, gap_max[2] = {0, 0}, gap_n[2] = {0, 0};
+    size_t t = 0;
+    for (auto& j : jobs) {
+      if (j.status != J_OK) continue;
+      for (size_t i = 0; i < j.cands.size() && t < token_cycles.size(); i++, t++) {
+        if (i == 0) continue;
+        int hit = j.cands[i].frozen_table == j.cands[i - 1].frozen_table;
+        u64 gap = token_cycles[t] - token_cycles[t - 1];
+        gap_sum[hit] += gap;
+        gap_n[hit]++;
+        gap_max[hit] = std::max(gap_max[hit], gap);
+      }
+    }
+    for (int hit = 1; hit >= 0; hit--) {
+      std::printf("token gap, frozen set %s: %llu tokens, mean %.1f cycles, max %llu (read latency %u)\n",
+                  hit ? "shared" : "fetched", (unsigned long long)gap_n[hit],
+                  gap_n[hit] ? double(gap_sum[hit]) / double(gap_n[hit]) : 0.0,
+                  (unsigned long long)gap_max[hit], rd_latency);
+    }
   }
 
   std::printf("PASS tb_jobq: %u decode jobs, %u tokens, %u records, %u encode jobs, %u aborted, "
