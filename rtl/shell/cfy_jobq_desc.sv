@@ -238,7 +238,7 @@ module cfy_jobq_desc
   // ==========================================================================
 
   // A beat with an error ends the list at its entry, which is passed on with
-  // the error flag and marked last; the remaining beats are drained.
+  // the error flag and marked last. The remaining beats are drained.
   logic              ent_error_q;
   cand_entry_t       ent_q;
   logic        [3:0] high_q;
