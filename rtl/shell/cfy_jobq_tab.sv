@@ -69,15 +69,21 @@ module cfy_jobq_tab
     output logic busy_o
 );
 
+  // The lookup stage checks a candidate and requests its missing tables while
+  // the evaluate stage waits for the tables of the candidate ahead of it.
   typedef enum logic [2:0] {
-    T_IDLE,
-    T_CHECK,
-    T_MAP_REQ,
-    T_FRZ_REQ,
-    T_WAIT,
-    T_EVAL,
-    T_OUT
-  } state_e;
+    A_IDLE,
+    A_CHECK,
+    A_MAP_REQ,
+    A_FRZ_REQ,
+    A_HAND
+  } lookup_e;
+
+  typedef enum logic [1:0] {
+    B_WAIT,
+    B_EVAL,
+    B_OUT
+  } eval_e;
 
   typedef enum logic [1:0] {
     L_IDLE,
@@ -86,27 +92,44 @@ module cfy_jobq_tab
     L_TOKEN
   } load_e;
 
+  typedef struct packed {
+    cand_entry_t           entry;
+    logic [3:0]            high;
+    logic [CAND_IDX_W-1:0] index;
+    logic                  first;
+    logic                  last;
+    logic                  list_error;
+    logic [RING_IDX_W-1:0] slot;
+    logic [TAG_W-1:0]      tag;
+    job_cfg_t              job;
+  } cand_info_t;
+
+  typedef struct packed {
+    logic               frozen;
+    logic [ENTRY_W-1:0] entry;
+  } read_tag_t;
+
   localparam int unsigned MAP_BEATS = MAP_BYTES / BEAT_BYTES;
   localparam int unsigned ROW_W = ENTRY_W + 3;
   localparam int unsigned N_W = LOG2_NMAX + 1;
 
+  function automatic logic [3:0] frozen_beats(logic [N_LOG2_W-1:0] n_log2);
+    return (n_log2 > 4'd7) ? 4'(1 << (n_log2 - 4'd7)) : 4'd1;
+  endfunction
+
   // ==========================================================================
-  // Current candidate
+  // Lookup stage
   // ==========================================================================
 
-  state_e                        state_q;
-  cand_entry_t                   cur_q;
-  logic         [           3:0] high_q;
-  logic         [CAND_IDX_W-1:0] index_q;
-  logic                          first_q;
-  logic                          last_q;
-  logic                          list_error_q;
-  logic         [RING_IDX_W-1:0] slot_q;
-  logic         [     TAG_W-1:0] tag_q;
-  job_cfg_t                      job_q;
-  cand_status_e                  status_q;
+  lookup_e                    a_state_q;
+  cand_info_t                 a_q;
+  cand_status_e               a_status_q;
+  logic         [ENTRY_W-1:0] a_map_sel_q;
+  logic         [ENTRY_W-1:0] a_frz_sel_q;
+  logic                       a_map_miss_q;
+  logic                       a_frz_miss_q;
 
-  assign ent_ready_o = state_q == T_IDLE;
+  assign ent_ready_o = a_state_q == A_IDLE;
 
   // entry checks
   logic [N_W-1:0] n_size;
@@ -114,37 +137,37 @@ module cfy_jobq_tab
   logic           entry_ok;
   logic           comb_used;
 
-  assign n_ok = cur_q.n_log2 >= 4'(LOG2_NMIN) && cur_q.n_log2 <= 4'(LOG2_NMAX);
-  assign n_size = n_ok ? N_W'(1) << cur_q.n_log2 : '0;
-  assign comb_used = cur_q.comb_read || cur_q.comb_write;
+  assign n_ok = a_q.entry.n_log2 >= 4'(LOG2_NMIN) && a_q.entry.n_log2 <= 4'(LOG2_NMAX);
+  assign n_size = n_ok ? N_W'(1) << a_q.entry.n_log2 : '0;
+  assign comb_used = a_q.entry.comb_read || a_q.entry.comb_write;
   assign entry_ok  = n_ok &&
-                     cur_q.k >= K_W'(job_q.crc_len) + 1'b1 && cur_q.k <= n_size &&
-                     cur_q.e != '0 && cur_q.e <= E_W'(EMAX) &&
-                     cur_q.mode inside {RR_REPEAT, RR_PUNCTURE, RR_SHORTEN} &&
-                     !(cur_q.mode == RR_REPEAT && cur_q.e < E_W'(n_size)) &&
-                     !(cur_q.mode != RR_REPEAT && cur_q.e > E_W'(n_size)) &&
-                     !high_q[0] && cur_q.frozen_addr[3:0] == '0 &&
-                     !high_q[1] && cur_q.map_addr[3:0] == '0 &&
-                     !(comb_used && (high_q[2] || cur_q.comb_addr[3:0] != '0)) &&
-                     !high_q[3] && cur_q.result_addr[3:0] == '0;
-
-  logic [3:0] frz_beats;
-
-  assign frz_beats = (cur_q.n_log2 > 4'd7) ? 4'(1 << (cur_q.n_log2 - 4'd7)) : 4'd1;
+                     a_q.entry.k >= K_W'(a_q.job.crc_len) + 1'b1 && a_q.entry.k <= n_size &&
+                     a_q.entry.e != '0 && a_q.entry.e <= E_W'(EMAX) &&
+                     a_q.entry.mode inside {RR_REPEAT, RR_PUNCTURE, RR_SHORTEN} &&
+                     !(a_q.entry.mode == RR_REPEAT && a_q.entry.e < E_W'(n_size)) &&
+                     !(a_q.entry.mode != RR_REPEAT && a_q.entry.e > E_W'(n_size)) &&
+                     !a_q.high[0] && a_q.entry.frozen_addr[3:0] == '0 &&
+                     !a_q.high[1] && a_q.entry.map_addr[3:0] == '0 &&
+                     !(comb_used && (a_q.high[2] || a_q.entry.comb_addr[3:0] != '0)) &&
+                     !a_q.high[3] && a_q.entry.result_addr[3:0] == '0;
 
   // ==========================================================================
   // Table cache
   // ==========================================================================
 
   // Entries are looked up by address (and N for frozen sets) within one job.
-  // A first candidate empties both caches, and a miss never evicts the frozen
-  // set that the load stage still holds.
-  logic          [ENTRIES-1:0]                 map_valid_q;
+  // An entry is found from the cycle its read is requested, and its data is
+  // ready once the read has returned. A first candidate empties both caches
+  // for lookup only, and a miss never evicts an entry that the evaluate or
+  // load stage still holds.
+  logic          [ENTRIES-1:0]                 map_found_q;
+  logic          [ENTRIES-1:0]                 map_ready_q;
   logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
   logic          [ENTRIES-1:0]                 map_error_q;
   logic          [ENTRIES-1:0]                 map_perm_q;
   subblock_map_t [ENTRIES-1:0]                 map_data_q;
-  logic          [ENTRIES-1:0]                 frz_valid_q;
+  logic          [ENTRIES-1:0]                 frz_found_q;
+  logic          [ENTRIES-1:0]                 frz_ready_q;
   logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] frz_tag_q;
   logic          [ENTRIES-1:0][  N_LOG2_W-1:0] frz_n_q;
   logic          [ENTRIES-1:0]                 frz_error_q;
@@ -154,140 +177,166 @@ module cfy_jobq_tab
   logic          [ENTRIES-1:0]                 frz_match;
   logic          [ENTRY_W-1:0]                 map_hit_idx;
   logic          [ENTRY_W-1:0]                 frz_hit_idx;
-  logic          [ENTRY_W-1:0]                 map_sel_q;
-  logic          [ENTRY_W-1:0]                 frz_sel_q;
+  logic          [ENTRIES-1:0]                 map_pinned;
+  logic          [ENTRIES-1:0]                 frz_pinned;
+  logic          [ENTRY_W-1:0]                 map_victim;
+  logic          [ENTRY_W-1:0]                 frz_victim;
   logic          [ENTRY_W-1:0]                 map_next_q;
   logic          [ENTRY_W-1:0]                 frz_next_q;
-  logic          [ENTRY_W-1:0]                 frz_victim;
-  logic                                        map_miss_q;
-  logic                                        frz_miss_q;
-  logic                                        map_pending_q;
-  logic                                        frz_pending_q;
-  logic                                        frz_draining;
 
-  // load stage pin
+  // evaluate and load stage pins
+  logic                                        b_valid_q;
+  logic          [ENTRY_W-1:0]                 b_map_sel_q;
+  logic          [ENTRY_W-1:0]                 b_frz_sel_q;
   logic                                        pin_valid;
   logic          [ENTRY_W-1:0]                 pin_idx;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_match
-    assign map_match[i] = map_valid_q[i] && map_tag_q[i] == cur_q.map_addr;
-    assign frz_match[i] = frz_valid_q[i] && frz_tag_q[i] == cur_q.frozen_addr &&
-                          frz_n_q[i] == cur_q.n_log2;
+    assign map_match[i] = map_found_q[i] && map_tag_q[i] == a_q.entry.map_addr;
+    assign frz_match[i] = frz_found_q[i] && frz_tag_q[i] == a_q.entry.frozen_addr &&
+                          frz_n_q[i] == a_q.entry.n_log2;
+    assign map_pinned[i] = b_valid_q && b_map_sel_q == ENTRY_W'(i);
+    assign frz_pinned[i] = (b_valid_q && b_frz_sel_q == ENTRY_W'(i)) ||
+                           (pin_valid && pin_idx == ENTRY_W'(i));
   end
 
+  // Victims rotate from the next pointer past the pinned entries. At most two
+  // entries are pinned, so one of four is always free.
   always_comb begin
     map_hit_idx = '0;
     frz_hit_idx = '0;
+    map_victim  = map_next_q;
+    frz_victim  = frz_next_q;
     for (int i = 0; i < ENTRIES; i++) begin
       if (map_match[i]) map_hit_idx = ENTRY_W'(i);
       if (frz_match[i]) frz_hit_idx = ENTRY_W'(i);
     end
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!map_pinned[map_next_q+ENTRY_W'(i)]) map_victim = map_next_q + ENTRY_W'(i);
+      if (!frz_pinned[frz_next_q+ENTRY_W'(i)]) frz_victim = frz_next_q + ENTRY_W'(i);
+    end
   end
 
-  assign frz_victim = (pin_valid && frz_next_q == pin_idx) ? frz_next_q + 1'b1 : frz_next_q;
-
   // ==========================================================================
-  // Candidate sequencing
+  // Lookup sequencing
   // ==========================================================================
 
-  logic out_ready;
-  logic out_take;
-  logic aborted_now;
+  logic      a_hand;
+  logic      aborted_lookup;
+  logic      rd_req_take;
+  logic      track_ready;
 
-  assign aborted_now = aborted_i[slot_q];
-  assign out_take    = state_q == T_OUT && out_ready;
+  assign aborted_lookup = aborted_i[a_q.slot];
+  assign a_hand         = a_state_q == A_HAND && !b_valid_q;
+  assign rd_req_take    = rd_req_valid_o && rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= T_IDLE;
-      status_q     <= CST_CRC_PASS;
-      map_sel_q    <= '0;
-      frz_sel_q    <= '0;
+      a_state_q    <= A_IDLE;
+      a_status_q   <= CST_CRC_PASS;
+      a_map_sel_q  <= '0;
+      a_frz_sel_q  <= '0;
+      a_map_miss_q <= 1'b0;
+      a_frz_miss_q <= 1'b0;
       map_next_q   <= '0;
       frz_next_q   <= '0;
-      map_miss_q   <= 1'b0;
-      frz_miss_q   <= 1'b0;
     end else begin
-      case (state_q)
-        T_IDLE: begin
-          if (ent_valid_i) state_q <= T_CHECK;
+      case (a_state_q)
+        A_IDLE: begin
+          if (ent_valid_i) a_state_q <= A_CHECK;
         end
-        T_CHECK: begin
-          map_miss_q <= !(|map_match);
-          frz_miss_q <= !(|frz_match);
-          map_sel_q  <= (|map_match) ? map_hit_idx : map_next_q;
-          frz_sel_q  <= (|frz_match) ? frz_hit_idx : frz_victim;
-          if (list_error_q) begin
-            status_q <= CST_BUS_ERROR;
-            state_q  <= T_OUT;
-          end else if (aborted_now) begin
-            status_q <= CST_ABORTED;
-            state_q  <= T_OUT;
+        A_CHECK: begin
+          a_map_miss_q <= !(|map_match);
+          a_frz_miss_q <= !(|frz_match);
+          a_map_sel_q  <= (|map_match) ? map_hit_idx : map_victim;
+          a_frz_sel_q  <= (|frz_match) ? frz_hit_idx : frz_victim;
+          if (a_q.list_error) begin
+            a_status_q <= CST_BUS_ERROR;
+            a_state_q  <= A_HAND;
+          end else if (aborted_lookup) begin
+            a_status_q <= CST_ABORTED;
+            a_state_q  <= A_HAND;
           end else if (!entry_ok) begin
-            status_q <= CST_MALFORMED;
-            state_q  <= T_OUT;
+            a_status_q <= CST_MALFORMED;
+            a_state_q  <= A_HAND;
           end else begin
-            status_q <= CST_CRC_PASS;
-            state_q  <= T_MAP_REQ;
+            a_status_q <= CST_CRC_PASS;
+            a_state_q  <= A_MAP_REQ;
           end
         end
-        T_MAP_REQ: begin
-          if (!map_miss_q || rd_req_ready_i) state_q <= T_FRZ_REQ;
-          if (map_miss_q && rd_req_ready_i) map_next_q <= map_next_q + 1'b1;
+        A_MAP_REQ: begin
+          if (!a_map_miss_q || rd_req_take) a_state_q <= A_FRZ_REQ;
+          if (a_map_miss_q && rd_req_take) map_next_q <= a_map_sel_q + 1'b1;
         end
-        T_FRZ_REQ: begin
-          if (!frz_miss_q || rd_req_ready_i) state_q <= T_WAIT;
-          if (frz_miss_q && rd_req_ready_i) frz_next_q <= frz_victim + 1'b1;
+        A_FRZ_REQ: begin
+          if (!a_frz_miss_q || rd_req_take) a_state_q <= A_HAND;
+          if (a_frz_miss_q && rd_req_take) frz_next_q <= a_frz_sel_q + 1'b1;
         end
-        T_WAIT: begin
-          if (!map_pending_q && !frz_pending_q && !frz_draining) state_q <= T_EVAL;
+        A_HAND: begin
+          if (!b_valid_q) a_state_q <= A_IDLE;
         end
-        T_EVAL: begin
-          if (map_error_q[map_sel_q] || frz_error_q[frz_sel_q]) begin
-            status_q <= CST_BUS_ERROR;
-          end else if (!map_perm_q[map_sel_q] ||
-                       n_size - frz_ones_q[frz_sel_q] != N_W'(cur_q.k)) begin
-            status_q <= CST_MALFORMED;
-          end
-          state_q <= T_OUT;
-        end
-        T_OUT: begin
-          if (out_ready) state_q <= T_IDLE;
-        end
-        default: state_q <= T_IDLE;
+        default: a_state_q <= A_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == T_IDLE && ent_valid_i) begin
-      cur_q        <= ent_i;
-      high_q       <= ent_high_i;
-      index_q      <= ent_index_i;
-      first_q      <= ent_first_i;
-      last_q       <= ent_last_i;
-      list_error_q <= ent_list_error_i;
-      slot_q       <= ent_slot_i;
-      tag_q        <= ent_tag_i;
-      job_q        <= ent_job_i;
+    if (a_state_q == A_IDLE && ent_valid_i) begin
+      a_q.entry      <= ent_i;
+      a_q.high       <= ent_high_i;
+      a_q.index      <= ent_index_i;
+      a_q.first      <= ent_first_i;
+      a_q.last       <= ent_last_i;
+      a_q.list_error <= ent_list_error_i;
+      a_q.slot       <= ent_slot_i;
+      a_q.tag        <= ent_tag_i;
+      a_q.job        <= ent_job_i;
     end
   end
 
-  // table read requests
+  // table read requests, each one remembered until its data has returned
   always_comb begin
     rd_req_valid_o = 1'b0;
     rd_req_addr_o  = '0;
     rd_req_beats_o = '0;
-    if (state_q == T_MAP_REQ && map_miss_q) begin
-      rd_req_valid_o = 1'b1;
-      rd_req_addr_o  = cur_q.map_addr;
+    if (a_state_q == A_MAP_REQ && a_map_miss_q) begin
+      rd_req_valid_o = track_ready;
+      rd_req_addr_o  = a_q.entry.map_addr;
       rd_req_beats_o = 9'(MAP_BEATS);
-    end else if (state_q == T_FRZ_REQ && frz_miss_q) begin
-      rd_req_valid_o = 1'b1;
-      rd_req_addr_o  = cur_q.frozen_addr;
-      rd_req_beats_o = 9'(frz_beats);
+    end else if (a_state_q == A_FRZ_REQ && a_frz_miss_q) begin
+      rd_req_valid_o = track_ready;
+      rd_req_addr_o  = a_q.entry.frozen_addr;
+      rd_req_beats_o = 9'(frozen_beats(a_q.entry.n_log2));
     end
   end
+
+  read_tag_t       track_in;
+  read_tag_t       track_head;
+  logic            track_valid;
+  logic            track_pop;
+  logic      [2:0] track_count;
+
+  assign track_in.frozen = a_state_q == A_FRZ_REQ;
+  assign track_in.entry  = (a_state_q == A_FRZ_REQ) ? a_frz_sel_q : a_map_sel_q;
+
+  cfy_fifo #(
+      .DEPTH        (4),
+      .T            (read_tag_t),
+      .CHECK_PUSH_HS(1'b0)
+  ) u_track (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rd_req_take),
+      .push_ready_o(track_ready),
+      .push_data_i (track_in),
+      .pop_valid_o (track_valid),
+      .pop_ready_i (track_pop),
+      .pop_data_o  (track_head),
+      .count_o     (track_count)
+  );
+
+  logic unused_track_count;
+  assign unused_track_count = ^track_count;
 
   // ==========================================================================
   // Table data
@@ -302,10 +351,13 @@ module cfy_jobq_tab
   logic [ SUBBLOCKS-1:0] seen_q;
   logic [ SUBBLOCKS-1:0] seen_beat;
   logic [AXI_DATA_W-1:0] frz_mask;
+  logic [  N_LOG2_W-1:0] frz_beat_n;
 
   assign rd_ready_o = 1'b1;
-  assign map_beat   = rd_valid_i && map_pending_q;
-  assign frz_beat   = rd_valid_i && !map_pending_q && frz_pending_q;
+  assign map_beat   = rd_valid_i && track_valid && !track_head.frozen;
+  assign frz_beat   = rd_valid_i && track_valid && track_head.frozen;
+  assign track_pop  = rd_valid_i && rd_last_i;
+  assign frz_beat_n = frz_n_q[track_head.entry];
 
   // sub-block values present in this beat
   always_comb begin
@@ -318,27 +370,30 @@ module cfy_jobq_tab
   // frozen bits past N in a short beat are not counted
   always_comb begin
     frz_mask = '1;
-    if (cur_q.n_log2 == 4'd5) frz_mask = AXI_DATA_W'({32{1'b1}});
-    else if (cur_q.n_log2 == 4'd6) frz_mask = AXI_DATA_W'({64{1'b1}});
+    if (frz_beat_n == 4'd5) frz_mask = AXI_DATA_W'({32{1'b1}});
+    else if (frz_beat_n == 4'd6) frz_mask = AXI_DATA_W'({64{1'b1}});
   end
 
   // popcount pipeline, four 32-bit chunks then their sum
-  logic [    3:0][5:0] chunk_q;
-  logic                chunk_valid_q;
-  logic                chunk_last_q;
-  logic [N_W-1:0]      ones_acc_q;
-  logic [N_W-1:0]      ones_sum;
+  logic [      3:0][5:0] chunk_q;
+  logic                  chunk_valid_q;
+  logic                  chunk_last_q;
+  logic [ENTRY_W-1:0]    chunk_entry_q;
+  logic [    N_W-1:0]    ones_acc_q;
+  logic [    N_W-1:0]    ones_sum;
 
-  assign ones_sum     = ones_acc_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) +
-                        N_W'(chunk_q[2]) + N_W'(chunk_q[3]);
-  assign frz_draining = chunk_valid_q;
+  assign ones_sum = ones_acc_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) +
+                    N_W'(chunk_q[2]) + N_W'(chunk_q[3]);
+
+  logic a_first_take;
+  assign a_first_take = a_state_q == A_IDLE && ent_valid_i && ent_first_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_valid_q   <= '0;
-      frz_valid_q   <= '0;
-      map_pending_q <= 1'b0;
-      frz_pending_q <= 1'b0;
+      map_found_q   <= '0;
+      map_ready_q   <= '0;
+      frz_found_q   <= '0;
+      frz_ready_q   <= '0;
       map_half_q    <= 1'b0;
       frz_row_q     <= '0;
       frz_err_acc_q <= 1'b0;
@@ -346,76 +401,70 @@ module cfy_jobq_tab
       seen_q        <= '0;
       chunk_valid_q <= 1'b0;
       chunk_last_q  <= 1'b0;
+      ones_acc_q    <= '0;
     end else begin
-      // every job starts with empty caches
-      if (state_q == T_IDLE && ent_valid_i && ent_first_i) begin
-        map_valid_q <= '0;
-        frz_valid_q <= '0;
+      // every job starts with nothing to find
+      if (a_first_take) begin
+        map_found_q <= '0;
+        frz_found_q <= '0;
       end
 
       // a miss claims its entry when the read is requested
-      if (state_q == T_MAP_REQ && map_miss_q && rd_req_ready_i) begin
-        map_valid_q[map_sel_q] <= 1'b0;
-        map_pending_q          <= 1'b1;
-        map_half_q             <= 1'b0;
-        map_err_acc_q          <= 1'b0;
-        seen_q                 <= '0;
+      if (a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take) begin
+        map_found_q[a_map_sel_q] <= 1'b1;
+        map_ready_q[a_map_sel_q] <= 1'b0;
       end
-      if (state_q == T_FRZ_REQ && frz_miss_q && rd_req_ready_i) begin
-        frz_valid_q[frz_sel_q] <= 1'b0;
-        frz_pending_q          <= 1'b1;
-        frz_row_q              <= '0;
-        frz_err_acc_q          <= 1'b0;
+      if (a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take) begin
+        frz_found_q[a_frz_sel_q] <= 1'b1;
+        frz_ready_q[a_frz_sel_q] <= 1'b0;
       end
 
       if (map_beat) begin
-        map_half_q    <= 1'b1;
-        map_err_acc_q <= map_err_acc_q || rd_error_i;
-        seen_q        <= seen_q | seen_beat;
-        if (rd_last_i) begin
-          map_pending_q          <= 1'b0;
-          map_valid_q[map_sel_q] <= 1'b1;
-        end
+        map_half_q    <= !rd_last_i;
+        map_err_acc_q <= rd_last_i ? 1'b0 : map_err_acc_q || rd_error_i;
+        seen_q        <= rd_last_i ? '0 : seen_q | seen_beat;
+        if (rd_last_i) map_ready_q[track_head.entry] <= 1'b1;
       end
 
       chunk_valid_q <= frz_beat;
       chunk_last_q  <= frz_beat && rd_last_i;
       if (frz_beat) begin
-        frz_row_q     <= frz_row_q + 1'b1;
-        frz_err_acc_q <= frz_err_acc_q || rd_error_i;
-        if (rd_last_i) frz_pending_q <= 1'b0;
+        frz_row_q     <= rd_last_i ? '0 : frz_row_q + 1'b1;
+        frz_err_acc_q <= rd_last_i ? 1'b0 : frz_err_acc_q || rd_error_i;
       end
-      if (chunk_valid_q && chunk_last_q) frz_valid_q[frz_sel_q] <= 1'b1;
+      if (chunk_valid_q) begin
+        ones_acc_q <= chunk_last_q ? '0 : ones_sum;
+        if (chunk_last_q) frz_ready_q[chunk_entry_q] <= 1'b1;
+      end
     end
   end
 
   // Cache contents
   always_ff @(posedge clk_i) begin
-    if (state_q == T_MAP_REQ && map_miss_q && rd_req_ready_i) map_tag_q[map_sel_q] <= cur_q.map_addr;
-    if (state_q == T_FRZ_REQ && frz_miss_q && rd_req_ready_i) begin
-      frz_tag_q[frz_sel_q] <= cur_q.frozen_addr;
-      frz_n_q[frz_sel_q]   <= cur_q.n_log2;
-      ones_acc_q           <= '0;
+    if (a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take) begin
+      map_tag_q[a_map_sel_q] <= a_q.entry.map_addr;
     end
-    if (map_beat && rd_last_i) begin
-      map_error_q[map_sel_q] <= map_err_acc_q || rd_error_i;
-      map_perm_q[map_sel_q]  <= &(seen_q | seen_beat);
-    end
-    if (frz_beat) begin
-      for (int c = 0; c < 4; c++) begin
-        chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
-      end
-      if (rd_last_i) frz_error_q[frz_sel_q] <= frz_err_acc_q || rd_error_i;
-    end
-    if (chunk_valid_q) begin
-      ones_acc_q <= ones_sum;
-      if (chunk_last_q) frz_ones_q[frz_sel_q] <= ones_sum;
+    if (a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take) begin
+      frz_tag_q[a_frz_sel_q] <= a_q.entry.frozen_addr;
+      frz_n_q[a_frz_sel_q]   <= a_q.entry.n_log2;
     end
     if (map_beat) begin
       for (int b = 0; b < BEAT_BYTES; b++) begin
-        map_data_q[map_sel_q][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
+        map_data_q[track_head.entry][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
+      end
+      if (rd_last_i) begin
+        map_error_q[track_head.entry] <= map_err_acc_q || rd_error_i;
+        map_perm_q[track_head.entry]  <= &(seen_q | seen_beat);
       end
     end
+    if (frz_beat) begin
+      chunk_entry_q <= track_head.entry;
+      for (int c = 0; c < 4; c++) begin
+        chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
+      end
+      if (rd_last_i) frz_error_q[track_head.entry] <= frz_err_acc_q || rd_error_i;
+    end
+    if (chunk_valid_q && chunk_last_q) frz_ones_q[chunk_entry_q] <= ones_sum;
   end
 
   // staged frozen sets, eight beats per entry
@@ -430,12 +479,67 @@ module cfy_jobq_tab
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (frz_beat),
-      .waddr_i({frz_sel_q, frz_row_q}),
+      .waddr_i({track_head.entry, frz_row_q}),
       .wdata_i(rd_data_i),
       .re_i   (stage_re),
       .raddr_i(stage_raddr),
       .rdata_o(stage_rdata)
   );
+
+  // ==========================================================================
+  // Evaluate stage
+  // ==========================================================================
+
+  eval_e              b_state_q;
+  cand_info_t         b_q;
+  cand_status_e       status_q;
+  logic               out_ready;
+  logic               out_take;
+  logic               aborted_now;
+  logic         [N_W-1:0] b_n_size;
+
+  assign aborted_now = aborted_i[b_q.slot];
+  assign out_take    = b_valid_q && b_state_q == B_OUT && out_ready;
+  assign b_n_size    = N_W'(1) << b_q.entry.n_log2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q   <= 1'b0;
+      b_state_q   <= B_WAIT;
+      status_q    <= CST_CRC_PASS;
+      b_map_sel_q <= '0;
+      b_frz_sel_q <= '0;
+    end else begin
+      if (out_take) b_valid_q <= 1'b0;
+      if (a_hand) begin
+        b_valid_q   <= 1'b1;
+        b_state_q   <= (a_status_q == CST_CRC_PASS) ? B_WAIT : B_OUT;
+        status_q    <= a_status_q;
+        b_map_sel_q <= a_map_sel_q;
+        b_frz_sel_q <= a_frz_sel_q;
+      end else if (b_valid_q) begin
+        case (b_state_q)
+          B_WAIT: begin
+            if (map_ready_q[b_map_sel_q] && frz_ready_q[b_frz_sel_q]) b_state_q <= B_EVAL;
+          end
+          B_EVAL: begin
+            if (map_error_q[b_map_sel_q] || frz_error_q[b_frz_sel_q]) begin
+              status_q <= CST_BUS_ERROR;
+            end else if (!map_perm_q[b_map_sel_q] ||
+                         b_n_size - frz_ones_q[b_frz_sel_q] != N_W'(b_q.entry.k)) begin
+              status_q <= CST_MALFORMED;
+            end
+            b_state_q <= B_OUT;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_hand) b_q <= a_q;
+  end
 
   // ==========================================================================
   // Tokens
@@ -460,22 +564,22 @@ module cfy_jobq_tab
 
   always_ff @(posedge clk_i) begin
     if (out_take) begin
-      cand_q.tag        <= tag_q;
-      cand_q.index      <= index_q;
-      cand_q.first      <= first_q;
-      cand_q.last       <= last_q;
+      cand_q.tag        <= b_q.tag;
+      cand_q.index      <= b_q.index;
+      cand_q.first      <= b_q.first;
+      cand_q.last       <= b_q.last;
       cand_q.status     <= out_status;
-      cand_q.job        <= job_q;
-      cand_q.n_log2     <= cur_q.n_log2;
-      cand_q.k          <= cur_q.k;
-      cand_q.e          <= cur_q.e;
-      cand_q.mode       <= cur_q.mode;
-      cand_q.llr_shift  <= cur_q.llr_shift;
-      cand_q.comb_read  <= cur_q.comb_read;
-      cand_q.comb_write <= cur_q.comb_write;
-      cand_q.comb_addr  <= cur_q.comb_addr;
-      cand_q.id         <= cur_q.id;
-      cand_q.map        <= (out_status == CST_CRC_PASS) ? map_data_q[map_sel_q] : '0;
+      cand_q.job        <= b_q.job;
+      cand_q.n_log2     <= b_q.entry.n_log2;
+      cand_q.k          <= b_q.entry.k;
+      cand_q.e          <= b_q.entry.e;
+      cand_q.mode       <= b_q.entry.mode;
+      cand_q.llr_shift  <= b_q.entry.llr_shift;
+      cand_q.comb_read  <= b_q.entry.comb_read;
+      cand_q.comb_write <= b_q.entry.comb_write;
+      cand_q.comb_addr  <= b_q.entry.comb_addr;
+      cand_q.id         <= b_q.entry.id;
+      cand_q.map        <= (out_status == CST_CRC_PASS) ? map_data_q[b_map_sel_q] : '0;
     end
   end
 
@@ -484,12 +588,13 @@ module cfy_jobq_tab
 
   // A record is written only where its address passes the checks
   assign res_push_valid_o      = out_take;
-  assign res_push_addr_o       = cur_q.result_addr;
-  assign res_push_write_o      = !list_error_q && !high_q[3] && cur_q.result_addr[3:0] == '0;
-  assign res_push_list_error_o = list_error_q;
-  assign res_push_last_o       = last_q;
-  assign res_push_slot_o       = slot_q;
-  assign res_push_index_o      = index_q;
+  assign res_push_addr_o       = b_q.entry.result_addr;
+  assign res_push_write_o      = !b_q.list_error && !b_q.high[3] &&
+                                 b_q.entry.result_addr[3:0] == '0;
+  assign res_push_list_error_o = b_q.list_error;
+  assign res_push_last_o       = b_q.last;
+  assign res_push_slot_o       = b_q.slot;
+  assign res_push_index_o      = b_q.index;
 
   // ==========================================================================
   // Frozen-set load
@@ -540,9 +645,9 @@ module cfy_jobq_tab
         L_IDLE: begin
           if (out_take) begin
             ld_status_q <= out_status;
-            ld_entry_q  <= frz_sel_q;
-            ld_beats_q  <= frz_beats;
-            ld_slot_q   <= slot_q;
+            ld_entry_q  <= b_frz_sel_q;
+            ld_beats_q  <= frozen_beats(b_q.entry.n_log2);
+            ld_slot_q   <= b_q.slot;
             ld_row_q    <= '0;
             ld_loaded_q <= 1'b0;
             load_q      <= L_WAIT;
@@ -587,7 +692,8 @@ module cfy_jobq_tab
   assign table_valid_o   = table_valid_q;
   assign table_o         = table_q;
 
-  assign busy_o          = state_q != T_IDLE || load_q != L_IDLE || cand_valid_q || table_valid_q;
+  assign busy_o = a_state_q != A_IDLE || b_valid_q || load_q != L_IDLE || cand_valid_q ||
+                  table_valid_q;
 
   // ==========================================================================
   // Checks
@@ -597,11 +703,15 @@ module cfy_jobq_tab
   `CFY_ASSERT_STABLE_HS(a_table_hs, table_valid_o, table_ready_i, table_o)
   `CFY_ASSERT_NEVER(a_release_free, table_release_i && half_free_q[table_release_half_i])
   `CFY_ASSERT_NEVER(a_write_free, ftab_wr_valid_o && half_free_q[ftab_wr_half_o])
-  `CFY_ASSERT_NEVER(a_beat_unexpected, rd_valid_i && !map_pending_q && !frz_pending_q)
-  `CFY_ASSERT_NEVER(a_evict_pinned,
-                    state_q == T_FRZ_REQ && frz_miss_q && pin_valid && frz_sel_q == pin_idx)
+  `CFY_ASSERT_NEVER(a_beat_unexpected, rd_valid_i && !track_valid)
+  `CFY_ASSERT_NEVER(a_evict_pinned_frz, a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take &&
+                    frz_pinned[a_frz_sel_q])
+  `CFY_ASSERT_NEVER(a_evict_pinned_map, a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take &&
+                    map_pinned[a_map_sel_q])
   `CFY_ASSERT(a_hit_onehot, $onehot0(map_match) && $onehot0(frz_match))
   `CFY_ASSERT_NEVER(a_map_beats, map_beat && !map_half_q && rd_last_i)
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {state_q, load_q, cand_valid_o, table_valid_o, ftab_wr_valid_o})
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, load_q, cand_valid_o, table_valid_o,
+                                   ftab_wr_valid_o})
+  `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)
 
 endmodule
