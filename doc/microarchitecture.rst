@@ -66,6 +66,14 @@ free again only after PCMS has read it. The load into the prepared bank runs
 to its last beat even when the candidate is aborted, so that no read data is
 left in the job queue.
 
+The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``), which
+also has two stages. The lookup stage checks a candidate and requests its
+missing frozen set and map while the evaluate stage waits for the tables of
+the candidate ahead, so the read latency of one candidate overlaps the
+lookup of the next. Each table cache holds four entries, an entry can be
+found from the cycle its read is requested, and a miss never evicts an entry
+that the evaluate stage or the frozen-set load still holds.
+
 4. Decode core contracts
 ========================
 
