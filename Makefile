@@ -118,9 +118,12 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 	@mkdir -p $(@D)
 	$(PYTHON) syn/gen_macro_stubs.py $@ $(ASAP7_MACROS)
 
-# Models are built with coverage counts, which make coverage-report reads
+# Models are built with coverage counts, which make coverage-report reads.
+# COVERAGE=0 builds them without, which runs the pruning unit bench twice
+# as fast but leaves no counts, so the report then fails.
+COVERAGE ?= 1
 test:
-	$(PYTHON) dv/run_tests.py --coverage $(COVERAGE_DATA) $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) $(TEST_ARGS)
 
 pnr:
 	@echo "make $@: not implemented yet" >&2; exit 1
