@@ -83,7 +83,7 @@ export PNR_STA_TCL
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: pnr pnr-snapshot pnr-report pnr-gate
+.PHONY: pnr pnr-snapshot pnr-report pnr-gate pnr-gate-top
 
 pnr-snapshot:
 	@[[ -n "$${FLOW_HOME:-}" && -f "$${FLOW_HOME}/Makefile" ]] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
@@ -133,3 +133,8 @@ pnr-gate: $(PNR_MODELS)
 	  $(call pnr_gate,$$unit) || fail+=" $$unit"; \
 	done; \
 	[[ -z "$$fail" ]] || { echo "pnr-gate: FAIL$$fail" >&2; exit 2; }
+
+# Reset check of the full-size netlist written by make synth
+pnr-gate-top: $(PNR_MODELS)
+	$(PYTHON) dv/gate/reset_check.py $(SYNTH_DIR)/results/asap7/cfy_top/base/1_2_yosys.v \
+	  --top cfy_top --work $(PNR_DIR)/gate/cfy_top --models $(PNR_MODELS)
