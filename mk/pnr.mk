@@ -110,6 +110,7 @@ pnr: pnr-snapshot $(PNR_MODELS)
 	@fail=; \
 	for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
+	  rm -f $(PNR_DIR)/reports/asap7/$$unit/base/cfy_pnr.rpt; \
 	  { $(PNR_FLOW) CFY_UNIT=$$unit finish && \
 	    printf '%s\n' "$$PNR_STA_TCL" | \
 	      $(PNR_FLOW) CFY_UNIT=$$unit run RUN_SCRIPT=/dev/stdin RUN_LOG_NAME_STEM=cfy_pnr >/dev/null && \
