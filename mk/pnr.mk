@@ -83,7 +83,7 @@ export PNR_STA_TCL
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: pnr pnr-snapshot pnr-report pnr-gate
+.PHONY: pnr pnr-snapshot pnr-report pnr-gate pnr-gate-top
 
 pnr-snapshot:
 	@[[ -n "$${FLOW_HOME:-}" && -f "$${FLOW_HOME}/Makefile" ]] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
@@ -110,6 +110,7 @@ pnr: pnr-snapshot $(PNR_MODELS)
 	@fail=; \
 	for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
+	  rm -f $(PNR_DIR)/reports/asap7/$$unit/base/cfy_pnr.rpt; \
 	  { $(PNR_FLOW) CFY_UNIT=$$unit finish && \
 	    printf '%s\n' "$$PNR_STA_TCL" | \
 	      $(PNR_FLOW) CFY_UNIT=$$unit run RUN_SCRIPT=/dev/stdin RUN_LOG_NAME_STEM=cfy_pnr >/dev/null && \
@@ -133,3 +134,8 @@ pnr-gate: $(PNR_MODELS)
 	  $(call pnr_gate,$$unit) || fail+=" $$unit"; \
 	done; \
 	[[ -z "$$fail" ]] || { echo "pnr-gate: FAIL$$fail" >&2; exit 2; }
+
+# Reset check of the full-size netlist written by make synth
+pnr-gate-top: $(PNR_MODELS)
+	$(PYTHON) dv/gate/reset_check.py $(SYNTH_DIR)/results/asap7/cfy_top/base/1_2_yosys.v \
+	  --top cfy_top --work $(PNR_DIR)/gate/cfy_top --models $(PNR_MODELS)
