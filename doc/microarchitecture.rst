@@ -127,3 +127,48 @@ terminated (``cfy_crc`` raised ``early_term``), aborted, or skipped with a
 status from its tokens. ``cfy_path`` then runs selection through ``cfy_crc``
 and the traceback for a decoded candidate, and emits the record and payload
 beats in end order.
+
+4. Processing units and LL memory
+=================================
+
+4.1 Op pipeline
+---------------
+
+Every op that ``cfy_seq`` issues passes through ``cfy_lmem`` and ``cfy_mpu``
+in the three stages listed in the table below. A dependent op issues in the
+cycle after the op it depends on.
+
+=========  =======  ========================================================
+Stage      Cycle    Work
+=========  =======  ========================================================
+Issue      t        LL bank and level-1 store reads, partial-sum look-up,
+                    forwarding matches against the ops in execute and write
+Execute    t+1      Row select, slice crossbar, fold, level-1 select, PU
+                    arithmetic, first S-COMBS stage of a leaf op
+Write      t+2      PU output register written to its LL bank row, pair
+                    costs of a leaf op sent to ``cfy_mask``
+=========  =======  ========================================================
+
+The scheduler registers the LL read row of the op that issues next. It is
+chosen from three rows computed from the scheduler state (next chunk, next
+level, first op of the next symbol), so the bank address and the forwarding
+compare start from a flop.
+
+4.2 Forwarding
+--------------
+
+A read of a row whose write has not yet reached the bank takes the data from
+the pipeline instead. The match is decided in the issue cycle and registered,
+and the forwarded row enters the row select ahead of the crossbar, so any read
+pointer can select it. The sources are listed in the table below, by the
+distance in issue cycles between the writing op and the reading op.
+
+=========  ==============================================================
+Distance   Source of the row
+=========  ==============================================================
+1          PU output register, in its write cycle
+2          Copy of the PU output register kept for one more cycle
+3 or more  LL bank
+=========  ==============================================================
+
+Two consecutive writes never hit the same row, so at most one source matches.

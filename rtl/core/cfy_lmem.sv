@@ -22,20 +22,20 @@ module cfy_lmem
     input logic [LANES-1:0]                         psum_l1_hi_i,
 
     // op issue from cfy_seq
-    input logic                op_valid_i,
-    input logic                op_l1_i,
-    input logic                op_l1_right_i,
-    input logic                op_l1_hi16_i,
-    input logic [L1_ROW_W-1:0] op_l1_lo_row_i,
-    input logic [L1_ROW_W-1:0] op_l1_hi_row_i,
-    input logic [ LEVEL_W-1:0] op_rd_level_i,
-    input logic [LL_ROW_W-1:0] op_rd_lo_row_i,
-    input logic [LL_ROW_W-1:0] op_rd_hi_row_i,
-    input logic                op_fold_i,
-    input logic [         2:0] op_fold_log2_i,
-    input logic                op_wr_i,
-    input logic                op_wr_bank_i,
-    input logic [LL_ROW_W-1:0] op_wr_row_i,
+    input logic                   op_valid_i,
+    input logic                   op_l1_i,
+    input logic                   op_l1_right_i,
+    input logic                   op_l1_hi16_i,
+    input logic [   L1_ROW_W-1:0] op_l1_lo_row_i,
+    input logic [   L1_ROW_W-1:0] op_l1_hi_row_i,
+    input logic [    LEVEL_W-1:0] op_rd_level_i,
+    input logic [   LL_ROW_W-1:0] op_rd_lo_row_i,
+    input logic [   LL_ROW_W-1:0] op_rd_hi_row_i,
+    input logic                   op_fold_i,
+    input logic [LANE_LOG2_W-1:0] op_fold_log2_i,
+    input logic                   op_wr_i,
+    input logic                   op_wr_bank_i,
+    input logic [   LL_ROW_W-1:0] op_wr_row_i,
 
     // processing units
     input  msg_t [LANES-1:0] pu_out_i,
@@ -44,9 +44,9 @@ module cfy_lmem
     output logic [LANES-1:0] opnd_beta_o
 );
 
-  localparam int unsigned L1_LANES = 32;
   localparam int unsigned ENTRY_W = 3 * L1_W;
   localparam int unsigned ROW_BITS = LANES * MSG_W;
+  localparam int unsigned MIN_QUARTER_LOG2 = LOG2_NMIN - 2;
 
   typedef logic [ENTRY_W-1:0] l1_entry_t;
 
@@ -54,47 +54,36 @@ module cfy_lmem
   // Execute stage control
   // ==========================================================================
 
-  logic                exec_valid_q;
-  logic                exec_l1_q;
-  logic                exec_l1_right_q;
-  logic                exec_l1_hi16_q;
-  logic [ LEVEL_W-1:0] exec_level_q;
-  logic [LL_ROW_W-1:0] exec_lo_row_q;
-  logic [LL_ROW_W-1:0] exec_hi_row_q;
-  logic                exec_fold_q;
-  logic [         2:0] exec_fold_log2_q;
-  logic                exec_wr_q;
-  logic                exec_wr_bank_q;
-  logic [LL_ROW_W-1:0] exec_wr_row_q;
+  logic                   exec_valid_q;
+  logic                   exec_l1_q;
+  logic                   exec_l1_right_q;
+  logic                   exec_l1_hi16_q;
+  logic [    LEVEL_W-1:0] exec_level_q;
+  logic                   exec_fold_q;
+  logic [LANE_LOG2_W-1:0] exec_fold_log2_q;
+  logic                   exec_wr_q;
+  logic                   exec_wr_bank_q;
+  logic [   LL_ROW_W-1:0] exec_wr_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exec_valid_q     <= 1'b0;
-      exec_l1_q        <= 1'b0;
-      exec_l1_right_q  <= 1'b0;
-      exec_l1_hi16_q   <= 1'b0;
-      exec_level_q     <= '0;
-      exec_lo_row_q    <= '0;
-      exec_hi_row_q    <= '0;
-      exec_fold_q      <= 1'b0;
-      exec_fold_log2_q <= '0;
-      exec_wr_q        <= 1'b0;
-      exec_wr_bank_q   <= 1'b0;
-      exec_wr_row_q    <= '0;
+      exec_valid_q <= 1'b0;
+      exec_wr_q    <= 1'b0;
     end else begin
-      exec_valid_q     <= op_valid_i;
-      exec_l1_q        <= op_l1_i;
-      exec_l1_right_q  <= op_l1_right_i;
-      exec_l1_hi16_q   <= op_l1_hi16_i;
-      exec_level_q     <= op_rd_level_i;
-      exec_lo_row_q    <= op_rd_lo_row_i;
-      exec_hi_row_q    <= op_rd_hi_row_i;
-      exec_fold_q      <= op_fold_i;
-      exec_fold_log2_q <= op_fold_log2_i;
-      exec_wr_q        <= op_valid_i && op_wr_i;
-      exec_wr_bank_q   <= op_wr_bank_i;
-      exec_wr_row_q    <= op_wr_row_i;
+      exec_valid_q <= op_valid_i;
+      exec_wr_q    <= op_valid_i && op_wr_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    exec_l1_q        <= op_l1_i;
+    exec_l1_right_q  <= op_l1_right_i;
+    exec_l1_hi16_q   <= op_l1_hi16_i;
+    exec_level_q     <= op_rd_level_i;
+    exec_fold_q      <= op_fold_i;
+    exec_fold_log2_q <= op_fold_log2_i;
+    exec_wr_bank_q   <= op_wr_bank_i;
+    exec_wr_row_q    <= op_wr_row_i;
   end
 
   // ==========================================================================
@@ -102,32 +91,24 @@ module cfy_lmem
   // ==========================================================================
 
   // The output register is written in the cycle after execute. A read issued
-  // in that cycle or the one before misses the write, so both rows are kept
-  // for forwarding.
+  // in that cycle or the one before misses the write, so the result is
+  // forwarded and kept one more cycle.
   logic                write_valid_q;
   logic                write_bank_q;
   logic [LL_ROW_W-1:0] write_row_q;
-  logic                prev_valid_q;
-  logic                prev_bank_q;
-  logic [LL_ROW_W-1:0] prev_row_q;
   msg_t [   LANES-1:0] prev_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
-      write_bank_q  <= 1'b0;
-      write_row_q   <= '0;
-      prev_valid_q  <= 1'b0;
-      prev_bank_q   <= 1'b0;
-      prev_row_q    <= '0;
     end else begin
       write_valid_q <= exec_wr_q;
-      write_bank_q  <= exec_wr_bank_q;
-      write_row_q   <= exec_wr_row_q;
-      prev_valid_q  <= write_valid_q;
-      prev_bank_q   <= write_bank_q;
-      prev_row_q    <= write_row_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_bank_q <= exec_wr_bank_q;
+    write_row_q  <= exec_wr_row_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -175,32 +156,57 @@ module cfy_lmem
   );
 
   // ==========================================================================
+  // Forwarding decisions
+  // ==========================================================================
+
+  // Each match is decided in the issue cycle against the tags one stage
+  // back and registered, so that the lane selects start from flops
+  logic fwd_lo_write_d;
+  logic fwd_hi_write_d;
+  logic fwd_lo_prev_d;
+  logic fwd_hi_prev_d;
+  logic fwd_lo_write_q;
+  logic fwd_hi_write_q;
+  logic fwd_lo_prev_q;
+  logic fwd_hi_prev_q;
+
+  assign fwd_lo_write_d = exec_wr_q && !exec_wr_bank_q && (exec_wr_row_q == op_rd_lo_row_i);
+  assign fwd_hi_write_d = exec_wr_q && exec_wr_bank_q && (exec_wr_row_q == op_rd_hi_row_i);
+  assign fwd_lo_prev_d  = write_valid_q && !write_bank_q && (write_row_q == op_rd_lo_row_i);
+  assign fwd_hi_prev_d  = write_valid_q && write_bank_q && (write_row_q == op_rd_hi_row_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_lo_write_q <= 1'b0;
+      fwd_hi_write_q <= 1'b0;
+      fwd_lo_prev_q  <= 1'b0;
+      fwd_hi_prev_q  <= 1'b0;
+    end else begin
+      fwd_lo_write_q <= fwd_lo_write_d;
+      fwd_hi_write_q <= fwd_hi_write_d;
+      fwd_lo_prev_q  <= fwd_lo_prev_d;
+      fwd_hi_prev_q  <= fwd_hi_prev_d;
+    end
+  end
+
+  // ==========================================================================
   // Row select among banks and forwarding
   // ==========================================================================
 
   msg_t [LANES-1:0] lo_row;
   msg_t [LANES-1:0] hi_row;
-  logic             fwd_lo_write;
-  logic             fwd_lo_prev;
-  logic             fwd_hi_write;
-  logic             fwd_hi_prev;
-
-  assign fwd_lo_write = write_valid_q && !write_bank_q && (write_row_q == exec_lo_row_q);
-  assign fwd_lo_prev  = prev_valid_q && !prev_bank_q && (prev_row_q == exec_lo_row_q);
-  assign fwd_hi_write = write_valid_q && write_bank_q && (write_row_q == exec_hi_row_q);
-  assign fwd_hi_prev  = prev_valid_q && prev_bank_q && (prev_row_q == exec_hi_row_q);
 
   always_comb begin
-    if (fwd_lo_write) begin
+    if (fwd_lo_write_q) begin
       lo_row = pu_out_i;
-    end else if (fwd_lo_prev) begin
+    end else if (fwd_lo_prev_q) begin
       lo_row = prev_data_q;
     end else begin
       lo_row = ram_lo_rdata;
     end
-    if (fwd_hi_write) begin
+    if (fwd_hi_write_q) begin
       hi_row = pu_out_i;
-    end else if (fwd_hi_prev) begin
+    end else if (fwd_hi_prev_q) begin
       hi_row = prev_data_q;
     end else begin
       hi_row = ram_hi_rdata;
@@ -211,40 +217,45 @@ module cfy_lmem
   // Slice crossbar and fold
   // ==========================================================================
 
-  logic [      2:0]             lane_shift;
-  logic [      6:0]             lane_mask;
-  logic [ LMAX-1:0][SLOT_W-1:0] level_ptr;
-  msg_t [LANES-1:0]             xbar_lo;
-  msg_t [LANES-1:0]             xbar_hi;
-  msg_t [LANES-1:0]             fold_hi;
+  localparam int unsigned COLUMN_W = LANE_IDX_W - MIN_SLOT_LOG2;
 
-  assign lane_shift = 3'd7 - 3'(cfg_i.l_log2);
-  assign lane_mask  = 7'((8'd1 << lane_shift) - 8'd1);
+  logic [LANE_LOG2_W-1:0]             lane_shift;
+  logic [ LANE_IDX_W-1:0]             lane_mask;
+  logic [       LMAX-1:0][SLOT_W-1:0] level_ptr;
+  msg_t [      LANES-1:0]             xbar_lo;
+  msg_t [      LANES-1:0]             xbar_hi;
+  msg_t [      LANES-1:0]             fold_hi;
+
+  assign lane_shift = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(cfg_i.l_log2);
+  assign lane_mask  = LANE_IDX_W'(((LANE_IDX_W + 1)'(1) << lane_shift) - (LANE_IDX_W + 1)'(1));
 
   for (genvar s = 0; s < LMAX; s++) begin : g_ptr
     assign level_ptr[s] = rd_ptr_i[s][exec_level_q];
   end
 
-  // Every source lane of lane j has the same index modulo 16, so each lane
-  // selects among eight candidates
+  // Every source lane of lane j has the same index modulo the column count,
+  // so each lane selects among LMAX candidates
   for (genvar j = 0; j < LANES; j++) begin : g_xbar
-    logic [SLOT_W-1:0] slot;
-    logic [SLOT_W-1:0] source;
-    logic [       2:0] column;
+    localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
 
-    assign slot       = SLOT_W'(7'(j) >> lane_shift);
-    assign source     = level_ptr[slot];
-    assign column     = 3'(((7'(source) << lane_shift) | (7'(j) & lane_mask)) >> 4);
-    assign xbar_lo[j] = lo_row[{column, 4'(j%16)}];
-    assign xbar_hi[j] = hi_row[{column, 4'(j%16)}];
+    logic [  SLOT_W-1:0] slot;
+    logic [  SLOT_W-1:0] source;
+    logic [COLUMN_W-1:0] column;
+
+    assign slot = SLOT_W'(LANE >> lane_shift);
+    assign source = level_ptr[slot];
+    assign column     = COLUMN_W'(((LANE_IDX_W'(source) << lane_shift) | (LANE & lane_mask))
+                                  >> MIN_SLOT_LOG2);
+    assign xbar_lo[j] = lo_row[{column, MIN_SLOT_LOG2'(j%MIN_SLOT_LANES)}];
+    assign xbar_hi[j] = hi_row[{column, MIN_SLOT_LOG2'(j%MIN_SLOT_LANES)}];
   end
 
   // A node smaller than a slot keeps both halves in one row
   for (genvar j = 0; j < LANES; j++) begin : g_fold
     always_comb begin
       fold_hi[j] = xbar_lo[j];
-      for (int f = 0; f < 7; f++) begin
-        if (exec_fold_log2_q == 3'(f)) begin
+      for (int f = 0; f < LANE_IDX_W; f++) begin
+        if (exec_fold_log2_q == LANE_LOG2_W'(f)) begin
           fold_hi[j] = xbar_lo[(j+(1<<f))%LANES];
         end
       end
@@ -280,25 +291,27 @@ module cfy_lmem
   // Both halves of the level-1 partial sums arrive with the op. At N = 32
   // the upper quarter's partial sums sit eight lanes up.
   assign beta_lo       = psum_l1_lo_i;
-  assign beta_hi_shift = exec_fold_q && (exec_fold_log2_q == 3'd3);
-  assign beta_hi       = beta_hi_shift ? (psum_l1_hi_i >> 8) : psum_l1_hi_i;
-  assign narrow_slot   = (cfg_i.l_log2 == 2'd3);
+  assign beta_hi_shift = exec_fold_q && (exec_fold_log2_q == LANE_LOG2_W'(MIN_QUARTER_LOG2));
+  assign beta_hi       = beta_hi_shift ? (psum_l1_hi_i >> (NMIN / 4)) : psum_l1_hi_i;
+  assign narrow_slot   = (cfg_i.l_log2 == L_LOG2_W'(LOG2_LMAX));
 
   msg_t [LANES-1:0] l1_a;
   msg_t [LANES-1:0] l1_b;
 
   for (genvar j = 0; j < LANES; j++) begin : g_l1
-    logic [4:0] index;
-    logic [4:0] index_fold;
-    l1_entry_t  entry_a;
-    l1_entry_t  entry_b;
-    l1_msg_t    value_a;
-    l1_msg_t    value_b;
+    logic      [L1_LANE_LOG2-1:0] index;
+    logic      [L1_LANE_LOG2-1:0] index_fold;
+    l1_entry_t                    entry_a;
+    l1_entry_t                    entry_b;
+    l1_msg_t                      value_a;
+    l1_msg_t                      value_b;
 
-    assign index      = {narrow_slot ? exec_l1_hi16_q : 1'(j / 16 % 2), 4'(j % 16)};
-    assign index_fold = index + 5'(1 << exec_fold_log2_q);
-    assign entry_a    = l1_lo[index];
-    assign entry_b    = exec_fold_q ? l1_lo[index_fold] : l1_hi[index];
+    assign index = {
+      narrow_slot ? exec_l1_hi16_q : 1'(j / MIN_SLOT_LANES % 2), MIN_SLOT_LOG2'(j % MIN_SLOT_LANES)
+    };
+    assign index_fold = index + L1_LANE_LOG2'(1 << exec_fold_log2_q);
+    assign entry_a = l1_lo[index];
+    assign entry_b = exec_fold_q ? l1_lo[index_fold] : l1_hi[index];
 
     always_comb begin
       if (!exec_l1_right_q) begin
@@ -339,10 +352,10 @@ module cfy_lmem
       op_valid_i && !op_l1_i |-> op_rd_level_i >= LEVEL_W'(2) && 32'(op_rd_level_i) < LEVELS)
   `CFY_ASSERT(a_fold_range, op_valid_i && op_fold_i && !op_l1_i |-> op_fold_log2_i < lane_shift)
   `CFY_ASSERT_NEVER(a_l1_busy, l1_wr_valid_i && op_valid_i && op_l1_i)
-  `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write && fwd_lo_prev)
-
   logic unused_exec;
   assign unused_exec = exec_valid_q;
+
+  `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write_q && fwd_lo_prev_q)
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len,

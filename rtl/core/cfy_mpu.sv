@@ -12,12 +12,12 @@ module cfy_mpu
     input core_cfg_t cfg_i,
 
     // op issue from cfy_seq
-    input logic            op_valid_i,
-    input logic            op_func_i,
-    input logic            op_leaf_i,
-    input sym_info_t       op_info_i,
-    input logic            op_group_en_i,
-    input logic      [1:0] op_group_i,
+    input logic                       op_valid_i,
+    input logic                       op_func_i,
+    input logic                       op_leaf_i,
+    input sym_info_t                  op_info_i,
+    input logic                       op_group_en_i,
+    input logic      [L1_GROUP_W-1:0] op_group_i,
 
     // operands from cfy_lmem, one cycle after issue
     input msg_t [LANES-1:0] opnd_a_i,
@@ -33,67 +33,75 @@ module cfy_mpu
     output sym_info_t                         cost_info_o
 );
 
-  localparam int unsigned PAIR_HYP = 4;
+  localparam int unsigned BIT_HYP = 2;
+  localparam int unsigned PAIR_HYP = BIT_HYP * BIT_HYP;
   localparam int unsigned MAG_W = MSG_W - 1;
 
   // ==========================================================================
-  // Execute stage control
+  // Stage control
   // ==========================================================================
 
-  logic            exec_valid_q;
-  logic            exec_func_q;
-  logic            exec_leaf_q;
-  sym_info_t       exec_info_q;
-  logic            exec_group_en_q;
-  logic      [1:0] exec_group_q;
+  typedef struct packed {
+    logic                  func;
+    logic                  leaf;
+    sym_info_t             info;
+    logic                  group_en;
+    logic [L1_GROUP_W-1:0] group;
+  } stage_ctl_t;
+
+  logic       pu_valid_q;
+  stage_ctl_t pu_ctl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exec_valid_q    <= 1'b0;
-      exec_func_q     <= 1'b0;
-      exec_leaf_q     <= 1'b0;
-      exec_info_q     <= '0;
-      exec_group_en_q <= 1'b0;
-      exec_group_q    <= '0;
+      pu_valid_q <= 1'b0;
     end else begin
-      exec_valid_q    <= op_valid_i;
-      exec_func_q     <= op_func_i;
-      exec_leaf_q     <= op_leaf_i;
-      exec_info_q     <= op_info_i;
-      exec_group_en_q <= op_group_en_i;
-      exec_group_q    <= op_group_i;
+      pu_valid_q <= op_valid_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pu_ctl_q <= '{
+        func: op_func_i,
+        leaf: op_leaf_i,
+        info: op_info_i,
+        group_en: op_group_en_i,
+        group: op_group_i
+    };
   end
 
   // ==========================================================================
   // Processing units
   // ==========================================================================
 
-  logic [      2:0] lane_shift;
-  logic [      6:0] lane_mask;
-  msg_t [LANES-1:0] pu_y;
-  logic [LANES-1:0] lane_en;
-  msg_t [LANES-1:0] out_q;
+  logic [LANE_LOG2_W-1:0] lane_shift;
+  logic [ LANE_IDX_W-1:0] lane_mask;
+  msg_t [      LANES-1:0] pu_y;
+  logic [      LANES-1:0] lane_en;
+  msg_t [      LANES-1:0] out_q;
 
-  assign lane_shift = 3'd7 - 3'(cfg_i.l_log2);
-  assign lane_mask  = 7'((8'd1 << lane_shift) - 8'd1);
+  assign lane_shift = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(cfg_i.l_log2);
+  assign lane_mask  = LANE_IDX_W'(((LANE_IDX_W + 1)'(1) << lane_shift) - (LANE_IDX_W + 1)'(1));
 
   for (genvar j = 0; j < LANES; j++) begin : g_pu
-    logic [6:0] slot_lane;
-    logic [1:0] lane_group;
+    localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
+
+    logic [LANE_IDX_W-1:0] slot_lane;
+    logic [L1_GROUP_W-1:0] lane_group;
 
     cfy_pu u_pu (
-        .func_i(exec_func_q),
+        .func_i(pu_ctl_q.func),
         .a_i   (opnd_a_i[j]),
         .b_i   (opnd_b_i[j]),
         .beta_i(opnd_beta_i[j]),
         .y_o   (pu_y[j])
     );
 
-    // Sub-chunk lane groups of 32 when a level-1 op is narrower than a slot
-    assign slot_lane  = 7'(j) & lane_mask;
-    assign lane_group = 2'(slot_lane >> 5);
-    assign lane_en[j] = exec_valid_q && (!exec_group_en_q || (lane_group == exec_group_q));
+    // Lane groups of the level-1 width when a level-1 op is narrower than a
+    // slot
+    assign slot_lane  = LANE & lane_mask;
+    assign lane_group = L1_GROUP_W'(slot_lane >> L1_LANE_LOG2);
+    assign lane_en[j] = pu_valid_q && (!pu_ctl_q.group_en || (lane_group == pu_ctl_q.group));
 
     always_ff @(posedge clk_i) begin
       if (lane_en[j]) begin
@@ -110,7 +118,7 @@ module cfy_mpu
 
   // The first combination stage runs in the leaf op's own cycle, on the PU
   // results before the output register
-  logic [LMAX-1:0][MMAX-1:0][1:0][MAG_W-1:0] bit_cost;
+  logic [LMAX-1:0][MMAX-1:0][BIT_HYP-1:0][MAG_W-1:0] bit_cost;
 
   for (genvar s = 0; s < LMAX; s++) begin : g_leaf
     for (genvar k = 0; k < MMAX; k++) begin : g_msg
@@ -118,12 +126,12 @@ module cfy_mpu
       logic [MAG_W-1:0] mag;
 
       always_comb begin
-        case (cfg_i.l_log2)
-          2'd0:    lambda = pu_y[(s % 1) * 128 + k];
-          2'd1:    lambda = pu_y[(s % 2) * 64 + k];
-          2'd2:    lambda = pu_y[(s % 4) * 32 + k];
-          default: lambda = pu_y[s * 16 + k];
-        endcase
+        lambda = pu_y[s*MIN_SLOT_LANES+k];
+        for (int l = 0; l < LOG2_LMAX; l++) begin
+          if (cfg_i.l_log2 == L_LOG2_W'(l)) begin
+            lambda = pu_y[(s%(1<<l))*(LANES>>l)+k];
+          end
+        end
       end
 
       assign mag = lambda[MSG_W-1] ? MAG_W'(-lambda) : lambda[MAG_W-1:0];
@@ -151,33 +159,34 @@ module cfy_mpu
   for (genvar s = 0; s < LMAX; s++) begin : g_comb
     for (genvar v = 0; v < PAIR_HYP; v++) begin : g_pair
       always_comb begin
-        if (cfg_i.m_log2 == 2'd0) begin
-          pair_lo_d[s][v] = (v < 2) ? COST_W'(bit_cost[s][0][v%2]) : '0;
+        if (cfg_i.m_log2 == '0) begin
+          pair_lo_d[s][v] = (v < BIT_HYP) ? COST_W'(bit_cost[s][0][v%BIT_HYP]) : '0;
         end else begin
-          pair_lo_d[s][v] = COST_W'(bit_cost[s][0][v%2^v/2]) + COST_W'(bit_cost[s][1][v/2]);
+          pair_lo_d[s][v] = COST_W'(bit_cost[s][0][(v%BIT_HYP)^(v/BIT_HYP)])
+                          + COST_W'(bit_cost[s][1][v/BIT_HYP]);
         end
       end
-      assign pair_hi_d[s][v] = COST_W'(bit_cost[s][2][v%2^v/2]) + COST_W'(bit_cost[s][3][v/2]);
+      assign pair_hi_d[s][v] = COST_W'(bit_cost[s][2][(v%BIT_HYP)^(v/BIT_HYP)])
+                             + COST_W'(bit_cost[s][3][v/BIT_HYP]);
     end
     for (genvar h = 0; h < HYP_MAX; h++) begin : g_quad
-      assign quad_d[s][h] = pair_lo_q[s][(h%4)^(h/4)] + pair_hi_q[s][h/4];
+      assign quad_d[s][h] = pair_lo_q[s][(h%PAIR_HYP)^(h/PAIR_HYP)] + pair_hi_q[s][h/PAIR_HYP];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (exec_valid_q && exec_leaf_q) begin
-      pair_lo_q <= pair_lo_d;
-      pair_hi_q <= pair_hi_d;
+    if (pu_valid_q && pu_ctl_q.leaf) begin
+      pair_lo_q   <= pair_lo_d;
+      pair_hi_q   <= pair_hi_d;
+      pair_info_q <= pu_ctl_q.info;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_valid_q <= 1'b0;
-      pair_info_q  <= '0;
     end else begin
-      pair_valid_q <= exec_valid_q && exec_leaf_q;
-      pair_info_q  <= exec_info_q;
+      pair_valid_q <= pu_valid_q && pu_ctl_q.leaf;
     end
   end
 
@@ -192,7 +201,7 @@ module cfy_mpu
     cost_o       = '0;
     cost_valid_o = pair_valid_q;
     cost_info_o  = pair_info_q;
-    if (cfg_i.m_log2 == 2'd2) begin
+    if (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)) begin
       cost_o = quad_d;
     end else begin
       for (int s = 0; s < LMAX; s++) begin
@@ -208,9 +217,10 @@ module cfy_mpu
   // ==========================================================================
 
   `CFY_ASSERT_KNOWN(a_cost_valid_known, cost_valid_o)
-  `CFY_ASSERT(a_m_range, cost_valid_o |-> cfg_i.m_log2 <= 2'd2)
-  `CFY_ASSERT(a_group_range, op_valid_i && op_group_en_i |-> cfg_i.l_log2 <= 2'd1)
-  `CFY_ASSERT(a_cost_range, cost_valid_o |-> cost_o[0][0] <= COST_W'(4 * MSG_MAX))
+  `CFY_ASSERT(a_m_range, cost_valid_o |-> cfg_i.m_log2 <= M_LOG2_W'(LOG2_MMAX))
+  `CFY_ASSERT(a_group_range,
+              op_valid_i && op_group_en_i |-> lane_shift > LANE_LOG2_W'(L1_LANE_LOG2))
+  `CFY_ASSERT(a_cost_range, cost_valid_o |-> cost_o[0][0] <= COST_W'(MMAX * MSG_MAX))
   `CFY_ASSERT_NEVER(a_leaf_group, op_valid_i && op_leaf_i && op_group_en_i)
 
   logic unused_cfg;

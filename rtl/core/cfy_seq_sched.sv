@@ -45,25 +45,25 @@ module cfy_seq_sched
     input logic             surv_last_i,
 
     // op issue to cfy_lmem and cfy_mpu
-    output logic                     op_valid_o,
-    output logic                     op_func_o,
-    output logic                     op_leaf_o,
-    output sym_info_t                op_info_o,
-    output logic                     op_group_en_o,
-    output logic      [         1:0] op_group_o,
-    output logic                     op_l1_o,
-    output logic                     op_l1_right_o,
-    output logic                     op_l1_hi16_o,
-    output logic      [L1_ROW_W-1:0] op_l1_lo_row_o,
-    output logic      [L1_ROW_W-1:0] op_l1_hi_row_o,
-    output logic      [ LEVEL_W-1:0] op_rd_level_o,
-    output logic      [LL_ROW_W-1:0] op_rd_lo_row_o,
-    output logic      [LL_ROW_W-1:0] op_rd_hi_row_o,
-    output logic                     op_fold_o,
-    output logic      [         2:0] op_fold_log2_o,
-    output logic                     op_wr_o,
-    output logic                     op_wr_bank_o,
-    output logic      [LL_ROW_W-1:0] op_wr_row_o
+    output logic                        op_valid_o,
+    output logic                        op_func_o,
+    output logic                        op_leaf_o,
+    output sym_info_t                   op_info_o,
+    output logic                        op_group_en_o,
+    output logic      [ L1_GROUP_W-1:0] op_group_o,
+    output logic                        op_l1_o,
+    output logic                        op_l1_right_o,
+    output logic                        op_l1_hi16_o,
+    output logic      [   L1_ROW_W-1:0] op_l1_lo_row_o,
+    output logic      [   L1_ROW_W-1:0] op_l1_hi_row_o,
+    output logic      [    LEVEL_W-1:0] op_rd_level_o,
+    output logic      [   LL_ROW_W-1:0] op_rd_lo_row_o,
+    output logic      [   LL_ROW_W-1:0] op_rd_hi_row_o,
+    output logic                        op_fold_o,
+    output logic      [LANE_LOG2_W-1:0] op_fold_log2_o,
+    output logic                        op_wr_o,
+    output logic                        op_wr_bank_o,
+    output logic      [   LL_ROW_W-1:0] op_wr_row_o
 );
 
   // ==========================================================================
@@ -71,7 +71,7 @@ module cfy_seq_sched
   // ==========================================================================
 
   localparam int unsigned CHUNK_W = 5;
-  localparam int unsigned L1_ROW_LOG2 = 5;
+  localparam int unsigned L1_ROW_LOG2 = L1_LANE_LOG2;
   localparam int unsigned SINGLE_ROWS = 16;
 
   typedef enum logic [2:0] {
@@ -86,14 +86,14 @@ module cfy_seq_sched
   // Geometry of the current candidate
   // ==========================================================================
 
-  logic [LEVEL_W-1:0] n_level;
-  logic [        2:0] lane_log2;
-  logic [LEVEL_W-1:0] leaf_level;
-  logic [    SYM_W:0] sym_count;
-  logic [  POS_W-1:0] quarter;
+  logic [    LEVEL_W-1:0] n_level;
+  logic [LANE_LOG2_W-1:0] lane_log2;
+  logic [    LEVEL_W-1:0] leaf_level;
+  logic [        SYM_W:0] sym_count;
+  logic [      POS_W-1:0] quarter;
 
   assign n_level    = LEVEL_W'(n_log2_i);
-  assign lane_log2  = 3'd7 - 3'(l_log2_i);
+  assign lane_log2  = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(l_log2_i);
   assign leaf_level = n_level - LEVEL_W'(m_log2_i);
   assign sym_count  = (SYM_W + 1)'(1) << leaf_level;
   assign quarter    = POS_W'(1) << (n_level - LEVEL_W'(2));
@@ -145,7 +145,7 @@ module cfy_seq_sched
   logic               last_symbol;
 
   assign size_log2 = n_level - level_q;
-  assign chunk_log2  = (level_q == LEVEL_W'(2) && lane_log2 > 3'(L1_ROW_LOG2)) ?
+  assign chunk_log2  = (level_q == LEVEL_W'(2) && lane_log2 > LANE_LOG2_W'(L1_ROW_LOG2)) ?
                        LEVEL_W'(L1_ROW_LOG2) : LEVEL_W'(lane_log2);
   assign count_log2 = (size_log2 > chunk_log2) ? size_log2 - chunk_log2 : '0;
   assign last_chunk = (32'(chunk_q) == (32'd1 << count_log2) - 32'd1);
@@ -175,6 +175,39 @@ module cfy_seq_sched
   end
 
   assign start_level = leaf_level - trail;
+
+  // ==========================================================================
+  // LL read row, one cycle ahead
+  // ==========================================================================
+
+  // The read row is registered for the op that issues next, so that the
+  // bank address and the forwarding compare start from a flop. Each
+  // candidate row below depends on registered state only.
+  function automatic logic [LL_ROW_W-1:0] read_row(input logic [LEVEL_W-1:0] level,
+                                                   input logic [CHUNK_W-1:0] chunk);
+    logic [LEVEL_W-1:0] node_log2;
+    logic [LEVEL_W-1:0] rows_log2;
+    read_row  = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(level) - LL_ROW_W'(3);
+    node_log2 = n_level - level;
+    rows_log2 = node_log2 - LEVEL_W'(lane_log2);
+    if (level != LEVEL_W'(2) && node_log2 >= LEVEL_W'(lane_log2) && rows_log2 != '0) begin
+      read_row = LL_ROW_W'(LL_ROW_W'(1) << rows_log2) + LL_ROW_W'(chunk);
+    end
+  endfunction
+
+  logic [ LEVEL_W-1:0] start_level_clamped;
+  logic [LL_ROW_W-1:0] row_next_chunk;
+  logic [LL_ROW_W-1:0] row_next_level;
+  logic [LL_ROW_W-1:0] row_start;
+  logic [LL_ROW_W-1:0] row_first;
+  logic [LL_ROW_W-1:0] rd_row_q;
+  logic [LL_ROW_W-1:0] rd_row_d;
+
+  assign start_level_clamped = (start_level < LEVEL_W'(2)) ? LEVEL_W'(2) : start_level;
+  assign row_next_chunk      = read_row(level_q, chunk_q + CHUNK_W'(1));
+  assign row_next_level      = read_row(level_q + LEVEL_W'(1), '0);
+  assign row_start           = read_row(start_level_clamped, '0);
+  assign row_first           = read_row(LEVEL_W'(2), '0);
 
   // ==========================================================================
   // Issue
@@ -230,7 +263,6 @@ module cfy_seq_sched
 
   // Op descriptor
   logic [LEVEL_W-1:0] parent_level;
-  logic [LEVEL_W-1:0] read_rows_log2;
   logic [LEVEL_W-1:0] write_rows_log2;
   logic               split_read;
   logic               split_write;
@@ -238,7 +270,6 @@ module cfy_seq_sched
 
   assign parent_level    = level_q - LEVEL_W'(1);
   assign split_read      = (size_log2 >= LEVEL_W'(lane_log2));
-  assign read_rows_log2  = size_log2 - LEVEL_W'(lane_log2);
   assign split_write     = (size_log2 > LEVEL_W'(lane_log2));
   assign write_rows_log2 = size_log2 - LEVEL_W'(lane_log2) - LEVEL_W'(1);
   assign element_hi      = element + quarter;
@@ -253,17 +284,18 @@ module cfy_seq_sched
         all_frozen: current_all_q,
         last: last_symbol
     };
-    op_group_en_o = is_l1 && (lane_log2 > 3'(L1_ROW_LOG2));
-    op_group_o = 2'(chunk_q) & 2'((3'd1 << (lane_log2 - 3'(L1_ROW_LOG2))) - 3'd1);
+    op_group_en_o = is_l1 && (lane_log2 > LANE_LOG2_W'(L1_ROW_LOG2));
+    op_group_o = L1_GROUP_W'(chunk_q) &
+                 L1_GROUP_W'((LANE_LOG2_W'(1) << (lane_log2 - LANE_LOG2_W'(L1_ROW_LOG2))) - LANE_LOG2_W'(1));
     op_l1_o = is_l1;
     op_l1_right_o = l1_right;
     op_l1_hi16_o = chunk_q[0];
     op_l1_lo_row_o = L1_ROW_W'(element >> L1_ROW_LOG2);
     op_l1_hi_row_o = L1_ROW_W'(element_hi >> L1_ROW_LOG2);
     op_rd_level_o = parent_level;
-    op_rd_lo_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(parent_level) - LL_ROW_W'(2);
+    op_rd_lo_row_o = rd_row_q;
     op_fold_o = 1'b0;
-    op_fold_log2_o = 3'(size_log2);
+    op_fold_log2_o = LANE_LOG2_W'(size_log2);
     op_wr_o = !is_leaf;
     op_wr_bank_o = 1'b0;
     op_wr_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(level_q) - LL_ROW_W'(2);
@@ -275,11 +307,7 @@ module cfy_seq_sched
         op_l1_lo_row_o = '0;
         op_l1_hi_row_o = '0;
       end
-    end else if (split_read) begin
-      if (read_rows_log2 != '0) begin
-        op_rd_lo_row_o = LL_ROW_W'(LL_ROW_W'(1) << read_rows_log2) + LL_ROW_W'(chunk_q);
-      end
-    end else begin
+    end else if (!split_read) begin
       op_fold_o = 1'b1;
     end
     op_rd_hi_row_o = op_rd_lo_row_o;
@@ -341,6 +369,7 @@ module cfy_seq_sched
     first_cycle_d    = first_cycle_q;
     current_frozen_d = current_frozen_q;
     current_all_d    = current_all_q;
+    rd_row_d         = rd_row_q;
     load_next        = 1'b0;
 
     if (!run_i) begin
@@ -359,6 +388,7 @@ module cfy_seq_sched
           first_cycle_d    = 1'b1;
           current_frozen_d = next_frozen;
           current_all_d    = next_all;
+          rd_row_d         = row_first;
         end
         SCH_ISSUE: begin
           if (issue_slot) begin
@@ -366,11 +396,13 @@ module cfy_seq_sched
           end
           if (do_issue) begin
             if (!last_chunk) begin
-              chunk_d = chunk_q + CHUNK_W'(1);
+              chunk_d  = chunk_q + CHUNK_W'(1);
+              rd_row_d = row_next_chunk;
             end else if (!is_leaf) begin
-              level_d = level_q + LEVEL_W'(1);
-              chunk_d = '0;
-              g_op_d  = 1'b0;
+              level_d  = level_q + LEVEL_W'(1);
+              chunk_d  = '0;
+              g_op_d   = 1'b0;
+              rd_row_d = row_next_level;
             end else if (last_symbol) begin
               sched_d = SCH_DONE;
             end else if (!current_all_q) begin
@@ -395,8 +427,9 @@ module cfy_seq_sched
       if (load_next) begin
         sched_d          = SCH_ISSUE;
         sym_d            = sym_next;
-        level_d          = (start_level < LEVEL_W'(2)) ? LEVEL_W'(2) : start_level;
+        level_d          = start_level_clamped;
         chunk_d          = '0;
+        rd_row_d         = row_start;
         g_op_d           = (start_level >= LEVEL_W'(2));
         first_cycle_d    = 1'b1;
         current_frozen_d = next_frozen;
@@ -418,6 +451,7 @@ module cfy_seq_sched
       next_frozen_q    <= '0;
       next_all_q       <= 1'b0;
       next_fresh_q     <= 1'b0;
+      rd_row_q         <= '0;
     end else begin
       sched_q          <= sched_d;
       sym_q            <= sym_d;
@@ -430,6 +464,7 @@ module cfy_seq_sched
       next_frozen_q    <= next_frozen;
       next_all_q       <= next_all;
       next_fresh_q     <= sym_req_valid_o;
+      rd_row_q         <= rd_row_d;
     end
   end
 
@@ -447,6 +482,7 @@ module cfy_seq_sched
   `CFY_ASSERT(a_wait_nonfrozen, sched_q == SCH_WAIT && surv_mine |-> !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
   `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
+  `CFY_ASSERT(a_row_ahead, issue_slot && !is_l1 |-> rd_row_q == read_row(level_q, chunk_q))
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS

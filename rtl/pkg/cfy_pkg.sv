@@ -332,6 +332,17 @@ package cfy_pkg;
   localparam int unsigned L1_ROWS  = 16;
   localparam int unsigned L1_ROW_W = 4;
 
+  // Processing-unit lanes, the narrowest slot (L = 8) and the level-1
+  // store width that splits a wider slot into lane groups
+  localparam int unsigned LANE_IDX_W     = $clog2(LANES);
+  localparam int unsigned LANE_LOG2_W    = $clog2(LANE_IDX_W + 1);
+  localparam int unsigned MIN_SLOT_LANES = LANES / LMAX;
+  localparam int unsigned MIN_SLOT_LOG2  = $clog2(MIN_SLOT_LANES);
+  localparam int unsigned L1_LANES       = 32;
+  localparam int unsigned L1_LANE_LOG2   = $clog2(L1_LANES);
+  localparam int unsigned L1_GROUPS      = LANES / L1_LANES;
+  localparam int unsigned L1_GROUP_W     = $clog2(L1_GROUPS);
+
   // Level-1 store write from cfy_pcms, 16 pairs per beat
   localparam int unsigned PCMS_PAIRS = 16;
 

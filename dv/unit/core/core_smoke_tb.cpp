@@ -730,6 +730,17 @@ int main(int argc, char** argv) {
       for (int n : {5, 6, 7, 10}) list.push_back(make_candidate(rng, n, l, m, tag++));
     }
   }
+  // Every symbol decided, so that the first g after each decision comes at
+  // every level: one chunk near the leaf, several chunks near the root
+  for (int m = 0; m <= 2; m++) {
+    for (int l = 0; l <= 3; l++) {
+      for (int n : {5, 8}) {
+        Candidate c = make_candidate(rng, n, l, m, tag++);
+        std::fill(c.frozen.begin(), c.frozen.end(), 0);
+        list.push_back(c);
+      }
+    }
+  }
   for (int i = 0; i < count; i++) {
     Candidate c = make_candidate(rng, 5 + rng() % 6, rng() % 4, rng() % 3, tag++ % 256);
     int kind = rng() % 10;
@@ -756,7 +767,7 @@ int main(int argc, char** argv) {
     int cycles = 0;
     int kind = 0;
     bool ok = bench.run(c, &cycles, &kind);
-    if (index < 49 || !ok || c.event != Event::kNone) {
+    if (index < 73 || !ok || c.event != Event::kNone) {
       std::printf("  cand %3d N=%4d L=%d M=%d event %d/%d status %d/%d end %d cycles %6d %s\n", index,
                   1 << c.n, 1 << c.l, 1 << c.m, int(c.event), c.event_symbol, c.table_status,
                   c.bank_status, kind, cycles, ok ? "ok" : "FAIL");
