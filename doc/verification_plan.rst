@@ -363,3 +363,40 @@ The candidates do not write their buffers back, because a buffer read waits
 for every earlier write-back (Interface, Section 5.4), which stalls the
 stream after every candidate that writes back. A job of the same size
 without combining is printed for reference.
+
+7.3 Results
+-----------
+
+The results of ``make accept`` on seed 1 are listed in the table below.
+
+===============  =========  ======  ===================================================
+Test             Runs       Result  Figures
+===============  =========  ======  ===================================================
+blind_rate       20 lists   Pass    Doorbell to status word worst 6,295 and mean 5,173
+                                    cycles against 36,000. Threshold 128 from a largest
+                                    valid offset of 75, 529 of 580 noise candidates
+                                    stopped early
+blind_rate_full  20 lists   Pass    Worst 20,644 and mean 18,384 cycles against 36,000.
+                                    Every packet but the first was taken in full before
+                                    the previous candidate's record
+long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 401 frames
+                 frames             failed the CRC. Last LLR to result worst 1,984 and
+                                    mean 1,977.7 cycles against 2,000
+param_sweep      1,000      Pass    1,465 candidates exact. 57 of the 72 (N, L, M)
+                 jobs               configurations miss the cycle budget of Section 7.1,
+                                    by up to 3,194 cycles (N = 1,024, L = 1, M = 1)
+comb_sweep       200 pairs  Pass    400 candidates exact, 139 pairs with E above N, 102
+                                    pairs in one job
+enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 171.4
+                 jobs               cycles per encode job from doorbell to status word
+                                    (worst 484)
+comb_ingest      5 jobs     Fail    0.51, 0.69, 0.53 and 0.69 beats per cycle at
+                                    (N, E) = (512, 2,048), (512, 4,096), (1,024, 4,096)
+                                    and (1,024, 8,192). Without combining 0.97 at
+                                    (1,024, 4,096)
+===============  =========  ======  ===================================================
+
+The misses grow with the number of symbols that carry an information bit,
+so they are largest at M = 1 and M = 2. The measured column of the per-unit
+budget in the specification gives one cycle for screening and, at M = 1, one
+for S-COMBS, where both are budgeted at 0.
