@@ -172,7 +172,7 @@ def main():
         if name in test_excl:
             if run["files"]:
                 errors.append(f"test {name} is excluded as having no model but left counts")
-        elif not run["files"]:
+        elif run["passed"] and not run["files"]:
             errors.append(f"test {name} left no coverage counts (a model built without "
                           f"dv/coverage/bin on PATH is reused: make clean)")
     for name in test_excl:
