@@ -277,7 +277,10 @@ benches and top-level tests alike. ``make test`` builds every model with
 ``if`` and ``case``, and each test writes its counts to
 ``build/coverage/data``. ``make coverage-report`` reads the counts of the last
 ``make test``, and ``make coverage`` runs the whole list on fresh counts and
-then the report, so CI pays for the top-level build once.
+then the report, so CI pays for the top-level build once. The counters make
+the generated C++ larger and the simulation slower, so ``make test
+COVERAGE=0`` builds without them for quick local runs. Its models leave no
+counts, and a later report fails until they are rebuilt.
 
 The counts are merged by ``verilator_coverage`` and reported by
 ``dv/coverage/report.py`` for the files under ``rtl/`` only. A source line is
