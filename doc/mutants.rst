@@ -132,6 +132,11 @@ and runs the test command from ``dv/tests.txt`` with that test's wall-clock
 limit. Each test named in the table is first run once on an unmutated copy,
 and a mutant of a test that fails there is reported as ``baseline-fail``.
 
+Runs start longest first, so that no long build is left for the end. The
+length of a test is its time in the last run, which is kept in
+``build/mutants/durations.json``, or else its wall limit, and a test with a
+limit of its own in ``dv/tests.txt`` goes ahead of one with the default.
+
 ``--rev`` copies a committed revision (read with ``git archive``) instead of
 the work tree, and ``--setup`` runs a shell command in each copy ahead of the
 test. The result of a run is decided as shown below. Logs are kept in
@@ -183,7 +188,13 @@ m14    ``cfy_llrin_frame.sv`` 478,     Equivalent. Only the reset value of
        reset ``fill_bank_q`` 1         ``fill_bank_q`` changes, and every use of it is
                                        qualified by a bank that ``ST_ALLOC`` has
                                        assigned, which writes the register first.
-                                       Waived.
+                                       No port of ``cfy_llrin`` shows the
+                                       difference outside a cycle without valid, so
+                                       no test can kill it. eqy cannot prove it
+                                       either, because its partition proofs start
+                                       from arbitrary register values, and the two
+                                       designs differ only in the value after
+                                       reset. Waived.
 m28    ``cfy_psum.sv`` 64, upper bits  Equivalent. With ``m_log2`` = 1 the ``x_bit``
        of the M = 2 arm set            select reads ``x_bits[s][b%2]`` only, so the
                                        changed bits are never read. The Yosys ``sat``

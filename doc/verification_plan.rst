@@ -267,3 +267,99 @@ A run takes ``+verbose`` to print every bus transfer and job event. The
 make variable ``TB_JOBS`` sets the Verilator build parallelism (default 2),
 and ``TB_VEXTRA`` passes extra Verilator options to a local build, for
 example a lint waiver. CI builds leave it empty.
+
+7. Formal Proofs
+================
+
+7.1 Proofs
+----------
+
+SymbiYosys proves the ordering and ownership rules of three units at small
+sizes. Each harness in ``dv/formal`` drives the ports of its unit freely
+under the input rules of that unit, starts from reset, and follows the data
+with ghost state, so that one proof covers every list position, level or
+job. The pruning and pointer properties sit in checker modules that the
+harnesses instantiate and that are bound into the unit benches as well
+(Section 7.2). The proofs are listed in the table below.
+
+==========================  ============================  =======  ==========  ================
+Task                        Unit and size                 Mode     Depth       Engine
+==========================  ============================  =======  ==========  ================
+``cfy_lpn_fv_bmc``          ``cfy_lpn``, 2^M = 4, L = 2   bmc      12          smtbmc bitwuzla
+``cfy_lpn_fv_cover``        ``cfy_lpn``, 2^M = 4, L = 2   cover    12          smtbmc bitwuzla
+``cfy_ptr_fv``              ``cfy_ptr``, L = 4, 3 levels  prove    unbounded   abc pdr
+``cfy_jobq_done_fv_prove``  ``cfy_jobq_done``, 4 slots    prove    unbounded   abc pdr
+``cfy_jobq_done_fv_cover``  ``cfy_jobq_done``, 4 slots    cover    24          smtbmc yices
+``cfy_jobq_res_fv_request`` ``cfy_jobq_res``, 2 entries   prove    unbounded   abc pdr
+``cfy_jobq_res_fv_order``   ``cfy_jobq_res``, 2 entries   bmc      12          abc bmc3
+``cfy_jobq_res_fv_summary`` ``cfy_jobq_res``, 2 entries   bmc      12          abc bmc3
+``cfy_jobq_res_fv_cover``   ``cfy_jobq_res``, 2 entries   cover    12          smtbmc yices
+==========================  ============================  =======  ==========  ================
+
+The pruning proof checks that the survivors follow the two-stage rule of the
+specification for every q, that they are the exact L best hypotheses when
+q is at least L, ties included, that they are valid and distinct, and that
+the path metrics and the offset are normalized. Depth 12 reaches a second
+information symbol that follows two all-frozen symbols, the later one a
+cycle before it, with both list positions active. The bmc task runs
+without the check at every step that the input rules can still be met
+(``--nopresat``), and the cover task shows instead that survivors are
+checked with both positions active, also right after an all-frozen symbol.
+
+The pointer proof watches one level, chosen freely and then held. It checks
+that the slot table stays a permutation and that every read pointer of a
+live path names a slot that holds that path's own data, so that no path is
+lost or duplicated.
+
+The job queue proofs check that status words are written in ring order, one
+beat each, never ahead of their job and never before the summary of a job
+with candidates, and that HEAD moves once per decode status word response.
+Result records are requested in list order, once per written candidate, and
+each burst starts with its own record and carries its payload in order. One
+summary per job follows every write response of that job, in job order,
+with the completed count and the errors of that job. abc pdr does not
+converge on the order and summary tasks within a few minutes, so they are
+bounded at depth 12, which reaches a summary with a failed write at step 8
+in the cover task.
+
+7.2 Concurrent Checkers
+-----------------------
+
+Every proved property is also a concurrent assertion that runs with
+``--assert`` in Verilator, and a bind file attaches each checker to every
+instance of its unit. The pruning and pointer proofs instantiate the same
+checker modules as the benches, and ``CFY_FV_ASSERT`` makes each property an
+immediate assertion for Yosys and a concurrent one for Verilator. In
+simulation the pointer checker follows every level, with a value per write
+that no other write has in place of the free data of the proof. The job
+queue proofs follow one job and two candidates chosen by the solver, so the
+bench checkers state the same properties over every job and candidate. The
+checkers are listed in the table below.
+
+================================  ==================  =====================================
+Checker and bind file             Bound into          Tests
+================================  ==================  =====================================
+``cfy_lpn_chk``,                  ``cfy_lpn``         ``unit_lpn``, at every L, M and q
+``cfy_lpn_bind``
+``cfy_ptr_chk_all``,              ``cfy_ptr``         ``unit_ptr``, every level
+``cfy_ptr_bind``
+``cfy_jobq_done_chk``,            ``cfy_jobq_done``   ``unit_jobq`` and its variants
+``cfy_jobq_done_bind``
+``cfy_jobq_res_chk``,             ``cfy_jobq_res``    ``unit_jobq`` and its variants
+``cfy_jobq_res_bind``
+================================  ==================  =====================================
+
+The simulation checkers of ``cfy_jobq_res`` check the burst length against
+its bounds only, and not against the payload of the candidate, and they do
+not compare payload beats with the result stream. The unit bench checks
+both in memory.
+
+7.3 Running
+-----------
+
+``make formal`` runs every task of every ``.sby`` file, three at a time
+(``FORMAL_JOBS``), each with a wall limit of 1,800 s (``FORMAL_TIMEOUT``).
+A task that fails, stops with an error or reaches the limit fails the
+target, and so does a missing tool or harness. The mode, depth, engine and
+time of every task are printed at the end, and the logs are kept in
+``build/formal``.

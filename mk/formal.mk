@@ -2,52 +2,84 @@
 # formal.mk : SymbiYosys proofs under dv/formal
 # ============================================================================
 
-SBY ?= sby
+SBY            ?= sby
+FORMAL_JOBS    ?= 3
+FORMAL_TIMEOUT ?= 1800
 
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_EXPECT  := dv/formal/lpn dv/formal/ptr dv/formal/jobq
-FORMAL_SBY      = $(sort $(wildcard dv/formal/*/*.sby))
+
+# Longest proofs first
+FORMAL_SBY      = $(foreach dir,$(FORMAL_EXPECT),$(sort $(wildcard $(dir)/*.sby))) \
+                  $(filter-out $(addsuffix /%,$(FORMAL_EXPECT)),$(sort $(wildcard dv/formal/*/*.sby)))
+
+# ----------------------------------------------------------------------------
+# One task
+# ----------------------------------------------------------------------------
+
+# Runs from the folder of the .sby, because its [files] paths are relative to
+# it. A proof past the time limit is killed and fails.
+define FORMAL_TASK
+sby=$$1 task=$$2
+name=$$(basename $$sby .sby)
+if [[ $$task == - ]]; then id=$$name; arg=; else id=$${name}_$$task; arg=$$task; fi
+log=$(FORMAL_DIR)/$$id.log
+start=$$(date +%s)
+status=FAIL
+if (cd $$(dirname $$sby) && exec timeout -k 10 $(FORMAL_TIMEOUT) \
+      $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$$id $$(basename $$sby) $$arg) >$$log 2>&1 && \
+   [[ "$$(awk '{ print $$1; exit }' $(FORMAL_DIR)/$$id/status 2>/dev/null)" == PASS ]]; then
+  status=PASS
+fi
+echo "$$status $$(( $$(date +%s) - start ))" >$(FORMAL_DIR)/$$id.result
+endef
+export FORMAL_TASK
 
 # ----------------------------------------------------------------------------
 # Proof runner
 # ----------------------------------------------------------------------------
 
-# Each task of each .sby runs on its own in build/formal/<name>[_<task>], one
-# at a time to stay on one core, from the folder of the .sby because the
-# [files] paths are relative to it. The mode and depth printed are those of the
-# configuration after task selection. An abc pdr proof has no depth, and the
-# depth of a smtbmc proof is its induction length. Any failure, error, time-out
-# or missing file fails the target after every proof has run.
+# Every task runs, FORMAL_JOBS at a time, and the results are printed in a
+# fixed order. An abc pdr proof has no depth, and the depth of a smtbmc proof
+# is its induction length. Any failure, error, time-out or missing file fails
+# the target.
 define FORMAL_RUN
 fail=0
 command -v $(SBY) >/dev/null || { echo "formal: FAIL $(SBY) not found" >&2; exit 1; }
 for dir in $(FORMAL_EXPECT); do
   ls $$dir/*.sby >/dev/null 2>&1 || { echo "formal: FAIL $$dir has no .sby file"; fail=1; }
 done
+rm -rf $(FORMAL_DIR)
 mkdir -p $(FORMAL_DIR)
+start=$$(date +%s)
+
+# Task list
+list=()
 for sby in $(FORMAL_SBY); do
-  name=$$(basename $$sby .sby)
   tasks=$$($(SBY) --dumptasks $$sby) || { echo "formal: FAIL $$sby unreadable"; fail=1; continue; }
   [[ -n "$$tasks" ]] || tasks=-
-  for task in $$tasks; do
-    if [[ $$task == - ]]; then id=$$name; arg=; else id=$${name}_$$task; arg=$$task; fi
-    cfg=$$($(SBY) --dumpcfg $$sby $$arg) || cfg=
-    mode=$$(awk '$$1 == "mode" { print $$2; exit }' <<<"$$cfg")
-    depth=$$(awk '$$1 == "depth" { print $$2; exit }' <<<"$$cfg")
-    engine=$$(awk '/^\[engines\]/ { e = 1; next } /^\[/ { e = 0 } e && NF { print $$1, $$2; exit }' <<<"$$cfg")
-    if [[ $$mode == prove && $$engine == "abc pdr" ]]; then depth=unbounded;
-    else depth="depth $${depth:-20}"; fi
-    log=$(FORMAL_DIR)/$$id.log
-    status=FAIL
-    if (cd $$(dirname $$sby) && $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$$id $$(basename $$sby) $$arg) \
-         >$$log 2>&1 && \
-       [[ "$$(awk '{ print $$1; exit }' $(FORMAL_DIR)/$$id/status 2>/dev/null)" == PASS ]]; then
-      status=PASS
-    fi
-    printf 'formal: %-4s %-24s %-6s %-10s %s\n' $$status $$id "$${mode:-?}" "$$depth" "($$engine)"
-    [[ $$status == PASS ]] || { tail -n 15 $$log; fail=1; }
-  done
+  for task in $$tasks; do list+=("$$sby" "$$task"); done
 done
+
+# Runs
+printf '%s\n' "$${list[@]}" | xargs -d '\n' -n 2 -P $(FORMAL_JOBS) bash -c "$$FORMAL_TASK" task || true
+
+# Results
+for ((i = 0; i < $${#list[@]}; i += 2)); do
+  sby=$${list[i]} task=$${list[i+1]}
+  name=$$(basename $$sby .sby)
+  if [[ $$task == - ]]; then id=$$name; arg=; else id=$${name}_$$task; arg=$$task; fi
+  cfg=$$($(SBY) --dumpcfg $$sby $$arg) || cfg=
+  mode=$$(awk '$$1 == "mode" { print $$2; exit }' <<<"$$cfg")
+  depth=$$(awk '$$1 == "depth" { print $$2; exit }' <<<"$$cfg")
+  engine=$$(awk '/^\[engines\]/ { e = 1; next } /^\[/ { e = 0 } e && NF { print $$1, $$2; exit }' <<<"$$cfg")
+  if [[ $$mode == prove && $$engine == "abc pdr" ]]; then depth=unbounded;
+  else depth="depth $${depth:-20}"; fi
+  read -r status secs < $(FORMAL_DIR)/$$id.result 2>/dev/null || { status=FAIL; secs=0; }
+  printf 'formal: %-4s %-26s %-6s %-10s %-16s %5s s\n' $$status $$id "$${mode:-?}" "$$depth" "($$engine)" $$secs
+  [[ $$status == PASS ]] || { tail -n 15 $(FORMAL_DIR)/$$id.log; fail=1; }
+done
+echo "formal: $$(( $$(date +%s) - start )) s with $(FORMAL_JOBS) jobs"
 [[ $$fail == 0 ]]
 endef
 export FORMAL_RUN
@@ -59,4 +91,4 @@ export FORMAL_RUN
 .PHONY: formal
 
 formal:
-	@bash -eu -o pipefail -c "$$FORMAL_RUN"
+	@TMPDIR=/tmp bash -eu -o pipefail -c "$$FORMAL_RUN"

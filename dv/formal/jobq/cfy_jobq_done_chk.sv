@@ -7,36 +7,36 @@
 module cfy_jobq_done_chk
   import cfy_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic        [AXI_ADDR_W-1:0] dec_base_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic        [ AXI_ADDR_W-1:0] dec_base_i,
     input logic        [RING_SIZE_W-1:0] dec_size_log2_i,
-    input logic        [AXI_ADDR_W-1:0] enc_base_i,
-    input logic        [RING_IDX_W-1:0] dec_head_o,
-    input logic                         job_valid_i,
-    input logic                         job_ready_o,
-    input logic        [RING_IDX_W-1:0] job_slot_i,
-    input logic        [     TAG_W-1:0] job_tag_i,
-    input job_status_e                  job_status_i,
-    input logic                         sum_valid_i,
-    input logic                         sum_ready_o,
-    input logic                         enc_valid_i,
-    input logic                         enc_ready_o,
-    input logic        [RING_IDX_W-1:0] enc_slot_i,
-    input logic        [     TAG_W-1:0] enc_tag_i,
-    input job_status_e                  enc_status_i,
-    input logic                         enc_done_o,
-    input logic                         wr_req_valid_o,
-    input logic                         wr_req_ready_i,
-    input logic        [AXI_ADDR_W-1:0] wr_req_addr_o,
-    input logic        [           8:0] wr_req_beats_o,
-    input logic                         wr_valid_o,
-    input logic                         wr_ready_i,
-    input logic        [AXI_DATA_W-1:0] wr_data_o,
-    input logic                         wr_done_valid_i
+    input logic        [ AXI_ADDR_W-1:0] enc_base_i,
+    input logic        [ RING_IDX_W-1:0] dec_head_o,
+    input logic                          job_valid_i,
+    input logic                          job_ready_o,
+    input logic        [ RING_IDX_W-1:0] job_slot_i,
+    input logic        [      TAG_W-1:0] job_tag_i,
+    input job_status_e                   job_status_i,
+    input logic                          sum_valid_i,
+    input logic                          sum_ready_o,
+    input logic                          enc_valid_i,
+    input logic                          enc_ready_o,
+    input logic        [ RING_IDX_W-1:0] enc_slot_i,
+    input logic        [      TAG_W-1:0] enc_tag_i,
+    input job_status_e                   enc_status_i,
+    input logic                          enc_done_o,
+    input logic                          wr_req_valid_o,
+    input logic                          wr_req_ready_i,
+    input logic        [ AXI_ADDR_W-1:0] wr_req_addr_o,
+    input logic        [            8:0] wr_req_beats_o,
+    input logic                          wr_valid_o,
+    input logic                          wr_ready_i,
+    input logic        [ AXI_DATA_W-1:0] wr_data_o,
+    input logic                          wr_done_valid_i
 );
 
-  localparam int unsigned DEPTH   = 64;
+  localparam int unsigned DEPTH = 64;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = 16;
 
@@ -53,8 +53,8 @@ module cfy_jobq_done_chk
   // Jobs in the order they were handed over
   // ==========================================================================
 
-  word_t  dec_jobs_q [DEPTH];
-  word_t  enc_jobs_q [DEPTH];
+  word_t  dec_jobs_q[DEPTH];
+  word_t  enc_jobs_q[DEPTH];
   count_t dec_in_q;
   count_t dec_out_q;
   count_t enc_in_q;
@@ -78,31 +78,31 @@ module cfy_jobq_done_chk
   // Status words, classified by request address
   // ==========================================================================
 
-  logic [AXI_ADDR_W-1:0] dec_addr;
-  logic [AXI_ADDR_W-1:0] enc_addr;
-  logic                  req_take;
-  logic                  req_dec;
-  logic                  req_enc;
-  word_t                 req_word;
-  word_t                 words_q    [DEPTH];
-  count_t                req_count_q;
-  count_t                beat_count_q;
-  count_t                resp_count_q;
-  count_t                dec_done_q;
-  count_t                ok_words_q;
-  count_t                sums_q;
-  count_t                ok_jobs_q;
-  logic                  beat_take;
-  logic                  beat_early_q;
-  logic [AXI_DATA_W-1:0] beat_early_data_q;
-  logic                  beat_check;
+  logic   [AXI_ADDR_W-1:0] dec_addr;
+  logic   [AXI_ADDR_W-1:0] enc_addr;
+  logic                    req_take;
+  logic                    req_dec;
+  logic                    req_enc;
+  word_t                   req_word;
+  word_t                   words_q           [DEPTH];
+  count_t                  req_count_q;
+  count_t                  beat_count_q;
+  count_t                  resp_count_q;
+  count_t                  dec_done_q;
+  count_t                  ok_words_q;
+  count_t                  sums_q;
+  count_t                  ok_jobs_q;
+  logic                    beat_take;
+  logic                    beat_early_q;
+  logic   [AXI_DATA_W-1:0] beat_early_data_q;
+  logic                    beat_check;
   // Only some fields of these are checked
   // verilator lint_off UNUSEDSIGNAL
-  word_t                 beat_word;
-  logic [AXI_DATA_W-1:0] beat_data;
-  word_t                 resp_word;
+  word_t                   beat_word;
+  logic   [AXI_DATA_W-1:0] beat_data;
+  word_t                   resp_word;
   // verilator lint_on UNUSEDSIGNAL
-  logic [RING_IDX_W-1:0] dec_mask;
+  logic   [RING_IDX_W-1:0] dec_mask;
 
   assign dec_addr  = dec_base_i + AXI_ADDR_W'({dec_next.slot, 6'(STATUS_WORD_OFS)});
   assign enc_addr  = enc_base_i + AXI_ADDR_W'({enc_next.slot, 6'(STATUS_WORD_OFS)});
@@ -183,10 +183,10 @@ module cfy_jobq_done_chk
   // Properties
   // ==========================================================================
 
-  logic              beat_done;
-  logic [TAG_W-1:0]  beat_tag;
-  job_status_e       beat_status;
-  logic              beat_status_ok;
+  logic                    beat_done;
+  logic        [TAG_W-1:0] beat_tag;
+  job_status_e             beat_status;
+  logic                    beat_status_ok;
 
   assign beat_done   = beat_data[4];
   assign beat_tag    = beat_data[23:16];

@@ -35,7 +35,7 @@ module cfy_jobq_res_chk
     input logic [CAND_CNT_W-1:0] sum_completed_o
 );
 
-  localparam int unsigned DEPTH   = 256;
+  localparam int unsigned DEPTH = 256;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = 16;
 
@@ -155,8 +155,13 @@ module cfy_jobq_res_chk
     if (push_take && push_write_i) begin
       writes_q[write_in_q[INDEX_W-1:0]] <= '{push_addr_i, job_in_q, push_index_i, 9'd0};
     end
-    if (req_take) flight_q[write_out_q[INDEX_W-1:0]] <= '{write_next.addr, write_next.job,
-                                                           write_next.index, wr_req_beats_o};
+    if (req_take)
+      flight_q[write_out_q[INDEX_W-1:0]] <= '{
+          write_next.addr,
+          write_next.job,
+          write_next.index,
+          wr_req_beats_o
+      };
     if (push_take) jobs_q[job_in_q[INDEX_W-1:0]] <= push_job_d;
     if (wr_done_valid_i && !(push_take && resp_same)) begin
       jobs_q[resp_write.job[INDEX_W-1:0]] <= resp_job_d;
@@ -179,11 +184,13 @@ module cfy_jobq_res_chk
 
   // one summary per job, in job order, after every response of the job
   `CFY_ASSERT(a_sum_closed, sum_valid_o |-> sums_q != job_in_q)
-  `CFY_ASSERT(a_sum_after_resp, sum_take |-> sum_job.resps == sum_job.writes &&
-                                (!wr_done_valid_i || resp_write.job != sums_q))
+  `CFY_ASSERT(
+      a_sum_after_resp,
+      sum_take |-> sum_job.resps == sum_job.writes && (!wr_done_valid_i || resp_write.job != sums_q))
   `CFY_ASSERT(a_sum_completed, sum_take |-> sum_completed_o == CAND_CNT_W'(sum_job.writes))
   `CFY_ASSERT(a_sum_list_error, sum_take |-> sum_list_error_o == sum_job.list_error)
   `CFY_ASSERT(a_sum_result_error, sum_take |-> sum_result_error_o == sum_job.error)
-  `CFY_ASSERT(a_sum_first_fail, sum_take && sum_job.error |-> sum_first_fail_o == sum_job.first_fail)
+  `CFY_ASSERT(a_sum_first_fail,
+              sum_take && sum_job.error |-> sum_first_fail_o == sum_job.first_fail)
 
 endmodule

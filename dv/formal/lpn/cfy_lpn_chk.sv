@@ -13,9 +13,9 @@ module cfy_lpn_chk
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic                                  cand_start_i,
-    input logic      [    L_LOG2_W-1:0]          l_log2_i,
-    input logic      [    M_LOG2_W-1:0]          m_log2_i,
-    input logic      [         Q_W-1:0]          q_i,
+    input logic      [L_LOG2_W-1:0]              l_log2_i,
+    input logic      [M_LOG2_W-1:0]              m_log2_i,
+    input logic      [     Q_W-1:0]              q_i,
     input logic                                  scr_valid_i,
     input cost_t     [    LMAX-1:0][HYP_MAX-1:0] scr_cost_i,
     input logic      [    LMAX-1:0][HYP_MAX-1:0] scr_hyp_valid_i,
@@ -27,8 +27,8 @@ module cfy_lpn_chk
     input logic      [OFFSET_W-1:0]              offset_o
 );
 
-  localparam int unsigned CAND         = POS * HYP;
-  localparam int unsigned RANK_W       = $clog2(CAND + 1);
+  localparam int unsigned CAND = POS * HYP;
+  localparam int unsigned RANK_W = $clog2(CAND + 1);
   localparam int unsigned OFFSET_SUM_W = OFFSET_W + 1;
 
   typedef logic [RANK_W-1:0] rank_t;
@@ -58,19 +58,18 @@ module cfy_lpn_chk
   // Candidate c is position c / HYP, hypothesis c % HYP, so index order is
   // (position, hypothesis) and every tie is broken by it.
   function automatic expect_t rank_symbol(
-      input logic [L_LOG2_W-1:0] l_log2, input logic [M_LOG2_W-1:0] m_log2,
-      input logic [Q_W-1:0] q, input cost_t [LMAX-1:0][HYP_MAX-1:0] cost,
-      input logic [LMAX-1:0][HYP_MAX-1:0] hyp_valid, input logic [LMAX-1:0] active,
-      input pm_t [LMAX-1:0] pm);
-    expect_t             result;
-    logic    [CAND-1:0]  valid;
-    logic    [CAND-1:0]  kept;
-    pm_sum_t [CAND-1:0]  sum;
-    rank_t               own;
-    rank_t               rank_all;
-    rank_t               rank_kept;
-    int unsigned         list_size;
-    int unsigned         hyp_count;
+      input logic [L_LOG2_W-1:0] l_log2, input logic [M_LOG2_W-1:0] m_log2, input logic [Q_W-1:0] q,
+      input cost_t [LMAX-1:0][HYP_MAX-1:0] cost, input logic [LMAX-1:0][HYP_MAX-1:0] hyp_valid,
+      input logic [LMAX-1:0] active, input pm_t [LMAX-1:0] pm);
+    expect_t                result;
+    logic        [CAND-1:0] valid;
+    logic        [CAND-1:0] kept;
+    pm_sum_t     [CAND-1:0] sum;
+    rank_t                  own;
+    rank_t                  rank_all;
+    rank_t                  rank_kept;
+    int unsigned            list_size;
+    int unsigned            hyp_count;
 
     list_size = 1 << l_log2;
     hyp_count = 1 << (1 << m_log2);
@@ -130,7 +129,19 @@ module cfy_lpn_chk
   expect_t                expect_q;
   logic    [OFFSET_W-1:0] offset_q;
   logic                   pending_q;
+  logic                   frozen_q;
+  logic                   after_frozen_q;
   logic                   check;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_q       <= 1'b0;
+      after_frozen_q <= 1'b0;
+    end else begin
+      frozen_q <= scr_valid_i && scr_all_frozen_i;
+      if (scr_valid_i && !scr_all_frozen_i) after_frozen_q <= frozen_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,12 +157,18 @@ module cfy_lpn_chk
 
   always_ff @(posedge clk_i) begin
     if (scr_valid_i && !scr_all_frozen_i) begin
-      expect_q <= rank_symbol(l_log2_i, m_log2_i, q_i, scr_cost_i, scr_hyp_valid_i, pos_active_o, pm_o);
+      expect_q <= rank_symbol(
+          l_log2_i, m_log2_i, q_i, scr_cost_i, scr_hyp_valid_i, pos_active_o, pm_o
+      );
       offset_q <= offset_o;
     end
   end
 
   assign check = surv_valid_o && pending_q;
+
+  // Reachability
+  `CFY_FV_COVER(c_two_survivors, check && surv_o[1].active)
+  `CFY_FV_COVER(c_after_frozen, check && after_frozen_q && surv_o[1].active)
 
   // ==========================================================================
   // Properties
@@ -162,20 +179,32 @@ module cfy_lpn_chk
 
     assign active = i < expect_q.size && expect_q.kept > rank_t'(i);
 
-    // the two-stage rule, which also makes survivors valid and distinct
+    // the two-stage rule, with valid and distinct survivors
     `CFY_FV_ASSERT(a_active, !check || surv_o[i].active == active)
-    `CFY_FV_ASSERT(a_source, !check || !active || (surv_o[i].source == expect_q.source[i] &&
-                                                    surv_o[i].hyp == expect_q.hyp[i]))
-    `CFY_FV_ASSERT(a_range, !check || !surv_o[i].active ||
-                            (32'(surv_o[i].source) < POS && 32'(surv_o[i].hyp) < HYP))
-    `CFY_FV_ASSERT(a_valid, !check || !surv_o[i].active || 32'(surv_o[i].source) >= POS ||
+    `CFY_FV_ASSERT(a_source,
+                   !check || !active ||
+                             (surv_o[i].source == expect_q.source[i] &&
+                              surv_o[i].hyp == expect_q.hyp[i]))
+    `CFY_FV_ASSERT(
+        a_range,
+        !check || !surv_o[i].active || (32'(surv_o[i].source) < POS && 32'(surv_o[i].hyp) < HYP))
+    `CFY_FV_ASSERT(a_valid,
+                   !check || !surv_o[i].active || 32'(surv_o[i].source) >= POS ||
                             32'(surv_o[i].hyp) >= HYP ||
                             expect_q.hyp_valid[32'(surv_o[i].source) * HYP + 32'(surv_o[i].hyp)])
+    for (genvar j = 0; j < i; j++) begin : g_distinct
+      `CFY_FV_ASSERT(a_distinct,
+                     !check || !surv_o[i].active || !surv_o[j].active ||
+                                 {surv_o[i].source, surv_o[i].hyp} !=
+                                 {surv_o[j].source, surv_o[j].hyp})
+    end
 
     // the exact L best when q >= L
-    `CFY_FV_ASSERT(a_exact_active, !check || !expect_q.exact || i >= expect_q.size ||
+    `CFY_FV_ASSERT(a_exact_active,
+                   !check || !expect_q.exact || i >= expect_q.size ||
                                    surv_o[i].active == (expect_q.valid > rank_t'(i)))
-    `CFY_FV_ASSERT(a_exact, !check || !expect_q.exact || !active ||
+    `CFY_FV_ASSERT(a_exact,
+                   !check || !expect_q.exact || !active ||
                             (surv_o[i].source == expect_q.best_source[i] &&
                              surv_o[i].hyp == expect_q.best_hyp[i]))
 
@@ -187,13 +216,9 @@ module cfy_lpn_chk
 
       assign diff = expect_q.least[i] - expect_q.least[0];
 
-      `CFY_FV_ASSERT(a_pm, !check || !active ||
+      `CFY_FV_ASSERT(a_pm,
+                     !check || !active ||
                            pm_o[i] == ((diff > pm_sum_t'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(diff)))
-      for (genvar j = 0; j < i; j++) begin : g_distinct
-        `CFY_FV_ASSERT(a_distinct, !check || !surv_o[i].active || !surv_o[j].active ||
-                                   {surv_o[i].source, surv_o[i].hyp} !=
-                                   {surv_o[j].source, surv_o[j].hyp})
-      end
     end
   end
 
@@ -201,9 +226,8 @@ module cfy_lpn_chk
     `CFY_FV_ASSERT(a_inactive, !check || !surv_o[i].active)
   end
 
-  `CFY_FV_ASSERT(a_offset, !check ||
-                 offset_o == ((OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(expect_q.least[0]) >
-                               OFFSET_SUM_W'(OFFSET_MAX)) ?
-                              OFFSET_W'(OFFSET_MAX) : OFFSET_W'(offset_q + OFFSET_W'(expect_q.least[0]))))
+  `CFY_FV_ASSERT(
+      a_offset,
+      !check || offset_o == ((OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(expect_q.least[0]) > OFFSET_SUM_W'(OFFSET_MAX)) ? OFFSET_W'(OFFSET_MAX) : OFFSET_W'(offset_q + OFFSET_W'(expect_q.least[0]))))
 
 endmodule

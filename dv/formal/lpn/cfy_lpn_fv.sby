@@ -2,29 +2,38 @@
 # cfy_lpn_fv.sby : pruning network proof, 2^M = 4, L = 2, BMC depth 12
 # ============================================================================
 
-[tasks]
-bmc
-
 # Depth 12 reaches a second information symbol that follows two all-frozen
 # symbols, the later one a cycle before it, with both list positions active.
+# The bmc task skips the per-step check that the assumptions can be met,
+# which saves about a fifth of its time, and the cover task shows that the
+# checked scenarios are reached instead.
+
+[tasks]
+bmc
+cover
+
 [options]
 bmc: mode bmc
-bmc: depth 12
+cover: mode cover
+depth 12
 multiclock off
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: smtbmc --nopresat --stbv bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/include rtl/pkg/cfy_pkg.sv rtl/core/cfy_cmp_swap.sv rtl/core/cfy_lpn_merge.sv rtl/core/cfy_lpn_rank.sv rtl/core/cfy_lpn_norm.sv rtl/core/cfy_lpn.sv cfy_lpn_fv.sv --top cfy_lpn_fv
+read_slang -I rtl/include rtl/pkg/cfy_pkg.sv rtl/core/cfy_cmp_swap.sv rtl/core/cfy_lpn_merge.sv rtl/core/cfy_lpn_rank.sv rtl/core/cfy_lpn_norm.sv rtl/core/cfy_lpn.sv cfy_lpn_chk.sv cfy_lpn_fv.sv --top cfy_lpn_fv
 prep -top cfy_lpn_fv
 
 [files]
 rtl/include/cfy_assert.svh ../../../rtl/include/cfy_assert.svh
+rtl/include/cfy_fv.svh ../cfy_fv.svh
 rtl/pkg/cfy_pkg.sv ../../../rtl/pkg/cfy_pkg.sv
 rtl/core/cfy_cmp_swap.sv ../../../rtl/core/cfy_cmp_swap.sv
 rtl/core/cfy_lpn_merge.sv ../../../rtl/core/cfy_lpn_merge.sv
 rtl/core/cfy_lpn_rank.sv ../../../rtl/core/cfy_lpn_rank.sv
 rtl/core/cfy_lpn_norm.sv ../../../rtl/core/cfy_lpn_norm.sv
 rtl/core/cfy_lpn.sv ../../../rtl/core/cfy_lpn.sv
+cfy_lpn_chk.sv
 cfy_lpn_fv.sv

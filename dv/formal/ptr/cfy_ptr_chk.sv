@@ -39,20 +39,20 @@ module cfy_ptr_chk
   // copies the expectation of its source eagerly. A level write reaches
   // expect_q one cycle late, through the slot table of the next cycle,
   // because the write may follow a fork in the same edge.
-  data_t [SLOTS-1:0] data_q;
-  data_t [SLOTS-1:0] expect_q;
-  logic  [SLOTS-1:0] active_q;
-  logic              decision_q;
-  logic  [SLOTS-1:0] decision_active_q;
+  data_t [SLOTS-1:0]             data_q;
+  data_t [SLOTS-1:0]             expect_q;
+  logic  [SLOTS-1:0]             active_q;
+  logic                          decision_q;
+  logic  [SLOTS-1:0]             decision_active_q;
   logic  [SLOTS-1:0][SLOT_W-1:0] decision_source_q;
-  logic              written_q;
-  logic              checking_q;
+  logic                          written_q;
+  logic                          checking_q;
 
-  logic              write_now;
-  data_t [SLOTS-1:0] data_d;
-  data_t [SLOTS-1:0] expect_base;
-  data_t [SLOTS-1:0] expect_d;
-  logic  [SLOTS-1:0] active_d;
+  logic                          write_now;
+  data_t [SLOTS-1:0]             data_d;
+  data_t [SLOTS-1:0]             expect_base;
+  data_t [SLOTS-1:0]             expect_d;
+  logic  [SLOTS-1:0]             active_d;
 
   assign write_now = level_written_i && level_written_level_i == watch_level_i;
 
@@ -127,8 +127,9 @@ module cfy_ptr_chk
 
     // every live path reads its own data, so none is lost or duplicated
     `CFY_FV_ASSERT(a_ptr_range, !checking_q || !active_q[p] || written_q || 32'(pointer) < SLOTS)
-    `CFY_FV_ASSERT(a_ptr_data, !checking_q || !active_q[p] || written_q ||
-                               data_q[pointer[INDEX_W-1:0]] == expect_q[p])
+    `CFY_FV_ASSERT(
+        a_ptr_data,
+        !checking_q || !active_q[p] || written_q || data_q[pointer[INDEX_W-1:0]] == expect_q[p])
   end
 
 endmodule

@@ -21,7 +21,7 @@ module cfy_ptr_chk_all
 );
 
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned DATA_W  = COUNT_W + SLOT_W;
+  localparam int unsigned DATA_W = COUNT_W + SLOT_W;
 
   // Every write of a slot gets data no other write has, so a pointer to the
   // wrong slot or to stale data reads a different value.

@@ -77,78 +77,30 @@ module cfy_ptr_fv
   end
 
   // ==========================================================================
-  // Ghost paths
+  // Ghost paths and properties
   // ==========================================================================
 
-  // data_q is the watched level's data in each physical slot, written with a
-  // free tag on every write of that level. expect_q is what the path at each
-  // list position must read, copied eagerly from its source on every
-  // decision. A level write reaches expect_q one cycle late, through the slot
-  // table of the cycle after the write, because the write may follow a fork
-  // in the same edge.
-  logic  [SLOTS-1:0] data_q;
-  logic  [SLOTS-1:0] expect_q;
-  logic  [SLOTS-1:0] active_q;
-  logic              decision_q;
-  logic  [SLOTS-1:0] decision_active_q;
-  slot_t [SLOTS-1:0] decision_source_q;
-  logic              written_q;
+  logic [SLOTS-1:0] live;
 
-  logic              write_now;
-  logic  [SLOTS-1:0] data_d;
-  logic  [SLOTS-1:0] expect_base;
-  logic  [SLOTS-1:0] expect_d;
-  logic  [SLOTS-1:0] active_d;
-  logic  [SLOTS-1:0] live;
-
-  assign write_now = level_written_i && level_written_level_i == watch_level_i;
-
-  always_comb begin
-    data_d = write_now ? write_tag_i : data_q;
-
-    for (int p = 0; p < SLOTS; p++) begin
-      expect_base[p] = written_q ? data_q[slot_of_pos[p][$clog2(SLOTS)-1:0]] : expect_q[p];
-    end
-
-    expect_d = expect_base;
-    active_d = active_q;
-    live     = active_q;
-    if (decision_q) begin
-      active_d = decision_active_q;
-      live     = decision_active_q;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (decision_active_q[i]) begin
-          expect_d[i] = expect_base[decision_source_q[i][$clog2(SLOTS)-1:0]];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      data_q     <= '0;
-      expect_q   <= '0;
-      active_q   <= SLOTS'(1);
-      decision_q <= 1'b0;
-      written_q  <= 1'b0;
-    end else if (cand_start_i) begin
-      data_q     <= data_d;
-      expect_q   <= data_d;
-      active_q   <= SLOTS'(1);
-      decision_q <= 1'b0;
-      written_q  <= 1'b0;
-    end else begin
-      data_q     <= data_d;
-      expect_q   <= expect_d;
-      active_q   <= active_d;
-      decision_q <= surv_valid_i && !surv_all_frozen_i;
-      written_q  <= write_now;
-      for (int i = 0; i < SLOTS; i++) begin
-        decision_active_q[i] <= surv_i[i].active;
-        decision_source_q[i] <= surv_i[i].source;
-      end
-    end
-  end
+  cfy_ptr_chk #(
+      .SLOTS      (SLOTS),
+      .LEVEL_COUNT(LEVEL_COUNT),
+      .DATA_W     (1)
+  ) u_chk (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cand_start_i         (cand_start_i),
+      .surv_valid_i         (surv_valid_i),
+      .surv_i               (surv_i),
+      .surv_all_frozen_i    (surv_all_frozen_i),
+      .level_written_i      (level_written_i),
+      .level_written_level_i(level_written_level_i),
+      .slot_of_pos_o        (slot_of_pos),
+      .rd_ptr_o             (rd_ptr),
+      .watch_level_i        (watch_level_i),
+      .write_data_i         (write_tag_i),
+      .live_o               (live)
+  );
 
   // ==========================================================================
   // Environment
@@ -164,32 +116,6 @@ module cfy_ptr_fv
         if (surv_i[i].active) begin
           assume (32'(surv_i[i].source) < SLOTS);
           assume (live[surv_i[i].source[$clog2(SLOTS)-1:0]]);
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Properties
-  // ==========================================================================
-
-  logic checking_q = 1'b0;
-
-  always_ff @(posedge clk_i) checking_q <= rst_ni;
-
-  always_comb begin
-    if (checking_q && rst_ni) begin
-      // The slot table is a permutation
-      for (int p = 0; p < SLOTS; p++) begin
-        assert (32'(slot_of_pos[p]) < SLOTS);
-        for (int q = p + 1; q < SLOTS; q++) assert (slot_of_pos[p] != slot_of_pos[q]);
-      end
-
-      // Every read pointer of a live path names a slot holding that path's data
-      for (int p = 0; p < SLOTS; p++) begin
-        if (active_q[p] && !written_q) begin
-          assert (32'(rd_ptr[slot_of_pos[p]][watch_level_q]) < SLOTS);
-          assert (data_q[rd_ptr[slot_of_pos[p]][watch_level_q][$clog2(SLOTS)-1:0]] == expect_q[p]);
         end
       end
     end
