@@ -73,7 +73,7 @@ help:
 	@echo "make mutants      mutation table in dv/mutants/mutants.tsv"
 	@echo "make coverage     the suite with line and branch counts, then coverage-report"
 	@echo "make coverage-report  RTL coverage and cover points of the last test run"
-	@echo "make pnr          not implemented yet (exit 1)"
+	@echo "make pnr          layouts of the units (mk/pnr.mk)"
 
 lint: lint-top lint-common
 
@@ -124,9 +124,6 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 COVERAGE ?= 1
 test:
 	$(PYTHON) dv/run_tests.py $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) $(TEST_ARGS)
-
-pnr:
-	@echo "make $@: not implemented yet" >&2; exit 1
 
 clean:
 	rm -rf $(BUILD)
