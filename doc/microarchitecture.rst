@@ -33,9 +33,11 @@ and exactly one result record.
    its error status and is not received.
 2. ``cfy_jobq`` loads the frozen set into a free half of the ``cfy_mask``
    table and sends a ``table_token_t`` to ``cfy_seq``, in the same order.
-3. ``cfy_llrin`` receives the packet into a free bank (or drains it), performs
-   any combining write-back, waits for its response, and sends a
-   ``bank_token_t`` to ``cfy_seq``.
+3. ``cfy_llrin`` takes a free bank for the candidate and loads its combining
+   buffer while the packet ahead is still arriving, receives the packet into
+   the bank (or drains it), and then performs any write-back while the next
+   packet arrives. It sends the ``bank_token_t`` to ``cfy_seq`` once the
+   write-back has its response.
 4. ``cfy_seq`` pops one bank token and one table token, starts ``cfy_pcms``
    on the bank, broadcasts the candidate configuration with ``cand_start``,
    runs the symbol loop, and ends the candidate at ``cfy_path``. The table
@@ -43,10 +45,39 @@ and exactly one result record.
 5. ``cfy_path`` writes the result record and the payload as a beat stream to
    ``cfy_jobq``, which stores them at the candidate's result address.
 
-3. Decode core contracts
+3. Front end
+============
+
+``cfy_llrin`` holds up to three candidates, one in each of its prepare,
+receive and finish stages (``cfy_llrin_frame``), and each stage owns at most
+one bank. The rate-recovery pipeline (``cfy_llrin_route``) carries the bank
+and the candidate configuration with every beat, so the next packet follows
+the last beat of the previous one without a gap. The finish stage waits
+until no beat of its bank remains in that pipeline before it writes the bank
+back or hands it on. Write-back rows are read from the bank into a two-entry
+queue, so ``comb_wr_data_o`` leaves from a register.
+
+Three rules order the combining traffic. A combining read is requested only
+when neither the receive nor the finish stage holds a candidate with the
+write-back flag, so it follows the responses of every earlier write-back. A
+bank is handed to ``cfy_seq`` only after its write-back has the response, so
+PCMS never reads a bank that is still being written back, and the bank is
+free again only after PCMS has read it. The load into the prepared bank runs
+to its last beat even when the candidate is aborted, so that no read data is
+left in the job queue.
+
+The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``), which
+also has two stages. The lookup stage checks a candidate and requests its
+missing frozen set and map while the evaluate stage waits for the tables of
+the candidate ahead, so the read latency of one candidate overlaps the
+lookup of the next. Each table cache holds four entries, an entry can be
+found from the cycle its read is requested, and a miss never evicts an entry
+that the evaluate stage or the frozen-set load still holds.
+
+4. Decode core contracts
 ========================
 
-3.1 Candidate start
+4.1 Candidate start
 -------------------
 
 ``cfy_seq`` asserts ``cand_start`` for one cycle with ``core_cfg`` valid from
@@ -57,7 +88,7 @@ per-candidate state to its start value: position 0 active with PM 0, offset
 0, the slot table at identity, every read pointer of slot s at s, partial
 sums zero, and every CRC register at the initial value.
 
-3.2 Symbol look-up
+4.2 Symbol look-up
 ------------------
 
 A request (``sym_req_valid``, ``sym_req_symbol``) in cycle t returns the
@@ -65,7 +96,7 @@ frozen bits of that symbol (``sym_frozen``, bit j for u_{sM+j}, zero for
 j ≥ M) and ``sym_all_frozen`` in cycle t+1, from the table half named in
 ``core_cfg``.
 
-3.3 Partial-sum look-up
+4.3 Partial-sum look-up
 -----------------------
 
 A request (``psum_req_valid``, ``psum_req_level``, ``psum_req_base``) in cycle
@@ -79,7 +110,7 @@ W = 128 / L, and carries β_ℓ[base + (j mod W)] of the path that holds that
 slot, where β_ℓ is the partial-sum vector used by the right child at level ℓ
 (N/2^ℓ elements). Elements beyond the node read as 0.
 
-3.4 Read pointers
+4.4 Read pointers
 -----------------
 
 ``cfy_path`` drives ``rd_ptr[slot][level]``, the slot whose lane slice holds
@@ -87,25 +118,41 @@ that slot's messages of that level. When ``cfy_seq`` pulses
 ``level_written`` with a level, every ``rd_ptr[s][level]`` becomes s from
 the next cycle. On a fork the new slot takes the source slot's pointers.
 
-3.5 Costs to screening
+4.5 Costs to screening
 ----------------------
 
 ``cfy_mpu`` pulses ``cost_valid`` with ``cost[slot][h]`` for every slot and
 hypothesis and the ``sym_info_t`` of the symbol. For an all-frozen symbol only
 ``cost[slot][0]`` is meaningful. ``cfy_mask`` maps slots to positions through
-``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``.
+``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``
+in the same cycle (``scr_valid``). Screening has no register of its own, so
+``slot_of_pos`` and ``pos_active`` are sampled in the cycle of
+``cost_valid``.
 
-3.6 Pruning
+4.6 Pruning
 -----------
 
 ``cfy_lpn`` accepts one input per cycle, keeps inputs in order, and makes
-each input see the PMs left by every earlier input. For each input it pulses
-``surv_valid`` with ``surv[position]`` (active, source position, hypothesis),
-the ``sym_info_t``, the new ``pm[position]`` and the new ``offset``. An
-all-frozen symbol gives ``surv[i] = {active_i, i, 0}``. ``pm`` and ``offset``
-hold their values between pulses.
+each input see the PMs left by every earlier input. After an input with an
+information bit, the next input may arrive from the cycle in which its
+survivors are released. For each input it pulses ``surv_valid`` with
+``surv[position]`` (active, source position, hypothesis), the
+``sym_info_t``, the new ``pm[position]``, the new ``offset`` and the new
+``pos_active``. An all-frozen symbol gives ``surv[i] = {active_i, i, 0}``.
+``pm``, ``offset`` and ``pos_active`` hold their values between pulses.
 
-3.7 Decisions
+Normalization runs in the release cycle, beside the survivors, and its
+result is registered for the next input. The latency from ``cost_valid`` to
+``surv_valid`` is given in the table below.
+
+=========================================  ================
+Input                                      Cycles
+=========================================  ================
+All-frozen symbol                          1
+Information bit, L = 1 / 2 / 4 / 8         2 / 3 / 5 / 8
+=========================================  ================
+
+4.7 Decisions
 -------------
 
 On ``surv_valid`` of a symbol with an information bit in cycle t,
@@ -118,7 +165,7 @@ pulses with the symbol index once the symbol's leaf is reached, and a
 look-up requested from the cycle after that pulse sees them. The next
 symbol's ops therefore never wait for an all-frozen symbol's PM update.
 
-3.8 Candidate end
+4.8 Candidate end
 -----------------
 
 ``cfy_seq`` ends every candidate with one ``end_valid`` pulse and an
@@ -127,3 +174,48 @@ terminated (``cfy_crc`` raised ``early_term``), aborted, or skipped with a
 status from its tokens. ``cfy_path`` then runs selection through ``cfy_crc``
 and the traceback for a decoded candidate, and emits the record and payload
 beats in end order.
+
+4. Processing units and LL memory
+=================================
+
+4.1 Op pipeline
+---------------
+
+Every op that ``cfy_seq`` issues passes through ``cfy_lmem`` and ``cfy_mpu``
+in the three stages listed in the table below. A dependent op issues in the
+cycle after the op it depends on.
+
+=========  =======  ========================================================
+Stage      Cycle    Work
+=========  =======  ========================================================
+Issue      t        LL bank and level-1 store reads, partial-sum look-up,
+                    forwarding matches against the ops in execute and write
+Execute    t+1      Row select, slice crossbar, fold, level-1 select, PU
+                    arithmetic, first S-COMBS stage of a leaf op
+Write      t+2      PU output register written to its LL bank row, pair
+                    costs of a leaf op sent to ``cfy_mask``
+=========  =======  ========================================================
+
+The scheduler registers the LL read row of the op that issues next. It is
+chosen from three rows computed from the scheduler state (next chunk, next
+level, first op of the next symbol), so the bank address and the forwarding
+compare start from a flop.
+
+4.2 Forwarding
+--------------
+
+A read of a row whose write has not yet reached the bank takes the data from
+the pipeline instead. The match is decided in the issue cycle and registered,
+and the forwarded row enters the row select ahead of the crossbar, so any read
+pointer can select it. The sources are listed in the table below, by the
+distance in issue cycles between the writing op and the reading op.
+
+=========  ==============================================================
+Distance   Source of the row
+=========  ==============================================================
+1          PU output register, in its write cycle
+2          Copy of the PU output register kept for one more cycle
+3 or more  LL bank
+=========  ==============================================================
+
+Two consecutive writes never hit the same row, so at most one source matches.
