@@ -367,7 +367,8 @@ without combining is printed for reference.
 7.3 Results
 -----------
 
-The results of ``make accept`` on seed 1 are listed in the table below.
+The results of ``make accept`` on seed 1, at revision 71858b7 of the
+repository, are listed in the table below.
 
 ===============  =========  ======  ===================================================
 Test             Runs       Result  Figures
@@ -397,9 +398,7 @@ comb_ingest      5 jobs     Fail    0.51, 0.69, 0.53 and 0.69 beats per cycle at
 ===============  =========  ======  ===================================================
 
 The misses grow with the number of symbols that carry an information bit,
-so they are largest at M = 1 and M = 2. The measured column of the per-unit
-budget in the specification gives one cycle for screening and, at M = 1, one
-for S-COMBS, where both are budgeted at 0.
+so they are largest at M = 1 and M = 2.
 
 8. Coverage
 ===========
