@@ -12,7 +12,7 @@ PNR_PATHS    ?= 3
 PNR_UNITS ?= cfy_seq cfy_regs cfy_pcms cfy_crc cfy_mask
 
 # Units whose routed netlist also gets the gate-level reset check
-GATE_UNITS ?= cfy_seq cfy_regs
+GATE_UNITS ?= cfy_seq cfy_regs cfy_pcms
 
 PNR_FLOW = TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) \

@@ -31,6 +31,10 @@ DESIGNS = {
         "idle": ["psel_i", "penable_i", "events_i", "dec_busy_i", "enc_busy_i"],
         "check": ["pready_o", "pslverr_o", "abort_valid_o", "irq_o"],
     },
+    "cfy_pcms": {
+        "idle": ["start_i"],
+        "check": ["done_o", "bank_rd_valid_o", "bank_release_o", "l1_wr_valid_o"],
+    },
     "cfy_seq": {
         "idle": ["bank_valid_i", "table_valid_i", "abort_valid_i", "pcms_done_i", "path_ready_i",
                  "surv_valid_i", "early_term_i"],
