@@ -1,6 +1,6 @@
-# Comfrey-SCL build and checks. The full check is `make lint test elab`.
-# Tools come from PATH (verilator, slang, yosys; .ci/run installs the rest).
-# Outputs go under build/ (ignored by git). Fragments in mk/*.mk are included.
+# ============================================================================
+# Makefile : Comfrey-SCL checks, tests and flows
+# ============================================================================
 
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -71,7 +71,9 @@ help:
 	@echo "make formal       SymbiYosys proofs in dv/formal/*/*.sby"
 	@echo "make synth        full-design synthesis and timing (mk/synth.mk)"
 	@echo "make mutants      mutation table in dv/mutants/mutants.tsv"
-	@echo "make coverage|pnr not implemented yet (exit 1)"
+	@echo "make coverage     the suite with line and branch counts, then coverage-report"
+	@echo "make coverage-report  RTL coverage and cover points of the last test run"
+	@echo "make pnr          layouts of the units (mk/pnr.mk)"
 
 lint: lint-top lint-common
 
@@ -116,11 +118,12 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 	@mkdir -p $(@D)
 	$(PYTHON) syn/gen_macro_stubs.py $@ $(ASAP7_MACROS)
 
+# Models are built with coverage counts, which make coverage-report reads.
+# COVERAGE=0 builds them without, which runs the pruning unit bench twice
+# as fast but leaves no counts, so the report then fails.
+COVERAGE ?= 1
 test:
-	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
-
-coverage pnr:
-	@echo "make $@: not implemented yet" >&2; exit 1
+	$(PYTHON) dv/run_tests.py $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) $(TEST_ARGS)
 
 clean:
 	rm -rf $(BUILD)

@@ -166,7 +166,7 @@ blind_search    32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
                 24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
                 noise elsewhere, own identifiers, early termination
 long_codeword   (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4, q = 4,       R9
-                BPSK over AWGN at Es/N0 = -1.5 dB
+                BPSK over AWGN at Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB)
 soft_combine    Two receptions combined, back-to-back jobs on one buffer    R1, D2
                 with slow write responses and a fast read path, buffer
                 untouched after a short packet and after an abort,
@@ -267,3 +267,304 @@ A run takes ``+verbose`` to print every bus transfer and job event. The
 make variable ``TB_JOBS`` sets the Verilator build parallelism (default 2),
 and ``TB_VEXTRA`` passes extra Verilator options to a local build, for
 example a lint waiver. CI builds leave it empty.
+
+7. Acceptance
+=============
+
+``make accept`` (``mk/accept.mk``) builds the testbench and runs the use cases
+of the requirements at their acceptance sizes, outside CI. Each run writes
+``build/accept/<test>.log``, and the target fails when any run fails. CI runs
+the same tests at the small sizes given in the table below, on seed 1. Every
+decoded record is checked field by field against the model (Section 2.2),
+and every test checks that the records of a job are written in list order.
+
+The acceptance runs are listed in the table below.
+
+=========  ===============  ===========  ===========  ==================================================
+Use case   Test             CI size      Accept size  Stimulus and checks
+=========  ===============  ===========  ===========  ==================================================
+1          blind_rate       1 list       20 lists     32 candidates, N = 128 to 512, K = 25 to 140
+                                                      with a 24-bit CRC, L = 8, M = 4, q = 4, own
+                                                      identifiers, repetition up to 8x, puncturing and
+                                                      shortening, three valid frames at Es/N0 = 2 dB
+                                                      in random positions and noise elsewhere. The
+                                                      early-termination threshold is set as firmware
+                                                      would set it, from 64 valid frames drawn apart
+                                                      from the lists. The three payloads must be
+                                                      those sent
+1          blind_rate_full  1 list       20 lists     The same lists with early termination off, so
+                                                      that all 32 candidates decode fully
+2          long_codeword    4 frames     2,000        (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4,
+                                         frames       q = 4, BPSK over AWGN at Eb/N0 = 1.35 dB per
+                                                      payload bit, where about a quarter of the frames
+                                                      fail the CRC. From 100 frames on, 5% to 95% must
+                                                      fail it
+4          param_sweep      40 jobs      1,000 jobs   Seeded points over N, K, E, mode, shift, L, M,
+                                                      q, CRC length (0 to 32), initial value and
+                                                      identifier, one to three candidates a job, early
+                                                      termination on some jobs, 20% backpressure. The
+                                                      first 14 jobs are fixed corners: N = 32 at
+                                                      K = 16 with M = 1 and L = 1, q = 1 and q = 2^M
+                                                      at every M, 8x repetition at N = 32 and 1,024,
+                                                      CRC lengths 0 and 32, puncturing, shortening
+5          comb_sweep       12 pairs     200 pairs    Two receptions of one candidate on one buffer, N
+                                                      cycled through 32 to 1,024, E above N on every
+                                                      other pair, stale contents beyond the
+                                                      accumulator range, in one job or in two
+7          enc_loopback     20 jobs      1,000 jobs   Encoder over the sweep's points at a rate of at
+                                                      most one half, then its code bits sent back as
+                                                      LLRs of random magnitude and decoded to the
+                                                      payload, 30% backpressure on every stream
+None       comb_ingest      Full         Full         LLR beats per cycle through combined
+                                                      candidates, Section 7.2
+=========  ===============  ===========  ===========  ==================================================
+
+Use cases 3 (accuracy) and 6 (recovery) are not part of ``make accept``. The
+accuracy comparison runs on the model alone, and recovery is covered by the
+errors, framing, abort and reset tests of Section 3. A point of
+enc_loopback that the model itself cannot decode back without noise is drawn
+again, and the test prints how many were.
+
+7.1 Cycle budget
+----------------
+
+param_sweep measures, for the first candidate of each job that completes its
+decode, the cycles from its last LLR beat to the address handshake of its
+last result burst. The budget for the same candidate is built from the
+per-unit budget of the specification (Section 7) as listed below.
+
+=====================================  ==============================================
+Step                                   Cycles
+=====================================  ==============================================
+Level-1 pre-computation                N/32 + 8
+B-TRANS ops of the tree walk           One per chunk of W = 128/L elements, min(W, 32)
+                                       for ops reading level 1, all-frozen symbols
+                                       included, level 1 itself free
+Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first pruning
+                                       stage 2, second stage (6, 3, 1, 0 at L = 8, 4,
+                                       2, 1), normalization 1
+Selection and result                   100
+=====================================  ==============================================
+
+The test prints the configurations (N, L, M) in which any job took longer
+than its budget, with the mean measured and budget figures and the worst
+excess. A missed budget is reported and does not fail the test.
+
+7.2 Ingest of combined candidates
+---------------------------------
+
+comb_ingest sends jobs of three candidates, which the two banks take without
+waiting for the decoder, at N = 512 and 1,024 and E = 4N and 8N, with the
+harness memory at its default latency (1 to 12 cycles, 20% ready stalls) and
+no source gaps. Every candidate reads its combining buffer, and the beats of
+the second and third packets must be taken at one per cycle. E is at least 4N
+so that the buffer read (N/8 beats) needs at most half of the packet's beats.
+The candidates do not write their buffers back, because a buffer read waits
+for every earlier write-back (Interface, Section 5.4), which stalls the
+stream after every candidate that writes back. A job of the same size
+without combining is printed for reference.
+
+7.3 Results
+-----------
+
+The results of ``make accept`` on seed 1 are listed in the table below.
+
+===============  =========  ======  ===================================================
+Test             Runs       Result  Figures
+===============  =========  ======  ===================================================
+blind_rate       20 lists   Pass    Doorbell to status word worst 6,295 and mean 5,173
+                                    cycles against 36,000. Threshold 128 from a largest
+                                    valid offset of 75, 529 of 580 noise candidates
+                                    stopped early
+blind_rate_full  20 lists   Pass    Worst 20,644 and mean 18,384 cycles against 36,000.
+                                    Every packet but the first was taken in full before
+                                    the previous candidate's record
+long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 401 frames
+                 frames             failed the CRC. Last LLR to result worst 1,984 and
+                                    mean 1,977.7 cycles against 2,000
+param_sweep      1,000      Pass    1,465 candidates exact. 57 of the 72 (N, L, M)
+                 jobs               configurations miss the cycle budget of Section 7.1,
+                                    by up to 3,194 cycles (N = 1,024, L = 1, M = 1)
+comb_sweep       200 pairs  Pass    400 candidates exact, 139 pairs with E above N, 102
+                                    pairs in one job
+enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 171.4
+                 jobs               cycles per encode job from doorbell to status word
+                                    (worst 484)
+comb_ingest      5 jobs     Fail    0.51, 0.69, 0.53 and 0.69 beats per cycle at
+                                    (N, E) = (512, 2,048), (512, 4,096), (1,024, 4,096)
+                                    and (1,024, 8,192). Without combining 0.97 at
+                                    (1,024, 4,096)
+===============  =========  ======  ===================================================
+
+The misses grow with the number of symbols that carry an information bit,
+so they are largest at M = 1 and M = 2. The measured column of the per-unit
+budget in the specification gives one cycle for screening and, at M = 1, one
+for S-COMBS, where both are budgeted at 0.
+
+8. Coverage
+===========
+
+Code coverage is collected by Verilator over the whole test list, unit
+benches and top-level tests alike. ``make test`` builds every model with
+``--coverage-line``, which counts each statement block and each arm of every
+``if`` and ``case``, and each test writes its counts to
+``build/coverage/data``. ``make coverage-report`` reads the counts of the last
+``make test``, and ``make coverage`` runs the whole list on fresh counts and
+then the report, so CI pays for the top-level build once. The counters make
+the generated C++ larger and the simulation slower, so ``make test
+COVERAGE=0`` builds without them for quick local runs. Its models leave no
+counts, and a later report fails until they are rebuilt.
+
+The counts are merged by ``verilator_coverage`` and reported by
+``dv/coverage/report.py`` for the files under ``rtl/`` only. A source line is
+reached when a block that holds it ran, and a branch is reached when its arm
+was taken. The counts are summed over every instance and parameter set, so
+code in a generate branch that no test elaborates is not counted at all.
+Sub-modules count with the unit that instantiates them, as listed below.
+
+=========  ======================================================================
+Unit       Files
+=========  ======================================================================
+cfy_regs   ``cfy_regs``
+cfy_jobq   ``cfy_jobq*``, ``cfy_axi_rd``, ``cfy_axi_wr``
+cfy_llrin  ``cfy_llrin*``
+cfy_pcms   ``cfy_pcms``
+cfy_mpu    ``cfy_mpu``, ``cfy_pu``
+cfy_lmem   ``cfy_lmem``, ``cfy_l1_store``
+cfy_mask   ``cfy_mask``
+cfy_lpn    ``cfy_lpn*``, ``cfy_cmp_swap``
+cfy_path   ``cfy_path``, ``cfy_ptr``, ``cfy_psum``, ``cfy_trace``
+cfy_crc    ``cfy_crc``
+cfy_enc    ``cfy_enc*``
+cfy_seq    ``cfy_seq*``
+common     ``rtl/common``
+cfy_top    ``cfy_top`` and the packages
+=========  ======================================================================
+
+The report fails when lines or branches fall below 90%, for the whole design
+or for any unit, when a cover point of ``dv/coverage/cover_points.txt`` is not
+reached by any top-level test, and when the data are incomplete: a test that
+did not run, failed outside the known failures, ran before the last RTL
+change or left no counts. Unreached lines and branches are listed in
+``build/coverage/missed.txt`` and annotated sources are written to
+``build/coverage/annotated``.
+
+Code that no input can reach is excluded in ``dv/coverage/exclusions.txt``,
+each entry with its reason. An entry that no longer matches a line or branch
+fails the report, so the list follows the RTL. Tests that build no model
+are listed there as well.
+
+The cover points are those the tests of section 4 require, plus the corner
+cases of the decode below. The scoreboard finds them in the reference
+model's trace of each checked candidate, not in the design.
+
+===============================  ==============================================
+Cover point                      Condition in the model's decode
+===============================  ==============================================
+all-frozen symbol                M of 2 or 4 and a decoded symbol with every
+                                 bit frozen
+one information bit in a symbol  M of 2 or 4 and a decoded symbol with
+                                 exactly one unfrozen bit
+list growth before L             L above 1 and a symbol that enters with fewer
+                                 than L paths and leaves with more
+PM saturated in the list         A survivor's normalized metric at 4,095
+PM tie at the cut                The L-th and (L+1)-th smallest valid sums of
+                                 a symbol are equal
+early termination, last symbol   The decode stops at the final symbol
+===============================  ==============================================
+
+9. Formal Proofs
+================
+
+9.1 Proofs
+----------
+
+SymbiYosys proves the ordering and ownership rules of three units at small
+sizes. Each harness in ``dv/formal`` drives the ports of its unit freely
+under the input rules of that unit, starts from reset, and follows the data
+with ghost state, so that one proof covers every list position, level or
+job. The pruning and pointer properties sit in checker modules that the
+harnesses instantiate and that are bound into the unit benches as well
+(Section 9.2). The proofs are listed in the table below.
+
+==========================  ============================  =======  ==========  ================
+Task                        Unit and size                 Mode     Depth       Engine
+==========================  ============================  =======  ==========  ================
+``cfy_lpn_fv_bmc``          ``cfy_lpn``, 2^M = 4, L = 2   bmc      12          smtbmc bitwuzla
+``cfy_lpn_fv_cover``        ``cfy_lpn``, 2^M = 4, L = 2   cover    12          smtbmc bitwuzla
+``cfy_ptr_fv``              ``cfy_ptr``, L = 4, 3 levels  prove    unbounded   abc pdr
+``cfy_jobq_done_fv_prove``  ``cfy_jobq_done``, 4 slots    prove    unbounded   abc pdr
+``cfy_jobq_done_fv_cover``  ``cfy_jobq_done``, 4 slots    cover    24          smtbmc yices
+``cfy_jobq_res_fv_request`` ``cfy_jobq_res``, 2 entries   prove    unbounded   abc pdr
+``cfy_jobq_res_fv_order``   ``cfy_jobq_res``, 2 entries   bmc      12          abc bmc3
+``cfy_jobq_res_fv_summary`` ``cfy_jobq_res``, 2 entries   bmc      12          abc bmc3
+``cfy_jobq_res_fv_cover``   ``cfy_jobq_res``, 2 entries   cover    12          smtbmc yices
+==========================  ============================  =======  ==========  ================
+
+The pruning proof checks that the survivors follow the two-stage rule of the
+specification for every q, that they are the exact L best hypotheses when
+q is at least L, ties included, that they are valid and distinct, and that
+the path metrics and the offset are normalized. Depth 12 reaches a second
+information symbol that follows two all-frozen symbols, the later one a
+cycle before it, with both list positions active. The bmc task runs
+without the check at every step that the input rules can still be met
+(``--nopresat``), and the cover task shows instead that survivors are
+checked with both positions active, also right after an all-frozen symbol.
+
+The pointer proof watches one level, chosen freely and then held. It checks
+that the slot table stays a permutation and that every read pointer of a
+live path names a slot that holds that path's own data, so that no path is
+lost or duplicated.
+
+The job queue proofs check that status words are written in ring order, one
+beat each, never ahead of their job and never before the summary of a job
+with candidates, and that HEAD moves once per decode status word response.
+Result records are requested in list order, once per written candidate, and
+each burst starts with its own record and carries its payload in order. One
+summary per job follows every write response of that job, in job order,
+with the completed count and the errors of that job. abc pdr does not
+converge on the order and summary tasks within a few minutes, so they are
+bounded at depth 12, which reaches a summary with a failed write at step 8
+in the cover task.
+
+9.2 Concurrent Checkers
+-----------------------
+
+Every proved property is also a concurrent assertion that runs with
+``--assert`` in Verilator, and a bind file attaches each checker to every
+instance of its unit. The pruning and pointer proofs instantiate the same
+checker modules as the benches, and ``CFY_FV_ASSERT`` makes each property an
+immediate assertion for Yosys and a concurrent one for Verilator. In
+simulation the pointer checker follows every level, with a value per write
+that no other write has in place of the free data of the proof. The job
+queue proofs follow one job and two candidates chosen by the solver, so the
+bench checkers state the same properties over every job and candidate. The
+checkers are listed in the table below.
+
+================================  ==================  =====================================
+Checker and bind file             Bound into          Tests
+================================  ==================  =====================================
+``cfy_lpn_chk``,                  ``cfy_lpn``         ``unit_lpn``, at every L, M and q
+``cfy_lpn_bind``
+``cfy_ptr_chk_all``,              ``cfy_ptr``         ``unit_ptr``, every level
+``cfy_ptr_bind``
+``cfy_jobq_done_chk``,            ``cfy_jobq_done``   ``unit_jobq`` and its variants
+``cfy_jobq_done_bind``
+``cfy_jobq_res_chk``,             ``cfy_jobq_res``    ``unit_jobq`` and its variants
+``cfy_jobq_res_bind``
+================================  ==================  =====================================
+
+The simulation checkers of ``cfy_jobq_res`` check the burst length against
+its bounds only, and not against the payload of the candidate, and they do
+not compare payload beats with the result stream. The unit bench checks
+both in memory.
+
+9.3 Running
+-----------
+
+``make formal`` runs every task of every ``.sby`` file, three at a time
+(``FORMAL_JOBS``), each with a wall limit of 1,800 s (``FORMAL_TIMEOUT``).
+A task that fails, stops with an error or reaches the limit fails the
+target, and so does a missing tool or harness. The mode, depth, engine and
+time of every task are printed at the end, and the logs are kept in
+``build/formal``.

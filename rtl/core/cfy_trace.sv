@@ -167,28 +167,31 @@ module cfy_trace
     if (!rst_ni) begin
       trace_valid_q  <= 1'b0;
       trace_first_q  <= 1'b0;
-      trace_row_q    <= '0;
-      read_row_q     <= '0;
       reads_left_q   <= '0;
       rows_q         <= '0;
-      last_entry_q   <= '0;
       tb_buf_q       <= 1'b0;
       payload_bits_q <= '0;
     end else begin
       trace_valid_q <= row_re;
       trace_first_q <= tb_start_i;
-      if (row_re) trace_row_q <= tb_start_i ? start_row : read_row_q;
       if (tb_start_i) begin
         tb_buf_q       <= tb_buf_i;
         payload_bits_q <= tb_payload_bits_i;
         rows_q         <= start_rows;
-        last_entry_q   <= 3'(start_count - COUNT_W'(1));
-        read_row_q     <= start_row - ROW_W'(1);
         reads_left_q   <= (start_rows == '0) ? '0 : start_rows - (ROW_W + 1)'(1);
       end else if (row_re) begin
-        read_row_q   <= read_row_q - ROW_W'(1);
         reads_left_q <= reads_left_q - (ROW_W + 1)'(1);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_re) trace_row_q <= tb_start_i ? start_row : read_row_q;
+    if (tb_start_i) begin
+      last_entry_q <= 3'(start_count - COUNT_W'(1));
+      read_row_q   <= start_row - ROW_W'(1);
+    end else if (row_re) begin
+      read_row_q <= read_row_q - ROW_W'(1);
     end
   end
 
@@ -213,10 +216,8 @@ module cfy_trace
     traced_position = position;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      position_q <= '0;
-    end else if (tb_start_i) begin
+  always_ff @(posedge clk_i) begin
+    if (tb_start_i) begin
       position_q <= tb_position_i;
     end else if (trace_valid_q) begin
       position_q <= traced_position;
@@ -268,6 +269,26 @@ module cfy_trace
     compact_out.count = rank;
   end
 
+  // Compacted row register, so the compaction tree does not reach the macro pins
+  logic                   decision_we_q;
+  logic [      ROW_W-1:0] decision_waddr_q;
+  decision_row_t          decision_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_we_q <= 1'b0;
+    end else begin
+      decision_we_q <= compact_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compact_valid_q) begin
+      decision_waddr_q <= compact_row_q;
+      decision_wdata_q <= compact_out;
+    end
+  end
+
   decision_row_t             decision_rdata;
   logic                      decision_re;
   logic          [ROW_W-1:0] decision_raddr;
@@ -278,9 +299,9 @@ module cfy_trace
   ) u_decision_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (compact_valid_q),
-      .waddr_i(compact_row_q),
-      .wdata_i(compact_out),
+      .we_i   (decision_we_q),
+      .waddr_i(decision_waddr_q),
+      .wdata_i(decision_wdata_q),
       .re_i   (decision_re),
       .raddr_i(decision_raddr),
       .rdata_o(decision_rdata)
@@ -338,24 +359,30 @@ module cfy_trace
     if (!rst_ni) begin
       pack_row_q   <= '0;
       pack_valid_q <= 1'b0;
-      acc_q        <= '0;
       fill_q       <= '0;
       taken_q      <= '0;
       beats_left_q <= '0;
     end else if (tb_start_i) begin
       pack_row_q   <= '0;
       pack_valid_q <= 1'b0;
-      acc_q        <= '0;
       fill_q       <= '0;
       taken_q      <= '0;
       beats_left_q <= K_W'((32'(tb_payload_bits_i) + AXI_DATA_W - 1) >> $clog2(AXI_DATA_W));
     end else begin
       pack_valid_q <= decision_re;
       if (decision_re) pack_row_q <= pack_row_q + 1'b1;
-      acc_q   <= acc_d;
       fill_q  <= fill_after_emit + FILL_W'(absorb_count);
       taken_q <= taken_q + K_W'(absorb_count);
       if (emit) beats_left_q <= beats_left_q - K_W'(1);
+    end
+  end
+
+  // Bits are ORed in, so the accumulator starts from zero
+  always_ff @(posedge clk_i) begin
+    if (tb_start_i) begin
+      acc_q <= '0;
+    end else begin
+      acc_q <= acc_d;
     end
   end
 
@@ -375,7 +402,7 @@ module cfy_trace
           if (reads_left_q == '0) state_q <= TB_DRAIN;
         end
         TB_DRAIN: begin
-          if (!trace_valid_q && !compact_valid_q) state_q <= TB_PACK;
+          if (!trace_valid_q && !compact_valid_q && !decision_we_q) state_q <= TB_PACK;
         end
         TB_PACK: begin
           if (emit && beat_last_o) state_q <= TB_IDLE;
