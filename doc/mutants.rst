@@ -127,7 +127,8 @@ waiver      empty, or the reason a survivor is accepted
 copies at a time. ``MUTANTS_ARGS`` passes mutant ids or options to it
 (``--update`` writes the results into the table). For every row the script
 copies ``rtl``, ``dv``, ``include``, ``syn``, ``mk`` and the ``Makefile``,
-checks that the line still reads exactly as the ``old`` column, replaces it
+finds the line by its ``old`` text (of several copies, the one nearest the
+recorded line), replaces it
 and runs the test command from ``dv/tests.txt`` with that test's wall-clock
 limit. Each test named in the table is first run once on an unmutated copy,
 and a mutant of a test that fails there is reported as ``baseline-fail``.
@@ -149,7 +150,7 @@ killed         the test failed after the simulator was built    yes
 survived       the test passed                                  no
 no-build       no simulator was built (compile error)           no
 timeout        the wall-clock limit was reached                 no
-line-gone      the ``old`` text is not at that line             no
+line-gone      the ``old`` text is no longer in the file         no
 =============  ===============================================  ==========
 
 The target fails unless every mutant is killed or is a waived survivor. At

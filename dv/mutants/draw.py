@@ -508,6 +508,19 @@ def write_table(path, rows, header=HEADER, columns=COLUMNS):
             f.write("\t".join(str(row[c]) for c in columns) + "\n")
 
 
+def locate(lines, row):
+    """Index of the row's old text in lines, or None when it is gone. A line
+    that moved is found by its text, and of several copies the one nearest
+    the recorded line is taken."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == row["old"]:
+        return index
+    hits = [i for i, text in enumerate(lines) if text == row["old"]]
+    if not hits:
+        return None
+    return min(hits, key=lambda i: abs(i - index))
+
+
 # Rows that left the table. Their lines are never drawn again.
 REMOVED_HEADER = [
     "# Mutants taken out of mutants.tsv because they did not build or their line",
@@ -547,6 +560,13 @@ def main():
     rows = read_table(args.table)
     removed = read_table(REMOVED)
     taken = {(r["file"], int(r["line"])) for r in rows + removed}
+    for r in rows:
+        path = os.path.join(ROOT, r["file"])
+        if os.path.exists(path):
+            with open(path) as f:
+                at = locate(f.read().split("\n"), r)
+            if at is not None:
+                taken.add((r["file"], at + 1))
     unit_of_file = {f"rtl/{d}/{m}.sv": u for m, (u, _) in UNIT_OF.items() for d in ("core", "shell", "common")}
     per_unit = {}
     per_unit_class = {}

@@ -81,19 +81,15 @@ def make_copy(dest, rev):
 
 
 def apply_mutant(dest, row):
-    """Line number the fault went to, or None when the old text is gone. A
-    line that moved is still found when its text occurs once in the file."""
+    """Line number the fault went to, or None when the old text is gone."""
     path = os.path.join(dest, row["file"])
     if not os.path.exists(path):
         return None
     with open(path) as f:
         lines = f.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
-        hits = [i for i, text in enumerate(lines) if text == row["old"]]
-        if len(hits) != 1:
-            return None
-        index = hits[0]
+    index = draw.locate(lines, row)
+    if index is None:
+        return None
     lines[index] = row["new"]
     with open(path, "w") as f:
         f.write("\n".join(lines))

@@ -17,7 +17,6 @@ module cfy_lpn_fv
 
   localparam int unsigned POS = 2;
   localparam int unsigned HYP = 4;
-  localparam int unsigned LATENCY = 4;
 
   core_cfg_t                             cfg;
   cost_t     [    LMAX-1:0][HYP_MAX-1:0] scr_cost;
@@ -33,7 +32,7 @@ module cfy_lpn_fv
   // Harness state starts from its initial values, the design from reset
   logic                                  first_q = 1'b1;
   logic      [     Q_W-1:0]              q_q = '0;
-  logic      [         2:0]              busy_q = '0;
+  logic                                  busy_q = 1'b0;
 
   // ==========================================================================
   // Design under proof
@@ -81,15 +80,17 @@ module cfy_lpn_fv
   // Input contract
   // ==========================================================================
 
+  // A symbol with an information bit holds the network until its survivors
+  // are released, and the next symbol may arrive in that cycle.
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     q_q     <= q_i;
     if (!rst_ni || cand_start_i) begin
-      busy_q <= '0;
+      busy_q <= 1'b0;
     end else if (scr_valid_i && !all_frozen_i) begin
-      busy_q <= 3'(LATENCY - 1);
-    end else if (busy_q != '0) begin
-      busy_q <= busy_q - 3'd1;
+      busy_q <= 1'b1;
+    end else if (surv_valid) begin
+      busy_q <= 1'b0;
     end
   end
 
@@ -97,7 +98,7 @@ module cfy_lpn_fv
     assume (rst_ni == !first_q);
     assume (q_i >= Q_W'(1) && q_i <= Q_W'(HYP));
     assume (first_q || q_i == q_q);
-    assume (!(scr_valid_i && (busy_q != '0)));
+    assume (!(scr_valid_i && busy_q && !surv_valid));
     assume (!(scr_valid_i && cand_start_i));
     for (int p = 0; p < POS; p++) begin
       for (int h = 0; h < HYP; h++) begin
