@@ -504,12 +504,12 @@ Task                        Unit and size                 Mode     Depth       E
 The pruning proof checks that the survivors follow the two-stage rule of the
 specification for every q, that they are the exact L best hypotheses when
 q is at least L, ties included, that they are valid and distinct, and that
-the path metrics and the offset are normalized. Depth 12 reaches a second
-information symbol that follows two all-frozen symbols, the later one a
-cycle before it, with both list positions active. The bmc task runs
-without the check at every step that the input rules can still be met
-(``--nopresat``), and the cover task shows instead that survivors are
-checked with both positions active, also right after an all-frozen symbol.
+the path metrics and the offset are normalized. The next symbol may arrive
+in the cycle its list is released. The bmc task runs without the check at
+every step that the input rules can still be met (``--nopresat``), and the
+cover task shows instead that survivors are checked with both positions
+active right after an all-frozen symbol, which is reached by step 5 of the
+12.
 
 The pointer proof watches one level, chosen freely and then held. It checks
 that the slot table stays a permutation and that every read pointer of a

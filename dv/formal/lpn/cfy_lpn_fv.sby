@@ -2,11 +2,10 @@
 # cfy_lpn_fv.sby : pruning network proof, 2^M = 4, L = 2, BMC depth 12
 # ============================================================================
 
-# Depth 12 reaches a second information symbol that follows two all-frozen
-# symbols, the later one a cycle before it, with both list positions active.
 # The bmc task skips the per-step check that the assumptions can be met,
-# which saves about a fifth of its time, and the cover task shows that the
-# checked scenarios are reached instead.
+# which saves about a fifth of its time. The cover task shows instead that
+# survivors are checked with both list positions active, right after an
+# all-frozen symbol, by step 5 of the 12.
 
 [tasks]
 bmc
