@@ -203,8 +203,10 @@ m28    ``cfy_psum.sv`` 64, upper bits  Equivalent. With ``m_log2`` = 1 the ``x_b
                                        of the select confirms it. Waived.
 =====  ==============================  ===============================================
 
-A full ``make mutants`` takes about 17 minutes with three copies in parallel.
-The ``unit_path`` builds (about 5 minutes each) set the length.
+A full ``make mutants`` took about 17 minutes with three copies in
+parallel, and the ``unit_path`` builds (about 5 minutes each) set the
+length. Under a machine load of about 25 on eight cores a ``unit_path`` run
+took about 9 minutes.
 
 After a later change of the decode core and the encoder, the lines of m07
 and m18 were gone, so both rows moved to ``dv/mutants/removed.tsv`` and a
@@ -215,5 +217,17 @@ first survived ``unit_lpn``, because the captured value only differs when
 the screening outputs change between pulses, which ``cfy_mask`` never does.
 ``unit_lpn`` now also runs the bench with ``+scramble_side``, which inverts
 every screening output in the cycles without ``scr_valid``, and that run
-kills m31. The table now holds 28 killed rows and the two waived rows m14
+kills m31. The table then held 28 killed rows and the two waived rows m14
 and m28.
+
+A later rework of the LLR framing, the job queue tables and the traceback
+removed the lines of m02, m03, m09, m12, m14, m21 and m25. They moved to
+``dv/mutants/removed.tsv``, which also ends the waiver of m14, and a third
+draw added m33 to m39. The draw gave m39 a fault that cannot build
+(``res_i.!record``), so m39 leaves the table as no-build once it has run,
+and the next draw replaces it. m36 (``cfy_seq_sched.sv``, the first read row
+of a candidate taken at level 3 instead of 2) survives ``unit_core_smoke``
+and needs a new test, and so does m38 (``cfy_axi_wr.sv``, ``fresh_q`` set
+instead of cleared), which survives ``unit_jobq``. The other rows run after
+the rework are killed. m22, m23, m28 and m33, the rows of ``unit_path``,
+were not run again after the rework, and m33 has not been run at all.
