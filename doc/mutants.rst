@@ -225,7 +225,9 @@ removed the lines of m02, m03, m09, m12, m14, m21 and m25. They moved to
 ``dv/mutants/removed.tsv``, which also ends the waiver of m14, and a third
 draw added m33 to m39. The draw gave m39 a fault that cannot build
 (``res_i.!record``), so m39 left the table as no-build, and a fourth draw
-added m40 (``cfy_regs.sv``). m36 (``cfy_seq_sched.sv``, the first read row
+added m40 (``cfy_regs.sv``, PRDATA driven for any read-side cycle instead
+of only in the access phase), which survives ``unit_regs`` and needs a new
+test. m36 (``cfy_seq_sched.sv``, the first read row
 of a candidate taken at level 3 instead of 2) survives ``unit_core_smoke``
 and needs a new test, and so does m38 (``cfy_axi_wr.sv``, ``fresh_q`` set
 instead of cleared), which survives ``unit_jobq``. The other rows run after
