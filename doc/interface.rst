@@ -82,7 +82,8 @@ indices at zero, and the LLR stream discards beats until a marked beat.
 Accesses are 32-bit. Writes honour ``pstrb_i`` byte by byte. An access to an
 address not in the register map completes with ``pslverr_o`` high, reads
 return zero and writes have no effect. ``pready_o`` is high in the access
-phase of every transfer, so every access takes two cycles.
+phase of every transfer, so every access takes two cycles. ``prdata_o`` is
+zero except in the access phase of a read.
 
 4. Registers
 ============

@@ -14,4 +14,9 @@ rtl/shell/cfy_jobq_res.sv
 rtl/shell/cfy_jobq_done.sv
 rtl/shell/cfy_jobq_enc.sv
 rtl/shell/cfy_jobq.sv
++incdir+dv/formal
+dv/formal/jobq/cfy_jobq_done_chk.sv
+dv/formal/jobq/cfy_jobq_res_chk.sv
+dv/formal/jobq/cfy_jobq_done_bind.sv
+dv/formal/jobq/cfy_jobq_res_bind.sv
 dv/unit/jobq/tb_jobq_top.sv

@@ -63,6 +63,9 @@ Resp apb(bool write, uint32_t addr, uint32_t wdata = 0, unsigned strb = 0xF,
   top->paddr_i = addr;
   top->pwdata_i = wdata;
   top->pstrb_i = strb;
+  top->clk_i = 0;
+  top->eval();
+  TB_CHECK(top->prdata_o == 0, "prdata %08x in the setup phase of %03x", top->prdata_o, addr);
   tick();
   top->penable_i = 1;
   events = access_events;

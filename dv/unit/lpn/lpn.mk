@@ -19,7 +19,9 @@ RTL := $(REPO)/rtl/pkg/cfy_pkg.sv \
        $(REPO)/rtl/core/cfy_lpn.sv \
        $(REPO)/rtl/core/cfy_mask.sv
 
-TB  := $(REPO)/dv/unit/lpn/cfy_lpn_tb.sv
+TB  := $(REPO)/dv/formal/lpn/cfy_lpn_chk.sv \
+       $(REPO)/dv/formal/lpn/cfy_lpn_bind.sv \
+       $(REPO)/dv/unit/lpn/cfy_lpn_tb.sv
 CPP := $(REPO)/dv/unit/lpn/lpn_tb.cpp
 SIM := $(BUILD)/obj/Vcfy_lpn_tb
 
@@ -27,7 +29,7 @@ SIM := $(BUILD)/obj/Vcfy_lpn_tb
 # UNUSEDPARAM: the shared package holds constants of every unit
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
           -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON \
-          +incdir+$(REPO)/rtl/include --top-module cfy_lpn_tb \
+          +incdir+$(REPO)/rtl/include +incdir+$(REPO)/dv/formal --top-module cfy_lpn_tb \
           -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/obj
 
 LPN_ARGS  ?=

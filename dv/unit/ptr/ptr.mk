@@ -14,7 +14,10 @@ VERILATOR ?= verilator
 SBY       ?= sby
 
 RTL := $(REPO)/rtl/pkg/cfy_pkg.sv \
-       $(REPO)/rtl/core/cfy_ptr.sv
+       $(REPO)/rtl/core/cfy_ptr.sv \
+       $(REPO)/dv/formal/ptr/cfy_ptr_chk.sv \
+       $(REPO)/dv/formal/ptr/cfy_ptr_chk_all.sv \
+       $(REPO)/dv/formal/ptr/cfy_ptr_bind.sv
 
 PATH_RTL := $(REPO)/rtl/pkg/cfy_pkg.sv \
             $(REPO)/rtl/common/cfy_fifo.sv \
@@ -34,7 +37,8 @@ PATH_SIM := $(BUILD)/path_obj/Vpath_tb_top
 
 # SYNCASYNCNET: rst_ni also appears in the assertions' disable iff
 # UNUSEDPARAM: the shared package holds constants of every unit
-LINT_FLAGS := -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON +incdir+$(REPO)/rtl/include
+LINT_FLAGS := -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON +incdir+$(REPO)/rtl/include \
+              +incdir+$(REPO)/dv/formal
 VFLAGS     := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
               $(LINT_FLAGS) --top-module cfy_ptr \
               -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/ptr_obj
