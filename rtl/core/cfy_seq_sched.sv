@@ -482,7 +482,7 @@ module cfy_seq_sched
   `CFY_ASSERT(a_wait_nonfrozen, sched_q == SCH_WAIT && surv_mine |-> !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
   `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
-  `CFY_ASSERT(a_row_ahead, issue_slot && !is_l1 |-> rd_row_q == read_row(level_q, chunk_q))
+  `CFY_ASSERT(a_row_ahead, issue_slot |-> rd_row_q == read_row(level_q, chunk_q))
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS
