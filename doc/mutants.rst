@@ -225,11 +225,19 @@ removed the lines of m02, m03, m09, m12, m14, m21 and m25. They moved to
 ``dv/mutants/removed.tsv``, which also ends the waiver of m14, and a third
 draw added m33 to m39. The draw gave m39 a fault that cannot build
 (``res_i.!record``), so m39 left the table as no-build, and a fourth draw
-added m40 (``cfy_regs.sv``, PRDATA driven for any read-side cycle instead
-of only in the access phase), which survives ``unit_regs`` and needs a new
-test. m36 (``cfy_seq_sched.sv``, the first read row
-of a candidate taken at level 3 instead of 2) survives ``unit_core_smoke``
-and needs a new test, and so does m38 (``cfy_axi_wr.sv``, ``fresh_q`` set
-instead of cleared), which survives ``unit_jobq``. The other rows run after
-the rework are killed. m22, m23, m28 and m33, the rows of ``unit_path``,
-were not run again after the rework, and m33 has not been run at all.
+added m40.
+
+Three of the new rows first survived. m40 (``cfy_regs.sv``, PRDATA driven in
+any cycle without a write instead of only in the access phase of a read) is
+now killed by ``unit_regs``, which checks that ``prdata_o`` is zero in the
+setup phase, as the interface specification requires. m36
+(``cfy_seq_sched.sv``, the first read row of a candidate taken at level 3
+instead of 2) is killed by ``unit_core_smoke`` once the assertion that the
+registered read row matches the issued op covers level-1 ops too. The row is
+not used by a level-1 op, whose operands come from the level-1 store, so
+only that invariant shows the fault. m38 (``cfy_axi_wr.sv``, ``fresh_q``
+reset to one instead of zero) is waived as equivalent. ``fresh_q`` is loaded
+from ``busy_q`` at every clock edge, and ``busy_q`` is zero from reset to the
+first edge, so the reset value never reaches the arbiter request. That
+waiver rests on this reasoning and not on a tool proof. The table now holds
+two waived rows, m28 and m38.

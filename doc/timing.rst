@@ -72,17 +72,20 @@ read, and with 2 on negative setup slack, a latch or a Yosys check problem.
 4. Results
 ==========
 
-The figures below come from ``make synth`` and ``make synth-unit`` on one
-snapshot of the RTL, before placement. A path belongs to the unit that holds
-its end point. Positive slack here is necessary, not sufficient, because
-placement adds wire delay and buffering.
+The figures below come from ``make synth`` and ``make synth-unit`` before
+placement. A path belongs to the unit that holds its end point. Positive
+slack here is necessary, not sufficient, because placement adds wire delay
+and buffering. The aim before placement is 15% of the period (333 ps) in
+every unit, to leave room for placement and the clock tree.
 
 4.1 Full design
 ---------------
 
-The full design (``make synth``) gives the figures in the table below. It has
-no latch and no Yosys check problem. Yosys took 1 h 51 min on it, most of it in
-abc.
+The full design was last synthesized on an earlier snapshot of the RTL
+(``make synth``), with the figures in the table below. It had no latch and no
+Yosys check problem, and Yosys took 1 h 51 min on it, most of it in abc. The
+units have changed since, as listed in Section 4.2, and the full design has
+not been synthesized again.
 
 =======================  ==============================================
 Figure                   Value
@@ -95,92 +98,142 @@ WC worst setup slack     -1,048.0 ps (TNS -628,699.4 ps)
 BC worst setup slack     316.1 ps
 =======================  ==============================================
 
-The worst WC setup path of each unit in the full design is listed in the
-table below.
+The worst WC setup path of each unit in that run is listed in the table
+below, with its state in the current RTL.
 
-=============  ===========  =====  ====================================  ======================================
-Unit           Slack        Depth  Start point                           End point
-=============  ===========  =====  ====================================  ======================================
-``cfy_enc``    -1,048.0 ps  54     ``s_enc_tlast_i`` (port)              ``u_enc.crc_q[16]``
-``cfy_mpu``    -628.7 ps    41     ``u_lmem.write_valid_q``              ``u_mpu.pu_out_o[990]``
-``cfy_lmem``   -276.0 ps    15     ``u_seq.u_sched.lvl_q[0]``            ``u_lmem.exec_lo_row_q[4]``
-``cfy_path``   -129.7 ps    49     ``u_path.u_trace.compact_info_q[4]``  ``u_trace.u_decision_ram`` (macro)
-``cfy_mask``   214.9 ps     46     ``u_seq.cfg_new[138]``                ``u_mask.sym_all_frozen_o``
-``cfy_lpn``    228.9 ps     45     ``u_lpn.g_rank[0].u_rank.keys_o[0]``  ``u_lpn.g_l8_level1[0]`` merge stage
-``cfy_jobq``   374.0 ps     21     ``m_axi_awready_i`` (port)            ``u_jobq.u_axi_wr.addr_q[79]``
-``cfy_top``    392.0 ps     11     ``paddr_i[9]`` (port)                 ``prdata_o[9]`` (port)
-``cfy_crc``    514.0 ps     34     ``u_path.u_end_fifo.wr_ptr_q[1]``     ``u_crc.remaining_q[11]``
-``cfy_llrin``  709.1 ps     33     ``u_llrin.u_frame.state_q[3]``        ``u_llrin.bank_rd_lo_o[41]``
-``cfy_seq``    731.9 ps     27     ``u_path.u_end_fifo.wr_ptr_q[1]``     ``u_seq.cfg_q[139]``
-``cfy_regs``   804.0 ps     15     ``paddr_i[9]`` (port)                 ``u_regs.enc_base_hi_q[6]``
-``cfy_pcms``   1,255.0 ps   15     ``u_pcms.bank_rd_bank_o``             ``u_pcms.bank_rd_bank_o``
-=============  ===========  =====  ====================================  ======================================
+=============  ===========  =====  ================================================================
+Unit           Slack        Depth  Path and current state
+=============  ===========  =====  ================================================================
+``cfy_enc``    -1,048.0 ps  54     ``s_enc_tlast_i`` to ``crc_q``. Closed by the pipelined CRC
+                                   update, 817.5 ps alone (Section 4.2)
+``cfy_mpu``    -628.7 ps    41     ``u_lmem.write_valid_q`` through the forwarding select, the
+                                   operand crossbar and the PU to ``pu_out_o``. Open. The
+                                   forwarding matches are now registered at issue, but the
+                                   crossbar and the PU are still in one cycle
+``cfy_lmem``   -276.0 ps    15     Scheduler level to ``exec_lo_row_q``. Closed by computing the
+                                   read row one cycle ahead in ``cfy_seq_sched``
+``cfy_path``   -129.7 ps    49     Bit compaction to the decision-memory macro. Closed by
+                                   registering the write, 158.3 ps alone (Section 4.2)
+``cfy_mask``   214.9 ps     46     Configuration to ``sym_all_frozen_o``. 588.1 ps alone after the
+                                   look-up was split by symbol size
+``cfy_lpn``    228.9 ps     45     Rank keys into the L = 8 merge. 232.6 ps alone, now on another
+                                   path (Section 4.2)
+``cfy_jobq``   374.0 ps     21     ``m_axi_awready_i`` to ``u_axi_wr.addr_q``
+``cfy_top``    392.0 ps     11     ``paddr_i`` to ``prdata_o``
+``cfy_crc``    514.0 ps     34     End FIFO pointer to ``remaining_q``
+``cfy_llrin``  709.1 ps     33     Frame state to ``bank_rd_lo_o``
+``cfy_seq``    731.9 ps     27     End FIFO pointer to ``cfg_q``
+``cfy_regs``   804.0 ps     15     ``paddr_i`` to ``enc_base_hi_q``
+``cfy_pcms``   1,255.0 ps   15     ``bank_rd_bank_o`` to itself
+=============  ===========  =====  ================================================================
 
 4.2 Units alone
 ---------------
 
-The units synthesized alone are listed in the table below, with the cells
-between the start and end points of the worst WC path as its depth.
+The units synthesized alone on the current RTL (``make synth-unit``) are
+listed in the table below. Depth counts the cells between the start and end
+points of the worst WC path. A unit alone assumes 30% of the cycle on each
+side of its ports, which is not what its neighbour uses, so port-to-port
+paths are pessimistic here.
 
-=============  ========  ===========  ======  =====================  ==========  =====  ==========
-Unit           Cells     Area (um2)   Flops   Macros                 WC setup    Depth  BC setup
-=============  ========  ===========  ======  =====================  ==========  =====  ==========
-``cfy_seq``    2,081     299.3        359     none                   405.9 ps    11     653.9 ps
-``cfy_crc``    13,194    1,520.2      529     none                   898.1 ps    15     1,239.9 ps
-``cfy_mpu``    43,617    5,387.5      2,744   none                   415.5 ps    22     779.9 ps
-``cfy_jobq``   93,331    13,287.7     16,990  3 fakeregfile_32x46    465.3 ps    23     858.3 ps
-``cfy_lpn``    95,323    11,481.0     5,719   none                   444.5 ps    23     1,022.1 ps
-``cfy_lmem``   159,881   22,107.5     13,421  46 fakeregfile_32x46   -110.3 ps   16     537.8 ps
-``cfy_llrin``  227,467   27,876.1     24,946  none                   -136.4 ps   25     390.1 ps
-``cfy_path``   230,756   29,754.8     10,069  19 fakeregfile_128x64  220.1 ps    27     921.7 ps
-=============  ========  ===========  ======  =====================  ==========  =====  ==========
+=============  ========  ==========  ======  =====================  ==========  =====  ==========
+Unit           Cells     Area (um2)  Flops   Macros                 WC setup    Depth  BC setup
+=============  ========  ==========  ======  =====================  ==========  =====  ==========
+``cfy_regs``   2,663     360.8       406     none                   417.7 ps    11     661.0 ps
+``cfy_seq``    2,218     n/r         361     none                   304.8 ps    14     607.7 ps
+``cfy_pcms``   3,145     426.8       379     none                   1,040.2 ps  10     1,309.3 ps
+``cfy_mask``   33,087    n/r         2,053   none                   588.1 ps    8      742.9 ps
+``cfy_enc``    60,808    7,398.2     5,249   none                   817.5 ps    16     1,202.7 ps
+``cfy_jobq``   93,874    13,337.6    17,280  3 fakeregfile_32x46    580.5 ps    23     858.3 ps
+``cfy_lpn``    100,138   n/r         5,727   none                   232.6 ps    n/r    567.3 ps
+``cfy_path``   245,931   n/r         9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
+``cfy_llrin``  246,099   29,624.8    27,468  none                   632.3 ps    20     1,107.1 ps
+=============  ========  ==========  ======  =====================  ==========  =====  ==========
 
-``cfy_llrin`` fails alone on a path from ``bank_rd_lo_row_i`` straight to
-``comb_wr_data_o``, and ``cfy_lmem`` on a path from ``write_valid_q`` to
-``opnd_b_o``. Both are port-to-port or register-to-port paths that the 30%
-port budgets cannot hold. In the full design the first closes and the second
-is the ``cfy_mpu`` failure above.
+An entry of n/r was not recorded in that run. ``cfy_path`` was synthesized
+before the resets were removed from its data registers. ``cfy_mpu``,
+``cfy_lmem`` and ``cfy_crc`` were not synthesized on the current RTL. Their
+last figures alone were 43,617 cells and 415.5 ps (``cfy_mpu``), 159,881
+cells and -110.3 ps (``cfy_lmem``), and 13,194 cells and 898.1 ps
+(``cfy_crc``).
+
+Three units stay under the 333 ps aim. ``cfy_lpn`` fails it on the list size
+from ``cfg_i`` through the active flags to ``surv_o``, which became an
+input-to-output path when the survivors were released with the merged list.
+``cfy_seq`` fails it port to port, from ``abort_tag_i`` to
+``sym_req_symbol_o``. ``cfy_path`` fails it from ``cfg_i`` to
+``psum_lanes_o``.
+
+``cfy_jobq`` holds no array over 4,096 bits apart from the frozen-set staging
+RAM, which is already in three macros. Its largest flop arrays are the four
+2,080-bit AXI read buffers (one per ID) and the 2,048-bit result data FIFO.
+The four read buffers are drained in the same cycle by their own consumers,
+so one shared macro would need an output stage per port and an arbiter, and
+they stay in flops.
 
 5. Required changes
 ===================
 
-``cfy_enc`` must not compute the CRC update in the cycle that
-``s_enc_tlast_i`` arrives. The last-beat flag selects the CRC through 54
-cells. The input beat must be registered first, or the CRC update split over
-two stages.
-
 ``cfy_lmem`` and ``cfy_mpu`` must put a register between the operand
-crossbar and the processing units. ``write_valid_q`` selects the forwarded
-value in every lane through one unbuffered gate (754.6 ps when ``cfy_lmem`` is
-run alone), then the crossbar and the PU arithmetic follow in the same cycle,
-41 cells in all. ``cfy_lmem`` must also shorten the row computation from
-``u_seq.u_sched.lvl_q`` to ``exec_lo_row_q`` (15 cells, -276.0 ps), for
-example by registering the level in ``cfy_lmem`` one cycle ahead.
+crossbar and the processing units, with the previous result forwarded into
+the registered operand. That version of ``cfy_lmem`` alone has 712.9 ps of WC
+slack (173,557 cells), but it costs one cycle per decided symbol, 141 cycles
+on the (1024, 480) code, which takes that code past its 2,000-cycle target.
+It can land only with the g look-ahead of the symbol loop, which is not built.
 
-``cfy_path`` must register the decision-memory write data or address after
-the compaction logic of ``u_trace`` (49 cells, -129.7 ps to the macro pins).
+``cfy_lpn`` must register the position-limit mask at candidate start, to
+take ``cfg_i`` out of the path to ``surv_o``. ``cfy_seq`` must keep the late
+stop input out of the symbol look-up.
 
-``cfy_llrin`` closes in the full design but should register
-``comb_wr_data_o``. The write-back data comes straight from the asynchronous
-lane RAM read, whose row fans out through seven buffers, and its PCMS row
-input shares that read port, so the port-to-port path stays open to any change
-on the receiving side.
-
-``cfy_mask`` (214.9 ps, 46 cells) and ``cfy_lpn`` (228.9 ps, 45 cells) close
-with the least margin and are the first to check after placement.
-``cfy_jobq`` holds 16,990 flops, most of them data flops without reset, and
-should be checked against the table sizes it must keep.
-
-6. Limits
+6. Layout
 =========
 
-The timing above is taken before placement. Clocks are ideal, so hold slack
-is not meaningful until clock tree synthesis, and wire delay and buffering are
-not included. Paths from the reset synchronizer are not timed in this step,
-because its output drives every reset pin unbuffered (one INVx1 stage of
-71.8 ns on this run). The synchronized reset also reaches ports as data (for
-example ``pslverr_o`` through ``cfy_regs``), and that path is left to the
-placed design. A unit synthesized alone assumes 30% of the cycle on each side
-of its ports, which is not what the neighbouring unit uses. Placement, clock
-tree synthesis, routing and hold closure are covered by ``make pnr`` and were
-not run here.
+``make pnr`` runs the stock OpenROAD flow to a routed layout for each unit of
+``PNR_UNITS``, one at a time, from ``syn/config.mk`` and ``syn/cfy_top.sdc``
+(the same files as synthesis). Each layout is then timed at WC and BC with
+extracted parasitics and propagated clocks, and ``syn/report.py --pnr``
+fails on a missing report or metric, an unparsed line, a clock period other
+than 2,222 ps, an unrouted net, a router DRC violation, or negative setup or
+hold slack at either corner. ``dv/gate/reset_check.py`` then simulates the
+routed netlist in Icarus from X with the ASAP7 cell models and checks that
+every control output is known after reset.
+
+The full design cannot be laid out here (Section 7), so units are laid out
+alone. The units laid out whole are listed in the table below, with slacks
+as WC and BC.
+
+=============  =========================  ==========  ===========  ================  ============  =========  ========
+Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC        Run time
+=============  =========================  ==========  ===========  ================  ============  =========  ========
+``cfy_seq``    2,080 and 3,610            396.7       53.9%        199.6, 581.5      5.4, 16.5     0          34 min
+``cfy_regs``   2,663 and 3,711            420.9       47.3%        198.9, 577.9      5.1, 15.2     0          47 min
+``cfy_pcms``   3,145 and 4,005            482.8       45.8%        1,103.5, 1,354.8  11.2, 20.3    0          27 min
+=============  =========================  ==========  ===========  ================  ============  =========  ========
+
+Each has every net routed and passes the reset check. The routed counts
+include tap, tie and port buffer cells. The worst setup paths are port to
+port (``abort_tag_i`` to ``sym_req_symbol_o`` and ``paddr_i`` to
+``prdata_o``). The ``cfy_seq`` layout was made before its read row moved one
+cycle ahead, so it is of an earlier RTL. The run times were taken with the
+machine under other load.
+
+``cfy_crc`` (13,172 cells) was stopped in global routing, and ``cfy_mask``
+(31,166 cells) was not started. ``cfy_enc`` (60,921 cells), ``cfy_mpu``,
+``cfy_jobq``, ``cfy_lpn``, ``cfy_lmem``, ``cfy_llrin`` and ``cfy_path`` are
+above 40,000 cells and need a reduced configuration, which the package does
+not yet provide. Its widths are literals, so a reduced build needs them
+derived from ``NMAX`` and ``LMAX`` first. The gate-level reset check of
+``cfy_top`` (``make pnr-gate-top``) needs a top-level netlist and was not run.
+
+7. Limits
+=========
+
+The synthesis timing is taken before placement. Clocks are ideal, so hold
+slack is not meaningful until clock tree synthesis, and wire delay and
+buffering are not included. Paths from the reset synchronizer are not timed
+in that step, because its output drives every reset pin unbuffered (one
+INVx1 stage of 71.8 ns on the full-design run). The synchronized reset also
+reaches ports as data (for example ``pslverr_o`` through ``cfy_regs``), and
+that path is left to the placed design. A layout on this machine fits about
+60,000 cells in 18 GB and routes about 30,000 cells an hour, so the full
+design of about 900,000 cells is laid out only unit by unit.

@@ -17,6 +17,6 @@ coverage:
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(COVERAGE_OUT) $(COVERAGE_ARGS) || status=1; \
 	exit $$status
 
-# Report on the counts of the last `make test`
+# Report on the counts of the last `make test COVERAGE=1`
 coverage-report:
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(COVERAGE_OUT) $(COVERAGE_ARGS)

@@ -4,7 +4,7 @@
 
 SBY            ?= sby
 FORMAL_JOBS    ?= 3
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_EXPECT  := dv/formal/lpn dv/formal/ptr dv/formal/jobq

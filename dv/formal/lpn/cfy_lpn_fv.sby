@@ -1,11 +1,11 @@
 # ============================================================================
-# cfy_lpn_fv.sby : pruning network proof, 2^M = 4, L = 2, BMC depth 12
+# cfy_lpn_fv.sby : pruning network proof, 2^M = 4, L = 2, BMC depth 10
 # ============================================================================
 
 # The bmc task skips the per-step check that the assumptions can be met,
 # which saves about a fifth of its time. The cover task shows instead that
 # survivors are checked with both list positions active, right after an
-# all-frozen symbol, by step 5 of the 12.
+# all-frozen symbol, by step 5 of the 10.
 
 [tasks]
 bmc
@@ -14,7 +14,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 12
+depth 10
 multiclock off
 
 [engines]

@@ -47,45 +47,70 @@ The datasheet is in `doc/`: `specification.rst` (algorithm and arithmetic),
 
 The checks need Verilator, slang, Yosys and SymbiYosys on PATH, a C++17
 compiler, Python 3 with NumPy and galois. `.ci/run` installs what is missing
-and runs the same command as below.
+and runs the command below, with the four groups side by side, and prints
+each step's wall time.
 
 ```
-make lint test elab mutants
+make lint elab test coverage-report formal mutants
 ```
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cfy_top.f`) and on each common cell |
-| `make test` | Model tests, unit benches and top-level tests listed in `dv/tests.txt` |
+| `make test` | Model tests, unit benches and top-level tests listed in `dv/tests.txt`, built with coverage counts |
 | `make elab` | Yosys `read_slang` elaboration with latch, loop and driver checks |
-| `make formal` | SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | The mutation table of `dv/mutants/` |
-| `make synth` | Synthesis and timing of the whole design on ASAP7 |
+| `make coverage-report` | Line and branch coverage of the RTL per unit, and the cover points, from the last `make test` |
+| `make coverage` | `make test` on fresh counts, then the report |
+| `make formal` | SymbiYosys proofs in `dv/formal/`, three at a time |
+| `make mutants` | The mutation table of `dv/mutants/` (deliberate test bugs, applied to copies) |
+| `make accept` | The use cases at acceptance size, outside CI |
+| `make synth`, `make synth-unit UNIT=...` | Synthesis and timing on ASAP7, whole design or one unit |
+| `make pnr` | Layout of the units in `PNR_UNITS`, one at a time, with the routed-report and gate-level reset checks |
 | `make model-accuracy` | Fixed-point against floating-point frame error rates |
 
 ## Measured results
 
 Each figure below names the make target that measured it. Timing figures
-come from a synthesis before placement, on an earlier snapshot of the RTL.
+before placement come from `make synth` on an earlier snapshot for the whole
+design and from `make synth-unit` on the current RTL for each unit. Layout
+runs alone per unit, because the whole design (about 900,000 cells) is past
+what can be laid out here. The units laid out whole are `cfy_seq`,
+`cfy_regs` and `cfy_pcms`. The others are not laid out yet.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result | ≤ 2,000 cycles | 1,981 cycles (worst of 4 frames) | `make test` (`tb_long_codeword`) |
-| Blind search, 32 candidates, L=8, M=4 | ≤ 36,000 cycles | 4,374 cycles, 26 candidates stopped early | `make test` (`tb_blind_search`) |
-| One N=512, K=140, L=8, M=4 candidate, no early termination | | 939 cycles | `make -f dv/unit/core/core_int.mk run` with `--perf` |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,696, mean 1,690.6 cycles, bit-exact, 436 frames fail the CRC | `make accept` (`long_codeword`) |
+| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,003, mean 4,764 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
+| Same lists, early termination off | ≤ 36,000 cycles | worst 17,798, mean 15,867 cycles | `make accept` (`blind_rate_full`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | 1,438 candidates exact, 27 of 72 configurations over the per-unit budget | `make accept` (`param_sweep`) |
+| Soft combining, 200 pairs | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
+| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
+| LLR beats accepted per cycle through combined candidates | 1 | 0.973 to 1.000 (missed in 2 of 4 runs) | `make accept` (`comb_ingest`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz | ≥ 0 ps | -1,048.0 ps | `make synth` |
-| Cells, whole design | | 912,481 | `make synth` |
-| Mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps | -628.7 ps on the path still open (earlier snapshot: -1,048.0 ps) | `make synth` |
+| Worst setup slack of each unit alone, current RTL | ≥ 333 ps aim | 158.3 ps (`cfy_path`) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq`, `cfy_regs`, `cfy_pcms` clean, worst setup 198.9 ps, worst hold 5.1 ps | `make pnr` |
+| Cells, whole design (earlier snapshot) | | 912,481 | `make synth` |
+| Formal proofs | pass | 9 tasks pass: pointer manager and job completion unbounded, pruning network bounded at depth 10 | `make formal` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
+| Line and branch coverage | ≥ 90% | unit benches only: 99.1% lines, 97.6% branches, top-level tests not counted | `make coverage` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`.
 
-- The 450 MHz clock is not met: -1,048.0 ps worst slack before placement.
-- `make pnr` and `make coverage` are not written.
-- `make formal` is not yet part of CI.
-- CI takes about 12 minutes for lint, test and elab, above the ten-minute
-  aim, plus about 15 minutes of mutants.
+- The 450 MHz clock is not closed: the operand crossbar and the PU
+  arithmetic are still in one cycle (-628.7 ps), and the whole design has
+  not been synthesized again.
+- The symbol combination still runs on dedicated adders beside the PUs, and
+  the g look-ahead of the symbol loop is not built.
+- Combined candidates still stall the LLR stream briefly (`tb_comb_ingest`,
+  a known failure), and candidates that read and write back their buffer
+  stall it by design of the ordering rules.
+- Only `cfy_seq`, `cfy_regs` and `cfy_pcms` are laid out. The larger units
+  need a reduced configuration that the package does not yet provide.
+- Coverage is not part of CI and has not been measured over the top-level
+  tests.
+- CI takes longer than the half-hour aim.
