@@ -116,7 +116,7 @@ expected failure.
 ==========
 
 The mutation table (deliberate test bugs, applied to copies) holds 30 rows.
-MUTANT_COUNTS The two waived rows are m28, proved equivalent by a Yosys
+28 rows are killed and two are waived. The two waived rows are m28, proved equivalent by a Yosys
 ``sat`` proof, and m38, equivalent by reasoning only (Mutation Testing,
 Section 6). m33 did not build and moved to the removed rows, and m41 was
 drawn in its place.

@@ -241,3 +241,13 @@ from ``busy_q`` at every clock edge, and ``busy_q`` is zero from reset to the
 first edge, so the reset value never reaches the arbiter request. That
 waiver rests on this reasoning and not on a tool proof. The table now holds
 two waived rows, m28 and m38.
+
+m33 (``cfy_trace.sv``, a width cast one bit narrower) then failed to build
+under ``-Wall`` in CI, so it moved to the removed rows and a fifth draw
+added m41 (``cfy_crc.sv``, the polynomial and CRC length loaded in every
+cycle except at candidate start). m41 changes ``poly_q`` only in the cycle
+after a candidate starts, before any CRC update, so it survived
+``unit_path``, ``unit_core_int`` and the top-level ``param_sweep``. It is
+killed by ``unit_path`` once ``cfy_crc`` asserts that the registered
+polynomial and length match the configuration in the cycle after each
+start.

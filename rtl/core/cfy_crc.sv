@@ -267,6 +267,8 @@ module cfy_crc
   // ==========================================================================
 
   `CFY_ASSERT(a_crc_len_range, cand_start_i |-> 32'(cfg_i.crc_len) <= CRC_W)
+  `CFY_ASSERT(a_poly_current,
+              cand_start_i ##1 !cand_start_i |-> poly_q == poly_aligned && crc_len_q == cfg_i.crc_len)
   `CFY_ASSERT(a_one_winner, rank_valid_q |-> $onehot(winner))
   `CFY_ASSERT(a_winner_active, rank_valid_q |-> rank_active_q[0])
   `CFY_ASSERT(a_one_early_term, early_term_o |-> !et_hit)

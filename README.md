@@ -93,7 +93,7 @@ what can be laid out here. The units laid out whole are `cfy_seq`,
 | Worst setup slack of each unit alone, current RTL | ≥ 333 ps aim | 158.3 ps (`cfy_path`) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq`, `cfy_regs`, `cfy_pcms` clean, worst setup 198.9 ps, worst hold 5.1 ps | `make pnr` |
 | Cells, whole design (earlier snapshot) | | 912,481 | `make synth` |
-| Formal proofs | pass | 9 tasks pass: pointer manager and job completion unbounded, pruning network bounded at depth 10 | `make formal` |
+| Formal proofs | pass | 9 tasks pass: pointer manager, job completion and result requests unbounded, pruning network bounded at depth 10 (643 s alone) | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
 | Line and branch coverage | ≥ 90% | unit benches only: 99.1% lines, 97.6% branches, top-level tests not counted | `make coverage` |
 
