@@ -47,19 +47,20 @@ The datasheet is in `doc/`: `specification.rst` (algorithm and arithmetic),
 
 The checks need Verilator, slang, Yosys and SymbiYosys on PATH, a C++17
 compiler, Python 3 with NumPy and galois. `.ci/run` installs what is missing
-and runs the command below, with the four groups side by side, and prints
-each step's wall time.
+and runs the command below, with test, formal, mutants and lint with elab
+side by side, and prints each step's wall time. Coverage runs outside CI
+(`make coverage`).
 
 ```
-make lint elab test coverage-report formal mutants
+make lint elab test formal mutants
 ```
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cfy_top.f`) and on each common cell |
-| `make test` | Model tests, unit benches and top-level tests listed in `dv/tests.txt`, built with coverage counts |
+| `make test` | Model tests, unit benches and top-level tests listed in `dv/tests.txt` (`COVERAGE=1` builds them with coverage counts) |
 | `make elab` | Yosys `read_slang` elaboration with latch, loop and driver checks |
-| `make coverage-report` | Line and branch coverage of the RTL per unit, and the cover points, from the last `make test` |
+| `make coverage-report` | Line and branch coverage of the RTL per unit, and the cover points, from the last `make test COVERAGE=1` |
 | `make coverage` | `make test` on fresh counts, then the report |
 | `make formal` | SymbiYosys proofs in `dv/formal/`, three at a time |
 | `make mutants` | The mutation table of `dv/mutants/` (deliberate test bugs, applied to copies) |
