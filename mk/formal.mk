@@ -40,9 +40,9 @@ export FORMAL_TASK
 # ----------------------------------------------------------------------------
 
 # Every task runs, FORMAL_JOBS at a time, and the results are printed in a
-# fixed order. An abc pdr proof has no depth, and the depth of a smtbmc proof
-# is its induction length. Any failure, error, time-out or missing file fails
-# the target.
+# fixed order. A passed prove task holds at every depth, and k is the
+# induction length where smtbmc leads. Any failure, error, time-out or missing
+# file fails the target.
 define FORMAL_RUN
 fail=0
 command -v $(SBY) >/dev/null || { echo "formal: FAIL $(SBY) not found" >&2; exit 1; }
@@ -72,11 +72,12 @@ for ((i = 0; i < $${#list[@]}; i += 2)); do
   cfg=$$($(SBY) --dumpcfg $$sby $$arg) || cfg=
   mode=$$(awk '$$1 == "mode" { print $$2; exit }' <<<"$$cfg")
   depth=$$(awk '$$1 == "depth" { print $$2; exit }' <<<"$$cfg")
-  engine=$$(awk '/^\[engines\]/ { e = 1; next } /^\[/ { e = 0 } e && NF { print $$1, $$2; exit }' <<<"$$cfg")
-  if [[ $$mode == prove && $$engine == "abc pdr" ]]; then depth=unbounded;
+  engine=$$(awk '/^\[engines\]/ { e = 1; next } /^\[/ { e = 0 } e && NF && !/^#/ { printf "%s%s %s", n++ ? ", " : "", $$1, $$NF }' <<<"$$cfg")
+  if [[ $$mode == prove && $$engine == smtbmc* ]]; then depth="unbounded, k $${depth:-20}";
+  elif [[ $$mode == prove ]]; then depth=unbounded;
   else depth="depth $${depth:-20}"; fi
   read -r status secs < $(FORMAL_DIR)/$$id.result 2>/dev/null || { status=FAIL; secs=0; }
-  printf 'formal: %-4s %-26s %-6s %-10s %-16s %5s s\n' $$status $$id "$${mode:-?}" "$$depth" "($$engine)" $$secs
+  printf 'formal: %-4s %-26s %-6s %-15s %5s s  (%s)\n' $$status $$id "$${mode:-?}" "$$depth" $$secs "$$engine"
   [[ $$status == PASS ]] || { tail -n 15 $(FORMAL_DIR)/$$id.log; fail=1; }
 done
 echo "formal: $$(( $$(date +%s) - start )) s with $(FORMAL_JOBS) jobs"

@@ -2,10 +2,17 @@
 # cfy_ptr_fv.sby : slot table and read pointer proof, L = 4, three levels
 # ============================================================================
 
+# k-induction of length 3 proves it in seconds with the lemmas of the
+# harness. abc pdr runs beside it and does not need them, so a change of
+# cfy_ptr that leaves the lemmas too weak for induction still ends in a
+# proof, only later.
+
 [options]
 mode prove
+depth 3
 
 [engines]
+smtbmc bitwuzla
 abc pdr
 
 [script]

@@ -121,6 +121,26 @@ module cfy_ptr_fv
     end
   end
 
+  // ==========================================================================
+  // Induction lemmas
+  // ==========================================================================
+
+  // These hold in every reached state and make the properties provable by
+  // k-induction. The slot table and its inverse agree, the design applies a
+  // decision exactly when the checker expects one, and a level written in the
+  // last cycle points every slot at itself.
+  always_comb begin
+    if (rst_ni && u_chk.checking_q) begin
+      for (int p = 0; p < SLOTS; p++) begin
+        assert (u_dut.pos_of_slot_q[slot_of_pos[p][$clog2(SLOTS)-1:0]] == SLOT_W'(p));
+      end
+      assert (u_dut.apply_q == u_chk.decision_q);
+      if (u_chk.written_q) begin
+        for (int s = 0; s < SLOTS; s++) assert (rd_ptr[s][watch_level_i] == SLOT_W'(s));
+      end
+    end
+  end
+
   logic unused_apply;
 
   assign unused_apply = ^{apply_valid, apply_source, apply_hyp, apply_active};
