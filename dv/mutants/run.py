@@ -4,7 +4,6 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
 import json
 import os
 import shutil
@@ -96,28 +95,69 @@ def apply_mutant(dest, row):
     return index + 1
 
 
-def built(dest):
-    """True when the test left a simulator executable under the copy's build/."""
+def executables(dest):
+    """Simulator executables under the copy's build/ folder."""
+    found = []
     for folder, _, files in os.walk(os.path.join(dest, "build")):
         for name in files:
             path = os.path.join(folder, name)
             if name.startswith("V") and "." not in name and os.access(path, os.X_OK):
-                return True
-    return False
+                found.append(path)
+    return found
 
 
-def test_env():
+def built(dest):
+    """True when the test left a simulator executable under the copy's build/."""
+    return bool(executables(dest))
+
+
+# The build folder of the unmutated copy goes into the mutant copy with its
+# time stamps, less its executables, so that every test links afresh.
+# Dependency files name the sources by absolute path, so they are moved to
+# the new copy.
+def reuse_build(base, dest):
+    src = os.path.join(base, "build")
+    if not os.path.isdir(src):
+        return
+    out = os.path.join(dest, "build")
+    shutil.copytree(src, out, symlinks=True, dirs_exist_ok=True)
+    for path in executables(dest):
+        os.remove(path)
+    old = os.path.realpath(base).encode()
+    new = os.path.realpath(dest).encode()
+    for folder, _, files in os.walk(out):
+        for name in files:
+            if not name.endswith(".d"):
+                continue
+            path = os.path.join(folder, name)
+            stat = os.stat(path)
+            with open(path, "rb") as f:
+                text = f.read()
+            if old in text:
+                with open(path, "wb") as f:
+                    f.write(text.replace(old, new))
+                os.utime(path, ns=(stat.st_atime_ns, stat.st_mtime_ns))
+
+
+def test_env(base=None, dest=None):
     env = dict(os.environ)
-    for name in ("CFY_SEED", "CFY_BUILD_ONLY", "MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+    for name in ("CFY_SEED", "CFY_BUILD_ONLY", "MAKEFLAGS", "MFLAGS", "MAKELEVEL",
+                 "CFY_REUSE_FROM", "CFY_REUSE_TO"):
         env.pop(name, None)
     env["TMPDIR"] = "/tmp"
+    if base:
+        env["MAKE"] = os.path.join(dest, "dv", "mutants", "reuse_make.sh")
+        env["CFY_REUSE_FROM"] = os.path.realpath(base)
+        env["CFY_REUSE_TO"] = os.path.realpath(dest)
     return env
 
 
-def run_in_copy(label, row, command, timeout, keep, rev, setup=None):
+def run_in_copy(label, row, command, timeout, keep, rev, setup=None, base=None):
     dest = os.path.join(WORK, label)
     start = time.monotonic()
     make_copy(dest, rev)
+    if base:
+        reuse_build(base, dest)
     log = os.path.join(WORK, label + ".log")
     at = None
     if row is not None:
@@ -129,11 +169,13 @@ def run_in_copy(label, row, command, timeout, keep, rev, setup=None):
         command = f"{setup} && {command}"
     with open(log, "w") as f:
         f.write(f"# command: {command}\n# timeout: {timeout:g} s\n# tree: {rev or 'work tree'}\n")
+        if base:
+            f.write(f"# build reused from: {os.path.relpath(base, ROOT)}\n")
         if row is not None:
             moved = f" (moved from {row['line']})" if at != int(row["line"]) else ""
             f.write(f"# {row['file']}:{at}{moved}\n# - {row['old'].strip()}\n# + {row['new'].strip()}\n")
         f.flush()
-        proc = subprocess.Popen(["bash", "-c", command], cwd=dest, env=test_env(),
+        proc = subprocess.Popen(["bash", "-c", command], cwd=dest, env=test_env(base, dest),
                                 stdin=subprocess.DEVNULL, stdout=f, stderr=subprocess.STDOUT,
                                 start_new_session=True)
         with _lock:
@@ -175,9 +217,8 @@ def kill_group(proc):
 # Schedule
 # ----------------------------------------------------------------------------
 
-# Runs start longest first, so that no long build is left for the end. A
-# test's length is its time in the last run, or else its wall limit, and a
-# test with a limit of its own goes ahead of one with the default.
+# A test's length is its time in the last unmutated run, or else its wall
+# limit, and a test with a limit of its own goes ahead of one with the default.
 def read_durations():
     try:
         with open(DURATIONS) as f:
@@ -204,6 +245,8 @@ def main():
                     "(default: the test's own limit in dv/tests.txt)")
     ap.add_argument("--no-baseline", action="store_true",
                     help="skip the unmutated run of each test")
+    ap.add_argument("--no-reuse", action="store_true",
+                    help="build every mutant from scratch instead of from the unmutated build")
     ap.add_argument("--keep", action="store_true", help="keep the copies after the run")
     ap.add_argument("--rev", help="copy this git revision instead of the work tree")
     ap.add_argument("--setup", help="shell command run in each copy before its test")
@@ -236,46 +279,95 @@ def main():
     started = time.monotonic()
 
     durations = read_durations()
-    runs = []
-    if not args.no_baseline:
-        for test in sorted({r["test"] for r in rows}):
-            runs.append(("base", test, f"base_{test}", None, False))
+    reuse = not args.no_baseline and not args.no_reuse
+    count = {}
     for row in rows:
-        runs.append(("mutant", row["id"], row["id"], row, args.keep))
+        count[row["test"]] = count.get(row["test"], 0) + 1
 
-    def length(run):
-        test = run[1] if run[0] == "base" else run[3]["test"]
-        return (durations.get(test, tests[test][1]), tests[test][2])
+    # A test's chain is its unmutated run and then its mutants, which start
+    # from that build. The longest chain goes first, and a free job takes a
+    # mutant only once the unmutated run of its test has ended.
+    def weight(test):
+        return (durations.get(test, tests[test][1]) * (1 + count[test]), tests[test][2])
 
-    runs.sort(key=length, reverse=True)
+    pending = []
+    if not args.no_baseline:
+        for test in sorted(count):
+            pending.append({"kind": "base", "key": test, "label": f"base_{test}", "row": None,
+                            "test": test, "keep": reuse or args.keep})
+    for row in rows:
+        pending.append({"kind": "mutant", "key": row["id"], "label": row["id"], "row": row,
+                        "test": row["test"], "keep": args.keep})
+    pending.sort(key=lambda run: (weight(run["test"]), run["kind"] == "base"), reverse=True)
 
     baseline = {}
+    base_done = set()
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {}
-        for kind, key, label, row, keep in runs:
-            test = key if kind == "base" else row["test"]
-            fut = pool.submit(run_in_copy, label, row, tests[test][0], limit[test], keep,
-                              args.rev, args.setup)
-            futures[fut] = (kind, key)
-        try:
-            for fut in concurrent.futures.as_completed(futures):
-                kind, key = futures[fut]
-                result, secs, log = fut.result()
-                if kind == "base":
-                    baseline[key] = result == "survived"
-                    if baseline[key]:
-                        durations[key] = round(secs, 1)
-                    state = "PASS" if baseline[key] else f"FAIL ({result})"
-                    print(f"baseline {key:<20} {state:<10} {secs:6.1f} s  {log}", flush=True)
+    cond = threading.Condition()
+    errors = []
+
+    def ready(run):
+        return run["kind"] == "base" or not reuse or run["test"] in base_done
+
+    def worker():
+        while True:
+            with cond:
+                while True:
+                    if errors or not pending:
+                        return
+                    run = next((r for r in pending if ready(r)), None)
+                    if run is not None:
+                        pending.remove(run)
+                        break
+                    cond.wait()
+            test = run["test"]
+            base = None
+            if run["kind"] == "mutant" and reuse:
+                base = os.path.join(WORK, f"base_{test}")
+            try:
+                result, secs, log = run_in_copy(run["label"], run["row"], tests[test][0],
+                                                limit[test], run["keep"], args.rev, args.setup,
+                                                base)
+            except Exception as exc:  # noqa: BLE001 (reported and fails the run)
+                with cond:
+                    errors.append(f"{run['label']}: {exc}")
+                    cond.notify_all()
+                return
+            with cond:
+                if run["kind"] == "base":
+                    baseline[test] = result == "survived"
+                    if baseline[test]:
+                        durations[test] = round(secs, 1)
+                    base_done.add(test)
+                    state = "PASS" if baseline[test] else f"FAIL ({result})"
+                    print(f"baseline {test:<20} {state:<10} {secs:6.1f} s  {log}", flush=True)
                 else:
-                    outcome[key] = (result, secs, log)
-                    print(f"mutant   {key:<20} {result:<10} {secs:6.1f} s  {log}", flush=True)
-        except KeyboardInterrupt:
-            with _lock:
-                for proc in list(_procs):
-                    kill_group(proc)
-            raise
+                    outcome[run["key"]] = (result, secs, log)
+                    print(f"mutant   {run['key']:<20} {result:<10} {secs:6.1f} s  {log}",
+                          flush=True)
+                cond.notify_all()
+
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    try:
+        for thread in threads:
+            while thread.is_alive():
+                thread.join(1.0)
+    except KeyboardInterrupt:
+        with cond:
+            errors.append("interrupted")
+        with _lock:
+            for proc in list(_procs):
+                kill_group(proc)
+        raise
+    if reuse and not args.keep:
+        for test in count:
+            shutil.rmtree(os.path.join(WORK, f"base_{test}"), ignore_errors=True)
+    if errors:
+        for error in errors:
+            print(f"mutants: FAIL {error}")
+        return 1
 
     # Summary table
     print()
