@@ -133,10 +133,24 @@ and runs the test command from ``dv/tests.txt`` with that test's wall-clock
 limit. Each test named in the table is first run once on an unmutated copy,
 and a mutant of a test that fails there is reported as ``baseline-fail``.
 
-Runs start longest first, so that no long build is left for the end. The
-length of a test is its time in the last run, which is kept in
-``build/mutants/durations.json``, or else its wall limit, and a test with a
-limit of its own in ``dv/tests.txt`` goes ahead of one with the default.
+The unmutated copy of each test is kept until every mutant of that test has
+run, and its build is the starting point of theirs. A mutant copy receives
+that ``build`` folder with its time stamps but without its executables, and
+Verilator is given ``dv/mutants/reuse_make.sh`` as its ``make``. The script
+gives every generated file that is identical to the unmutated one (its
+makefiles compared with the copy path replaced) the old time stamp, so only
+the model files that the fault changed are compiled again, and the
+testbench, the Verilator runtime and the rest of the model are linked as
+they are. The simulator is always linked afresh. ``--no-reuse`` builds every
+copy from scratch.
+
+A test and its mutants form a chain, whose length is the test's time in the
+last unmutated run (kept in ``build/mutants/durations.json``, or else its
+wall limit) times one plus its number of mutants. The longest chain starts
+first, and a mutant waits for the unmutated run of its test. Each mutant
+runs only the test of its row, which is the unit bench that kills it. A
+failed assertion ends the simulation at once, so many kills end well before
+the full test would.
 
 ``--rev`` copies a committed revision (read with ``git archive``) instead of
 the work tree, and ``--setup`` runs a shell command in each copy ahead of the
@@ -251,3 +265,29 @@ after a candidate starts, before any CRC update, so it survived
 killed by ``unit_path`` once ``cfy_crc`` asserts that the registered
 polynomial and length match the configuration in the cycle after each
 start.
+
+Once each mutant started from the build of its unmutated copy (Section 5),
+``make mutants MUTANTS_JOBS=2`` took 1,628 s at a machine load of about 22
+on eight cores, with the same outcome of 28 killed rows and the two waived
+rows m28 and m38. The time of one run is compared below with the unmutated
+build and run of the same test in that run.
+
+========================  ==========  ============  ===================
+Test                      Unmutated   Mutants       Rows
+========================  ==========  ============  ===================
+``unit_path``             468 s       129 to 376 s  m01 m22 m23 m28 m41
+``unit_enc``              169 s       25 to 33 s    m27 m34
+``unit_lpn``              132 s       45 to 79 s    m13 m24 m26 m30 m31
+``unit_core_smoke``       104 s       23 to 75 s    m06 m10 m17 m20 m36
+``unit_jobq``             64 s        8 s           m08 m38
+``unit_jobq_no_abort``    61 s        20 s          m04
+``unit_llrin``            59 s        8 to 12 s     m16 m19 m35 m37
+``unit_lane_ram_reg``     26 s        4 s           m15
+``unit_regs``             24 s        5 s           m05 m29 m32 m40
+``unit_ram_1p``           24 s        4 s           m11
+========================  ==========  ============  ===================
+
+The ``unit_path`` chain sets the length of the run, because its build is the
+largest and its Verilator step alone takes over a minute. Built from
+scratch, the 30 mutants would have taken about 4,400 s of job time on top of
+the 1,130 s of the unmutated runs.
