@@ -32,7 +32,7 @@ module cfy_lane_ram #(
     if (we_i) mem_q[waddr_i] <= wdata_i;
   end
 
-  // Read ports. A read of the address being written returns the old data.
+  // Read ports, old data on a collision
   for (genvar i = 0; i < NREAD; i++) begin : g_rd
     if (REG_READ) begin : g_reg
       logic [WIDTH-1:0] rdata_q;

@@ -75,7 +75,7 @@ module cfy_enc
   logic        [              CRC_W-1:0] init_aligned;
 
 
-  // K is only needed as K - c, which is registered with the job
+  // Payload length K - c
   logic                                  unused_k;
   assign unused_k = ^job_q.k;
 
@@ -99,7 +99,7 @@ module cfy_enc
   assign s_enc_tready_o = (state_q == ST_INPUT);
   assign in_take        = s_enc_tvalid_i && s_enc_tready_o;
 
-  // Bits past K - c are dropped here, so a nonzero pad never reaches the CRC
+  // Bits past K - c are dropped here, so a nonzero pad never reaches the CRC.
   always_comb begin
     for (int j = 0; j < ENC_TDATA_W; j++) begin
       in_bits[j] = s_enc_tdata_i[j] && s_enc_tkeep_i[j/8] &&
@@ -248,7 +248,7 @@ module cfy_enc
   // Sequencer
   // ==========================================================================
 
-  // No job is taken before the first edge after reset
+  // No job before the first edge after reset
   logic run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

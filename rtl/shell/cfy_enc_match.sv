@@ -129,7 +129,7 @@ module cfy_enc_match
           buffer_q[(32'(word_q[WORD_W-1:0])+1)*ENC_TDATA_W+:ENC_TDATA_W];
     end
 
-    // N = 32 in repetition fills a beat with two copies of the buffer
+    // N = 32 in repetition fills a beat with two copies of the buffer.
     if (tiny_q && mode_q == RR_REPEAT) begin
       window_pair[ENC_TDATA_W-1:0] = {buffer_q[NMIN-1:0], buffer_q[NMIN-1:0]};
     end

@@ -585,7 +585,8 @@ module cfy_jobq
   // Checks
   // ==========================================================================
 
-  // write-back bursts are sized from the request beats
+  // Write-back bursts are sized from the request beats, so the last flag is
+  // not used.
   logic comb_last_unused;
   assign comb_last_unused = comb_wr_last_i;
 

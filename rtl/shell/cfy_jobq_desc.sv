@@ -119,7 +119,7 @@ module cfy_jobq_desc
     if (word0[FLAG_ET]) job.et_threshold = def_q.et_threshold;
   end
 
-  // q may reach 2^M hypotheses, M = 2^m_log2 bits
+  // Limit of q
   always_comb begin
     case (job.m_log2)
       2'd0:    q_limit = 6'd2;
@@ -324,8 +324,8 @@ module cfy_jobq_desc
     end
   end
 
-  // the job fields are held with the entry, as the next job may be fetched
-  // while the last entry waits
+  // Job fields are held with the entry, because the next job may be fetched
+  // while the last entry still waits.
   cand_entry_t                  ent_hold_q;
   logic        [           3:0] high_hold_q;
   logic        [RING_IDX_W-1:0] slot_hold_q;

@@ -105,7 +105,7 @@ module cfy_jobq_done
   assign head_tag    = head_data[4+:TAG_W];
   assign head_status = job_status_e'(head_data[3:0]);
 
-  // A job whose descriptor passed waits for its result summary
+  // Result summary wait
   logic                       dec_ready;
   job_status_e                dec_status;
   logic                       abort_take;

@@ -235,7 +235,7 @@ module cfy_jobq_enc
           end
         end
         F_IDLE_WAIT: begin
-          // the encoder table may be written only between jobs
+          // table written between jobs only
           if (error_q || !(&seen_q)) begin
             status_q <= JST_ENC_TABLE;
             state_q  <= F_PUSH;
@@ -341,7 +341,7 @@ module cfy_jobq_enc
   assign job_valid_o = job_valid_q;
   assign job_o       = job_q;
 
-  // jobs between descriptor check and encoder done
+  // Jobs in the encoder
   logic [JOB_W-1:0] info_head;
   logic             info_valid;
   logic             done_take;

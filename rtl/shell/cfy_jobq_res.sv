@@ -120,7 +120,7 @@ module cfy_jobq_res
   assign rec_status  = aborted ? CST_ABORTED : rec.status;
   assign has_payload = !aborted && rec.status inside {CST_CRC_PASS, CST_CRC_FAIL};
 
-  // An aborted candidate keeps only its identity and combining flag
+  // An aborted candidate keeps only its identity and combining flag.
   always_comb begin
     rec_beat        = '0;
     rec_beat[3:0]   = rec_status;
@@ -173,8 +173,8 @@ module cfy_jobq_res
   assign data_push = record_take ? head_write : (beat_take && cur_keep_q);
   assign data_in = res_i.record ? rec_beat : res_i.data;
 
-  // the record and its payload are one request, so the state of the current
-  // candidate is taken from the address entry on its record beat
+  // A record and its payload are one request, so the record beat takes the
+  // candidate state from the address entry rather than from the registers.
   assign end_write = res_i.record ? head_write : cur_write_q;
   assign end_addr = res_i.record ? head_addr : cur_addr_q;
   assign end_beats = res_i.record ? 4'd1 : cur_beats_q + {3'b0, cur_keep_q};
@@ -360,7 +360,7 @@ module cfy_jobq_res
   logic [5:0] ev_q;
   logic       counted;
 
-  // the entry that closes a failed list stands for no candidate
+  // The entry that closes a failed list stands for no candidate.
   assign counted = record_take && !head_list_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

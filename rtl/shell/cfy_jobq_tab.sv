@@ -69,8 +69,7 @@ module cfy_jobq_tab
     output logic busy_o
 );
 
-  // The lookup stage checks a candidate and requests its missing tables while
-  // the evaluate stage waits for the tables of the candidate ahead of it.
+  // Lookup stage states
   typedef enum logic [2:0] {
     A_IDLE,
     A_CHECK,
@@ -155,11 +154,9 @@ module cfy_jobq_tab
   // Table cache
   // ==========================================================================
 
-  // Entries are looked up by address (and N for frozen sets) within one job.
-  // An entry is found from the cycle its read is requested, and its data is
-  // ready once the read has returned. A first candidate empties both caches
-  // for lookup only, and a miss never evicts an entry that the evaluate or
-  // load stage still holds.
+  // An entry hits from the cycle its read is requested, before its data has
+  // returned. A miss never evicts an entry that the evaluate or load stage
+  // still holds.
   logic          [ENTRIES-1:0]                 map_found_q;
   logic          [ENTRIES-1:0]                 map_ready_q;
   logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
@@ -294,7 +291,7 @@ module cfy_jobq_tab
     end
   end
 
-  // table read requests, each one remembered until its data has returned
+  // Table read requests
   always_comb begin
     rd_req_valid_o = 1'b0;
     rd_req_addr_o  = '0;
@@ -367,14 +364,14 @@ module cfy_jobq_tab
     end
   end
 
-  // frozen bits past N in a short beat are not counted
+  // Frozen bits up to N
   always_comb begin
     frz_mask = '1;
     if (frz_beat_n == 4'd5) frz_mask = AXI_DATA_W'({32{1'b1}});
     else if (frz_beat_n == 4'd6) frz_mask = AXI_DATA_W'({64{1'b1}});
   end
 
-  // popcount pipeline, four 32-bit chunks then their sum
+  // Popcount pipeline
   logic [      3:0][5:0] chunk_q;
   logic                  chunk_valid_q;
   logic                  chunk_last_q;
@@ -403,13 +400,13 @@ module cfy_jobq_tab
       chunk_last_q  <= 1'b0;
       ones_acc_q    <= '0;
     end else begin
-      // every job starts with nothing to find
+      // cleared per job
       if (a_first_take) begin
         map_found_q <= '0;
         frz_found_q <= '0;
       end
 
-      // a miss claims its entry when the read is requested
+      // miss claims entry
       if (a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take) begin
         map_found_q[a_map_sel_q] <= 1'b1;
         map_ready_q[a_map_sel_q] <= 1'b0;
@@ -467,7 +464,7 @@ module cfy_jobq_tab
     if (chunk_valid_q && chunk_last_q) frz_ones_q[chunk_entry_q] <= ones_sum;
   end
 
-  // staged frozen sets, eight beats per entry
+  // Staged frozen sets
   logic                  stage_re;
   logic [     ROW_W-1:0] stage_raddr;
   logic [AXI_DATA_W-1:0] stage_rdata;
@@ -586,7 +583,7 @@ module cfy_jobq_tab
   assign cand_valid_o          = cand_valid_q;
   assign cand_o                = cand_q;
 
-  // A record is written only where its address passes the checks
+  // A record is written only where its address passes the checks.
   assign res_push_valid_o      = out_take;
   assign res_push_addr_o       = b_q.entry.result_addr;
   assign res_push_write_o      = !b_q.list_error && !b_q.high[3] &&
@@ -671,7 +668,7 @@ module cfy_jobq_tab
           if (4'(ld_row_q) == ld_beats_q - 1'b1) load_q <= L_TOKEN;
         end
         L_TOKEN: begin
-          // the last table write leaves in this cycle, ahead of the token
+          // last table write
           if (!table_valid_q || table_ready_i) begin
             table_valid_q  <= 1'b1;
             table_q.half   <= ld_loaded_q ? ld_half_q : 1'b0;

@@ -89,10 +89,7 @@ module cfy_llrin_frame
     input logic bank_release_id_i
 );
 
-  // Candidates pass through three stages in list order. The prepare stage
-  // takes a bank and loads the combining buffer while the packet ahead is
-  // still arriving, the receive stage takes the packet, and the finish stage
-  // waits for the last update, writes the bank back and hands it on.
+  // Prepare, receive and finish states
   typedef enum logic [2:0] {
     P_ALLOC,
     P_WAIT,
@@ -577,7 +574,7 @@ module cfy_llrin_frame
   assign release_own = done_valid_q && done_state_q == D_EMIT && out_ready && done_has_bank_q &&
                        done_status_q != CST_CRC_PASS;
 
-  // Some write-back may be outstanding ahead of a combining read
+  // Write-back ahead of a combining read
   assign wb_ahead = (recv_valid_q && recv_q.comb_write) ||
                     (done_valid_q && done_q.comb_write && done_state_q != D_EMIT);
 
@@ -596,7 +593,7 @@ module cfy_llrin_frame
     out_token.comb_updated = comb_updated_q;
   end
 
-  // The fill level is only watched by a cover point
+  // Fill level, for a cover point only
   logic unused_out_count;
   assign unused_out_count = ^out_count;
 
@@ -745,7 +742,7 @@ module cfy_llrin_frame
                         comb_wr_req_addr_o, comb_wr_req_beats_o})
   `CFY_ASSERT_STABLE_HS(a_comb_wr_hs, comb_wr_valid_o, comb_wr_ready_i, {comb_wr_data_o,
                                                                          comb_wr_last_o})
-  // An abort may withdraw a beat offered to rate recovery, nothing else may
+  // Only an abort may withdraw a beat offered to rate recovery.
   `CFY_ASSERT(a_route_hold, route_valid_o && !route_ready_i |=> (route_valid_o && $stable
                             (route_k0_o)) || recv_aborted)
   `CFY_ASSERT_NEVER(a_comb_rd_stray, comb_rd_valid_i && !comb_rd_ready_o)

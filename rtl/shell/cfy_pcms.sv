@@ -94,7 +94,7 @@ module cfy_pcms
   // Read return
   // ==========================================================================
 
-  // Channel LLRs return two cycles after the row request
+  // Channel LLRs return two cycles after the row request.
   logic             read_valid_q;
   logic             read_last_q;
   logic [ROW_W-2:0] read_row_q;

@@ -67,7 +67,7 @@ module cfy_regs
     assign wmask[8*b+:8] = {8{pstrb_i[b]}};
   end
 
-  // write value merged with the current contents by byte
+  // Byte-merged write value
   logic [APB_DATA_W-1:0] rdata;
   logic [APB_DATA_W-1:0] wnew;
 
@@ -102,7 +102,7 @@ module cfy_regs
   logic [ RING_IDX_W-1:0] enc_tail_q;
   logic                   size_ok;
 
-  // A SIZE value outside 1 to 6 is not taken
+  // A SIZE value outside 1 to 6 is not taken.
   assign size_ok = wnew[2:0] >= 3'd1 && wnew[2:0] <= 3'd6;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,7 +232,7 @@ module cfy_regs
       if (wr && paddr_i == REG_IRQ_ENABLE) begin
         irq_enable_q <= wnew[IRQ_COUNT-1:0];
       end
-      // a cause set in the same cycle as its clear stays set
+      // set wins over clear
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
     end
   end
@@ -250,7 +250,7 @@ module cfy_regs
 
   assign cap_clear = wr && paddr_i == REG_ERR_CAPTURE && w1c[ERRCAP_VALID];
 
-  // The first failure is held until software clears the valid bit
+  // The first failure is held until software clears the valid bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_valid_q <= 1'b0;
