@@ -141,8 +141,8 @@ gives every generated file that is identical to the unmutated one (its
 makefiles compared with the copy path replaced) the old time stamp, so only
 the model files that the fault changed are compiled again, and the
 testbench, the Verilator runtime and the rest of the model are linked as
-they are. The simulator is always linked afresh. ``--no-reuse`` builds every
-copy from scratch.
+they are. The simulator is always linked afresh. ``--no-reuse``, or
+``--no-baseline``, builds every copy from scratch.
 
 A test and its mutants form a chain, whose length is the test's time in the
 last unmutated run (kept in ``build/mutants/durations.json``, or else its

@@ -490,12 +490,13 @@ Task                         Unit and size                 Mode     Depth       
 ===========================  ============================  =======  ==========  ================
 ``cfy_lpn_fv_bmc``           ``cfy_lpn``, 2^M = 4, L = 2   bmc      10          smtbmc bitwuzla
 ``cfy_lpn_fv_cover``         ``cfy_lpn``, 2^M = 4, L = 2   cover    10          smtbmc bitwuzla
-``cfy_ptr_fv``               ``cfy_ptr``, L = 4, 3 levels  prove    unbounded   abc pdr
+``cfy_ptr_fv``               ``cfy_ptr``, L = 4, 3 levels  prove    unbounded   smtbmc bitwuzla,
+                                                                                abc pdr
 ``cfy_jobq_done_fv_prove``   ``cfy_jobq_done``, 4 slots    prove    unbounded   abc pdr
 ``cfy_jobq_done_fv_cover``   ``cfy_jobq_done``, 4 slots    cover    24          smtbmc yices
 ``cfy_jobq_res_fv_request``  ``cfy_jobq_res``, 2 entries   prove    unbounded   abc pdr
 ``cfy_jobq_res_fv_order``    ``cfy_jobq_res``, 2 entries   bmc      12          abc bmc3
-``cfy_jobq_res_fv_summary``  ``cfy_jobq_res``, 2 entries   bmc      12          abc bmc3
+``cfy_jobq_res_fv_summary``  ``cfy_jobq_res``, 2 entries   bmc      12          smtbmc bitwuzla
 ``cfy_jobq_res_fv_cover``    ``cfy_jobq_res``, 2 entries   cover    12          smtbmc yices
 ===========================  ============================  =======  ==========  ================
 
@@ -508,12 +509,22 @@ every step that the input rules can still be met (``--nopresat``), and the
 cover task shows instead that survivors are checked with both positions
 active right after an all-frozen symbol, which is reached by step 5 of the
 10. The depth is 10 because depth 12 did not finish within the 30-minute
-limit of a task when CI ran its other steps alongside.
+limit of a task when CI ran its other steps alongside. Both tasks flatten
+the harness and optimize it before the proof, so that the constant inputs of
+the unused list positions and hypotheses propagate into the network, which
+cut the solver time of the bmc task by about a quarter.
 
 The pointer proof watches one level, chosen freely and then held. It checks
 that the slot table stays a permutation and that every read pointer of a
 live path names a slot that holds that path's own data, so that no path is
-lost or duplicated.
+lost or duplicated. It is closed by k-induction of length 3 with three
+lemmas in the harness, which are proved with the properties: the slot table
+and its inverse agree, the design applies a decision exactly when the
+checker expects one, and a level written in the previous cycle points every
+slot at itself. abc pdr runs in the same task without needing the lemmas,
+so a change of ``cfy_ptr`` that leaves them too weak for induction still
+ends in a proof, only later. With a fault in the pointer copy of a fork
+(a slot copying its own column) the induction fails on ``a_ptr_data``.
 
 The job queue proofs check that status words are written in ring order, one
 beat each, never ahead of their job and never before the summary of a job
@@ -562,8 +573,9 @@ both in memory.
 -----------
 
 ``make formal`` runs every task of every ``.sby`` file, three at a time
-(``FORMAL_JOBS``), each with a wall limit of 1,800 s (``FORMAL_TIMEOUT``).
-A task that fails, stops with an error or reaches the limit fails the
-target, and so does a missing tool or harness. The mode, depth, engine and
-time of every task are printed at the end, and the logs are kept in
-``build/formal``.
+(``FORMAL_JOBS``), each with a wall limit of 3,600 s (``FORMAL_TIMEOUT``).
+The tasks named in ``FORMAL_FIRST`` start first, longest first, and the
+others follow. A task that fails, stops with an error, ends undecided or
+reaches the limit fails the target, and so does a missing tool or harness.
+The mode, depth, engines and time of every task are printed at the end, and
+the logs are kept in ``build/formal``.

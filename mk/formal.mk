@@ -9,9 +9,12 @@ FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_EXPECT  := dv/formal/lpn dv/formal/ptr dv/formal/jobq
 
-# Longest proofs first
 FORMAL_SBY      = $(foreach dir,$(FORMAL_EXPECT),$(sort $(wildcard $(dir)/*.sby))) \
                   $(filter-out $(addsuffix /%,$(FORMAL_EXPECT)),$(sort $(wildcard dv/formal/*/*.sby)))
+
+# Longest tasks first, by their last measured time, then every other task
+FORMAL_FIRST   ?= cfy_lpn_fv_bmc cfy_jobq_done_fv_prove cfy_jobq_res_fv_order \
+                  cfy_jobq_res_fv_summary cfy_lpn_fv_cover
 
 # ----------------------------------------------------------------------------
 # One task
@@ -62,7 +65,20 @@ for sby in $(FORMAL_SBY); do
 done
 
 # Runs
-printf '%s\n' "$${list[@]}" | xargs -d '\n' -n 2 -P $(FORMAL_JOBS) bash -c "$$FORMAL_TASK" task || true
+order=()
+for first in $(FORMAL_FIRST); do
+  for ((i = 0; i < $${#list[@]}; i += 2)); do
+    name=$$(basename $${list[i]} .sby)
+    [[ $${name}_$${list[i+1]} == "$$first" || ( $$name == "$$first" && $${list[i+1]} == - ) ]] && \
+      order+=("$${list[i]}" "$${list[i+1]}")
+  done
+done
+for ((i = 0; i < $${#list[@]}; i += 2)); do
+  name=$$(basename $${list[i]} .sby)
+  [[ " $(FORMAL_FIRST) " == *" $${name}_$${list[i+1]} "* || " $(FORMAL_FIRST) " == *" $$name "* ]] || \
+    order+=("$${list[i]}" "$${list[i+1]}")
+done
+printf '%s\n' "$${order[@]}" | xargs -d '\n' -n 2 -P $(FORMAL_JOBS) bash -c "$$FORMAL_TASK" task || true
 
 # Results
 for ((i = 0; i < $${#list[@]}; i += 2)); do

@@ -5,6 +5,8 @@
 # The request task is unbounded. The order and summary tasks are bounded,
 # because abc pdr does not converge on them within a few minutes, and depth
 # 12 reaches a summary with a failed write at step 8 in the cover task.
+# bitwuzla takes a quarter of the time of abc bmc3 on the summary task and
+# more than it on the order task.
 
 [tasks]
 request
@@ -24,7 +26,7 @@ cover: depth 12
 [engines]
 request: abc pdr
 order: abc bmc3
-summary: abc bmc3
+summary: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -32,7 +34,7 @@ request: read_slang -G ORDER=0 -G SUMMARY=0 -I include --top cfy_jobq_res_fv cfy
 order: read_slang -G REQUEST=0 -G SUMMARY=0 -I include --top cfy_jobq_res_fv cfy_pkg.sv cfy_fifo.sv cfy_jobq_res.sv cfy_jobq_fv_wr.sv cfy_jobq_res_fv.sv
 summary: read_slang -G REQUEST=0 -G ORDER=0 -I include --top cfy_jobq_res_fv cfy_pkg.sv cfy_fifo.sv cfy_jobq_res.sv cfy_jobq_fv_wr.sv cfy_jobq_res_fv.sv
 cover: read_slang -I include --top cfy_jobq_res_fv cfy_pkg.sv cfy_fifo.sv cfy_jobq_res.sv cfy_jobq_fv_wr.sv cfy_jobq_res_fv.sv
-prep -top cfy_jobq_res_fv
+prep -flatten -top cfy_jobq_res_fv
 
 [files]
 include/cfy_assert.svh ../../../rtl/include/cfy_assert.svh
