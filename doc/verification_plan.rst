@@ -511,8 +511,7 @@ active right after an all-frozen symbol, which is reached by step 5 of the
 10. The depth is 10 because depth 12 did not finish within the 30-minute
 limit of a task when CI ran its other steps alongside. Both tasks flatten
 the harness and optimize it before the proof, so that the constant inputs of
-the unused list positions and hypotheses propagate into the network, which
-cut the solver time of the bmc task by about a quarter.
+the unused list positions and hypotheses propagate into the network.
 
 The pointer proof watches one level, chosen freely and then held. It checks
 that the slot table stays a permutation and that every read pointer of a

@@ -5,8 +5,8 @@
 # The request task is unbounded. The order and summary tasks are bounded,
 # because abc pdr does not converge on them within a few minutes, and depth
 # 12 reaches a summary with a failed write at step 8 in the cover task.
-# bitwuzla takes a quarter of the time of abc bmc3 on the summary task and
-# more than it on the order task.
+# bitwuzla is faster than abc bmc3 on the summary task and slower on the
+# order task.
 
 [tasks]
 request
