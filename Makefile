@@ -21,17 +21,21 @@ TOP_F := rtl/cfy_top.f
 COMMON_F := rtl/common.f
 WAIVERS := syn/lint_waivers.vlt
 
+# Extra defines for lint and elaboration (CFY_DEFINES=CFY_REDUCED checks the
+# reduced configuration).
+CFY_DEFINES ?=
+
 # Lint flags. Assertions are on so that their code is linted too.
-VLT_LINT = $(VERILATOR) --lint-only -Wall --quiet +define+CFY_ASSERT_ON $(WAIVERS)
+VLT_LINT = $(VERILATOR) --lint-only -Wall --quiet +define+CFY_ASSERT_ON $(addprefix +define+,$(CFY_DEFINES)) $(WAIVERS)
 # slang: defaults + -Wextra, warnings are errors. Not used: -Wuseless-cast
 # (parameterised code has casts that are no-ops for some parameter values).
-SLANG_LINT = $(SLANG) -q -Wextra -Wno-useless-cast -Werror -DCFY_ASSERT_ON
+SLANG_LINT = $(SLANG) -q -Wextra -Wno-useless-cast -Werror -DCFY_ASSERT_ON $(addprefix -D,$(CFY_DEFINES))
 
 # Yosys elaboration checks: $(call yosys_elab,LOG,TOP,READ_SLANG_ARGS).
 # Latches fail the select; check -assert fails on combinational loops (an
 # incomplete always_comb also lands here), undriven and multiply driven nets.
 YOSYS_CHECKS = proc; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; flatten; opt_clean; check -assert; stat
-yosys_elab = $(YOSYS) -q -l $(1) -p "read_slang -DSYNTHESIS $(3) --top $(2); hierarchy -check -top $(2); $(YOSYS_CHECKS)" \
+yosys_elab = $(YOSYS) -q -l $(1) -p "read_slang -DSYNTHESIS $(addprefix -D,$(CFY_DEFINES)) $(3) --top $(2); hierarchy -check -top $(2); $(YOSYS_CHECKS)" \
   >/dev/null || { tail -n 30 $(1); false; }
 
 # Common cells, each linted and elaborated as top with default parameters,

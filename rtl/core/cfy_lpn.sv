@@ -44,18 +44,12 @@ module cfy_lpn
   key_t      [   LMAX-1:0][   LMAX-1:0] rank_keys;
   logic                                 ranked;
 
-  logic      [        3:0]              l8_valid_1;
-  key_t      [        3:0][        7:0] l8_keys_1;
-  logic      [        1:0]              l8_valid_2;
-  key_t      [        1:0][        7:0] l8_keys_2;
   logic                                 l8_valid;
-  key_t      [        7:0]              l8_keys;
-  logic      [        1:0]              l4_valid_1;
-  key_t      [        1:0][        3:0] l4_keys_1;
+  key_t      [   LMAX-1:0]              l8_list;
   logic                                 l4_valid;
-  key_t      [        3:0]              l4_keys;
+  key_t      [   LMAX-1:0]              l4_list;
   logic                                 l2_valid;
-  key_t      [        1:0]              l2_keys;
+  key_t      [   LMAX-1:0]              l2_list;
   logic                                 l1_valid;
 
   logic                                 merge_valid;
@@ -132,54 +126,70 @@ module cfy_lpn
   // Second stage, L = 8: three levels of two cycles
   // ==========================================================================
 
-  for (genvar u = 0; u < 4; u++) begin : g_l8_level1
+  if (LMAX >= 8) begin : g_l8
+    logic [3:0]      valid_1;
+    key_t [3:0][7:0] keys_1;
+    logic [1:0]      valid_2;
+    key_t [1:0][7:0] keys_2;
+    key_t [7:0]      keys_3;
+
+    for (genvar u = 0; u < 4; u++) begin : g_level1
+      cfy_lpn_merge #(
+          .WIDTH   (8),
+          .KEY_W   (KEY_W),
+          .REG_MASK(32'b1010)
+      ) u_merge (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .flush_i(cand_start_i),
+          .valid_i(ranked && (cfg_i.l_log2 == 2'd3)),
+          .a_i    (rank_keys[2*u][7:0]),
+          .b_i    (rank_keys[2*u+1][7:0]),
+          .valid_o(valid_1[u]),
+          .keys_o (keys_1[u])
+      );
+    end
+
+    for (genvar u = 0; u < 2; u++) begin : g_level2
+      cfy_lpn_merge #(
+          .WIDTH   (8),
+          .KEY_W   (KEY_W),
+          .REG_MASK(32'b1010)
+      ) u_merge (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .flush_i(cand_start_i),
+          .valid_i(valid_1[2*u] && valid_1[2*u+1]),
+          .a_i    (keys_1[2*u]),
+          .b_i    (keys_1[2*u+1]),
+          .valid_o(valid_2[u]),
+          .keys_o (keys_2[u])
+      );
+    end
+
     cfy_lpn_merge #(
         .WIDTH   (8),
         .KEY_W   (KEY_W),
         .REG_MASK(32'b1010)
-    ) u_merge (
+    ) u_level3 (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .flush_i(cand_start_i),
-        .valid_i(ranked && (cfg_i.l_log2 == 2'd3)),
-        .a_i    (rank_keys[2*u]),
-        .b_i    (rank_keys[2*u+1]),
-        .valid_o(l8_valid_1[u]),
-        .keys_o (l8_keys_1[u])
+        .valid_i(&valid_2),
+        .a_i    (keys_2[0]),
+        .b_i    (keys_2[1]),
+        .valid_o(l8_valid),
+        .keys_o (keys_3)
     );
-  end
 
-  for (genvar u = 0; u < 2; u++) begin : g_l8_level2
-    cfy_lpn_merge #(
-        .WIDTH   (8),
-        .KEY_W   (KEY_W),
-        .REG_MASK(32'b1010)
-    ) u_merge (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(cand_start_i),
-        .valid_i(l8_valid_1[2*u] && l8_valid_1[2*u+1]),
-        .a_i    (l8_keys_1[2*u]),
-        .b_i    (l8_keys_1[2*u+1]),
-        .valid_o(l8_valid_2[u]),
-        .keys_o (l8_keys_2[u])
-    );
+    always_comb begin
+      l8_list      = '1;
+      l8_list[7:0] = keys_3;
+    end
+  end else begin : g_no_l8
+    assign l8_valid = 1'b0;
+    assign l8_list  = '1;
   end
-
-  cfy_lpn_merge #(
-      .WIDTH   (8),
-      .KEY_W   (KEY_W),
-      .REG_MASK(32'b1010)
-  ) u_l8_level3 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(cand_start_i),
-      .valid_i(&l8_valid_2),
-      .a_i    (l8_keys_2[0]),
-      .b_i    (l8_keys_2[1]),
-      .valid_o(l8_valid),
-      .keys_o (l8_keys)
-  );
 
   // ==========================================================================
   // Second stage, L = 4: two levels in three cycles
@@ -187,58 +197,84 @@ module cfy_lpn
 
   // The first level's final layer moves into the second level, where it
   // shares a cycle with the half-cleaner
-  for (genvar u = 0; u < 2; u++) begin : g_l4_level1
+  if (LMAX >= 4) begin : g_l4
+    logic [1:0]      valid_1;
+    key_t [1:0][3:0] keys_1;
+    key_t [3:0]      keys_2;
+
+    for (genvar u = 0; u < 2; u++) begin : g_level1
+      cfy_lpn_merge #(
+          .WIDTH    (4),
+          .KEY_W    (KEY_W),
+          .REG_MASK (32'b10),
+          .PAIRS_OUT(1'b1)
+      ) u_merge (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .flush_i(cand_start_i),
+          .valid_i(ranked && (cfg_i.l_log2 == 2'd2)),
+          .a_i    (rank_keys[2*u][3:0]),
+          .b_i    (rank_keys[2*u+1][3:0]),
+          .valid_o(valid_1[u]),
+          .keys_o (keys_1[u])
+      );
+    end
+
     cfy_lpn_merge #(
-        .WIDTH    (4),
-        .KEY_W    (KEY_W),
-        .REG_MASK (32'b10),
-        .PAIRS_OUT(1'b1)
-    ) u_merge (
+        .WIDTH   (4),
+        .KEY_W   (KEY_W),
+        .REG_MASK(32'b101),
+        .PAIRS_IN(1'b1)
+    ) u_level2 (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .flush_i(cand_start_i),
-        .valid_i(ranked && (cfg_i.l_log2 == 2'd2)),
-        .a_i    (rank_keys[2*u][3:0]),
-        .b_i    (rank_keys[2*u+1][3:0]),
-        .valid_o(l4_valid_1[u]),
-        .keys_o (l4_keys_1[u])
+        .valid_i(&valid_1),
+        .a_i    (keys_1[0]),
+        .b_i    (keys_1[1]),
+        .valid_o(l4_valid),
+        .keys_o (keys_2)
     );
-  end
 
-  cfy_lpn_merge #(
-      .WIDTH   (4),
-      .KEY_W   (KEY_W),
-      .REG_MASK(32'b101),
-      .PAIRS_IN(1'b1)
-  ) u_l4_level2 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(cand_start_i),
-      .valid_i(&l4_valid_1),
-      .a_i    (l4_keys_1[0]),
-      .b_i    (l4_keys_1[1]),
-      .valid_o(l4_valid),
-      .keys_o (l4_keys)
-  );
+    always_comb begin
+      l4_list      = '1;
+      l4_list[3:0] = keys_2;
+    end
+  end else begin : g_no_l4
+    assign l4_valid = 1'b0;
+    assign l4_list  = '1;
+  end
 
   // ==========================================================================
   // Second stage, L = 2 and L = 1
   // ==========================================================================
 
-  cfy_lpn_merge #(
-      .WIDTH   (2),
-      .KEY_W   (KEY_W),
-      .REG_MASK(32'b10)
-  ) u_l2_level1 (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(cand_start_i),
-      .valid_i(ranked && (cfg_i.l_log2 == 2'd1)),
-      .a_i    (rank_keys[0][1:0]),
-      .b_i    (rank_keys[1][1:0]),
-      .valid_o(l2_valid),
-      .keys_o (l2_keys)
-  );
+  if (LMAX >= 2) begin : g_l2
+    key_t [1:0] keys_1;
+
+    cfy_lpn_merge #(
+        .WIDTH   (2),
+        .KEY_W   (KEY_W),
+        .REG_MASK(32'b10)
+    ) u_level1 (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(cand_start_i),
+        .valid_i(ranked && (cfg_i.l_log2 == 2'd1)),
+        .a_i    (rank_keys[0][1:0]),
+        .b_i    (rank_keys[1][1:0]),
+        .valid_o(l2_valid),
+        .keys_o (keys_1)
+    );
+
+    always_comb begin
+      l2_list      = '1;
+      l2_list[1:0] = keys_1;
+    end
+  end else begin : g_no_l2
+    assign l2_valid = 1'b0;
+    assign l2_list  = '1;
+  end
 
   assign l1_valid = ranked && (cfg_i.l_log2 == 2'd0);
 
@@ -251,11 +287,11 @@ module cfy_lpn
   always_comb begin
     merge_keys = '1;
     if (l8_valid) begin
-      merge_keys = l8_keys;
+      merge_keys = l8_list;
     end else if (l4_valid) begin
-      merge_keys[3:0] = l4_keys;
+      merge_keys = l4_list;
     end else if (l2_valid) begin
-      merge_keys[1:0] = l2_keys;
+      merge_keys = l2_list;
     end else begin
       merge_keys[0] = rank_keys[0][0];
     end
@@ -300,6 +336,10 @@ module cfy_lpn
   `CFY_ASSERT(a_one_network, $onehot0({l8_valid, l4_valid, l2_valid, l1_valid}))
   `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
   `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
+
+  if (LOG2_LMAX < 3) begin : g_chk_list
+    `CFY_ASSERT(a_cfg_l, scr_valid_i |-> cfg_i.l_log2 <= L_LOG2_W'(LOG2_LMAX))
+  end
 
   for (genvar p = 0; p < LMAX; p++) begin : g_chk_frozen
     `CFY_ASSERT(a_frozen_valid_flag, frozen_valid |-> scr_hyp_valid_i[p][0] == pos_active[p])

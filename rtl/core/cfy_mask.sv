@@ -17,7 +17,7 @@ module cfy_mask
     // frozen-set writes
     input  logic                                    ftab_wr_valid_i,
     input  logic                                    ftab_wr_half_i,
-    input  logic      [           2:0]              ftab_wr_addr_i,
+    input  logic      [FTAB_ROW_W-1:0]              ftab_wr_addr_i,
     input  logic      [AXI_DATA_W-1:0]              ftab_wr_data_i,
     // symbol look-up
     input  logic                                    sym_req_valid_i,
@@ -37,7 +37,7 @@ module cfy_mask
     output sym_info_t                               scr_info_o
 );
 
-  localparam int unsigned BEATS = NMAX / AXI_DATA_W;
+  localparam int unsigned BEATS = FROZEN_BEATS_MAX;
 
   logic      [        1:0][  BEATS-1:0][AXI_DATA_W-1:0] table_q;
 
@@ -160,7 +160,7 @@ module cfy_mask
   // Assertions
   // ==========================================================================
 
-  `CFY_ELAB_ASSERT(g_beats_check, BEATS == 8, "cfy_mask: eight table beats expected")
+  `CFY_ELAB_ASSERT(g_beats_check, BEATS * AXI_DATA_W == NMAX, "cfy_mask: table rows must hold NMAX bits")
 
   `CFY_ASSERT_NEVER(a_cost_at_start, cost_valid_i && cand_start_i)
   `CFY_ASSERT(a_cfg_m, sym_req_valid_i || cost_valid_i |-> cfg_i.m_log2 <= 2'd2)

@@ -311,7 +311,7 @@ module cfy_path
       END_DECODED: begin
         record.status       = sel_pass_q[head.buf_id] ? CST_CRC_PASS : CST_CRC_FAIL;
         record.crc_pass     = sel_pass_q[head.buf_id];
-        record.position     = sel_position_q[head.buf_id];
+        record.position     = REC_POS_W'(sel_position_q[head.buf_id]);
         record.best_pm      = sel_pm_q[head.buf_id];
         record.offset       = head.offset;
         record.payload_bits = head.payload_bits;

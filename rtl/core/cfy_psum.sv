@@ -31,6 +31,7 @@ module cfy_psum
   localparam int unsigned BLOCK = 16;
   localparam int unsigned GROUPS = LANES / BLOCK;
   localparam int unsigned DEPTH_W = LOG2_NMAX + 1;
+  localparam int unsigned SYM_IDX_W = $clog2(SYM_W);
   localparam int unsigned ELEM_W = 12;
   localparam int unsigned LIST_SIZES = LOG2_LMAX + 1;
 
@@ -58,8 +59,8 @@ module cfy_psum
       level_on[l]    = 1'b0;
       level_clear[l] = 1'b0;
       if (depth >= 0) begin
-        level_on[l]    = !upd_symbol_i[depth[3:0]];
-        level_clear[l] = (upd_symbol_i & ((SYM_W'(1) << depth[3:0]) - SYM_W'(1))) == '0;
+        level_on[l]    = !upd_symbol_i[depth[SYM_IDX_W-1:0]];
+        level_clear[l] = (upd_symbol_i & ((SYM_W'(1) << depth[SYM_IDX_W-1:0]) - SYM_W'(1))) == '0;
       end
     end
 

@@ -70,9 +70,9 @@ module cfy_seq_sched
   // Constants
   // ==========================================================================
 
-  localparam int unsigned CHUNK_W = 5;
+  localparam int unsigned CHUNK_W = LL_ROW_W;
   localparam int unsigned L1_ROW_LOG2 = L1_LANE_LOG2;
-  localparam int unsigned SINGLE_ROWS = 16;
+  localparam int unsigned SINGLE_ROWS = LL_SINGLE_ROWS;
 
   typedef enum logic [2:0] {
     SCH_LOOKUP,
@@ -151,7 +151,7 @@ module cfy_seq_sched
   assign last_chunk = (32'(chunk_q) == (32'd1 << count_log2) - 32'd1);
   assign is_leaf = (level_q == leaf_level);
   assign is_l1 = (level_q == LEVEL_W'(2));
-  assign l1_right = sym_q[leaf_level-LEVEL_W'(1)];
+  assign l1_right = sym_q[$clog2(SYM_W)'(leaf_level-LEVEL_W'(1))];
   assign element = POS_W'(chunk_q) << chunk_log2;
   assign row_base = (element >> lane_log2) << lane_log2;
   assign row_index = element >> lane_log2;

@@ -8,34 +8,47 @@ package cfy_pkg;
   // Code and list sizes
   // ==========================================================================
 
+  // CFY_REDUCED selects the capacity used to lay out the large units. Every
+  // width below that depends on it is derived, and the interface widths stay.
+`ifdef CFY_REDUCED
+  localparam int unsigned NMAX          = 256;
+  localparam int unsigned LMAX          = 4;
+  localparam int unsigned LANES         = 64;
+`else
   localparam int unsigned NMAX          = 1024;
-  localparam int unsigned LOG2_NMAX     = 10;
+  localparam int unsigned LMAX          = 8;
+  localparam int unsigned LANES         = 128;
+`endif
+
+  localparam int unsigned LOG2_NMAX     = $clog2(NMAX);
   localparam int unsigned NMIN          = 32;
   localparam int unsigned LOG2_NMIN     = 5;
-  localparam int unsigned LMAX          = 8;
-  localparam int unsigned LOG2_LMAX     = 3;
+  localparam int unsigned LOG2_LMAX     = $clog2(LMAX);
   localparam int unsigned MMAX          = 4;
   localparam int unsigned LOG2_MMAX     = 2;
   localparam int unsigned HYP_MAX       = 16;
   localparam int unsigned QMAX          = 16;
-  localparam int unsigned SYM_MAX       = 1024;
+  localparam int unsigned SYM_MAX       = NMAX;
   localparam int unsigned EMAX          = 8192;
-  localparam int unsigned PU_COUNT      = 128;
-  localparam int unsigned LANES         = 128;
-  localparam int unsigned LEVELS        = 11;
+  localparam int unsigned PU_COUNT      = LANES;
+  localparam int unsigned LEVELS        = LOG2_NMAX + 1;
   localparam int unsigned SUBBLOCKS     = 32;
   localparam int unsigned CAND_MAX      = 64;
   localparam int unsigned RING_MAX      = 64;
 
+  // Internal widths, from the capacity
+  localparam int unsigned POS_W         = LOG2_NMAX;
+  localparam int unsigned SYM_W         = LOG2_NMAX;
+  localparam int unsigned LEVEL_W       = $clog2(LEVELS);
+  localparam int unsigned SLOT_W        = LOG2_LMAX;
+
+  // Interface widths, fixed by the descriptor and record layouts
   localparam int unsigned N_LOG2_W      = 4;
-  localparam int unsigned POS_W         = 10;
   localparam int unsigned K_W           = 11;
   localparam int unsigned E_W           = 14;
-  localparam int unsigned SYM_W         = 10;
-  localparam int unsigned LEVEL_W       = 4;
-  localparam int unsigned SLOT_W        = 3;
   localparam int unsigned L_LOG2_W      = 2;
   localparam int unsigned M_LOG2_W      = 2;
+  localparam int unsigned REC_POS_W     = 3;
   localparam int unsigned Q_W           = 5;
   localparam int unsigned HYP_W         = 4;
   localparam int unsigned SUBBLOCK_W    = 5;
@@ -119,6 +132,7 @@ package cfy_pkg;
   localparam int unsigned RESULT_HDR_BYTES  = 16;
   localparam int unsigned MAP_BYTES         = 32;
   localparam int unsigned FROZEN_BEATS_MAX  = NMAX / AXI_DATA_W;
+  localparam int unsigned FTAB_ROW_W        = $clog2(FROZEN_BEATS_MAX);
   localparam int unsigned COMB_ENTRY_BYTES  = 2;
   localparam int unsigned PAYLOAD_BEATS_MAX = NMAX / AXI_DATA_W;
 
@@ -249,7 +263,7 @@ package cfy_pkg;
   typedef struct packed {
     logic [OFFSET_W-1:0]  offset;
     logic [PM_W-1:0]      best_pm;
-    logic [SLOT_W-1:0]    position;
+    logic [REC_POS_W-1:0] position;
     logic                 comb_updated;
     logic                 early_term;
     logic                 crc_pass;
@@ -326,13 +340,7 @@ package cfy_pkg;
     logic [HYP_W-1:0]  hyp;
   } lpn_key_t;
 
-  // LL bank and level-1 store rows
-  localparam int unsigned LL_ROWS  = 24;
-  localparam int unsigned LL_ROW_W = 5;
-  localparam int unsigned L1_ROWS  = 16;
-  localparam int unsigned L1_ROW_W = 4;
-
-  // Processing-unit lanes, the narrowest slot (L = 8) and the level-1
+  // Processing-unit lanes, the narrowest slot (L = LMAX) and the level-1
   // store width that splits a wider slot into lane groups
   localparam int unsigned LANE_IDX_W     = $clog2(LANES);
   localparam int unsigned LANE_LOG2_W    = $clog2(LANE_IDX_W + 1);
@@ -342,6 +350,16 @@ package cfy_pkg;
   localparam int unsigned L1_LANE_LOG2   = $clog2(L1_LANES);
   localparam int unsigned L1_GROUPS      = LANES / L1_LANES;
   localparam int unsigned L1_GROUP_W     = $clog2(L1_GROUPS);
+
+  // LL bank rows. A level split over several rows takes rows 2^r to
+  // 2^(r+1)-1 of each bank, and every narrower level one row above those.
+  localparam int unsigned LL_SINGLE_ROWS = NMAX * LMAX / (4 * LANES);
+  localparam int unsigned LL_ROWS        = LL_SINGLE_ROWS + LOG2_NMAX - 2;
+  localparam int unsigned LL_ROW_W       = $clog2(LL_ROWS);
+
+  // Level-1 store rows
+  localparam int unsigned L1_ROWS        = NMAX / 2 / L1_LANES;
+  localparam int unsigned L1_ROW_W       = $clog2(L1_ROWS);
 
   // Level-1 store write from cfy_pcms, 16 pairs per beat
   localparam int unsigned PCMS_PAIRS = 16;

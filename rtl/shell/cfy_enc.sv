@@ -23,7 +23,7 @@ module cfy_enc
     input  logic                   m_enc_tready_i,
 
     input logic                  ftab_wr_valid_i,
-    input logic [           2:0] ftab_wr_addr_i,
+    input logic [FTAB_ROW_W-1:0] ftab_wr_addr_i,
     input logic [AXI_DATA_W-1:0] ftab_wr_data_i,
 
     input  logic     job_valid_i,

@@ -65,7 +65,7 @@ module cfy_jobq
     // frozen-set table
     output logic                          ftab_wr_valid_o,
     output logic                          ftab_wr_half_o,
-    output logic         [           2:0] ftab_wr_addr_o,
+    output logic         [FTAB_ROW_W-1:0] ftab_wr_addr_o,
     output logic         [AXI_DATA_W-1:0] ftab_wr_data_o,
     output logic                          table_valid_o,
     input  logic                          table_ready_i,
@@ -101,7 +101,7 @@ module cfy_jobq
 
     // encoder
     output logic                       enc_ftab_wr_valid_o,
-    output logic      [           2:0] enc_ftab_wr_addr_o,
+    output logic      [FTAB_ROW_W-1:0] enc_ftab_wr_addr_o,
     output logic      [AXI_DATA_W-1:0] enc_ftab_wr_data_o,
     output logic                       enc_job_valid_o,
     input  logic                       enc_job_ready_i,

@@ -93,6 +93,7 @@ module cfy_jobq_desc
   logic     [AXI_ADDR_W-1:0] list_addr;
   logic                      format_ok;
   logic     [           5:0] q_limit;
+  logic                      list_ok;
 
   assign word0     = desc_q[31:0];
   assign count     = word0[6:0];
@@ -128,9 +129,16 @@ module cfy_jobq_desc
     endcase
   end
 
+  // A list size above the configured LMAX is refused
+  if (LOG2_LMAX < 3) begin : g_list_limit
+    assign list_ok = job.l_log2 <= L_LOG2_W'(LOG2_LMAX);
+  end else begin : g_list_any
+    assign list_ok = 1'b1;
+  end
+
   assign format_ok = count != '0 && count <= CAND_CNT_W'(CAND_MAX) && job.m_log2 != 2'd3 &&
                      job.q != '0 && 6'(job.q) <= q_limit && job.crc_len <= 6'd32 &&
-                     list_addr[3:0] == 4'd0;
+                     list_ok && list_addr[3:0] == 4'd0;
 
   // ==========================================================================
   // Job sequencing

@@ -29,7 +29,7 @@ module cfy_jobq_enc
 
     // encoder
     output logic                       ftab_wr_valid_o,
-    output logic      [           2:0] ftab_wr_addr_o,
+    output logic      [FTAB_ROW_W-1:0] ftab_wr_addr_o,
     output logic      [AXI_DATA_W-1:0] ftab_wr_data_o,
     output logic                       job_valid_o,
     input  logic                       job_ready_i,
@@ -111,7 +111,7 @@ module cfy_jobq_enc
   assign n_size = n_ok ? N_W'(1) << n_log2 : '0;
   assign frz_beats = (n_log2 > 4'd7) ? 4'(1 << (n_log2 - 4'd7)) : 4'd1;
   assign format_ok = n_ok && crc_len <= 6'd32 &&
-                     k >= K_W'(crc_len) + 1'b1 && k <= n_size &&
+                     k >= K_W'(crc_len) + 1'b1 && k <= K_W'(n_size) &&
                      e != '0 && e <= E_W'(EMAX) &&
                      mode inside {RR_REPEAT, RR_PUNCTURE, RR_SHORTEN} &&
                      !(mode == RR_REPEAT && e < E_W'(n_size)) &&
@@ -129,7 +129,7 @@ module cfy_jobq_enc
   logic          [ SUBBLOCKS-1:0]      seen_q;
   logic          [ SUBBLOCKS-1:0]      seen_beat;
   logic                                map_half_q;
-  logic          [           2:0]      frz_row_q;
+  logic          [FTAB_ROW_W-1:0]      frz_row_q;
   logic          [           3:0][5:0] chunk_q;
   logic                                chunk_valid_q;
   logic          [       N_W-1:0]      ones_q;

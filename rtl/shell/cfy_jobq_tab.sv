@@ -58,7 +58,7 @@ module cfy_jobq_tab
     // frozen-set table
     output logic                          ftab_wr_valid_o,
     output logic                          ftab_wr_half_o,
-    output logic         [           2:0] ftab_wr_addr_o,
+    output logic         [FTAB_ROW_W-1:0] ftab_wr_addr_o,
     output logic         [AXI_DATA_W-1:0] ftab_wr_data_o,
     output logic                          table_valid_o,
     input  logic                          table_ready_i,
@@ -110,7 +110,7 @@ module cfy_jobq_tab
   } read_tag_t;
 
   localparam int unsigned MAP_BEATS = MAP_BYTES / BEAT_BYTES;
-  localparam int unsigned ROW_W = ENTRY_W + 3;
+  localparam int unsigned ROW_W = ENTRY_W + FTAB_ROW_W;
   localparam int unsigned N_W = LOG2_NMAX + 1;
 
   function automatic logic [3:0] frozen_beats(logic [N_LOG2_W-1:0] n_log2);
@@ -141,7 +141,7 @@ module cfy_jobq_tab
   assign n_size = n_ok ? N_W'(1) << a_q.entry.n_log2 : '0;
   assign comb_used = a_q.entry.comb_read || a_q.entry.comb_write;
   assign entry_ok  = n_ok &&
-                     a_q.entry.k >= K_W'(a_q.job.crc_len) + 1'b1 && a_q.entry.k <= n_size &&
+                     a_q.entry.k >= K_W'(a_q.job.crc_len) + 1'b1 && a_q.entry.k <= K_W'(n_size) &&
                      a_q.entry.e != '0 && a_q.entry.e <= E_W'(EMAX) &&
                      a_q.entry.mode inside {RR_REPEAT, RR_PUNCTURE, RR_SHORTEN} &&
                      !(a_q.entry.mode == RR_REPEAT && a_q.entry.e < E_W'(n_size)) &&
@@ -345,7 +345,7 @@ module cfy_jobq_tab
   logic                  map_beat;
   logic                  frz_beat;
   logic                  map_half_q;
-  logic [           2:0] frz_row_q;
+  logic [FTAB_ROW_W-1:0] frz_row_q;
   logic                  frz_err_acc_q;
   logic                  map_err_acc_q;
   logic [ SUBBLOCKS-1:0] seen_q;
@@ -605,11 +605,11 @@ module cfy_jobq_tab
   logic         [   ENTRY_W-1:0] ld_entry_q;
   logic         [           3:0] ld_beats_q;
   logic         [RING_IDX_W-1:0] ld_slot_q;
-  logic         [           2:0] ld_row_q;
+  logic         [FTAB_ROW_W-1:0] ld_row_q;
   logic                          ld_half_q;
   logic                          ld_loaded_q;
   logic                          wr_valid_q;
-  logic         [           2:0] wr_addr_q;
+  logic         [FTAB_ROW_W-1:0] wr_addr_q;
   logic                          table_valid_q;
   table_token_t                  table_q;
   logic                          half_pick;

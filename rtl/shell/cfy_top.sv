@@ -120,7 +120,7 @@ module cfy_top
   // frozen-set table
   logic                  ftab_wr_valid;
   logic                  ftab_wr_half;
-  logic [2:0]            ftab_wr_addr;
+  logic [FTAB_ROW_W-1:0] ftab_wr_addr;
   logic [AXI_DATA_W-1:0] ftab_wr_data;
   logic                  table_valid;
   logic                  table_ready;
@@ -156,7 +156,7 @@ module cfy_top
 
   // encoder
   logic                  enc_ftab_wr_valid;
-  logic [2:0]            enc_ftab_wr_addr;
+  logic [FTAB_ROW_W-1:0] enc_ftab_wr_addr;
   logic [AXI_DATA_W-1:0] enc_ftab_wr_data;
   logic                  enc_job_valid;
   logic                  enc_job_ready;
@@ -210,7 +210,7 @@ module cfy_top
   logic                             op_leaf;
   sym_info_t                        op_info;
   logic                             op_group_en;
-  logic [1:0]                       op_group;
+  logic [L1_GROUP_W-1:0]            op_group;
   logic                             op_l1;
   logic                             op_l1_right;
   logic                             op_l1_hi16;
@@ -220,7 +220,7 @@ module cfy_top
   logic [LL_ROW_W-1:0]              op_rd_lo_row;
   logic [LL_ROW_W-1:0]              op_rd_hi_row;
   logic                             op_fold;
-  logic [2:0]                       op_fold_log2;
+  logic [LANE_LOG2_W-1:0]           op_fold_log2;
   logic                             op_wr;
   logic                             op_wr_bank;
   logic [LL_ROW_W-1:0]              op_wr_row;
