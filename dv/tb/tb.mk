@@ -3,7 +3,15 @@
 # ============================================================================
 
 TB_DIR     := dv/tb
+# TB_REDUCED=1 builds the reduced configuration (CFY_REDUCED) in its own folder
+TB_REDUCED ?= 0
+ifeq ($(TB_REDUCED),1)
+TB_BUILD   ?= build/tb_reduced
+TB_DEFINES := CFY_REDUCED
+else
 TB_BUILD   ?= build/tb
+TB_DEFINES :=
+endif
 TB_SEED    ?= 1
 TB_JOBS    ?= $(shell nproc)
 TB_BIN     := $(TB_BUILD)/top/Vtb
@@ -14,13 +22,15 @@ TB_COMMON  := tb_env.cpp axi_mem.cpp apb_fw.cpp demapper.cpp enc_stream.cpp scor
 TB_TOP_SRC := $(addprefix $(TB_DIR)/,tb_main.cpp tests_common.cpp tests_decode.cpp \
               tests_recovery.cpp tests_encoder.cpp tests_accept.cpp tests_lookahead.cpp \
               $(TB_COMMON))
+TB_TOP_SRC += $(TB_DIR)/tests_reduced.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
 
-TB_CFLAGS  := -std=c++17 -O2 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/include
+TB_CFLAGS  := -std=c++17 -O2 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/include \
+              $(addprefix -D,$(TB_DEFINES))
 TB_VFLAGS  := --cc --exe --build -j $(TB_JOBS) --assert -Wall --x-initial unique --x-assign unique -O2 \
-              +define+CFY_ASSERT_ON --top-module cfy_top --prefix Vdut \
+              +define+CFY_ASSERT_ON $(addprefix +define+,$(TB_DEFINES)) --top-module cfy_top --prefix Vdut \
               $(wildcard syn/lint_waivers.vlt)
 # Extra Verilator options for local runs only (a lint waiver, for example)
 TB_VEXTRA  ?=
@@ -31,6 +41,7 @@ TB_RUN     := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED
 TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encoder reset \
               symbol_sweep blind_search long_codeword soft_combine abort defaults \
               blind_rate blind_rate_full param_sweep comb_sweep enc_loopback comb_ingest lookahead
+TB_TESTS   += reduced_smoke
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
         $(addprefix tb-large-,$(TB_TESTS))

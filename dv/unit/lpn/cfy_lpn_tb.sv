@@ -14,7 +14,7 @@ module cfy_lpn_tb
     input  logic                           table_half_i,
     input  logic                           ftab_wr_valid_i,
     input  logic                           ftab_wr_half_i,
-    input  logic [                    2:0] ftab_wr_addr_i,
+    input  logic [         FTAB_ROW_W-1:0] ftab_wr_addr_i,
     input  logic [         AXI_DATA_W-1:0] ftab_wr_data_i,
     input  logic                           sym_req_valid_i,
     input  logic [              SYM_W-1:0] sym_req_symbol_i,

@@ -29,10 +29,13 @@ SIM := $(BUILD)/obj/Vcfy_lpn_tb
 # UNUSEDPARAM: the shared package holds constants of every unit
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
           -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON \
+          $(addprefix +define+,$(LPN_DEFINES)) \
           +incdir+$(REPO)/rtl/include +incdir+$(REPO)/dv/formal --top-module cfy_lpn_tb \
-          -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/obj
+          -CFLAGS "-O1 -std=c++17 $(addprefix -D,$(LPN_DEFINES))" -Mdir $(BUILD)/obj
 
 LPN_ARGS  ?=
+# LPN_DEFINES=CFY_REDUCED builds the reduced configuration (use its own BUILD)
+LPN_DEFINES ?=
 
 .PHONY: lpn-test lpn-formal lpn-lint
 

@@ -26,17 +26,25 @@ namespace {
 // Sizes of the specification
 // ============================================================================
 
-constexpr int kLmax = 8;
+// Capacity of the RTL build, from the same define as the package
+#ifdef CFY_REDUCED
+constexpr int kLog2Lmax = 2;
+constexpr int kLog2Nmax = 8;
+#else
+constexpr int kLog2Lmax = 3;
+constexpr int kLog2Nmax = 10;
+#endif
+constexpr int kLmax = 1 << kLog2Lmax;
 constexpr int kHypMax = 16;
 constexpr int kCostMax = 508;
 constexpr int kPmMax = 4095;
 constexpr uint32_t kOffsetMax = 1048575;
 constexpr int kCostW = 9;
-constexpr int kSlotW = 3;
+constexpr int kSlotW = kLog2Lmax;
 constexpr int kHypW = 4;
 constexpr int kPmW = 12;
-constexpr int kTableBits = 1024;
-constexpr int kTableBeats = 8;
+constexpr int kTableBits = 1 << kLog2Nmax;
+constexpr int kTableBeats = kTableBits / 128;
 constexpr uint64_t kWatchdog = 64;
 constexpr uint64_t kCycleLimit = 2000000;
 
@@ -189,8 +197,8 @@ void put_bits(VlWide<N>& word, int lsb, int width, uint32_t value) {
   }
 }
 
-uint32_t get_bits(uint32_t value, int lsb, int width) {
-  return static_cast<uint32_t>((static_cast<uint64_t>(value) >> lsb) & ((1ull << width) - 1));
+uint32_t get_bits(uint64_t value, int lsb, int width) {
+  return static_cast<uint32_t>((value >> lsb) & ((1ull << width) - 1));
 }
 
 template <size_t N>
@@ -269,7 +277,7 @@ class Bench {
   int half_ = 0;
   int l_log2_ = 0;
   int m_log2_ = 0;
-  int n_bits_ = 1024;
+  int n_bits_ = kTableBits;
   bool lookup_pending_ = false;
   bool lookups_enabled_ = false;
   int lookup_symbol_ = 0;
@@ -485,7 +493,7 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
   half_ = next_half;
   l_log2_ = l_log2;
   m_log2_ = m_log2;
-  n_bits_ = 32 << rand_below(6);
+  n_bits_ = 32 << rand_below(kLog2Nmax - 4);
   dut_->l_log2_i = l_log2;
   dut_->m_log2_i = m_log2;
   dut_->q_i = q;
@@ -620,7 +628,7 @@ int Bench::run(int candidates) {
   lookups_enabled_ = true;
 
   // Directed: every configuration once with all-frozen runs, then with ties
-  for (int l_log2 = 0; l_log2 < 4; ++l_log2) {
+  for (int l_log2 = 0; l_log2 <= kLog2Lmax; ++l_log2) {
     for (int m_log2 = 0; m_log2 < 3; ++m_log2) {
       for (int q = 1; q <= (1 << (1 << m_log2)); ++q) {
         run_candidate(l_log2, m_log2, q, 2, 0.5, true);
@@ -630,12 +638,12 @@ int Bench::run(int candidates) {
   }
 
   // Offset saturation
-  run_candidate(3, 2, 16, 4, 0.5, true, true);
+  run_candidate(kLog2Lmax, 2, 16, 4, 0.5, true, true);
   run_candidate(0, 0, 1, 4, 0.5, false, true);
 
   // Random
   for (int c = 0; c < candidates; ++c) {
-    const int l_log2 = static_cast<int>(rand_below(4));
+    const int l_log2 = static_cast<int>(rand_below(kLog2Lmax + 1));
     const int m_log2 = static_cast<int>(rand_below(3));
     const int q = 1 + static_cast<int>(rand_below(1u << (1 << m_log2)));
     const double density = 0.1 * static_cast<double>(rand_below(10));
@@ -665,7 +673,9 @@ int Bench::run(int candidates) {
               stats_.growing, stats_.offset_saturated, stats_.lookups, stats_.resets);
 
   // Every corner must have been reached, or the run proves nothing about it
-  const bool covered = stats_.combos.size() == 88 && stats_.frozen_back_to_back > 0 &&
+  // Each list size with every (M, q) pair: 2 + 4 + 16 of them
+  const size_t combos = static_cast<size_t>(kLog2Lmax + 1) * 22;
+  const bool covered = stats_.combos.size() == combos && stats_.frozen_back_to_back > 0 &&
                        stats_.info_after_frozen_next > 0 && stats_.exact_checks > 0 &&
                        stats_.sum_over_pm_max > 0 && stats_.saturated > 0 &&
                        stats_.sum_ties > 0 && stats_.growing > 0 && stats_.lookups > 0 &&

@@ -25,9 +25,40 @@ namespace {
 // Sizes and encodings
 // ============================================================================
 
-constexpr int kLmax = 8;
-constexpr int kLanes = 128;
+// Capacity of the RTL build, from the same define as the package
+#ifdef CFY_REDUCED
+constexpr int kSlotW = 2;
+constexpr int kLanes = 64;
+constexpr int kLog2Nmax = 8;
+#else
 constexpr int kSlotW = 3;
+constexpr int kLanes = 128;
+constexpr int kLog2Nmax = 10;
+#endif
+constexpr int kLmax = 1 << kSlotW;
+constexpr unsigned kSlotMask = kLmax - 1;
+constexpr int kEntryW = 1 + kSlotW + 4;
+constexpr unsigned kEntryActive = 1u << (kEntryW - 1);
+constexpr int kBeatBits = 128;
+
+// Single bits of a port, narrow or wide
+template <size_t N>
+int port_bit(const VlWide<N>& word, int bit) {
+  return static_cast<int>((word[bit / 32] >> (bit % 32)) & 1u);
+}
+int port_bit(uint64_t word, int bit) { return static_cast<int>((word >> bit) & 1u); }
+
+template <size_t N>
+void clear_port(VlWide<N>& word) {
+  for (size_t w = 0; w < N; w++) word[w] = 0;
+}
+void clear_port(uint64_t& word) { word = 0; }
+
+template <size_t N>
+void set_port_bit(VlWide<N>& word, int bit) {
+  word[bit / 32] |= 1u << (bit % 32);
+}
+void set_port_bit(uint64_t& word, int bit) { word |= 1ull << bit; }
 constexpr int kPmW = 12;
 constexpr uint64_t kWaitLimit = 200000;
 
@@ -246,7 +277,7 @@ class Bench {
       in_payload_ = !last;
     } else {
       if (!in_payload_) fail("payload beat without a record");
-      for (int b = 0; b < kLanes; b++) current_.payload.push_back(static_cast<uint8_t>(field(d, b, 1)));
+      for (int b = 0; b < kBeatBits; b++) current_.payload.push_back(static_cast<uint8_t>(field(d, b, 1)));
       in_payload_ = !last;
     }
     if (last) finish_record();
@@ -270,9 +301,9 @@ class Bench {
     if (g.position != e.position) fail("record position", g.position, e.position);
     if (g.best_pm != e.best_pm) fail("record best_pm", g.best_pm, e.best_pm);
     if (g.offset != e.offset) fail("record offset", g.offset, e.offset);
-    size_t beats = (e.payload_bits + kLanes - 1) / kLanes;
-    if (g.payload.size() != beats * kLanes) fail("payload beat count", g.payload.size() / kLanes, beats);
-    for (size_t i = 0; i < g.payload.size() && i < beats * kLanes; i++) {
+    size_t beats = (e.payload_bits + kBeatBits - 1) / kBeatBits;
+    if (g.payload.size() != beats * kBeatBits) fail("payload beat count", g.payload.size() / kBeatBits, beats);
+    for (size_t i = 0; i < g.payload.size() && i < beats * kBeatBits; i++) {
       int want = i < e.payload.size() ? e.payload[i] : 0;
       if (g.payload[i] != want) {
         fail("payload bit", static_cast<long>(i), want);
@@ -286,7 +317,7 @@ class Bench {
   // Partial sums
   // --------------------------------------------------------------------------
 
-  int dut_slot(int p) const { return static_cast<int>((dut_->slot_of_pos_o >> (p * kSlotW)) & 7u); }
+  int dut_slot(int p) const { return static_cast<int>((dut_->slot_of_pos_o >> (p * kSlotW)) & kSlotMask); }
 
   // Left-sibling partial sums of level l for the path at position p, seen by
   // the symbol that follows the decided ones
@@ -363,11 +394,11 @@ class Bench {
     }
     for (int j = 0; j < kLanes; j++) {
       if (!care[j]) continue;
-      int got = static_cast<int>((lanes[j / 32] >> (j % 32)) & 1u);
+      int got = port_bit(lanes, j);
       if (got != expect[j]) {
         std::printf("  lanes got/expected:\n  ");
         for (int i = 0; i < kLanes; i++) {
-          std::printf("%d", static_cast<int>((lanes[i / 32] >> (i % 32)) & 1u));
+          std::printf("%d", port_bit(lanes, i));
         }
         std::printf("\n  ");
         for (int i = 0; i < kLanes; i++) std::printf("%c", care[i] ? '0' + expect[i] : '.');
@@ -413,8 +444,8 @@ class Bench {
   Config random_config() {
     Config c;
     const int sizes[] = {5, 5, 6, 6, 7, 8, 9, 10};
-    c.n_log2 = sizes[below(8)];
-    c.l_log2 = below(4);
+    c.n_log2 = std::min(sizes[below(8)], kLog2Nmax);
+    c.l_log2 = below(kSlotW + 1);
     c.m_log2 = below(3);
     int n = 1 << c.n_log2;
     c.crc_len = chance(20) ? 0 : (chance(50) ? 1 + below(8) : 1 + below(32));
@@ -508,8 +539,8 @@ class Bench {
         tick();
         for (int g = below(2); g > 0; g--) tick();
         for (int i = 0; i < kLmax; i++) {
-          uint64_t e = (active_[i] ? 0x80u : 0u) | (static_cast<unsigned>(i) << 4);
-          surv_bits |= e << (8 * i);
+          uint64_t e = (active_[i] ? kEntryActive : 0u) | (static_cast<unsigned>(i) << 4);
+          surv_bits |= e << (kEntryW * i);
         }
       } else {
         // Distinct survivors drawn from live paths, the true path among them
@@ -539,13 +570,13 @@ class Bench {
           next_u[i] = u_[chosen[i].first];
           for (int j = 0; j < m; j++) next_u[i][s * m + j] = (chosen[i].second >> j) & 1;
           next_active[i] = 1;
-          uint64_t e = 0x80u | (static_cast<unsigned>(chosen[i].first) << 4) |
+          uint64_t e = kEntryActive | (static_cast<unsigned>(chosen[i].first) << 4) |
                        static_cast<unsigned>(chosen[i].second);
-          surv_bits |= e << (8 * i);
+          surv_bits |= e << (kEntryW * i);
         }
         for (int i = count; i < kLmax; i++) {
-          uint64_t e = (static_cast<unsigned>(below(8)) << 4) | static_cast<unsigned>(below(16));
-          surv_bits |= e << (8 * i);
+          uint64_t e = (static_cast<unsigned>(below(kLmax)) << 4) | static_cast<unsigned>(below(16));
+          surv_bits |= e << (kEntryW * i);
         }
         u_ = next_u;
         active_ = next_active;
@@ -561,11 +592,11 @@ class Bench {
       dut_->surv_frozen_i = static_cast<uint8_t>(fmask);
       dut_->surv_all_frozen_i = all_frozen;
       dut_->surv_last_i = last;
-      for (int w = 0; w < 3; w++) dut_->pm_i[w] = 0;
+      clear_port(dut_->pm_i);
       for (int i = 0; i < kLmax; i++) {
         for (int b = 0; b < kPmW; b++) {
           int bit = i * kPmW + b;
-          if ((pm[i] >> b) & 1) dut_->pm_i[bit / 32] |= 1u << (bit % 32);
+          if ((pm[i] >> b) & 1) set_port_bit(dut_->pm_i, bit);
         }
       }
       dut_->offset_i = offset;

@@ -22,7 +22,7 @@ module path_tb_top
     input  logic                              cfg_comb_updated_i,
     output logic                              path_ready_o,
     input  logic                              surv_valid_i,
-    input  logic [      LMAX-1:0][       7:0] surv_i,
+    input  survivor_t [   LMAX-1:0]          surv_i,
     input  logic [     SYM_W-1:0]             surv_symbol_i,
     input  logic [      MMAX-1:0]             surv_frozen_i,
     input  logic                              surv_all_frozen_i,

@@ -12,6 +12,8 @@ BUILD     ?= $(REPO)/build/path
 SEED      ?= 1
 VERILATOR ?= verilator
 SBY       ?= sby
+# PTR_DEFINES=CFY_REDUCED builds the reduced configuration (use its own BUILD)
+PTR_DEFINES ?=
 
 RTL := $(REPO)/rtl/pkg/cfy_pkg.sv \
        $(REPO)/rtl/core/cfy_ptr.sv \
@@ -38,10 +40,11 @@ PATH_SIM := $(BUILD)/path_obj/Vpath_tb_top
 # SYNCASYNCNET: rst_ni also appears in the assertions' disable iff
 # UNUSEDPARAM: the shared package holds constants of every unit
 LINT_FLAGS := -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM -DCFY_ASSERT_ON +incdir+$(REPO)/rtl/include \
-              +incdir+$(REPO)/dv/formal
+              +incdir+$(REPO)/dv/formal $(addprefix +define+,$(PTR_DEFINES))
+SIM_CFLAGS := -O1 -std=c++17 $(addprefix -D,$(PTR_DEFINES))
 VFLAGS     := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
               $(LINT_FLAGS) --top-module cfy_ptr \
-              -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/ptr_obj
+              -CFLAGS "$(SIM_CFLAGS)" -Mdir $(BUILD)/ptr_obj
 
 .PHONY: ptr-test path-test ptr-formal ptr-lint
 
@@ -55,7 +58,7 @@ ptr-test: $(SIM)
 $(PATH_SIM): $(PATH_RTL) $(PATH_TOP) $(PATH_CPP)
 	mkdir -p $(BUILD)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  $(LINT_FLAGS) --top-module path_tb_top -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/path_obj \
+	  $(LINT_FLAGS) --top-module path_tb_top -CFLAGS "$(SIM_CFLAGS)" -Mdir $(BUILD)/path_obj \
 	  $(PATH_RTL) $(PATH_TOP) $(PATH_CPP)
 
 path-test: $(PATH_SIM)
@@ -64,7 +67,8 @@ path-test: $(PATH_SIM)
 ptr-lint:
 	for top in cfy_ptr cfy_psum cfy_trace cfy_path cfy_crc; do \
 	  $(VERILATOR) --lint-only $(LINT_FLAGS) $(PATH_RTL) --top-module $$top || exit 1; \
-	  slang -q -DCFY_ASSERT_ON -I $(REPO)/rtl/include $(PATH_RTL) --top $$top || exit 1; \
+	  slang -q -DCFY_ASSERT_ON $(addprefix -D,$(PTR_DEFINES)) -I $(REPO)/rtl/include $(PATH_RTL) \
+	    --top $$top || exit 1; \
 	done
 
 ptr-formal:

@@ -24,10 +24,17 @@ namespace {
 // Sizes
 // ============================================================================
 
-constexpr int kSlots = 8;
-constexpr int kLevels = 11;
+// Capacity of the RTL build, from the same define as the package
+#ifdef CFY_REDUCED
+constexpr int kSlotW = 2;
+constexpr int kLevels = 9;
+#else
 constexpr int kSlotW = 3;
-constexpr int kEntryW = 8;
+constexpr int kLevels = 11;
+#endif
+constexpr int kSlots = 1 << kSlotW;
+constexpr unsigned kSlotMask = kSlots - 1;
+constexpr int kEntryW = 1 + kSlotW + 4;
 constexpr uint64_t kCyclesPerRun = 20000;
 
 struct Survivor {
@@ -201,7 +208,8 @@ class Stimulus {
 // Port access
 // ============================================================================
 
-uint32_t wide_bits(const VlWide<9>& w, int lsb, int width) {
+template <size_t N>
+uint32_t wide_bits(const VlWide<N>& w, int lsb, int width) {
   uint32_t v = 0;
   for (int b = 0; b < width; b++) {
     int bit = lsb + b;
@@ -211,7 +219,7 @@ uint32_t wide_bits(const VlWide<9>& w, int lsb, int width) {
 }
 
 int dut_slot(const Vcfy_ptr& dut, int p) {
-  return static_cast<int>((dut.slot_of_pos_o >> (p * kSlotW)) & 7u);
+  return static_cast<int>((dut.slot_of_pos_o >> (p * kSlotW)) & kSlotMask);
 }
 
 int dut_ptr(const Vcfy_ptr& dut, int s, int l) {
@@ -221,7 +229,8 @@ int dut_ptr(const Vcfy_ptr& dut, int s, int l) {
 uint64_t pack(const SurvList& surv) {
   uint64_t v = 0;
   for (int i = 0; i < kSlots; i++) {
-    uint64_t e = (surv[i].active ? 0x80u : 0u) | (static_cast<unsigned>(surv[i].source) << 4) |
+    uint64_t e = (surv[i].active ? 1u << (kEntryW - 1) : 0u) |
+                 (static_cast<unsigned>(surv[i].source) << 4) |
                  static_cast<unsigned>(surv[i].hyp);
     v |= e << (i * kEntryW);
   }
@@ -304,7 +313,7 @@ bool run(uint64_t seed, int l_size, int m_size, Counters& count) {
       Decision d = decide(model.slot, model.pending_surv);
       if (!dut->apply_valid_o) fail("apply_valid_o low while a decision is due", 0, 0);
       for (int s = 0; s < kSlots; s++) {
-        int src = static_cast<int>((dut->apply_source_o >> (s * kSlotW)) & 7u);
+        int src = static_cast<int>((dut->apply_source_o >> (s * kSlotW)) & kSlotMask);
         int hyp = static_cast<int>((dut->apply_hyp_o >> (s * 4)) & 15u);
         bool act = (dut->apply_active_o >> s) & 1u;
         if (act != d.active[s]) fail("apply_active_o", s, act);
@@ -384,9 +393,8 @@ int main(int argc, char** argv) {
 
   Counters count;
   bool ok = true;
-  const int l_sizes[] = {1, 2, 4, 8};
   const int m_logs[] = {0, 1, 2};
-  for (int l_size : l_sizes) {
+  for (int l_size = 1; l_size <= kSlots; l_size *= 2) {
     for (int m_log : m_logs) {
       ok = run(seed, l_size, m_log, count) && ok;
     }
