@@ -2,38 +2,87 @@
 # synth.mk : ASAP7 synthesis and pre-placement timing
 # ============================================================================
 
-SYNTH_DIR      ?= $(BUILD)/synth
-SYNTH_CORES    ?= 3
-SYNTH_SNAPSHOT := $(SYNTH_DIR)/rtl_snapshot
-SYNTH_PATHS    ?= 3
+SYNTH_DIR   ?= $(BUILD)/synth
+SYNTH_CORES ?= 3
+SYNTH_PATHS ?= 3
 
 # SNAPSHOT=keep reuses the RTL copy of the previous run, for example to
 # synthesize a unit from the same RTL as a full run that is still going.
 SNAPSHOT ?= fresh
 
-SYNTH_FLOW = TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# ----------------------------------------------------------------------------
+# Size and extra defines
+# ----------------------------------------------------------------------------
+
+# REDUCED=1 builds at the package's reduced size (CFY_REDUCED). Its results
+# go to their own flow variant, so that whole-size results are kept.
+REDUCED      ?= 0
+FLOW_DEFINES ?= $(if $(filter 1,$(REDUCED)),-DCFY_REDUCED)
+FLOW_VARIANT ?= $(if $(filter 1,$(REDUCED)),reduced,base)
+
+# ----------------------------------------------------------------------------
+# Flow invocation
+# ----------------------------------------------------------------------------
+
+# $(call cfy_flow,WORK_DIR,CORES) followed by CFY_UNIT=name and flow targets
+cfy_flow = TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(abspath $(SYNTH_DIR)) \
-  CFY_RTL=$(abspath $(SYNTH_SNAPSHOT)) \
-  NUM_CORES=$(SYNTH_CORES)
+  WORK_HOME=$(abspath $(1)) \
+  CFY_RTL=$(abspath $(1)/rtl_snapshot) \
+  CFY_DEFINES='$(FLOW_DEFINES)' \
+  FLOW_VARIANT=$(FLOW_VARIANT) \
+  NUM_CORES=$(2)
+
+SYNTH_FLOW = $(call cfy_flow,$(SYNTH_DIR),$(SYNTH_CORES))
+
+# $(call flow_snapshot,WORK_DIR,NAME) copies rtl/ for the flow to read
+flow_snapshot = \
+  [[ -n "$${FLOW_HOME:-}" && -f "$${FLOW_HOME}/Makefile" ]] || { echo "$(2): FLOW_HOME is not set" >&2; exit 1; }; \
+  mkdir -p $(1)/rtl_snapshot; \
+  if [[ "$(SNAPSHOT)" == keep && -f $(1)/rtl_snapshot/pkg/cfy_pkg.sv ]]; then \
+    echo "$(2): reusing $(1)/rtl_snapshot"; \
+  else \
+    rsync -a --delete rtl/ $(1)/rtl_snapshot/; \
+  fi
+
+# $(call flow_sta,FLOW,UNIT,STAGE,PATHS) runs CFY_STA_TCL after synth or pnr
+flow_sta = \
+  printf 'set cfy_stage %s\nset cfy_paths %s\n%s\n' $(3) $(4) "$$CFY_STA_TCL" | \
+    $(1) CFY_UNIT=$(2) run RUN_SCRIPT=/dev/stdin \
+      RUN_LOG_NAME_STEM=$(if $(filter synth,$(3)),cfy_timing,cfy_pnr) >/dev/null
 
 # ----------------------------------------------------------------------------
 # Timing script
 # ----------------------------------------------------------------------------
 
-# Reset pins, and paths from the reset synchronizer, are not timed here
-# because the reset net is unbuffered until placement. Every top-level
-# instance gets its own path group (by end point), so that each unit reports
-# its worst paths even when another unit fails by more.
-define SYNTH_STA_TCL
+# Before placement, reset pins and paths from the reset synchronizer are not
+# timed because the reset net is still unbuffered. The layout is timed with
+# extracted parasitics and propagated clocks, recovery and removal included,
+# so that its hold slack is meaningful. Every top-level instance gets its own
+# path group (by end point), so that each unit reports its worst paths even
+# when another unit fails by more.
+define CFY_STA_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
-set sta_recovery_removal_checks_enabled 0
-set reset_sync [get_cells -quiet *rst_sync.sync_q*]
-if {[llength $$reset_sync] > 0} {
-  set_false_path -from $$reset_sync
+
+# Design and checks
+if {$$cfy_stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  set sta_recovery_removal_checks_enabled 0
+  set reset_sync [get_cells -quiet *rst_sync.sync_q*]
+  if {[llength $$reset_sync] > 0} {
+    set_false_path -from $$reset_sync
+  }
+  set delays {max}
+  set rpt $$::env(REPORTS_DIR)/cfy_timing.rpt
+} else {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $$::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+  set delays {max min}
+  set rpt $$::env(REPORTS_DIR)/cfy_pnr.rpt
 }
 
+# Path groups
 set groups [dict create]
 foreach cell [get_cells *] {
   if {[regexp {^([A-Za-z_][A-Za-z0-9_]*)(\\?\[[0-9]+\\?\])*\.} [get_full_name $$cell] -> name]} {
@@ -44,9 +93,25 @@ dict for {name cells} $$groups {
   group_path -name $$name -to $$cells
 }
 
-set rpt $$::env(REPORTS_DIR)/cfy_timing.rpt
+# Header
 set fh [open $$rpt w]
 puts $$fh "design $$::env(DESIGN_NAME)"
+if {$$cfy_stage ne "synth"} {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pins [expr {[llength [$$net getITerms]] + [llength [$$net getBTerms]]}]
+    if {$$pins >= 2 && [$$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $$fh "period [get_property [get_clocks clk] period]"
+  puts $$fh "unrouted $$unrouted"
+}
+
+# Corners
 foreach corner $$::env(CORNERS) {
   set scene [sta::find_scene $$corner]
   puts $$fh "corner $$corner"
@@ -54,14 +119,16 @@ foreach corner $$::env(CORNERS) {
   puts $$fh "worst hold [sta::format_time [sta::worst_slack_scene $$scene min] 1]"
   puts $$fh "tns [sta::format_time [sta::total_negative_slack_scene_cmd $$scene max] 1]"
   close $$fh
-  report_checks -path_delay max -scenes $$corner -group_path_count $(SYNTH_PATHS) \
-    -endpoint_path_count 1 -no_line_splits -digits 1 >> $$rpt
+  foreach delay $$delays {
+    report_checks -path_delay $$delay -scenes $$corner -group_path_count $$cfy_paths \
+      -endpoint_path_count 1 -no_line_splits -digits 1 >> $$rpt
+  }
   set fh [open $$rpt a]
 }
 puts $$fh "end"
 close $$fh
 endef
-export SYNTH_STA_TCL
+export CFY_STA_TCL
 
 # ----------------------------------------------------------------------------
 # Targets
@@ -70,20 +137,13 @@ export SYNTH_STA_TCL
 .PHONY: synth synth-unit synth-snapshot
 
 synth-snapshot:
-	@[[ -n "$${FLOW_HOME:-}" && -f "$${FLOW_HOME}/Makefile" ]] || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-	@mkdir -p $(SYNTH_SNAPSHOT)
-	@if [[ "$(SNAPSHOT)" == keep && -f $(SYNTH_SNAPSHOT)/pkg/cfy_pkg.sv ]]; then \
-	  echo "synth: reusing $(SYNTH_SNAPSHOT)"; \
-	else \
-	  rsync -a --delete rtl/ $(SYNTH_SNAPSHOT)/; \
-	fi
+	@$(call flow_snapshot,$(SYNTH_DIR),synth)
 
 # $(call synth_run,DESIGN,UNIT)
 synth_run = \
   $(SYNTH_FLOW) CFY_UNIT=$(2) synth && \
-  printf '%s\n' "$$SYNTH_STA_TCL" | \
-    $(SYNTH_FLOW) CFY_UNIT=$(2) run RUN_SCRIPT=/dev/stdin RUN_LOG_NAME_STEM=cfy_timing >/dev/null && \
-  $(PYTHON) syn/report.py $(SYNTH_DIR)/reports/asap7/$(1)/base
+  $(call flow_sta,$(SYNTH_FLOW),$(2),synth,$(SYNTH_PATHS)) && \
+  $(PYTHON) syn/report.py $(SYNTH_DIR)/reports/asap7/$(1)/$(FLOW_VARIANT)
 
 synth: synth-snapshot
 	$(call synth_run,cfy_top,)

@@ -9,9 +9,11 @@ CFY_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 # ----------------------------------------------------------------------------
 
 # CFY_UNIT selects one unit as the top (same SDC). CFY_RTL points at the RTL
-# tree to read, normally a snapshot taken by mk/synth.mk.
-CFY_UNIT ?=
-CFY_RTL  ?= $(CFY_SYN_DIR)/../rtl
+# tree to read, normally a snapshot taken by mk/synth.mk. CFY_DEFINES adds
+# Verilog defines, for example -DCFY_REDUCED for the reduced package.
+CFY_UNIT    ?=
+CFY_RTL     ?= $(CFY_SYN_DIR)/../rtl
+CFY_DEFINES ?=
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(if $(CFY_UNIT),$(CFY_UNIT),cfy_top)
@@ -24,7 +26,7 @@ export VERILOG_FILES        = $(CFY_RTL)/pkg/cfy_pkg.sv \
                                                 $(CFY_RTL)/core/*.sv \
                                                 $(CFY_RTL)/shell/*.sv))
 export VERILOG_INCLUDE_DIRS = $(CFY_RTL)/include
-export VERILOG_DEFINES      = -DCFY_ASAP7_MACROS
+export VERILOG_DEFINES      = $(strip -DCFY_ASAP7_MACROS $(CFY_DEFINES))
 export SDC_FILE             = $(CFY_SYN_DIR)/cfy_top.sdc
 
 # ----------------------------------------------------------------------------
