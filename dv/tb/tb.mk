@@ -79,3 +79,30 @@ tb-long-2000: $(TB_BIN)
 tb-ci: $(addprefix tb-,$(TB_TESTS))
 
 tb-large: $(addprefix tb-large-,$(TB_TESTS))
+
+# ============================================================================
+# Gate-level build
+# ============================================================================
+
+# The harness around a flattened netlist from make gate-flat, with the
+# short decode of dv/gate. Outside CI. TB_GATE_SOURCES can name the RTL
+# instead (-f rtl/cfy_top.f) to check the test itself.
+TB_GATE_BUILD   ?= build/tb_gate
+TB_GATE_SOURCES ?= build/gate/flat/cfy_top.v build/gate/asap7_macro_models.v
+TB_GATE_BIN     := $(TB_GATE_BUILD)/top/Vtb
+TB_GATE_SRC     := $(TB_TOP_SRC) dv/gate/tests_gate.cpp
+TB_GATE_CFLAGS  ?=
+TB_GATE_VFLAGS  := --cc --exe --build -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                   --x-initial unique --x-assign unique -O2 --top-module cfy_top --prefix Vdut
+
+.PHONY: tb-gate-build
+
+$(TB_GATE_BIN): $(TB_GATE_SRC) $(TB_HEADERS) $(TB_MODEL) $(filter-out -% +%,$(TB_GATE_SOURCES))
+	@mkdir -p $(TB_GATE_BUILD)
+	verilator $(TB_GATE_VFLAGS) -Mdir $(TB_GATE_BUILD)/top -o Vtb \
+	  -CFLAGS "$(TB_CFLAGS) $(TB_GATE_CFLAGS)" $(TB_GATE_SOURCES) $(abspath $(TB_GATE_SRC) $(TB_MODEL))
+
+tb-gate-build: $(TB_GATE_BIN)
+
+tb-gate-%: $(TB_GATE_BIN)
+	$(TB_GATE_BIN) +test=$* $(TB_RUN)
