@@ -523,7 +523,8 @@ checker expects one, and a level written in the previous cycle points every
 slot at itself. abc pdr runs in the same task without needing the lemmas,
 so a change of ``cfy_ptr`` that leaves them too weak for induction still
 ends in a proof, only later. With a fault in the pointer copy of a fork
-(a slot copying its own column) the induction fails on ``a_ptr_data``.
+(a slot copying its own column) the induction fails on ``a_ptr_data``, and
+abc pdr in the same task reports a counterexample at step 3.
 
 The job queue proofs check that status words are written in ring order, one
 beat each, never ahead of their job and never before the summary of a job
