@@ -267,7 +267,7 @@ polynomial and length match the configuration in the cycle after each
 start.
 
 Once each mutant started from the build of its unmutated copy (Section 5),
-``make mutants MUTANTS_JOBS=2`` took 1,628 s at a machine load of about 22
+``make mutants MUTANTS_JOBS=2`` took 1,150 s at a machine load of 16 to 20
 on eight cores, with the same outcome of 28 killed rows and the two waived
 rows m28 and m38. The time of one run is compared below with the unmutated
 build and run of the same test in that run.
@@ -275,19 +275,19 @@ build and run of the same test in that run.
 ========================  ==========  ============  ===================
 Test                      Unmutated   Mutants       Rows
 ========================  ==========  ============  ===================
-``unit_path``             468 s       129 to 376 s  m01 m22 m23 m28 m41
-``unit_enc``              169 s       25 to 33 s    m27 m34
-``unit_lpn``              132 s       45 to 79 s    m13 m24 m26 m30 m31
-``unit_core_smoke``       104 s       23 to 75 s    m06 m10 m17 m20 m36
-``unit_jobq``             64 s        8 s           m08 m38
-``unit_jobq_no_abort``    61 s        20 s          m04
-``unit_llrin``            59 s        8 to 12 s     m16 m19 m35 m37
-``unit_lane_ram_reg``     26 s        4 s           m15
-``unit_regs``             24 s        5 s           m05 m29 m32 m40
-``unit_ram_1p``           24 s        4 s           m11
+``unit_path``             260 s       118 to 313 s  m01 m22 m23 m28 m41
+``unit_enc``              126 s       21 to 23 s    m27 m34
+``unit_lpn``              91 s        23 to 52 s    m13 m24 m26 m30 m31
+``unit_core_smoke``       57 s        19 to 59 s    m06 m10 m17 m20 m36
+``unit_llrin``            50 s        7 to 9 s      m16 m19 m35 m37
+``unit_jobq``             47 s        5 to 7 s      m08 m38
+``unit_jobq_no_abort``    43 s        17 s          m04
+``unit_lane_ram_reg``     20 s        4 s           m15
+``unit_regs``             17 s        4 to 5 s      m05 m29 m32 m40
+``unit_ram_1p``           17 s        3 s           m11
 ========================  ==========  ============  ===================
 
 The ``unit_path`` chain sets the length of the run, because its build is the
-largest and its Verilator step alone takes over a minute. Built from
-scratch, the 30 mutants would have taken about 4,400 s of job time on top of
-the 1,130 s of the unmutated runs.
+largest and its Verilator step alone takes over a minute. The mutants took
+1,520 s of job time in all. Built from scratch, each would have taken about
+as long as the unmutated run of its test, 2,730 s in all.
