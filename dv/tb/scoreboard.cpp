@@ -112,7 +112,7 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   x.model_pm     = dec.best_pm;
   x.offset       = dec.offset;
   x.last_symbol  = dec.early_term && dec.symbols == n / lp.m;
-  x.corners      = corners(lp, trace);
+  x.corners      = corners(cp, lp, trace, dec);
 
   // An early-terminated record carries position 0 and PM 0 whatever the
   // list holds. Position 0 can trail after an all-frozen symbol, where the
@@ -129,19 +129,45 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
 }
 
 // Corner cases of the decode, read from the model's trace
-std::vector<std::string> Scoreboard::corners(const cfy::ListParams& lp, const cfy::Trace& trace) {
+std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cfy::ListParams& lp,
+                                             const cfy::Trace& trace, const cfy::DecResult& dec) {
   const uint32_t pm_max = (1u << cfy::Widths().pm) - 1;
   const int      hyps   = 1 << lp.m;
-  bool all_frozen = false, one_info = false, growth = false, saturated = false, tie = false;
-  for (const cfy::TraceSymbol& ts : trace.symbols) {
+  const int      depth  = cp.n_log2 - (lp.m == 4 ? 2 : lp.m - 1);
+  const int      width  = 128 / lp.l;
+  const int      count  = static_cast<int>(trace.symbols.size());
+  std::set<std::string> found;
+  for (int s = 0; s < count; ++s) {
+    const cfy::TraceSymbol& ts = trace.symbols[s];
     int free_bits = 0;
     for (int bit = 0; bit < lp.m; ++bit) free_bits += (ts.frozen >> bit) & 1 ? 0 : 1;
-    if (lp.m > 1 && free_bits == 0) all_frozen = true;
-    if (lp.m > 1 && free_bits == 1) one_info = true;
+    if (lp.m > 1 && free_bits == 0) found.insert("all-frozen symbol");
+    if (lp.m > 1 && free_bits == 1) found.insert("one information bit in a symbol");
     int survivors = static_cast<int>(ts.pm.size());
-    if (lp.l > 1 && ts.active_in < lp.l && survivors > ts.active_in) growth = true;
-    for (uint32_t pm : ts.pm) saturated |= pm == pm_max;
-    if (ts.all_frozen) continue;
+    if (lp.l > 1 && ts.active_in < lp.l && survivors > ts.active_in) found.insert("list growth before L");
+    for (uint32_t pm : ts.pm) {
+      if (pm == pm_max) found.insert("PM saturated in the list");
+    }
+    if (lp.et_threshold != 0 && ts.offset == lp.et_threshold) found.insert("offset equal to the threshold");
+    if (ts.all_frozen) {
+      if (s == 0) found.insert("all-frozen first symbol");
+      if (s == (1 << cp.n_log2) / lp.m - 1) found.insert("all-frozen last symbol");
+      if (lp.l > 1 && ts.active_in > 1 && ts.active_in < lp.l) found.insert("all-frozen symbol in list growth");
+      continue;
+    }
+
+    // First op of the next symbol, a g on the decided symbol's partial sums.
+    // Ops reading level 1 run in chunks of min(W, 32) elements.
+    if (s + 1 < (1 << cp.n_log2) / lp.m) {
+      int next  = s + 1;
+      int zeros = 0;
+      while (((next >> zeros) & 1) == 0) ++zeros;
+      int level = depth - zeros;
+      int size  = lp.m << zeros;
+      int chunk = level == 1 ? std::min(width, 32) : width;
+      found.insert(size <= chunk ? "g after a decision, one chunk" : "g after a decision, several chunks");
+    }
+    if (std::min(lp.q, hyps) > (1 << free_bits)) found.insert("invalid hypothesis past the first stage");
 
     // Tie at the cut: the last survivor's sum equals the first dropped one's.
     // Each path offers its q best valid hypotheses.
@@ -158,15 +184,41 @@ std::vector<std::string> Scoreboard::corners(const cfy::ListParams& lp, const cf
       }
     }
     std::sort(sums.begin(), sums.end());
-    if (static_cast<int>(sums.size()) > lp.l && sums[lp.l - 1] == sums[lp.l]) tie = true;
+    if (static_cast<int>(sums.size()) > lp.l && sums[lp.l - 1] == sums[lp.l]) found.insert("PM tie at the cut");
   }
-  std::vector<std::string> found;
-  if (all_frozen) found.push_back("all-frozen symbol");
-  if (one_info) found.push_back("one information bit in a symbol");
-  if (growth) found.push_back("list growth before L");
-  if (saturated) found.push_back("PM saturated in the list");
-  if (tie) found.push_back("PM tie at the cut");
-  return found;
+
+  if (dec.early_term && count > 0 && trace.symbols[count - 1].all_frozen) {
+    found.insert("early termination after an all-frozen symbol");
+  }
+
+  // Tie at selection: another path of the selected one's class (CRC pass or
+  // not) with the same PM. Each final path is traced back to its u bits.
+  if (!dec.early_term && count > 0) {
+    const cfy::TraceSymbol& last = trace.symbols[count - 1];
+    int                     paths = static_cast<int>(last.pm.size());
+    int                     tied  = 0;
+    for (int p = 0; p < paths; ++p) {
+      std::vector<uint8_t> u(static_cast<size_t>(count) * lp.m, 0);
+      int                  position = p;
+      for (int s = count - 1; s >= 0; --s) {
+        int h = trace.symbols[s].hyp[position];
+        for (int j = 0; j < lp.m; ++j) u[s * lp.m + j] = static_cast<uint8_t>((h >> j) & 1);
+        position = trace.symbols[s].source[position];
+      }
+      std::vector<uint8_t> info;
+      for (size_t i = 0; i < u.size(); ++i) {
+        if (!cp.frozen[i]) info.push_back(u[i]);
+      }
+      for (int j = 0; j < cp.crc_len; ++j) {
+        int t = cp.crc_len - 1 - j;
+        if (t < 16) info[cp.k - cp.crc_len + j] ^= static_cast<uint8_t>((cp.id >> t) & 1);
+      }
+      bool pass = cp.crc_len == 0 || cfy::crc_register(cp.crc_len, cp.crc_poly, cp.crc_init, info) == 0;
+      if (pass == dec.crc_pass && last.pm[p] == dec.best_pm) ++tied;
+    }
+    if (tied > 1) found.insert("PM tie at selection");
+  }
+  return std::vector<std::string>(found.begin(), found.end());
 }
 
 bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>& values) {

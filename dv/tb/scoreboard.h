@@ -49,7 +49,8 @@ class Scoreboard {
   static bool        descriptor_ok(const DecJob& job);
   static cfy::CodeParams code_params(const CandSpec& cand, const JobParams& params);
   static cfy::ListParams list_params(const JobParams& params);
-  static std::vector<std::string> corners(const cfy::ListParams& lp, const cfy::Trace& trace);
+  static std::vector<std::string> corners(const cfy::CodeParams& cp, const cfy::ListParams& lp,
+                                          const cfy::Trace& trace, const cfy::DecResult& dec);
 
   CandExpect expect(const DecJob& job, const CandSpec& cand);
   void       check_decode(const DecJob& job, uint64_t slot_addr);
