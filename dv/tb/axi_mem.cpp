@@ -14,6 +14,7 @@ namespace {
 constexpr int     kBurstIncr = 1;
 constexpr int     kSize16    = 4;
 constexpr uint8_t kRespOkay  = 0;
+constexpr int     kStatusId  = 5;
 
 // Unwritten bytes read as a fixed hash of their address, so a read of
 // memory that was never written cannot pass for zero.
@@ -110,6 +111,61 @@ void AxiMem::check_burst(const char* channel, uint64_t address, int len, int siz
   TB_CHECK((address & 0xFFF) + 16ULL * (len + 1) <= 4096,
            "AXI %s burst at 0x%010" PRIx64 " len %d crosses a 4 KB boundary", channel, address, len);
   TB_CHECK(id <= 5, "AXI %s id %d not in the ID table", channel, id);
+}
+
+// ============================================================================
+// Write checks
+// ============================================================================
+
+std::string AxiMem::check_region(int id, uint64_t address, const std::vector<uint8_t>& expected,
+                                 const std::vector<uint8_t>& mask, uint64_t since) const {
+  char             text[200];
+  uint64_t         bytes = expected.size();
+  std::vector<int> written(bytes / kBeatBytes, 0);
+  for (const AxiWriteEvent& event : write_log) {
+    if (event.id != id || event.cycle_accept < since) continue;
+    uint64_t end = event.address + 16ULL * event.beats;
+    if (end <= address || event.address >= address + bytes) continue;
+    if (event.address < address || end > address + bytes) {
+      std::snprintf(text, sizeof text,
+                    "burst at 0x%010" PRIx64 " of %d beats runs outside the %" PRIu64
+                    "-beat region at 0x%010" PRIx64,
+                    event.address, event.beats, bytes / kBeatBytes, address);
+      return text;
+    }
+    for (int beat = 0; beat < event.beats; ++beat) {
+      uint64_t index = (event.address - address) / kBeatBytes + beat;
+      if (event.strobe[beat] != 0xFFFF) {
+        std::snprintf(text, sizeof text, "beat %d of the burst at 0x%010" PRIx64 " has WSTRB 0x%04x",
+                      beat, event.address, event.strobe[beat]);
+        return text;
+      }
+      if (++written[index] > 1) {
+        std::snprintf(text, sizeof text, "beat %" PRIu64 " of the region at 0x%010" PRIx64
+                      " written twice, again by the burst at 0x%010" PRIx64,
+                      index, address, event.address);
+        return text;
+      }
+      for (int i = 0; i < kBeatBytes; ++i) {
+        uint64_t at  = kBeatBytes * index + i;
+        uint8_t  got = event.data[kBeatBytes * beat + i];
+        if (((got ^ expected[at]) & mask[at]) == 0) continue;
+        std::snprintf(text, sizeof text,
+                      "beat %d of %d of the burst at 0x%010" PRIx64 " (region beat %" PRIu64
+                      ") byte %d is 0x%02x, expected 0x%02x",
+                      beat, event.beats, event.address, index, i, got, expected[at]);
+        return text;
+      }
+    }
+  }
+  for (size_t index = 0; index < written.size(); ++index) {
+    if (written[index] == 0) {
+      std::snprintf(text, sizeof text, "beat %zu of the %zu-beat region at 0x%010" PRIx64 " never written",
+                    index, written.size(), address);
+      return text;
+    }
+  }
+  return "";
 }
 
 // ============================================================================
@@ -263,6 +319,13 @@ void AxiMem::sample() {
                "AXI WLAST %d on beat %d of %d (burst at 0x%010" PRIx64 ")", data.last, beat,
                response.burst.beats, response.burst.address);
       response.beats.push_back(data);
+    }
+    if (response.burst.id == kStatusId) {
+      TB_CHECK(response.burst.beats == 1 && (response.burst.address & 63) == 48 &&
+                   response.beats[0].strobe == 0xFFFF,
+               "AXI status word write at 0x%010" PRIx64 " of %d beats, WSTRB 0x%04x; one full beat "
+               "at byte 48 of a slot expected",
+               response.burst.address, response.burst.beats, response.beats[0].strobe);
     }
     response.id    = response.burst.id;
     response.ready = g_cycle + rng_.range(config.write_latency_min, config.write_latency_max);

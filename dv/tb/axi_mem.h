@@ -9,6 +9,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <string>
 #include <unordered_map>
 #include <vector>
 
@@ -96,6 +97,14 @@ class AxiMem {
   void drive();
   void drive_idle();
   bool idle() const;
+
+  // Writes of one ID that touch a region, accepted at or after since, against
+  // the region's expected bytes where mask is set. Every such burst must lie
+  // inside the region with all strobes set, each beat must carry the bytes of
+  // its own address, and every beat of the region must be written exactly
+  // once. Returns the first fault, or an empty string.
+  std::string check_region(int id, uint64_t address, const std::vector<uint8_t>& expected,
+                           const std::vector<uint8_t>& mask, uint64_t since) const;
 
   // Observation
   std::vector<AxiWriteEvent> write_log;

@@ -11,6 +11,12 @@
 
 namespace tb {
 
+namespace {
+
+constexpr int kResultId = 4;
+
+}  // namespace
+
 // ============================================================================
 // Spec checks
 // ============================================================================
@@ -231,12 +237,17 @@ bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>
     const AxiWriteEvent& event = mem_.write_log[i];
     if (event.id != 2 || event.resp != 0) continue;
     if (event.address >= address + bytes || event.address + 16ULL * event.beats <= address) continue;
+    TB_CHECK(event.address >= address && event.address + 16ULL * event.beats <= address + bytes,
+             "combining write-back burst at 0x%010" PRIx64 " of %d beats runs outside the %d-entry "
+             "buffer at 0x%010" PRIx64,
+             event.address, event.beats, entries, address);
     for (uint64_t at = 0; at < 16ULL * event.beats; ++at) {
       uint64_t target = event.address + at;
-      if (target < address || target >= address + bytes) continue;
-      if (!(event.strobe[at / 16] & (1u << (at % 16)))) continue;
+      TB_CHECK(event.strobe[at / 16] == 0xFFFF, "combining write-back beat at 0x%010" PRIx64 " has WSTRB 0x%04x",
+               event.address + 16 * (at / 16), event.strobe[at / 16]);
       uint64_t offset = target - address;
-      if (seen[offset]) continue;
+      TB_CHECK(!seen[offset], "combining write-back to 0x%010" PRIx64 " writes byte %" PRIu64 " twice",
+               address, offset);
       seen[offset]  = 1;
       image[offset] = event.data[at];
       ++covered;
@@ -498,6 +509,38 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
         TB_CHECK(byte == 0xCD, "job %u cand %d: payload written for status %d", job.number, index,
                  x.status);
       }
+    }
+
+    // Bursts of the record and payload, beat by beat
+    if (job_status != kJobResultBus) {
+      int                  beats = 1 + (bits + 127) / 128;
+      std::vector<uint8_t> image(16 * beats, 0), mask(16 * beats, 0);
+      uint32_t words[3] = {
+          put(x.status, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) |
+              put(x.crc_pass, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) |
+              put(x.early_term, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) |
+              put(x.comb_updated, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) |
+              put(bits, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB) |
+              put(index, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB) |
+              (x.decoded ? put(x.position, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB) : 0),
+          put(job.tag, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) |
+              (x.decoded ? put(x.pm, CFY_REC_PM_MASK, CFY_REC_PM_LSB) : 0),
+          x.decoded ? put(x.offset, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB) : 0};
+      uint32_t masks[3] = {CFY_REC_STATUS_MASK | CFY_REC_CRC_PASS_MASK | CFY_REC_EARLY_TERM_MASK |
+                               CFY_REC_COMB_UPDATED_MASK | CFY_REC_PAYLOAD_BITS_MASK |
+                               CFY_REC_INDEX_MASK | (x.decoded ? CFY_REC_POSITION_MASK : 0u),
+                           CFY_REC_TAG_MASK | (x.decoded ? CFY_REC_PM_MASK : 0u),
+                           x.decoded ? CFY_REC_OFFSET_MASK : 0u};
+      for (int word = 0; word < 3; ++word) {
+        for (int byte = 0; byte < 4; ++byte) {
+          image[4 * word + byte] = static_cast<uint8_t>(words[word] >> (8 * byte));
+          mask[4 * word + byte]  = static_cast<uint8_t>(masks[word] >> (8 * byte));
+        }
+      }
+      for (int i = 16; i < 16 * beats; ++i) mask[i] = 0xFF;
+      for (int i = 0; i < bits; ++i) image[16 + i / 8] |= static_cast<uint8_t>(x.payload[i] << (i % 8));
+      std::string fault = mem_.check_region(kResultId, cand.result_addr, image, mask, job.submit_cycle);
+      TB_CHECK(fault.empty(), "job %u cand %d: result write %s", job.number, index, fault.c_str());
     }
 
     const JobParams& p = job.effective;
