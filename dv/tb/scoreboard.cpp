@@ -155,6 +155,14 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
       if (pm == pm_max) found.insert("PM saturated in the list");
     }
     if (lp.et_threshold != 0 && ts.offset == lp.et_threshold) found.insert("offset equal to the threshold");
+    for (int p = 0; p < ts.active_in; ++p) {
+      for (int h = 0; h < hyps; ++h) {
+        if (ts.cost[p][h] == 127 * lp.m) found.insert("symbol cost at its limit");
+        if ((h & ts.frozen) == 0 && ts.pm_in[p] + static_cast<uint32_t>(ts.cost[p][h]) > pm_max) {
+          found.insert("pruning sum above 4,095");
+        }
+      }
+    }
     if (ts.all_frozen) {
       if (s == 0) found.insert("all-frozen first symbol");
       if (s == (1 << cp.n_log2) / lp.m - 1) found.insert("all-frozen last symbol");
@@ -172,6 +180,7 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
       int size  = lp.m << zeros;
       int chunk = level == 1 ? std::min(width, 32) : width;
       found.insert(size <= chunk ? "g after a decision, one chunk" : "g after a decision, several chunks");
+      if (level == 1 && size <= chunk) found.insert("g after a decision, one chunk at level 1");
     }
     if (std::min(lp.q, hyps) > (1 << free_bits)) found.insert("invalid hypothesis past the first stage");
 

@@ -196,7 +196,7 @@ TB_TEST(corner_pm) {
   check_counters(env);
   print_rate("corner_pm", stats);
   env.sb.require_cover({"PM saturated in the list", "selected PM saturated", "PM tie at the cut",
-                        "PM tie at selection"});
+                        "PM tie at selection", "pruning sum above 4,095", "symbol cost at its limit"});
 }
 
 // ============================================================================
@@ -379,8 +379,9 @@ TB_TEST(symbol_loop) {
   for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
     for (int l_log2 = 0; l_log2 <= 3; ++l_log2) configs.push_back({8, l_log2, m_log2});
   }
-  configs.push_back({5, 0, 0});
-  configs.push_back({6, 0, 0});
+  for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+    for (int l_log2 = 0; l_log2 <= 3; ++l_log2) configs.push_back({5 + (l_log2 + m_log2) % 2, l_log2, m_log2});
+  }
   configs.push_back({10, 0, 0});
   configs.push_back({10, 3, 2});
   if (options.large) {
@@ -422,6 +423,7 @@ TB_TEST(symbol_loop) {
     bool several = n / 2 > std::min(width, 32) || n / 4 > width;
     std::vector<std::string> wanted = {"g after a decision, one chunk"};
     if (several) wanted.push_back("g after a decision, several chunks");
+    if (n / 2 <= std::min(width, 32)) wanted.push_back("g after a decision, one chunk at level 1");
     TB_CHECK(reaches(model_points(cands[1], params), wanted), "symbol_loop: %s misses a g size",
              config_text(params, config.n_log2).c_str());
     jobs.push_back(make_job(cands, config.l_log2, config.m_log2, q));
@@ -430,7 +432,8 @@ TB_TEST(symbol_loop) {
   RunStats stats = run_decode(env, jobs, 2);
   check_counters(env);
   print_rate("symbol_loop", stats);
-  env.sb.require_cover({"g after a decision, one chunk", "g after a decision, several chunks", "L1 M1 q1"});
+  env.sb.require_cover({"g after a decision, one chunk", "g after a decision, several chunks",
+                        "g after a decision, one chunk at level 1", "L1 M1 q1"});
 }
 
 }  // namespace tb
