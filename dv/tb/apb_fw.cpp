@@ -237,6 +237,8 @@ void Firmware::prepare(DecJob& job) {
     }
     if (cand.result_addr == 0) cand.result_addr = alloc(16 + 128 + 16, 16);
     env_.mem.fill(cand.result_addr, 16 + 128 + 16, 0xCD);
+    env_.mem.allow_writes(AxiMem::kIdResult, cand.result_addr, cand.result_addr + 16 + 128);
+    if (cand.comb_write) env_.mem.allow_writes(AxiMem::kIdComb, cand.comb_addr, cand.comb_addr + 2ULL * n);
   }
 
   for (int index = 0; index < count; ++index) {

@@ -14,7 +14,6 @@ namespace {
 constexpr int     kBurstIncr = 1;
 constexpr int     kSize16    = 4;
 constexpr uint8_t kRespOkay  = 0;
-constexpr int     kStatusId  = 5;
 
 // Unwritten bytes read as a fixed hash of their address, so a read of
 // memory that was never written cannot pass for zero.
@@ -320,7 +319,18 @@ void AxiMem::sample() {
                response.burst.beats, response.burst.address);
       response.beats.push_back(data);
     }
-    if (response.burst.id == kStatusId) {
+    uint64_t low  = response.burst.address;
+    uint64_t high = low + 16ULL * response.burst.beats;
+    if (response.burst.id == kIdComb || response.burst.id == kIdResult) {
+      bool inside = false;
+      for (const WriteRegion& region : allowed_) {
+        inside |= region.id == response.burst.id && region.low <= low && high <= region.high;
+      }
+      TB_CHECK(inside, "AXI write id %d at 0x%010" PRIx64 " of %d beats outside every %s region",
+               response.burst.id, low, response.burst.beats,
+               response.burst.id == kIdComb ? "combining buffer" : "result");
+    }
+    if (response.burst.id == kIdStatus) {
       TB_CHECK(response.burst.beats == 1 && (response.burst.address & 63) == 48 &&
                    response.beats[0].strobe == 0xFFFF,
                "AXI status word write at 0x%010" PRIx64 " of %d beats, WSTRB 0x%04x; one full beat "

@@ -74,6 +74,9 @@ class AxiMem {
  public:
   static constexpr int kIdCount   = 16;
   static constexpr int kBeatBytes = 16;
+  static constexpr int kIdComb    = 2;
+  static constexpr int kIdResult  = 4;
+  static constexpr int kIdStatus  = 5;
 
   AxiMem(Vdut* dut, Rng& rng) : dut_(dut), rng_(rng) {}
 
@@ -97,6 +100,10 @@ class AxiMem {
   void drive();
   void drive_idle();
   bool idle() const;
+
+  // Every combining and result burst must lie inside a region registered for
+  // its ID, and every status word burst is one full beat at byte 48 of a slot
+  void allow_writes(int id, uint64_t low, uint64_t high) { allowed_.push_back({id, low, high}); }
 
   // Writes of one ID that touch a region, accepted at or after since, against
   // the region's expected bytes where mask is set. Every such burst must lie
@@ -161,6 +168,13 @@ class AxiMem {
 
   mutable std::unordered_map<uint64_t, std::unique_ptr<std::array<uint8_t, 4096>>> pages_;
   std::vector<AxiErrorRange> errors_;
+
+  struct WriteRegion {
+    int      id   = 0;
+    uint64_t low  = 0;
+    uint64_t high = 0;
+  };
+  std::vector<WriteRegion> allowed_;
 
   std::deque<ReadBurst>     read_queue_[kIdCount];
   std::deque<WriteBurst>    aw_queue_;

@@ -11,12 +11,6 @@
 
 namespace tb {
 
-namespace {
-
-constexpr int kResultId = 4;
-
-}  // namespace
-
 // ============================================================================
 // Spec checks
 // ============================================================================
@@ -244,7 +238,7 @@ bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>
   size_t&              cursor  = comb_cursor_[address];
   for (size_t i = cursor; i < mem_.write_log.size() && covered < bytes; ++i) {
     const AxiWriteEvent& event = mem_.write_log[i];
-    if (event.id != 2 || event.resp != 0) continue;
+    if (event.id != AxiMem::kIdComb || event.resp != 0) continue;
     if (event.address >= address + bytes || event.address + 16ULL * event.beats <= address) continue;
     TB_CHECK(event.address >= address && event.address + 16ULL * event.beats <= address + bytes,
              "combining write-back burst at 0x%010" PRIx64 " of %d beats runs outside the %d-entry "
@@ -548,7 +542,7 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
       }
       for (int i = 16; i < 16 * beats; ++i) mask[i] = 0xFF;
       for (int i = 0; i < bits; ++i) image[16 + i / 8] |= static_cast<uint8_t>(x.payload[i] << (i % 8));
-      std::string fault = mem_.check_region(kResultId, cand.result_addr, image, mask, job.submit_cycle);
+      std::string fault = mem_.check_region(AxiMem::kIdResult, cand.result_addr, image, mask, job.submit_cycle);
       TB_CHECK(fault.empty(), "job %u cand %d: result write %s", job.number, index, fault.c_str());
     }
 

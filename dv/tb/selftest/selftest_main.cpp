@@ -22,6 +22,7 @@ constexpr uint16_t kLlrBeats   = 0x118;
 constexpr uint16_t kIrqEnable  = 0x11C;
 
 void copy(tb::Env& env, uint64_t source, uint64_t dest, int beats, uint32_t expect_resp) {
+  env.mem.allow_writes(tb::AxiMem::kIdResult, dest, dest + 16ULL * beats);
   env.fw.write(kCopySource, static_cast<uint32_t>(source));
   env.fw.write(kCopySource + 4, static_cast<uint32_t>(source >> 32));
   env.fw.write(kCopyDest, static_cast<uint32_t>(dest));
