@@ -188,6 +188,9 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
         if ((h & ts.frozen) == 0) costs.push_back(ts.cost[p][h]);
       }
       std::sort(costs.begin(), costs.end());
+      if (keep < static_cast<int>(costs.size()) && costs[keep - 1] == costs[keep]) {
+        found.insert("cost tie at the first-stage cut");
+      }
       for (int r = 0; r < keep && r < static_cast<int>(costs.size()); ++r) {
         sums.push_back(ts.pm_in[p] + static_cast<uint32_t>(costs[r]));
       }

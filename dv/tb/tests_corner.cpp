@@ -196,7 +196,8 @@ TB_TEST(corner_pm) {
   check_counters(env);
   print_rate("corner_pm", stats);
   env.sb.require_cover({"PM saturated in the list", "selected PM saturated", "PM tie at the cut",
-                        "PM tie at selection", "pruning sum above 4,095", "symbol cost at its limit"});
+                        "PM tie at selection", "pruning sum above 4,095", "symbol cost at its limit",
+                        "cost tie at the first-stage cut"});
 }
 
 // ============================================================================
