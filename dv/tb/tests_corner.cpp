@@ -419,6 +419,25 @@ TB_TEST(symbol_loop) {
     JobParams             params = job_params(config.l_log2, config.m_log2, q, cp);
     std::vector<CandSpec> cands  = {make_candidate(cp, -1.0, env.rng), make_candidate(cp, 100.0, env.rng)};
 
+    // A second set that also opens about half of the left subtree ahead of
+    // each g, so that the paths differ in its partial sums, and sometimes
+    // freezes the symbol the g starts
+    std::vector<uint8_t> mixed(n, 1);
+    for (int t = 0; t < depth; ++t) {
+      int pairs = symbols >> (t + 1);
+      int next  = (2 * static_cast<int>(env.rng.below(pairs)) + 1) << t;
+      for (int symbol = next - (1 << t); symbol < next; ++symbol) {
+        if (symbol == next - 1 || env.rng.chance(50)) open_symbol(mixed, symbol, m, env.rng);
+      }
+      if (!env.rng.chance(33)) open_symbol(mixed, next, m, env.rng);
+    }
+    while (std::count(mixed.begin(), mixed.end(), 0) < 8) {
+      open_symbol(mixed, static_cast<int>(env.rng.below(symbols)), m, env.rng);
+    }
+    cfy::CodeParams mixed_cp = fixed_code(config.n_log2, mixed, 6, cp.crc_init, env.rng);
+    mixed_cp.crc_poly        = cp.crc_poly;
+    cands.push_back(make_candidate(mixed_cp, 0.0, env.rng));
+
     // Sizes the construction must give, checked on the model's decode
     int  width   = 128 / l;
     bool several = n / 2 > std::min(width, 32) || n / 4 > width;
