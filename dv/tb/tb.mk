@@ -23,6 +23,7 @@ TB_TOP_SRC := $(addprefix $(TB_DIR)/,tb_main.cpp tests_common.cpp tests_decode.c
               tests_recovery.cpp tests_encoder.cpp tests_accept.cpp tests_lookahead.cpp \
               $(TB_COMMON))
 TB_TOP_SRC += $(TB_DIR)/tests_reduced.cpp
+TB_TOP_SRC += $(TB_DIR)/tests_corner.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
@@ -42,6 +43,7 @@ TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encod
               symbol_sweep blind_search long_codeword soft_combine abort defaults \
               blind_rate blind_rate_full param_sweep comb_sweep enc_loopback comb_ingest lookahead
 TB_TESTS   += reduced_smoke
+TB_TESTS   += corner_pm corner_symbols symbol_loop
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
         $(addprefix tb-large-,$(TB_TESTS))
