@@ -118,10 +118,10 @@ $(MACRO_STUBS): syn/gen_macro_stubs.py
 	@mkdir -p $(@D)
 	$(PYTHON) syn/gen_macro_stubs.py $@ $(ASAP7_MACROS)
 
-# COVERAGE=1 builds the models with coverage counts for make coverage-report.
-# The counted builds are about 2.4 times larger and run about half as fast,
-# so the plain build is the default.
-COVERAGE ?= 0
+# Models are built with line and branch counts, which make coverage-report
+# reads, so CI builds the top level once. COVERAGE=0 builds them without,
+# for quick local runs, and leaves no counts, so the report then fails.
+COVERAGE ?= 1
 test:
 	$(PYTHON) dv/run_tests.py $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) $(TEST_ARGS)
 

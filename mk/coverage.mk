@@ -8,15 +8,15 @@ COVERAGE_ARGS ?=
 
 .PHONY: coverage-report
 
-# Whole suite on fresh counts, then the report. Both run even if a test
+# make test on fresh counts, then the report. Both run even if a test
 # fails, and either failing fails the target.
 coverage:
 	rm -rf $(COVERAGE_DATA)
 	status=0; \
-	$(PYTHON) dv/run_tests.py --coverage $(COVERAGE_DATA) $(TEST_ARGS) || status=1; \
-	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(COVERAGE_OUT) $(COVERAGE_ARGS) || status=1; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
-# Report on the counts of the last `make test COVERAGE=1`
+# Report on the counts of the last make test
 coverage-report:
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(COVERAGE_OUT) $(COVERAGE_ARGS)

@@ -18,8 +18,19 @@ TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
 
-TB_CFLAGS  := -std=c++17 -O2 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/include
+# C++ optimization by Verilator's own classes: the evaluation code and the
+# harness at -O2, the code that runs once (constructors, initial values,
+# coverage declarations) at -O0. No -O goes into TB_CFLAGS, as it would
+# override all three. The counted build lowers the first (dv/coverage/bin).
+TB_OPT     ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+# Functions longer than this many statements are split. The largest
+# sequential block of cfy_top is otherwise one function of about 8 MB of
+# C++, which holds one compiler job for most of the build.
+TB_SPLIT   ?= 5000
+
+TB_CFLAGS  := -std=c++17 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/include
 TB_VFLAGS  := --cc --exe --build -j $(TB_JOBS) --assert -Wall --x-initial unique --x-assign unique -O2 \
+              --output-split-cfuncs $(TB_SPLIT) --MAKEFLAGS "$(TB_OPT)" \
               +define+CFY_ASSERT_ON --top-module cfy_top --prefix Vdut \
               $(wildcard syn/lint_waivers.vlt)
 # Extra Verilator options for local runs only (a lint waiver, for example)
