@@ -99,25 +99,42 @@ def relative(path):
 
 
 def read_exclusions(path):
-    """Exclusions: FILE:LINE[-LINE] line|branch[/COMMENT] REASON, or test NAME REASON."""
-    code, tests = [], {}
+    """Exclusions: FILE:LINE[-LINE] line|branch[/COMMENT] `TEXT` REASON, test NAME REASON,
+    or unit NAME REASON."""
+    code, tests, units = [], {}, {}
     for num, line in run_tests.read_lines(path):
         parts = line.split(None, 2)
-        if parts[0] == "test":
+        if parts[0] in ("test", "unit"):
             if len(parts) < 3:
-                raise Fail(f"{path}:{num}: a test exclusion needs a name and a reason")
-            tests[parts[1]] = parts[2]
+                raise Fail(f"{path}:{num}: a {parts[0]} exclusion needs a name and a reason")
+            (tests if parts[0] == "test" else units)[parts[1]] = parts[2]
             continue
         m = re.match(r"^(rtl/\S+):(\d+)(?:-(\d+))?$", parts[0])
         kind = parts[1] if len(parts) > 1 else ""
         kind, _, comment = kind.partition("/")
-        if not m or kind not in ("line", "branch") or len(parts) < 3:
-            raise Fail(f"{path}:{num}: expected FILE:LINE[-LINE] line|branch[/COMMENT] REASON")
+        anchor = re.match(r"^`([^`]+)`\s+(\S.*)$", parts[2]) if len(parts) > 2 else None
+        if not m or kind not in ("line", "branch") or not anchor:
+            raise Fail(f"{path}:{num}: expected FILE:LINE[-LINE] line|branch[/COMMENT] `TEXT` REASON")
         lo = int(m.group(2))
         hi = int(m.group(3) or lo)
-        code.append({"file": m.group(1), "lines": set(range(lo, hi + 1)), "kind": kind,
-                     "comment": comment, "where": f"{path}:{num}", "used": False})
-    return code, tests
+        code.append({"file": m.group(1), "lines": set(range(lo, hi + 1)), "first": lo,
+                     "kind": kind, "comment": comment, "text": anchor.group(1),
+                     "where": f"{path}:{num}", "used": False})
+    return code, tests, units
+
+
+def check_anchor(ex):
+    """The first excluded line still holds the text of the exclusion."""
+    try:
+        with open(os.path.join(ROOT, ex["file"]), errors="replace") as f:
+            source = f.read().split("\n")
+    except OSError:
+        return f"{ex['where']}: {ex['file']} not found"
+    if ex["first"] <= len(source) and ex["text"] in source[ex["first"] - 1]:
+        return None
+    now = [str(i + 1) for i, text in enumerate(source) if ex["text"] in text]
+    return (f"{ex['where']}: {ex['file']}:{ex['first']} no longer holds `{ex['text']}`"
+            + (f" (now on line {', '.join(now)})" if now else ""))
 
 
 def read_cover_points(path):
@@ -147,7 +164,7 @@ def main():
     errors = []
     tests = run_tests.parse_tests(args.tests, 900.0)
     known = run_tests.parse_known(args.known)
-    code_excl, test_excl = read_exclusions(args.exclusions)
+    code_excl, test_excl, unit_excl = read_exclusions(args.exclusions)
     required = read_cover_points(args.points)
 
     # Every test of the list ran, and every one that runs a model left counts
@@ -175,6 +192,9 @@ def main():
         elif run["passed"] and not run["files"]:
             errors.append(f"test {name} left no coverage counts (a model built without "
                           f"dv/coverage/bin on PATH is reused: make clean)")
+    for name in unit_excl:
+        if name not in dict(UNITS):
+            errors.append(f"exclusion of unit {name}, which is not a unit of the report")
     for name in test_excl:
         if name not in tests:
             errors.append(f"exclusion of test {name}, which is not in dv/tests.txt")
@@ -221,9 +241,13 @@ def main():
             key = (path, int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
             branches[key] = branches.get(key, 0) + count
 
-    # Exclusions, each of which must still match something
+    # Exclusions, each of which must still sit on its text and match something
     excluded_lines, excluded_branches = set(), set()
     for ex in code_excl:
+        moved = check_anchor(ex)
+        if moved:
+            errors.append(moved)
+            continue
         if ex["kind"] == "line":
             for number in ex["lines"]:
                 if (ex["file"], number) in lines:
@@ -266,8 +290,13 @@ def main():
     for unit, _ in UNITS:
         row = table[unit]
         if row[1] == 0 and row[3] == 0:
-            errors.append(f"unit {unit}: no coverage points")
+            if unit in unit_excl:
+                print(f"{unit:<10} {'no points':^15} {'':>6}  {'':^15} {'':>6}  (excluded)")
+            else:
+                errors.append(f"unit {unit}: no coverage points")
             continue
+        if unit in unit_excl:
+            errors.append(f"unit {unit} is excluded as having no points but has some")
         total = [a + b for a, b in zip(total, row)]
         lp, bp = percent(row[0], row[1]), percent(row[2], row[3])
         flag = "" if lp >= TARGET and bp >= TARGET else "  below target"
