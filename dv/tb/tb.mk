@@ -13,7 +13,7 @@ TB_COMMON  := tb_env.cpp axi_mem.cpp apb_fw.cpp demapper.cpp enc_stream.cpp scor
               stimulus.cpp
 TB_TOP_SRC := $(addprefix $(TB_DIR)/,tb_main.cpp tests_common.cpp tests_decode.cpp \
               tests_recovery.cpp tests_encoder.cpp tests_accept.cpp tests_lookahead.cpp \
-              $(TB_COMMON))
+              tests_coverage.cpp $(TB_COMMON))
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
@@ -41,7 +41,8 @@ TB_RUN     := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED
 
 TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encoder reset \
               symbol_sweep blind_search long_codeword soft_combine abort defaults \
-              blind_rate blind_rate_full param_sweep comb_sweep enc_loopback comb_ingest lookahead
+              blind_rate blind_rate_full param_sweep comb_sweep enc_loopback comb_ingest lookahead \
+              shell_corners llr_saturation abort_sweep
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
         $(addprefix tb-large-,$(TB_TESTS))
