@@ -406,12 +406,34 @@ Code coverage is collected by Verilator over the whole test list, unit
 benches and top-level tests alike. ``make test`` builds every model with
 ``--coverage-line``, which counts each statement block and each arm of every
 ``if`` and ``case``, and each test writes its counts to
-``build/coverage/data``. ``make coverage-report`` reads the counts of the last
-``make test``, and ``make coverage`` runs the whole list on fresh counts and
-then the report, so CI pays for the top-level build once. The counters make
-the generated C++ larger and the simulation slower, so ``make test
-COVERAGE=0`` builds without them for quick local runs. Its models leave no
-counts, and a later report fails until they are rebuilt.
+``build/coverage/data``. Toggle and expression coverage are not collected.
+``make coverage-report`` reads the counts of the last ``make test``, and
+``make coverage`` is ``make test`` on fresh counts followed by the report, so
+the top-level model is built once for both. ``make test COVERAGE=0`` builds
+without counters for quick local runs. Its models leave no counts, and a
+later report fails until they are rebuilt.
+
+The counters are added by ``dv/coverage/bin/verilator``, which ``make test``
+places ahead of Verilator on the path. The counted top-level model has about
+1.5 times the evaluation code and three times the run-once code of the plain
+one, and the top-level tests spend far longer compiling it than running it.
+Its build is therefore set up for compile time, as listed in the table below.
+
+===========================  ======================  ==========================
+Setting                      Plain build             Counted build
+===========================  ======================  ==========================
+Evaluation code, harness     ``-O2``                 ``-O1``
+Run-once code                ``-O0``                 ``-O0``
+Verilator run-time library   ``-O2``                 ``-O2``
+Function split               5,000 statements        5,000 statements
+Compile jobs, source groups  ``TB_JOBS``             ``TB_JOBS``
+===========================  ======================  ==========================
+
+Run-once code holds the constructors, the initial values and the coverage
+declarations. Without the function split, the largest sequential block of
+``cfy_top`` is one function of about 8 MB of C++, which keeps one compile job
+busy for most of the build. ``TB_OPT``, ``TB_SPLIT`` and
+``CFY_COVERAGE_OPT`` override the settings for local runs.
 
 The counts are merged by ``verilator_coverage`` and reported by
 ``dv/coverage/report.py`` for the files under ``rtl/`` only. A source line is
@@ -448,9 +470,33 @@ change or left no counts. Unreached lines and branches are listed in
 ``build/coverage/annotated``.
 
 Code that no input can reach is excluded in ``dv/coverage/exclusions.txt``,
-each entry with its reason. An entry that no longer matches a line or branch
-fails the report, so the list follows the RTL. Tests that build no model
-are listed there as well.
+each entry with its reason and the source text of its first line. An entry
+whose line no longer holds that text, or that no longer matches a line or
+branch, fails the report, so the list follows the RTL. Tests that build no
+model are listed there as well, and so is the ``cfy_top`` unit, whose files
+hold no procedural code and so carry no points.
+
+The top-level tests of ``dv/tb/tests_coverage.cpp`` reach shell code that
+the other tests leave unreached. They are checked against the reference
+model like every other test and are listed in the table below.
+
+==================  ========================================================
+Test                Content
+==================  ========================================================
+``shell_corners``   Unmapped register offset, ring sizes outside 1 to 6, an
+                    encode descriptor read error, counter clears, and both
+                    rings loaded together under output backpressure
+``llr_saturation``  Full-scale LLRs repeated to E = 8,192 at shifts 0 and 3,
+                    and combining buffers of random 16-bit entries in every
+                    recovery mode
+``abort_sweep``     Aborts at growing delays after the doorbell, and aborts
+                    of a job whose tables load behind a long decode
+==================  ========================================================
+
+The interface leaves two outcomes open, so ``shell_corners`` checks only
+what it states: a ring size written outside 1 to 6 must read back within 1
+to 6, and ``CNT_ERRORS`` after an encode descriptor error is printed and not
+checked.
 
 The cover points are those the tests of section 4 require, plus the corner
 cases of the decode below. The scoreboard finds them in the reference
