@@ -112,7 +112,7 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   x.model_pm     = dec.best_pm;
   x.offset       = dec.offset;
   x.last_symbol  = dec.early_term && dec.symbols == n / lp.m;
-  x.corners      = corners(lp, trace);
+  x.corners      = corners(cp, lp, trace, dec);
 
   // An early-terminated record carries position 0 and PM 0 whatever the
   // list holds. Position 0 can trail after an all-frozen symbol, where the
@@ -129,19 +129,54 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
 }
 
 // Corner cases of the decode, read from the model's trace
-std::vector<std::string> Scoreboard::corners(const cfy::ListParams& lp, const cfy::Trace& trace) {
+std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cfy::ListParams& lp,
+                                             const cfy::Trace& trace, const cfy::DecResult& dec) {
   const uint32_t pm_max = (1u << cfy::Widths().pm) - 1;
   const int      hyps   = 1 << lp.m;
-  bool all_frozen = false, one_info = false, growth = false, saturated = false, tie = false;
-  for (const cfy::TraceSymbol& ts : trace.symbols) {
+  const int      depth  = cp.n_log2 - (lp.m == 4 ? 2 : lp.m - 1);
+  const int      width  = 128 / lp.l;
+  const int      count  = static_cast<int>(trace.symbols.size());
+  std::set<std::string> found;
+  for (int s = 0; s < count; ++s) {
+    const cfy::TraceSymbol& ts = trace.symbols[s];
     int free_bits = 0;
     for (int bit = 0; bit < lp.m; ++bit) free_bits += (ts.frozen >> bit) & 1 ? 0 : 1;
-    if (lp.m > 1 && free_bits == 0) all_frozen = true;
-    if (lp.m > 1 && free_bits == 1) one_info = true;
+    if (lp.m > 1 && free_bits == 0) found.insert("all-frozen symbol");
+    if (lp.m > 1 && free_bits == 1) found.insert("one information bit in a symbol");
     int survivors = static_cast<int>(ts.pm.size());
-    if (lp.l > 1 && ts.active_in < lp.l && survivors > ts.active_in) growth = true;
-    for (uint32_t pm : ts.pm) saturated |= pm == pm_max;
-    if (ts.all_frozen) continue;
+    if (lp.l > 1 && ts.active_in < lp.l && survivors > ts.active_in) found.insert("list growth before L");
+    for (uint32_t pm : ts.pm) {
+      if (pm == pm_max) found.insert("PM saturated in the list");
+    }
+    if (lp.et_threshold != 0 && ts.offset == lp.et_threshold) found.insert("offset equal to the threshold");
+    for (int p = 0; p < ts.active_in; ++p) {
+      for (int h = 0; h < hyps; ++h) {
+        if (ts.cost[p][h] == 127 * lp.m) found.insert("symbol cost at its limit");
+        if ((h & ts.frozen) == 0 && ts.pm_in[p] + static_cast<uint32_t>(ts.cost[p][h]) > pm_max) {
+          found.insert("pruning sum above 4,095");
+        }
+      }
+    }
+    if (ts.all_frozen) {
+      if (s == 0) found.insert("all-frozen first symbol");
+      if (s == (1 << cp.n_log2) / lp.m - 1) found.insert("all-frozen last symbol");
+      if (lp.l > 1 && ts.active_in > 1 && ts.active_in < lp.l) found.insert("all-frozen symbol in list growth");
+      continue;
+    }
+
+    // First op of the next symbol, a g on the decided symbol's partial sums.
+    // Ops reading level 1 run in chunks of min(W, 32) elements.
+    if (s + 1 < (1 << cp.n_log2) / lp.m) {
+      int next  = s + 1;
+      int zeros = 0;
+      while (((next >> zeros) & 1) == 0) ++zeros;
+      int level = depth - zeros;
+      int size  = lp.m << zeros;
+      int chunk = level == 1 ? std::min(width, 32) : width;
+      found.insert(size <= chunk ? "g after a decision, one chunk" : "g after a decision, several chunks");
+      if (level == 1 && size <= chunk) found.insert("g after a decision, one chunk at level 1");
+    }
+    if (std::min(lp.q, hyps) > (1 << free_bits)) found.insert("invalid hypothesis past the first stage");
 
     // Tie at the cut: the last survivor's sum equals the first dropped one's.
     // Each path offers its q best valid hypotheses.
@@ -153,20 +188,49 @@ std::vector<std::string> Scoreboard::corners(const cfy::ListParams& lp, const cf
         if ((h & ts.frozen) == 0) costs.push_back(ts.cost[p][h]);
       }
       std::sort(costs.begin(), costs.end());
+      if (keep < static_cast<int>(costs.size()) && costs[keep - 1] == costs[keep]) {
+        found.insert("cost tie at the first-stage cut");
+      }
       for (int r = 0; r < keep && r < static_cast<int>(costs.size()); ++r) {
         sums.push_back(ts.pm_in[p] + static_cast<uint32_t>(costs[r]));
       }
     }
     std::sort(sums.begin(), sums.end());
-    if (static_cast<int>(sums.size()) > lp.l && sums[lp.l - 1] == sums[lp.l]) tie = true;
+    if (static_cast<int>(sums.size()) > lp.l && sums[lp.l - 1] == sums[lp.l]) found.insert("PM tie at the cut");
   }
-  std::vector<std::string> found;
-  if (all_frozen) found.push_back("all-frozen symbol");
-  if (one_info) found.push_back("one information bit in a symbol");
-  if (growth) found.push_back("list growth before L");
-  if (saturated) found.push_back("PM saturated in the list");
-  if (tie) found.push_back("PM tie at the cut");
-  return found;
+
+  if (dec.early_term && count > 0 && trace.symbols[count - 1].all_frozen) {
+    found.insert("early termination after an all-frozen symbol");
+  }
+
+  // Tie at selection: another path of the selected one's class (CRC pass or
+  // not) with the same PM. Each final path is traced back to its u bits.
+  if (!dec.early_term && count > 0) {
+    const cfy::TraceSymbol& last = trace.symbols[count - 1];
+    int                     paths = static_cast<int>(last.pm.size());
+    int                     tied  = 0;
+    for (int p = 0; p < paths; ++p) {
+      std::vector<uint8_t> u(static_cast<size_t>(count) * lp.m, 0);
+      int                  position = p;
+      for (int s = count - 1; s >= 0; --s) {
+        int h = trace.symbols[s].hyp[position];
+        for (int j = 0; j < lp.m; ++j) u[s * lp.m + j] = static_cast<uint8_t>((h >> j) & 1);
+        position = trace.symbols[s].source[position];
+      }
+      std::vector<uint8_t> info;
+      for (size_t i = 0; i < u.size(); ++i) {
+        if (!cp.frozen[i]) info.push_back(u[i]);
+      }
+      for (int j = 0; j < cp.crc_len; ++j) {
+        int t = cp.crc_len - 1 - j;
+        if (t < 16) info[cp.k - cp.crc_len + j] ^= static_cast<uint8_t>((cp.id >> t) & 1);
+      }
+      bool pass = cp.crc_len == 0 || cfy::crc_register(cp.crc_len, cp.crc_poly, cp.crc_init, info) == 0;
+      if (pass == dec.crc_pass && last.pm[p] == dec.best_pm) ++tied;
+    }
+    if (tied > 1) found.insert("PM tie at selection");
+  }
+  return std::vector<std::string>(found.begin(), found.end());
 }
 
 bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>& values) {
@@ -177,14 +241,19 @@ bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>
   size_t&              cursor  = comb_cursor_[address];
   for (size_t i = cursor; i < mem_.write_log.size() && covered < bytes; ++i) {
     const AxiWriteEvent& event = mem_.write_log[i];
-    if (event.id != 2 || event.resp != 0) continue;
+    if (event.id != AxiMem::kIdComb || event.resp != 0) continue;
     if (event.address >= address + bytes || event.address + 16ULL * event.beats <= address) continue;
+    TB_CHECK(event.address >= address && event.address + 16ULL * event.beats <= address + bytes,
+             "combining write-back burst at 0x%010" PRIx64 " of %d beats runs outside the %d-entry "
+             "buffer at 0x%010" PRIx64,
+             event.address, event.beats, entries, address);
     for (uint64_t at = 0; at < 16ULL * event.beats; ++at) {
       uint64_t target = event.address + at;
-      if (target < address || target >= address + bytes) continue;
-      if (!(event.strobe[at / 16] & (1u << (at % 16)))) continue;
+      TB_CHECK(event.strobe[at / 16] == 0xFFFF, "combining write-back beat at 0x%010" PRIx64 " has WSTRB 0x%04x",
+               event.address + 16 * (at / 16), event.strobe[at / 16]);
       uint64_t offset = target - address;
-      if (seen[offset]) continue;
+      TB_CHECK(!seen[offset], "combining write-back to 0x%010" PRIx64 " writes byte %" PRIu64 " twice",
+               address, offset);
       seen[offset]  = 1;
       image[offset] = event.data[at];
       ++covered;
@@ -446,6 +515,38 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
         TB_CHECK(byte == 0xCD, "job %u cand %d: payload written for status %d", job.number, index,
                  x.status);
       }
+    }
+
+    // Bursts of the record and payload, beat by beat
+    if (job_status != kJobResultBus) {
+      int                  beats = 1 + (bits + 127) / 128;
+      std::vector<uint8_t> image(16 * beats, 0), mask(16 * beats, 0);
+      uint32_t words[3] = {
+          put(x.status, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) |
+              put(x.crc_pass, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) |
+              put(x.early_term, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) |
+              put(x.comb_updated, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) |
+              put(bits, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB) |
+              put(index, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB) |
+              (x.decoded ? put(x.position, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB) : 0),
+          put(job.tag, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) |
+              (x.decoded ? put(x.pm, CFY_REC_PM_MASK, CFY_REC_PM_LSB) : 0),
+          x.decoded ? put(x.offset, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB) : 0};
+      uint32_t masks[3] = {CFY_REC_STATUS_MASK | CFY_REC_CRC_PASS_MASK | CFY_REC_EARLY_TERM_MASK |
+                               CFY_REC_COMB_UPDATED_MASK | CFY_REC_PAYLOAD_BITS_MASK |
+                               CFY_REC_INDEX_MASK | (x.decoded ? CFY_REC_POSITION_MASK : 0u),
+                           CFY_REC_TAG_MASK | (x.decoded ? CFY_REC_PM_MASK : 0u),
+                           x.decoded ? CFY_REC_OFFSET_MASK : 0u};
+      for (int word = 0; word < 3; ++word) {
+        for (int byte = 0; byte < 4; ++byte) {
+          image[4 * word + byte] = static_cast<uint8_t>(words[word] >> (8 * byte));
+          mask[4 * word + byte]  = static_cast<uint8_t>(masks[word] >> (8 * byte));
+        }
+      }
+      for (int i = 16; i < 16 * beats; ++i) mask[i] = 0xFF;
+      for (int i = 0; i < bits; ++i) image[16 + i / 8] |= static_cast<uint8_t>(x.payload[i] << (i % 8));
+      std::string fault = mem_.check_region(AxiMem::kIdResult, cand.result_addr, image, mask, job.submit_cycle);
+      TB_CHECK(fault.empty(), "job %u cand %d: result write %s", job.number, index, fault.c_str());
     }
 
     const JobParams& p = job.effective;
