@@ -51,7 +51,7 @@ module cfy_lmem
   typedef logic [ENTRY_W-1:0] l1_entry_t;
 
   // ==========================================================================
-  // Execute stage control
+  // Operand stage control
   // ==========================================================================
 
   logic                   exec_valid_q;
@@ -87,12 +87,16 @@ module cfy_lmem
   end
 
   // ==========================================================================
-  // Write stage and forwarding tags
+  // Write pipeline and forwarding tags
   // ==========================================================================
 
-  // The output register is written in the cycle after execute. A read issued
-  // in that cycle or the one before misses the write, so the result is
-  // forwarded and kept one more cycle.
+  // An op computes one cycle after its operand select and writes its row
+  // one cycle later still. The bank returns old data for the three reads
+  // issued before the write lands, so those take the result from the PU
+  // output register or from the copy kept one cycle longer.
+  logic                pu_wr_q;
+  logic                pu_wr_bank_q;
+  logic [LL_ROW_W-1:0] pu_wr_row_q;
   logic                write_valid_q;
   logic                write_bank_q;
   logic [LL_ROW_W-1:0] write_row_q;
@@ -100,15 +104,19 @@ module cfy_lmem
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pu_wr_q       <= 1'b0;
       write_valid_q <= 1'b0;
     end else begin
-      write_valid_q <= exec_wr_q;
+      pu_wr_q       <= exec_wr_q;
+      write_valid_q <= pu_wr_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    write_bank_q <= exec_wr_bank_q;
-    write_row_q  <= exec_wr_row_q;
+    pu_wr_bank_q <= exec_wr_bank_q;
+    pu_wr_row_q  <= exec_wr_row_q;
+    write_bank_q <= pu_wr_bank_q;
+    write_row_q  <= pu_wr_row_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -159,29 +167,39 @@ module cfy_lmem
   // Forwarding decisions
   // ==========================================================================
 
-  // Each match is decided in the issue cycle against the tags one stage
-  // back and registered, so that the lane selects start from flops
+  // Each match is decided in the issue cycle against the tags of the three
+  // ops ahead and registered, so that the lane selects start from flops
+  logic fwd_lo_pu_d;
+  logic fwd_hi_pu_d;
   logic fwd_lo_write_d;
   logic fwd_hi_write_d;
   logic fwd_lo_prev_d;
   logic fwd_hi_prev_d;
+  logic fwd_lo_pu_q;
+  logic fwd_hi_pu_q;
   logic fwd_lo_write_q;
   logic fwd_hi_write_q;
   logic fwd_lo_prev_q;
   logic fwd_hi_prev_q;
 
-  assign fwd_lo_write_d = exec_wr_q && !exec_wr_bank_q && (exec_wr_row_q == op_rd_lo_row_i);
-  assign fwd_hi_write_d = exec_wr_q && exec_wr_bank_q && (exec_wr_row_q == op_rd_hi_row_i);
+  assign fwd_lo_pu_d    = exec_wr_q && !exec_wr_bank_q && (exec_wr_row_q == op_rd_lo_row_i);
+  assign fwd_hi_pu_d    = exec_wr_q && exec_wr_bank_q && (exec_wr_row_q == op_rd_hi_row_i);
+  assign fwd_lo_write_d = pu_wr_q && !pu_wr_bank_q && (pu_wr_row_q == op_rd_lo_row_i);
+  assign fwd_hi_write_d = pu_wr_q && pu_wr_bank_q && (pu_wr_row_q == op_rd_hi_row_i);
   assign fwd_lo_prev_d  = write_valid_q && !write_bank_q && (write_row_q == op_rd_lo_row_i);
   assign fwd_hi_prev_d  = write_valid_q && write_bank_q && (write_row_q == op_rd_hi_row_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fwd_lo_pu_q    <= 1'b0;
+      fwd_hi_pu_q    <= 1'b0;
       fwd_lo_write_q <= 1'b0;
       fwd_hi_write_q <= 1'b0;
       fwd_lo_prev_q  <= 1'b0;
       fwd_hi_prev_q  <= 1'b0;
     end else begin
+      fwd_lo_pu_q    <= fwd_lo_pu_d;
+      fwd_hi_pu_q    <= fwd_hi_pu_d;
       fwd_lo_write_q <= fwd_lo_write_d;
       fwd_hi_write_q <= fwd_hi_write_d;
       fwd_lo_prev_q  <= fwd_lo_prev_d;
@@ -328,15 +346,70 @@ module cfy_lmem
   end
 
   // ==========================================================================
-  // Operands
+  // Operand register and result bypass
   // ==========================================================================
 
+  msg_t [      LANES-1:0] opnd_a_d;
+  msg_t [      LANES-1:0] opnd_b_d;
+  msg_t [      LANES-1:0] opnd_a_q;
+  msg_t [      LANES-1:0] opnd_b_q;
+  logic [      LANES-1:0] opnd_beta_q;
+  logic [LANE_LOG2_W-1:0] opnd_fold_log2_q;
+  msg_t [      LANES-1:0] pu_fold;
+  logic                   bypass_a_q;
+  logic                   bypass_b_q;
+  logic                   bypass_b_fold_q;
+
   for (genvar j = 0; j < LANES; j++) begin : g_opnd
-    assign opnd_a_o[j] = exec_l1_q ? l1_a[j] : xbar_lo[j];
-    assign opnd_b_o[j] = exec_l1_q ? l1_b[j] : (exec_fold_q ? fold_hi[j] : xbar_hi[j]);
+    assign opnd_a_d[j] = exec_l1_q ? l1_a[j] : xbar_lo[j];
+    assign opnd_b_d[j] = exec_l1_q ? l1_b[j] : (exec_fold_q ? fold_hi[j] : xbar_hi[j]);
   end
 
-  assign opnd_beta_o = psum_lanes_i;
+  always_ff @(posedge clk_i) begin
+    opnd_a_q         <= opnd_a_d;
+    opnd_b_q         <= opnd_b_d;
+    opnd_beta_q      <= psum_lanes_i;
+    opnd_fold_log2_q <= exec_fold_log2_q;
+  end
+
+  // The op right after a writer takes the result from the PU output register
+  // instead. That level was just written, so every read pointer names the
+  // own slice and the crossbar would pass the row straight through.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_a_q      <= 1'b0;
+      bypass_b_q      <= 1'b0;
+      bypass_b_fold_q <= 1'b0;
+    end else begin
+      bypass_a_q      <= exec_valid_q && !exec_l1_q && fwd_lo_pu_q;
+      bypass_b_q      <= exec_valid_q && !exec_l1_q && !exec_fold_q && fwd_hi_pu_q;
+      bypass_b_fold_q <= exec_valid_q && !exec_l1_q && exec_fold_q && fwd_lo_pu_q;
+    end
+  end
+
+  for (genvar j = 0; j < LANES; j++) begin : g_bypass
+    always_comb begin
+      pu_fold[j] = pu_out_i[j];
+      for (int f = 0; f < LANE_IDX_W; f++) begin
+        if (opnd_fold_log2_q == LANE_LOG2_W'(f)) begin
+          pu_fold[j] = pu_out_i[(j+(1<<f))%LANES];
+        end
+      end
+    end
+
+    always_comb begin
+      opnd_a_o[j] = bypass_a_q ? pu_out_i[j] : opnd_a_q[j];
+      if (bypass_b_fold_q) begin
+        opnd_b_o[j] = pu_fold[j];
+      end else if (bypass_b_q) begin
+        opnd_b_o[j] = pu_out_i[j];
+      end else begin
+        opnd_b_o[j] = opnd_b_q[j];
+      end
+    end
+  end
+
+  assign opnd_beta_o = opnd_beta_q;
 
   // ==========================================================================
   // Assertions
@@ -352,10 +425,26 @@ module cfy_lmem
       op_valid_i && !op_l1_i |-> op_rd_level_i >= LEVEL_W'(2) && 32'(op_rd_level_i) < LEVELS)
   `CFY_ASSERT(a_fold_range, op_valid_i && op_fold_i && !op_l1_i |-> op_fold_log2_i < lane_shift)
   `CFY_ASSERT_NEVER(a_l1_busy, l1_wr_valid_i && op_valid_i && op_l1_i)
-  logic unused_exec;
-  assign unused_exec = exec_valid_q;
-
   `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write_q && fwd_lo_prev_q)
+
+`ifdef CFY_ASSERT_ON
+`ifndef SYNTHESIS
+  // Active slices read their own slot on a level they just wrote
+  logic own_slices;
+
+  always_comb begin
+    own_slices = 1'b1;
+    for (int s = 0; s < LMAX; s++) begin
+      if (s < (1 << cfg_i.l_log2) && level_ptr[s] != SLOT_W'(s)) begin
+        own_slices = 1'b0;
+      end
+    end
+  end
+
+  `CFY_ASSERT(a_bypass_own, exec_valid_q && !exec_l1_q && fwd_lo_pu_q |-> own_slices)
+`endif
+`endif
+
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len,

@@ -19,7 +19,7 @@ module cfy_mpu
     input logic                       op_group_en_i,
     input logic      [L1_GROUP_W-1:0] op_group_i,
 
-    // operands from cfy_lmem, one cycle after issue
+    // operands from cfy_lmem, two cycles after issue
     input msg_t [LANES-1:0] opnd_a_i,
     input msg_t [LANES-1:0] opnd_b_i,
     input logic [LANES-1:0] opnd_beta_i,
@@ -49,25 +49,32 @@ module cfy_mpu
     logic [L1_GROUP_W-1:0] group;
   } stage_ctl_t;
 
+  // Operands are registered in cfy_lmem one cycle after issue, and the PUs
+  // compute in the cycle after that
+  logic       opnd_valid_q;
   logic       pu_valid_q;
+  stage_ctl_t opnd_ctl_q;
   stage_ctl_t pu_ctl_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pu_valid_q <= 1'b0;
+      opnd_valid_q <= 1'b0;
+      pu_valid_q   <= 1'b0;
     end else begin
-      pu_valid_q <= op_valid_i;
+      opnd_valid_q <= op_valid_i;
+      pu_valid_q   <= opnd_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pu_ctl_q <= '{
+    opnd_ctl_q <= '{
         func: op_func_i,
         leaf: op_leaf_i,
         info: op_info_i,
         group_en: op_group_en_i,
         group: op_group_i
     };
+    pu_ctl_q <= opnd_ctl_q;
   end
 
   // ==========================================================================
