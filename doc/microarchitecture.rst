@@ -175,25 +175,45 @@ status from its tokens. ``cfy_path`` then runs selection through ``cfy_crc``
 and the traceback for a decoded candidate, and emits the record and payload
 beats in end order.
 
-4. Processing units and LL memory
+5. Processing units and LL memory
 =================================
 
-4.1 Op pipeline
+5.1 Processing unit
+-------------------
+
+Each of the 128 PUs (``cfy_pu``) has four 9-bit adders, whose use in each
+mode is given in the table below. An f takes the operand of smaller
+magnitude and applies the other operand's sign, so it needs no fifth
+adder. Every mode also returns the magnitude of its message, which the leaf
+bit costs use.
+
+=====  =====================  ==========================  ==================
+Adder  f                      g                           S-COMBS
+=====  =====================  ==========================  ==================
+0      −a                     −a                          cost sum 0
+1      −b                     free                        cost sum 1
+2      \|a\| − \|b\|           −(b ± a)                    cost sum 2
+3      free                   b ± a                       cost sum 3
+=====  =====================  ==========================  ==================
+
+5.2 Op pipeline
 ---------------
 
 Every op that ``cfy_seq`` issues passes through ``cfy_lmem`` and ``cfy_mpu``
-in the three stages listed in the table below. A dependent op issues in the
+in the four stages listed in the table below. A dependent op issues in the
 cycle after the op it depends on.
 
 =========  =======  ========================================================
 Stage      Cycle    Work
 =========  =======  ========================================================
 Issue      t        LL bank and level-1 store reads, partial-sum look-up,
-                    forwarding matches against the ops in execute and write
-Execute    t+1      Row select, slice crossbar, fold, level-1 select, PU
-                    arithmetic, first S-COMBS stage of a leaf op
-Write      t+2      PU output register written to its LL bank row, pair
-                    costs of a leaf op sent to ``cfy_mask``
+                    forwarding matches against the three ops ahead
+Operand    t+1      Row select, slice crossbar, fold, level-1 select, into
+                    the operand register
+Execute    t+2      Result bypass, PU arithmetic, first S-COMBS stage of a
+                    leaf op
+Write      t+3      PU output register written to its LL bank row, second
+                    S-COMBS stage, costs sent to ``cfy_mask``
 =========  =======  ========================================================
 
 The scheduler registers the LL read row of the op that issues next. It is
@@ -201,21 +221,54 @@ chosen from three rows computed from the scheduler state (next chunk, next
 level, first op of the next symbol), so the bank address and the forwarding
 compare start from a flop.
 
-4.2 Forwarding
+5.3 Forwarding
 --------------
 
 A read of a row whose write has not yet reached the bank takes the data from
-the pipeline instead. The match is decided in the issue cycle and registered,
-and the forwarded row enters the row select ahead of the crossbar, so any read
-pointer can select it. The sources are listed in the table below, by the
-distance in issue cycles between the writing op and the reading op.
+the pipeline instead. The match is decided in the issue cycle and
+registered. The sources are listed in the table below, by the distance in
+issue cycles between the writing op and the reading op.
 
 =========  ==============================================================
 Distance   Source of the row
 =========  ==============================================================
-1          PU output register, in its write cycle
-2          Copy of the PU output register kept for one more cycle
-3 or more  LL bank
+1          PU output register, selected after the operand register
+2          PU output register, ahead of the crossbar
+3          Copy of the PU output register kept for one more cycle, ahead
+           of the crossbar
+4 or more  LL bank
 =========  ==============================================================
 
-Two consecutive writes never hit the same row, so at most one source matches.
+At distance 1 the row never passes the crossbar. The reading op's level was
+written by the op just before it, so every read pointer of that level names
+the own slot and the crossbar would pass the row unchanged. Only the fold
+shift is applied. Two consecutive writes never hit the same row, so at most
+one source matches ahead of the crossbar.
+
+5.4 Symbol combination
+----------------------
+
+S-COMBS runs on the PU adders. The lanes are counted in groups of 16 (the
+slot width at L = 8), and group s serves slot s at every L. Leaf messages
+sit in the first M lanes of a slot, so lanes 4 to 15 of every group are idle
+at the leaf op. The lanes used are listed in the table below.
+
+==========  ==============  =====================================================
+Lanes       Cycle           Work
+==========  ==============  =====================================================
+4           Leaf op         Pair costs of messages 0 and 1, or the two bit costs
+                            of message 0 at M = 1
+5           Leaf op         Pair costs of messages 2 and 3
+6           Next cycle      All-zero cost of an all-frozen symbol at M = 4, on
+                            the adder that the current f or g leaves free
+8 to 11     Next cycle      The 16 symbol costs at M = 4, four per lane
+==========  ==============  =====================================================
+
+The pair costs are registered after the leaf op. At M = 1 and 2 they are the
+symbol costs. At M = 4 the second stage is not registered in ``cfy_mpu``. Its
+sums pass through the slot select of ``cfy_mask`` into the first ranking
+register of ``cfy_lpn``. No op is in the PUs in that cycle after a decided
+symbol, because the next op waits for the decision. After an all-frozen
+symbol the next ops issue at once, so its one sum uses a free adder instead.
+The two stages use different lanes, so that no path runs from a leaf message
+through both stages to ``cost_o``.

@@ -37,6 +37,19 @@ module cfy_mpu
   localparam int unsigned PAIR_HYP = BIT_HYP * BIT_HYP;
   localparam int unsigned MAG_W = MSG_W - 1;
 
+  // Symbol combination lanes within each group of MIN_SLOT_LANES. Leaf
+  // messages sit at the start of a slot and never reach these lanes.
+  localparam int unsigned PAIR_LO_LANE = MMAX;
+  localparam int unsigned PAIR_HI_LANE = MMAX + 1;
+  localparam int unsigned ZERO_LANE = MMAX + 2;
+  localparam int unsigned QUAD_LANE = 2 * MMAX;
+  localparam int unsigned QUAD_LANES = HYP_MAX / PU_ADDERS;
+
+  // Free adder of an f or a g
+  localparam int unsigned ADDER_W = $clog2(PU_ADDERS);
+  localparam int unsigned F_FREE_ADDER = 3;
+  localparam int unsigned G_FREE_ADDER = 1;
+
   // ==========================================================================
   // Stage control
   // ==========================================================================
@@ -78,30 +91,112 @@ module cfy_mpu
   end
 
   // ==========================================================================
+  // Symbol combination control
+  // ==========================================================================
+
+  // Stage one runs on two lanes per path in the leaf op's own cycle. At
+  // M = 4, stage two runs in the next cycle on four other lanes, which no op
+  // uses because the next op waits for the decision. Keeping the two stages
+  // on separate lanes leaves no path from the leaf messages to cost_o. An
+  // all-frozen symbol needs the all-zero cost only, and the next symbol's
+  // ops may already be in the PUs, so that one sum goes to the adder that an
+  // f or a g leaves free, on a lane that stage one never takes.
+  logic      stage_one;
+  logic      stage_two;
+  logic      stage_two_zero;
+  logic      pair_valid_q;
+  sym_info_t pair_info_q;
+  logic      quad_mode;
+
+  assign quad_mode      = (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX));
+  assign stage_one      = pu_valid_q && pu_ctl_q.leaf;
+  assign stage_two      = pair_valid_q && quad_mode && !pair_info_q.all_frozen;
+  assign stage_two_zero = pair_valid_q && quad_mode && pair_info_q.all_frozen;
+
+  // ==========================================================================
   // Processing units
   // ==========================================================================
 
-  logic [LANE_LOG2_W-1:0] lane_shift;
-  logic [ LANE_IDX_W-1:0] lane_mask;
-  msg_t [      LANES-1:0] pu_y;
-  logic [      LANES-1:0] lane_en;
-  msg_t [      LANES-1:0] out_q;
+  logic     [LANE_LOG2_W-1:0]                                        lane_shift;
+  logic     [ LANE_IDX_W-1:0]                                        lane_mask;
+  pu_mode_e                                                          op_mode;
+  logic     [    ADDER_W-1:0]                                        zero_adder;
+  msg_t     [      LANES-1:0]                                        pu_y;
+  logic     [      LANES-1:0][    MAG_W-1:0]                         pu_mag;
+  cost_t    [      LANES-1:0][PU_ADDERS-1:0]                         pu_comb;
+  logic     [      LANES-1:0]                                        lane_en;
+  msg_t     [      LANES-1:0]                                        out_q;
+
+  // Leaf bit costs and stage-one results per path
+  logic     [       LMAX-1:0][     MMAX-1:0][BIT_HYP-1:0][MAG_W-1:0] bit_cost;
+  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]                         pair_lo_q;
+  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]                         pair_hi_q;
 
   assign lane_shift = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(cfg_i.l_log2);
   assign lane_mask  = LANE_IDX_W'(((LANE_IDX_W + 1)'(1) << lane_shift) - (LANE_IDX_W + 1)'(1));
+  assign op_mode    = pu_ctl_q.func ? PU_G : PU_F;
+  assign zero_adder = (op_mode == PU_G) ? ADDER_W'(G_FREE_ADDER) : ADDER_W'(F_FREE_ADDER);
 
   for (genvar j = 0; j < LANES; j++) begin : g_pu
     localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
+    localparam int unsigned PATH = j / MIN_SLOT_LANES;
+    localparam int unsigned OFFSET = j % MIN_SLOT_LANES;
+    localparam bit PAIR_LO = (OFFSET == PAIR_LO_LANE);
+    localparam bit PAIR_HI = (OFFSET == PAIR_HI_LANE);
+    localparam bit ZERO = (OFFSET == ZERO_LANE);
+    localparam bit QUAD = (OFFSET >= QUAD_LANE) && (OFFSET < QUAD_LANE + QUAD_LANES);
+    localparam int unsigned QUAD_INDEX = QUAD ? OFFSET - QUAD_LANE : 0;
+    localparam int unsigned FIRST = PAIR_LO ? 0 : BIT_HYP;
 
-    logic [LANE_IDX_W-1:0] slot_lane;
-    logic [L1_GROUP_W-1:0] lane_group;
+    logic     [LANE_IDX_W-1:0] slot_lane;
+    logic     [L1_GROUP_W-1:0] lane_group;
+    pu_mode_e                  mode;
+    cost_t    [ PU_ADDERS-1:0] comb_a;
+    cost_t    [ PU_ADDERS-1:0] comb_b;
+
+    // Lane mode and cost operands
+    if (PAIR_LO || PAIR_HI || ZERO || QUAD) begin : g_comb
+      always_comb begin
+        mode   = op_mode;
+        comb_a = '0;
+        comb_b = '0;
+        if (stage_one && (PAIR_LO || PAIR_HI)) begin
+          mode = PU_COMB;
+          for (int v = 0; v < PAIR_HYP; v++) begin
+            if (PAIR_LO && cfg_i.m_log2 == '0) begin
+              comb_a[v] = (v < BIT_HYP) ? COST_W'(bit_cost[PATH][FIRST][v%BIT_HYP]) : '0;
+            end else begin
+              comb_a[v] = COST_W'(bit_cost[PATH][FIRST][(v%BIT_HYP)^(v/BIT_HYP)]);
+              comb_b[v] = COST_W'(bit_cost[PATH][FIRST+1][v/BIT_HYP]);
+            end
+          end
+        end else if (stage_two && QUAD) begin
+          mode = PU_COMB;
+          for (int r = 0; r < PU_ADDERS; r++) begin
+            comb_a[r] = pair_lo_q[PATH][r^QUAD_INDEX];
+            comb_b[r] = pair_hi_q[PATH][QUAD_INDEX];
+          end
+        end else if (stage_two_zero && ZERO) begin
+          comb_a = {PU_ADDERS{pair_lo_q[PATH][0]}};
+          comb_b = {PU_ADDERS{pair_hi_q[PATH][0]}};
+        end
+      end
+    end else begin : g_plain
+      assign mode   = op_mode;
+      assign comb_a = '0;
+      assign comb_b = '0;
+    end
 
     cfy_pu u_pu (
-        .func_i(pu_ctl_q.func),
-        .a_i   (opnd_a_i[j]),
-        .b_i   (opnd_b_i[j]),
-        .beta_i(opnd_beta_i[j]),
-        .y_o   (pu_y[j])
+        .mode_i  (mode),
+        .a_i     (opnd_a_i[j]),
+        .b_i     (opnd_b_i[j]),
+        .beta_i  (opnd_beta_i[j]),
+        .comb_a_i(comb_a),
+        .comb_b_i(comb_b),
+        .y_o     (pu_y[j]),
+        .mag_o   (pu_mag[j]),
+        .comb_o  (pu_comb[j])
     );
 
     // Lane groups of the level-1 width when a level-1 op is narrower than a
@@ -120,71 +215,53 @@ module cfy_mpu
   assign pu_out_o = out_q;
 
   // ==========================================================================
-  // Leaf messages and bit costs
+  // Leaf bit costs
   // ==========================================================================
 
-  // The first combination stage runs in the leaf op's own cycle, on the PU
-  // results before the output register
-  logic [LMAX-1:0][MMAX-1:0][BIT_HYP-1:0][MAG_W-1:0] bit_cost;
+  // Message k of path s sits in lane k of the slot, whose width depends on L
+  function automatic int unsigned leaf_lane(int unsigned path, int unsigned l_log2, int unsigned k);
+    return ((path % (1 << l_log2)) << (LANE_IDX_W - l_log2)) + k;
+  endfunction
 
   for (genvar s = 0; s < LMAX; s++) begin : g_leaf
     for (genvar k = 0; k < MMAX; k++) begin : g_msg
-      msg_t             lambda;
+      logic             hard;
       logic [MAG_W-1:0] mag;
 
       always_comb begin
-        lambda = pu_y[s*MIN_SLOT_LANES+k];
-        for (int l = 0; l < LOG2_LMAX; l++) begin
+        hard = pu_y[leaf_lane(s, 0, k)][MSG_W-1];
+        mag  = pu_mag[leaf_lane(s, 0, k)];
+        for (int l = 1; l <= LOG2_LMAX; l++) begin
           if (cfg_i.l_log2 == L_LOG2_W'(l)) begin
-            lambda = pu_y[(s%(1<<l))*(LANES>>l)+k];
+            hard = pu_y[leaf_lane(s, l, k)][MSG_W-1];
+            mag  = pu_mag[leaf_lane(s, l, k)];
           end
         end
       end
 
-      assign mag = lambda[MSG_W-1] ? MAG_W'(-lambda) : lambda[MAG_W-1:0];
-      assign bit_cost[s][k][0] = lambda[MSG_W-1] ? mag : '0;
-      assign bit_cost[s][k][1] = lambda[MSG_W-1] ? '0 : mag;
+      assign bit_cost[s][k][0] = hard ? mag : '0;
+      assign bit_cost[s][k][1] = hard ? '0 : mag;
     end
   end
 
   // ==========================================================================
-  // Symbol combination
+  // Stage-one registers
   // ==========================================================================
 
-  // Stage one: pair costs over messages 0-1 and 2-3 (the M = 2 result), or
-  // the bit costs of message 0 at M = 1
-  cost_t     [LMAX-1:0][PAIR_HYP-1:0] pair_lo_d;
-  cost_t     [LMAX-1:0][PAIR_HYP-1:0] pair_hi_d;
-  cost_t     [LMAX-1:0][PAIR_HYP-1:0] pair_lo_q;
-  cost_t     [LMAX-1:0][PAIR_HYP-1:0] pair_hi_q;
-  logic                               pair_valid_q;
-  sym_info_t                          pair_info_q;
+  for (genvar s = 0; s < LMAX; s++) begin : g_pair_q
+    localparam int unsigned LO_LANE = s * MIN_SLOT_LANES + PAIR_LO_LANE;
+    localparam int unsigned HI_LANE = s * MIN_SLOT_LANES + PAIR_HI_LANE;
 
-  // Stage two: all sixteen hypotheses (the M = 4 result)
-  cost_t     [LMAX-1:0][ HYP_MAX-1:0] quad_d;
-
-  for (genvar s = 0; s < LMAX; s++) begin : g_comb
-    for (genvar v = 0; v < PAIR_HYP; v++) begin : g_pair
-      always_comb begin
-        if (cfg_i.m_log2 == '0) begin
-          pair_lo_d[s][v] = (v < BIT_HYP) ? COST_W'(bit_cost[s][0][v%BIT_HYP]) : '0;
-        end else begin
-          pair_lo_d[s][v] = COST_W'(bit_cost[s][0][(v%BIT_HYP)^(v/BIT_HYP)])
-                          + COST_W'(bit_cost[s][1][v/BIT_HYP]);
-        end
+    always_ff @(posedge clk_i) begin
+      if (stage_one) begin
+        pair_lo_q[s] <= pu_comb[LO_LANE];
+        pair_hi_q[s] <= pu_comb[HI_LANE];
       end
-      assign pair_hi_d[s][v] = COST_W'(bit_cost[s][2][(v%BIT_HYP)^(v/BIT_HYP)])
-                             + COST_W'(bit_cost[s][3][v/BIT_HYP]);
-    end
-    for (genvar h = 0; h < HYP_MAX; h++) begin : g_quad
-      assign quad_d[s][h] = pair_lo_q[s][(h%PAIR_HYP)^(h/PAIR_HYP)] + pair_hi_q[s][h/PAIR_HYP];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pu_valid_q && pu_ctl_q.leaf) begin
-      pair_lo_q   <= pair_lo_d;
-      pair_hi_q   <= pair_hi_d;
+    if (stage_one) begin
       pair_info_q <= pu_ctl_q.info;
     end
   end
@@ -193,7 +270,7 @@ module cfy_mpu
     if (!rst_ni) begin
       pair_valid_q <= 1'b0;
     end else begin
-      pair_valid_q <= pu_valid_q && pu_ctl_q.leaf;
+      pair_valid_q <= stage_one;
     end
   end
 
@@ -201,17 +278,22 @@ module cfy_mpu
   // Cost output
   // ==========================================================================
 
-  // Costs leave one cycle after the leaf op. The M = 4 stage-two adders are
-  // not registered here because cfy_mask registers the costs after its slot
-  // select, and one 9-bit add with that select fits the cycle.
+  // Costs leave one cycle after the leaf op. The stage-two sums are not
+  // registered here. They pass the slot select of cfy_mask into the first
+  // ranking register of cfy_lpn.
   always_comb begin
     cost_o       = '0;
     cost_valid_o = pair_valid_q;
     cost_info_o  = pair_info_q;
-    if (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)) begin
-      cost_o = quad_d;
-    end else begin
-      for (int s = 0; s < LMAX; s++) begin
+    for (int s = 0; s < LMAX; s++) begin
+      if (quad_mode) begin
+        for (int h = 0; h < HYP_MAX; h++) begin
+          cost_o[s][h] = pu_comb[s*MIN_SLOT_LANES+QUAD_LANE+h/PU_ADDERS][h%PU_ADDERS];
+        end
+        if (pair_info_q.all_frozen) begin
+          cost_o[s][0] = pu_comb[s*MIN_SLOT_LANES+ZERO_LANE][zero_adder];
+        end
+      end else begin
         for (int h = 0; h < PAIR_HYP; h++) begin
           cost_o[s][h] = pair_lo_q[s][h];
         end
@@ -223,12 +305,19 @@ module cfy_mpu
   // Assertions
   // ==========================================================================
 
+  localparam bit LANES_FIT = (QUAD_LANE + QUAD_LANES <= MIN_SLOT_LANES) && (QUAD_LANES == PAIR_HYP);
+  localparam bit ZERO_FREE = (ZERO_LANE > PAIR_HI_LANE) && (ZERO_LANE < QUAD_LANE);
+
+  `CFY_ELAB_ASSERT(g_lanes_chk, LANES_FIT && ZERO_FREE,
+                   "cfy_mpu: the combination lanes must fit a narrowest slot")
+
   `CFY_ASSERT_KNOWN(a_cost_valid_known, cost_valid_o)
   `CFY_ASSERT(a_m_range, cost_valid_o |-> cfg_i.m_log2 <= M_LOG2_W'(LOG2_MMAX))
   `CFY_ASSERT(a_group_range,
               op_valid_i && op_group_en_i |-> lane_shift > LANE_LOG2_W'(L1_LANE_LOG2))
   `CFY_ASSERT(a_cost_range, cost_valid_o |-> cost_o[0][0] <= COST_W'(MMAX * MSG_MAX))
   `CFY_ASSERT_NEVER(a_leaf_group, op_valid_i && op_leaf_i && op_group_en_i)
+  `CFY_ASSERT_NEVER(a_stage_two_busy, stage_two && pu_valid_q)
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,

@@ -1,47 +1,156 @@
 // ============================================================================
-// cfy_pu.sv : one processing unit, f or g element
+// cfy_pu.sv : processing unit, f, g or four cost sums
 // ============================================================================
+
+`include "cfy_assert.svh"
 
 module cfy_pu
   import cfy_pkg::*;
 (
-    input  logic func_i,
-    input  msg_t a_i,
-    input  msg_t b_i,
-    input  logic beta_i,
-    output msg_t y_o
+    input  pu_mode_e                 mode_i,
+    input  msg_t                     a_i,
+    input  msg_t                     b_i,
+    input  logic                     beta_i,
+    input  cost_t    [PU_ADDERS-1:0] comb_a_i,
+    input  cost_t    [PU_ADDERS-1:0] comb_b_i,
+    output msg_t                     y_o,
+    output logic     [    MSG_W-2:0] mag_o,
+    output cost_t    [PU_ADDERS-1:0] comb_o
 );
 
   localparam int unsigned SUM_W = MSG_W + 1;
+  localparam int unsigned ADD_W = (SUM_W > COST_W) ? SUM_W : COST_W;
+  localparam int unsigned MAG_W = MSG_W - 1;
 
-  logic        [MSG_W-2:0] mag_a;
-  logic        [MSG_W-2:0] mag_b;
-  logic        [MSG_W-2:0] mag_min;
-  logic                    sign_f;
-  msg_t                    f_val;
-  logic signed [SUM_W-1:0] sum;
-  msg_t                    g_val;
+  // Adder roles in f and g
+  localparam int unsigned ADD_NEG_A = 0;
+  localparam int unsigned ADD_NEG_B = 1;
+  localparam int unsigned ADD_CMP = 2;
+  localparam int unsigned ADD_SUM = 3;
 
-  // f: sign product times the smaller magnitude
-  assign mag_a = a_i[MSG_W-1] ? (MSG_W - 1)'(-a_i) : a_i[MSG_W-2:0];
-  assign mag_b = b_i[MSG_W-1] ? (MSG_W - 1)'(-b_i) : b_i[MSG_W-2:0];
-  assign mag_min = (mag_a < mag_b) ? mag_a : mag_b;
-  assign sign_f = a_i[MSG_W-1] ^ b_i[MSG_W-1];
-  assign f_val = sign_f ? -msg_t'({1'b0, mag_min}) : msg_t'({1'b0, mag_min});
+  typedef logic signed [ADD_W-1:0] word_t;
 
-  // g: b plus or minus a, saturated to the message range
-  assign sum = beta_i ? (SUM_W'(b_i) - SUM_W'(a_i)) : (SUM_W'(b_i) + SUM_W'(a_i));
+  logic  comb;
+  word_t a_w;
+  word_t b_w;
+  logic  sign_a;
+  logic  sign_b;
 
+  assign comb   = (mode_i == PU_COMB);
+  assign a_w    = ADD_W'(a_i);
+  assign b_w    = ADD_W'(b_i);
+  assign sign_a = a_i[MSG_W-1];
+  assign sign_b = b_i[MSG_W-1];
+
+  // ==========================================================================
+  // Adders
+  // ==========================================================================
+
+  word_t neg_a_x;
+  word_t neg_a_y;
+  word_t neg_b_x;
+  word_t neg_b_y;
+  word_t neg_a;
+  word_t neg_b;
+  word_t mag_a;
+  word_t mag_b;
+  word_t cmp_x;
+  word_t cmp_y;
+  logic  cmp_c;
+  word_t sum_x;
+  word_t sum_y;
+  logic  sum_c;
+  word_t cmp;
+  word_t sum;
+
+  // Magnitudes, or cost sums 0 and 1. A g leaves the second magnitude adder
+  // free.
+  assign neg_a_x = comb ? word_t'(comb_a_i[ADD_NEG_A]) : ~a_w;
+  assign neg_a_y = comb ? word_t'(comb_b_i[ADD_NEG_A]) : '0;
+  assign neg_a   = neg_a_x + neg_a_y + word_t'(!comb);
+  assign neg_b_x = (mode_i == PU_F) ? ~b_w : word_t'(comb_a_i[ADD_NEG_B]);
+  assign neg_b_y = (mode_i == PU_F) ? '0 : word_t'(comb_b_i[ADD_NEG_B]);
+  assign neg_b   = neg_b_x + neg_b_y + word_t'(mode_i == PU_F);
+  assign mag_a   = sign_a ? neg_a : a_w;
+  assign mag_b   = sign_b ? neg_b : b_w;
+
+  // Comparison in f, the negated sum in g, or cost sum 2
   always_comb begin
-    if (sum > SUM_W'(MSG_MAX)) begin
-      g_val = msg_t'(MSG_MAX);
-    end else if (sum < -SUM_W'(MSG_MAX)) begin
-      g_val = -msg_t'(MSG_MAX);
+    case (mode_i)
+      PU_F: begin
+        cmp_x = mag_a;
+        cmp_y = ~mag_b;
+        cmp_c = 1'b1;
+      end
+      PU_G: begin
+        cmp_x = beta_i ? a_w : neg_a;
+        cmp_y = ~b_w;
+        cmp_c = 1'b1;
+      end
+      default: begin
+        cmp_x = word_t'(comb_a_i[ADD_CMP]);
+        cmp_y = word_t'(comb_b_i[ADD_CMP]);
+        cmp_c = 1'b0;
+      end
+    endcase
+  end
+
+  // Sum in g, or cost sum 3. An f leaves this adder free.
+  always_comb begin
+    if (mode_i == PU_G) begin
+      sum_x = b_w;
+      sum_y = beta_i ? ~a_w : a_w;
+      sum_c = beta_i;
     end else begin
-      g_val = msg_t'(sum);
+      sum_x = word_t'(comb_a_i[ADD_SUM]);
+      sum_y = word_t'(comb_b_i[ADD_SUM]);
+      sum_c = 1'b0;
     end
   end
 
-  assign y_o = func_i ? g_val : f_val;
+  assign cmp = cmp_x + cmp_y + word_t'(cmp_c);
+  assign sum = sum_x + sum_y + word_t'(sum_c);
+
+  assign comb_o[ADD_NEG_A] = cost_t'(neg_a);
+  assign comb_o[ADD_NEG_B] = cost_t'(neg_b);
+  assign comb_o[ADD_CMP] = cost_t'(cmp);
+  assign comb_o[ADD_SUM] = cost_t'(sum);
+
+  // ==========================================================================
+  // Message and magnitude
+  // ==========================================================================
+
+  // f takes the operand of smaller magnitude times the other sign. g is
+  // saturated, and its magnitude comes from the negated sum.
+  logic a_smaller;
+
+  assign a_smaller = cmp[ADD_W-1];
+
+  always_comb begin
+    if (mode_i == PU_G) begin
+      if (sum > word_t'(MSG_MAX)) begin
+        y_o = msg_t'(MSG_MAX);
+      end else if (sum < -word_t'(MSG_MAX)) begin
+        y_o = -msg_t'(MSG_MAX);
+      end else begin
+        y_o = msg_t'(sum);
+      end
+      if (sum[ADD_W-1]) begin
+        mag_o = (cmp > word_t'(MSG_MAX)) ? MAG_W'(MSG_MAX) : MAG_W'(cmp);
+      end else begin
+        mag_o = (sum > word_t'(MSG_MAX)) ? MAG_W'(MSG_MAX) : MAG_W'(sum);
+      end
+    end else begin
+      if (a_smaller) begin
+        y_o = msg_t'(sign_b ? neg_a : a_w);
+      end else begin
+        y_o = msg_t'(sign_a ? neg_b : b_w);
+      end
+      mag_o = a_smaller ? MAG_W'(mag_a) : MAG_W'(mag_b);
+    end
+  end
+
+  `CFY_ELAB_ASSERT(g_width_chk, ADD_W >= COST_W && MMAX * MSG_MAX < (1 << COST_W),
+                   "cfy_pu: a cost sum must fit the adders")
 
 endmodule

@@ -343,6 +343,15 @@ package cfy_pkg;
   localparam int unsigned L1_GROUPS      = LANES / L1_LANES;
   localparam int unsigned L1_GROUP_W     = $clog2(L1_GROUPS);
 
+  // Processing-unit adders and modes
+  localparam int unsigned PU_ADDERS = 4;
+
+  typedef enum logic [1:0] {
+    PU_F,
+    PU_G,
+    PU_COMB
+  } pu_mode_e;
+
   // Level-1 store write from cfy_pcms, 16 pairs per beat
   localparam int unsigned PCMS_PAIRS = 16;
 
