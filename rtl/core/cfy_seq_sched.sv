@@ -213,12 +213,14 @@ module cfy_seq_sched
   // Issue
   // ==========================================================================
 
+  logic issue_state;
   logic issue_slot;
   logic do_issue;
   logic load_next;
   logic surv_mine;
 
-  assign issue_slot   = run_i && (sched_q == SCH_ISSUE) && !stop_i;
+  assign issue_state  = run_i && (sched_q == SCH_ISSUE);
+  assign issue_slot   = issue_state && !stop_i;
   assign do_issue     = issue_slot;
   assign surv_mine    = surv_valid_i && (surv_symbol_i == sym_q);
   assign leaf_issue_o = do_issue && is_leaf;
@@ -228,9 +230,15 @@ module cfy_seq_sched
   // cycle, so its successor is looked up when the one-op symbol is loaded.
   logic next_single;
   logic single_now;
+  logic lookup_load;
 
   assign next_single = sym_next[0];
-  assign single_now  = is_leaf && g_op_q;
+  assign single_now = is_leaf && g_op_q;
+
+  // Look-ups ignore stop_i, which arrives late in the cycle. A look-up has
+  // no side effect, and a stopped candidate starts over at SCH_LOOKUP.
+  assign lookup_load = (issue_state && last_chunk && is_leaf && !last_symbol && current_all_q) ||
+                       (run_i && (sched_q == SCH_WAIT) && surv_mine);
 
   always_comb begin
     sym_req_valid_o  = 1'b0;
@@ -238,10 +246,10 @@ module cfy_seq_sched
     if (run_i && sched_q == SCH_LOOKUP) begin
       sym_req_valid_o  = 1'b1;
       sym_req_symbol_o = '0;
-    end else if (load_next && next_single) begin
+    end else if (lookup_load && next_single) begin
       sym_req_valid_o  = (32'(sym_next) + 32'd1 < 32'(sym_count));
       sym_req_symbol_o = sym_next + SYM_W'(1);
-    end else if (issue_slot && first_cycle_q && !single_now && !last_symbol) begin
+    end else if (issue_state && first_cycle_q && !single_now && !last_symbol) begin
       sym_req_valid_o = 1'b1;
     end
   end
@@ -344,7 +352,7 @@ module cfy_seq_sched
   assign frozen_valid_o = frozen_now || frozen_early;
   assign frozen_symbol_o = frozen_early ? sym_next : sym_q;
 
-  // Read pointers switch to the own slice from the execute cycle of the
+  // Read pointers switch to the own slice from the operand cycle of the
   // level's last chunk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,12 +484,12 @@ module cfy_seq_sched
   `CFY_ASSERT(a_chunk_range, issue_slot |-> 32'(chunk_q) < (32'd1 << count_log2))
   `CFY_ASSERT(a_level_range, issue_slot |-> level_q >= LEVEL_W'(2) && level_q <= leaf_level)
   `CFY_ASSERT(a_symbol_range, issue_slot |-> 32'(sym_q) < 32'(sym_count))
-  `CFY_ASSERT(
-      a_shape,
-      run_i |-> n_level >= LEVEL_W'(LOG2_NMIN) && n_level <= LEVEL_W'(LOG2_NMAX) && m_log2_i <= 2'd2)
+  `CFY_ASSERT(a_shape, run_i |-> n_level >= LEVEL_W'(LOG2_NMIN) && n_level <= LEVEL_W'(LOG2_NMAX))
+  `CFY_ASSERT(a_m_range, run_i |-> m_log2_i <= M_LOG2_W'(LOG2_MMAX))
   `CFY_ASSERT(a_wait_nonfrozen, sched_q == SCH_WAIT && surv_mine |-> !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
   `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
+  `CFY_ASSERT(a_lookup_load, load_next |-> lookup_load)
   `CFY_ASSERT(a_row_ahead, issue_slot |-> rd_row_q == read_row(level_q, chunk_q))
 
 `ifdef CFY_ASSERT_ON
