@@ -268,17 +268,24 @@ Blind search of 32 candidates, L = 8, M = 4           ≤ 36,000 cycles for the 
                                                       list
 ====================================================  ===========================  ==============
 
+With seed 1, ``make -f dv/tb/tb.mk tb-long_codeword`` measured at most 1,838
+cycles from the last LLR to the result over its four frames, and
+``make -f dv/tb/tb.mk tb-blind_rate_full`` measured 18,320 cycles for its
+list of 32 candidates without early termination.
+
 Each unit is built to the budget listed in the table below. The measured
-column comes from ``make -f dv/unit/core/core_int.mk run`` with ``--perf``
-and from the unit benches.
+column comes from ``make -f dv/unit/core/core_int.mk perf`` and from the unit
+benches.
 
 =============================================  ===========================  ==========================
 Step                                           Budget (cycles)              Measured (cycles)
 =============================================  ===========================  ==========================
 Dependent B-TRANS op                           1 per chunk of W elements,   1 per chunk
                                                min(W, 32) reading level 1
-S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    1 / 1 / 1, costs one cycle
-                                                                            after the leaf op
+Operand register ahead of the PUs              0, hidden by the g           1 per decided symbol, no
+                                               look-ahead                   look-ahead yet
+S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    1 / 1 / 1, stage one folded
+                                                                            into the leaf op
 Screening                                      folded into pruning          0, in the first ranking cycle
 Pruning, first stage                           2                            2
 Pruning, second stage, L = 8 / 4 / 2 / 1       6 / 3 / 1 / 0                6 / 3 / 1 / 0
@@ -288,3 +295,16 @@ All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
 Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
 =============================================  ===========================  ==========================
+
+The budget workloads of ``make -f dv/unit/core/core_int.mk perf`` (seed 1,
+noiseless LLRs, no stalls from the result port) take the cycles listed in the
+table below, from candidate start to candidate end and to the result.
+
+====================================  ==============  ==============
+Workload                              Decode          To the result
+====================================  ==============  ==============
+N = 1,024, K = 480, L = 4, M = 4      1,743           1,790
+N = 512, K = 140, L = 8, M = 4        871             892
+N = 256, K = 80, L = 8, M = 4         456             472
+N = 1,024, K = 512, L = 1, M = 1      4,671           4,810
+====================================  ==============  ==============

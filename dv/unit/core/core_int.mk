@@ -12,10 +12,14 @@ RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(wildcard $(ROOT)/rtl/core/*.sv) \
        $(ROOT)/dv/unit/core/core_int_top.sv
 
-.PHONY: run build
+.PHONY: run perf build
 
 run: build
 	$(BUILD)/Vcore_int_top --seed=$(SEED) --count=$(COUNT) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Cycle budget workloads, with the (1024, 480) case held to 2,000 cycles
+perf: build
+	$(BUILD)/Vcore_int_top --seed=$(SEED) --perf +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BUILD)/Vcore_int_top
 
