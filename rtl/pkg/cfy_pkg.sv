@@ -361,6 +361,15 @@ package cfy_pkg;
   localparam int unsigned L1_ROWS        = NMAX / 2 / L1_LANES;
   localparam int unsigned L1_ROW_W       = $clog2(L1_ROWS);
 
+  // Processing-unit adders and modes
+  localparam int unsigned PU_ADDERS = 4;
+
+  typedef enum logic [1:0] {
+    PU_F,
+    PU_G,
+    PU_COMB
+  } pu_mode_e;
+
   // Level-1 store write from cfy_pcms, 16 pairs per beat
   localparam int unsigned PCMS_PAIRS = 16;
 
