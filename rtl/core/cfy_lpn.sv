@@ -62,13 +62,26 @@ module cfy_lpn
   assign info_valid   = scr_valid_i && !scr_info_i.all_frozen;
   assign frozen_valid = scr_valid_i && scr_info_i.all_frozen;
 
-  always_comb begin
-    for (int h = 0; h < HYP_MAX; h++) begin
-      case (cfg_i.m_log2)
-        2'd0:    hyp_in_range[h] = h < 2;
-        2'd1:    hyp_in_range[h] = h < 4;
-        default: hyp_in_range[h] = 1'b1;
-      endcase
+  // The list size, the symbol size and q arrive late from cfy_seq, so what
+  // the network takes from them is registered at candidate start.
+  logic [L_LOG2_W-1:0] list_log2_q;
+  logic [     Q_W-1:0] q_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_log2_q  <= '0;
+      q_q          <= Q_W'(1);
+      hyp_in_range <= HYP_MAX'(3);
+    end else if (cand_start_i) begin
+      list_log2_q <= cfg_i.l_log2;
+      q_q         <= cfg_i.q;
+      for (int h = 0; h < HYP_MAX; h++) begin
+        case (cfg_i.m_log2)
+          2'd0:    hyp_in_range[h] <= h < 2;
+          2'd1:    hyp_in_range[h] <= h < 4;
+          default: hyp_in_range[h] <= 1'b1;
+        endcase
+      end
     end
   end
 
@@ -113,7 +126,7 @@ module cfy_lpn
         .valid_i    (info_valid),
         .cost_i     (scr_cost_i[p]),
         .hyp_valid_i(hyp_valid[p]),
-        .q_i        (cfg_i.q),
+        .q_i        (q_q),
         .pm_i       (pm[p]),
         .valid_o    (rank_valid[p]),
         .keys_o     (rank_keys[p])
@@ -142,7 +155,7 @@ module cfy_lpn
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .flush_i(cand_start_i),
-          .valid_i(ranked && (cfg_i.l_log2 == 2'd3)),
+          .valid_i(ranked && (list_log2_q == 2'd3)),
           .a_i    (rank_keys[2*u][7:0]),
           .b_i    (rank_keys[2*u+1][7:0]),
           .valid_o(valid_1[u]),
@@ -212,7 +225,7 @@ module cfy_lpn
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
           .flush_i(cand_start_i),
-          .valid_i(ranked && (cfg_i.l_log2 == 2'd2)),
+          .valid_i(ranked && (list_log2_q == 2'd2)),
           .a_i    (rank_keys[2*u][3:0]),
           .b_i    (rank_keys[2*u+1][3:0]),
           .valid_o(valid_1[u]),
@@ -260,7 +273,7 @@ module cfy_lpn
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .flush_i(cand_start_i),
-        .valid_i(ranked && (cfg_i.l_log2 == 2'd1)),
+        .valid_i(ranked && (list_log2_q == 2'd1)),
         .a_i    (rank_keys[0][1:0]),
         .b_i    (rank_keys[1][1:0]),
         .valid_o(l2_valid),
@@ -276,7 +289,7 @@ module cfy_lpn
     assign l2_list  = '1;
   end
 
-  assign l1_valid = ranked && (cfg_i.l_log2 == 2'd0);
+  assign l1_valid = ranked && (list_log2_q == 2'd0);
 
   // ==========================================================================
   // Merged list

@@ -62,6 +62,7 @@ module cfy_lpn_norm
   logic      [OFFSET_W-1:0]           offset_q;
   logic      [    LMAX-1:0]           pos_active_q;
   logic      [    LMAX-1:0]           pm_zero;
+  logic      [    LMAX-1:0]           limit_q;
 
   function automatic pm_t sat_pm(input logic [DIFF_W-1:0] value);
     return (value > DIFF_W'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(value);
@@ -75,12 +76,24 @@ module cfy_lpn_norm
   // Symbol with an information bit
   // ==========================================================================
 
+  // The list size only changes at candidate start, so its position limit
+  // is registered there and kept out of the path to the survivors.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= LMAX'(1);
+    end else if (cand_start_i) begin
+      for (int i = 0; i < LMAX; i++) begin
+        limit_q[i] <= i < (1 << l_log2_i);
+      end
+    end
+  end
+
   assign merge_key   = merge_keys_i;
   assign merge_least = merge_key[0].invalid ? '0 : merge_key[0].sum;
 
   always_comb begin
     for (int i = 0; i < LMAX; i++) begin
-      merge_active[i] = !merge_key[i].invalid && (i < (1 << l_log2_i));
+      merge_active[i] = !merge_key[i].invalid && limit_q[i];
       merge_pm[i] = merge_active[i] ? sat_pm(DIFF_W'(merge_key[i].sum) - DIFF_W'(merge_least)) : '0;
       merge_surv[i].active = merge_active[i];
       merge_surv[i].source = merge_active[i] ? merge_key[i].source : '0;

@@ -137,9 +137,9 @@ module cfy_psum
   // decision applied in the request cycle is already seen.
   //
   // A request base is a multiple of 16, so every group of 16 lanes reads one
-  // aligned block of one slot. Levels 7 to 10 share block 0. Each list size
-  // gives a group a fixed slot, so the slot choice is a 4:1 mux after the
-  // block select.
+  // aligned block of one slot. Levels narrower than a block share block 0.
+  // Each list size gives a group a fixed slot, so the slot choice is a mux
+  // over the list sizes after the block select.
   localparam int unsigned PORTS = 3;
   localparam int unsigned PORT_OWN = 0;
   localparam int unsigned PORT_L1_LO = 1;
@@ -159,6 +159,21 @@ module cfy_psum
   assign port_level_d = {LEVEL_W'(1), LEVEL_W'(1), psum_req_level_i};
   assign port_base_d  = {psum_l1_hi_base_i, psum_l1_lo_base_i, psum_req_base_i};
   assign req_level_ok = psum_req_level_i != '0 && psum_req_level_i <= LEVEL_W'(cfg_i.n_log2);
+
+  // The look-up takes the list size and N from registers loaded at
+  // candidate start, so that the late configuration stays out of the lanes.
+  logic [L_LOG2_W-1:0] look_l_log2_q;
+  logic [N_LOG2_W-1:0] look_n_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_l_log2_q <= '0;
+      look_n_log2_q <= N_LOG2_W'(LOG2_NMIN);
+    end else if (cand_start_i) begin
+      look_l_log2_q <= cfg_i.l_log2;
+      look_n_log2_q <= cfg_i.n_log2;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -181,8 +196,8 @@ module cfy_psum
     assign level        = port_level_q[port];
     assign base         = port_base_q[port];
     assign unused_base  = ^base[3:0];
-    assign level_ok     = level != '0 && level <= LEVEL_W'(cfg_i.n_log2);
-    assign node_size    = (LOG2_NMAX + 1)'(1) << (cfg_i.n_log2 - N_LOG2_W'(level));
+    assign level_ok     = level != '0 && level <= LEVEL_W'(look_n_log2_q);
+    assign node_size    = (LOG2_NMAX + 1)'(1) << (look_n_log2_q - N_LOG2_W'(level));
     assign level_base   = (LOG2_NMAX + 1)'(NMAX) >> level;
     assign narrow_level = level_base < (LOG2_NMAX + 1)'(BLOCK);
 
@@ -212,8 +227,8 @@ module cfy_psum
       always_comb begin
         logic [BLOCK-1:0] raw;
         logic [      7:0] block;
-        raw   = raw_by_size[cfg_i.l_log2];
-        block = block_by_size[cfg_i.l_log2];
+        raw   = raw_by_size[look_l_log2_q];
+        block = block_by_size[look_l_log2_q];
         for (int k = 0; k < BLOCK; k++) begin
           logic [ELEM_W-1:0] element;
           element = {block, 4'(k)};
