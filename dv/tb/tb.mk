@@ -92,6 +92,9 @@ TB_GATE_SOURCES ?= build/gate/flat/cfy_top.v build/gate/asap7_macro_models.v
 TB_GATE_BIN     := $(TB_GATE_BUILD)/top/Vtb
 TB_GATE_SRC     := $(TB_TOP_SRC) dv/gate/tests_gate.cpp
 TB_GATE_CFLAGS  ?=
+# A netlist model is one large evaluation function, so it is compiled at
+# -O1 rather than -Os to shorten the build.
+TB_GATE_OPT     ?= -O1
 TB_GATE_VFLAGS  := --cc --exe --build -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --x-assign unique -O2 --top-module cfy_top --prefix Vdut
 
@@ -100,7 +103,8 @@ TB_GATE_VFLAGS  := --cc --exe --build -j $(TB_JOBS) -Wno-fatal -Wno-lint -Wno-st
 $(TB_GATE_BIN): $(TB_GATE_SRC) $(TB_HEADERS) $(TB_MODEL) $(filter-out -% +%,$(TB_GATE_SOURCES))
 	@mkdir -p $(TB_GATE_BUILD)
 	verilator $(TB_GATE_VFLAGS) -Mdir $(TB_GATE_BUILD)/top -o Vtb \
-	  -CFLAGS "$(TB_CFLAGS) $(TB_GATE_CFLAGS)" $(TB_GATE_SOURCES) $(abspath $(TB_GATE_SRC) $(TB_MODEL))
+	  -CFLAGS "$(TB_CFLAGS) $(TB_GATE_CFLAGS)" -MAKEFLAGS OPT_FAST=$(TB_GATE_OPT) -MAKEFLAGS OPT_SLOW=$(TB_GATE_OPT) \
+	  $(TB_GATE_SOURCES) $(abspath $(TB_GATE_SRC) $(TB_MODEL))
 
 tb-gate-build: $(TB_GATE_BIN)
 
