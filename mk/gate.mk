@@ -58,7 +58,7 @@ gate-flat: gate-check-netlist $(GATE_MODELS)
 # The flattened netlist is only replaced when it changes, so that a rerun
 # on the same netlist does not rebuild the model.
 GATE_TEST   ?= gate_decode
-GATE_CFLAGS ?=
+GATE_CFLAGS ?= $(if $(filter 1,$(REDUCED)),-DCFY_REDUCED)
 GATE_JOBS   ?= 2
 GATE_TB = $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_GATE_BUILD=$(GATE_DIR)/tb TB_JOBS=$(GATE_JOBS) \
   TB_GATE_SOURCES="$(GATE_FLAT) $(GATE_MODELS)" TB_GATE_CFLAGS="$(GATE_CFLAGS)"
