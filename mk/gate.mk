@@ -32,7 +32,9 @@ gate-reset: gate-check-netlist $(GATE_MODELS)
 
 # Cells become logic from their TT liberty views, as Verilator does not take
 # the UDP tables of the cell models. A cell with no function would be left
-# with undriven outputs, so check -assert fails the run in that case.
+# with undriven outputs, so check -assert fails the run in that case. The
+# output is only replaced when it changes, so that a rerun on the same
+# netlist does not rebuild the model.
 GATE_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBS    = $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_, \
                  AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
@@ -55,8 +57,6 @@ gate-flat: gate-check-netlist $(GATE_MODELS)
 # Decode through the harness
 # ----------------------------------------------------------------------------
 
-# The flattened netlist is only replaced when it changes, so that a rerun
-# on the same netlist does not rebuild the model.
 GATE_TEST   ?= gate_decode
 GATE_CFLAGS ?= $(if $(filter 1,$(REDUCED)),-DCFY_REDUCED)
 GATE_JOBS   ?= 2
