@@ -35,6 +35,18 @@ DESIGNS = {
         "idle": ["start_i"],
         "check": ["done_o", "bank_rd_valid_o", "bank_release_o", "l1_wr_valid_o"],
     },
+    "cfy_crc": {
+        "idle": ["cand_start_i", "surv_valid_i"],
+        "check": ["early_term_o", "sel_valid_o"],
+    },
+    "cfy_mask": {
+        "idle": ["cand_start_i", "ftab_wr_valid_i", "sym_req_valid_i", "cost_valid_i"],
+        "check": ["scr_valid_o"],
+    },
+    "cfy_mpu": {
+        "idle": ["op_valid_i"],
+        "check": ["cost_valid_o"],
+    },
     "cfy_seq": {
         "idle": ["bank_valid_i", "table_valid_i", "abort_valid_i", "pcms_done_i", "path_ready_i",
                  "surv_valid_i", "early_term_i"],
