@@ -484,8 +484,9 @@ model like every other test and are listed in the table below.
 Test                Content
 ==================  ========================================================
 ``shell_corners``   Unmapped register offset, ring sizes outside 1 to 6, an
-                    encode descriptor read error, counter clears, and both
-                    rings loaded together under output backpressure
+                    encode descriptor read error, counter clears, both
+                    rings loaded together under output backpressure, and
+                    the status and sequence registers once both are idle
 ``llr_saturation``  Full-scale LLRs repeated to E = 8,192 at shifts 0 and 3,
                     and combining buffers of random 16-bit entries in every
                     recovery mode

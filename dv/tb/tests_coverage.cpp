@@ -144,6 +144,20 @@ TB_TEST(shell_corners) {
     for (auto& job : encodes) finish_encode(env, job);
   }
   check_counters(env);
+
+  // Ring state once both rings are idle
+  env.ticks(100);
+  uint32_t status = env.fw.read(CFY_REG_STATUS);
+  TB_CHECK(status == 0, "STATUS 0x%08x with both rings idle", status);
+  uint32_t dec_seq   = env.fw.read(CFY_REG_DEC_SEQ) & 0xFFu;
+  uint32_t enc_seq   = env.fw.read(CFY_REG_ENC_SEQ) & 0xFFu;
+  uint32_t enc_fetch = env.fw.read(CFY_REG_ENC_FETCH) & CFY_ENC_FETCH_INDEX_MASK;
+  TB_CHECK(dec_seq == (env.fw.dec.fetched & 0xFFu), "DEC_SEQ %u, expected %u", dec_seq,
+           env.fw.dec.fetched & 0xFFu);
+  TB_CHECK(enc_seq == (env.fw.enc.fetched & 0xFFu), "ENC_SEQ %u, expected %u", enc_seq,
+           env.fw.enc.fetched & 0xFFu);
+  TB_CHECK(enc_fetch == static_cast<uint32_t>(env.fw.enc.tail), "ENC_FETCH %u, expected %d",
+           enc_fetch, env.fw.enc.tail);
 }
 
 // ============================================================================
