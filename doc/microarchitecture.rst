@@ -182,19 +182,22 @@ beats in end order.
 -------------------
 
 Each of the 128 PUs (``cfy_pu``) has four 9-bit adders, whose use in each
-mode is given in the table below. An f takes the operand of smaller
-magnitude and applies the other operand's sign, so it needs no fifth
-adder. Every mode also returns the magnitude of its message, which the leaf
-bit costs use.
+mode is given in the table below. An f compares the magnitudes through a − b
+when the signs agree and a + b when they differ, then takes the operand of
+smaller magnitude and applies the other operand's sign. In f no adder
+output feeds another adder, and no fifth adder is needed. The
+negated sum of a g gives the magnitude of a leaf message for the bit costs.
+Only lanes 0 to 3 of each group of 16 can hold a leaf message, so the other
+lanes leave that adder free in g.
 
-=====  =====================  ==========================  ==================
-Adder  f                      g                           S-COMBS
-=====  =====================  ==========================  ==================
-0      −a                     −a                          cost sum 0
-1      −b                     free                        cost sum 1
-2      \|a\| − \|b\|           −(b ± a)                    cost sum 2
-3      free                   b ± a                       cost sum 3
-=====  =====================  ==========================  ==================
+=====  ========================  ==========================  ==================
+Adder  f                         g                           S-COMBS
+=====  ========================  ==========================  ==================
+0      −a                        −a                          cost sum 0
+1      −b                        free                        cost sum 1
+2      a − b or a + b            −(b ± a), leaf lanes only   cost sum 2
+3      free                      b ± a                       cost sum 3
+=====  ========================  ==========================  ==================
 
 5.2 Op pipeline
 ---------------

@@ -187,7 +187,10 @@ module cfy_mpu
       assign comb_b = '0;
     end
 
-    cfy_pu u_pu (
+    // Only the first MMAX lanes of a group can hold a leaf message
+    cfy_pu #(
+        .MAG_EN(OFFSET < MMAX)
+    ) u_pu (
         .mode_i  (mode),
         .a_i     (opnd_a_i[j]),
         .b_i     (opnd_b_i[j]),

@@ -6,7 +6,9 @@
 
 module cfy_pu
   import cfy_pkg::*;
-(
+#(
+    parameter bit MAG_EN = 1'b1
+) (
     input  pu_mode_e                 mode_i,
     input  msg_t                     a_i,
     input  msg_t                     b_i,
@@ -31,6 +33,7 @@ module cfy_pu
   typedef logic signed [ADD_W-1:0] word_t;
 
   logic  comb;
+  logic  same_sign;
   word_t a_w;
   word_t b_w;
   logic  sign_a;
@@ -40,7 +43,8 @@ module cfy_pu
   assign a_w    = ADD_W'(a_i);
   assign b_w    = ADD_W'(b_i);
   assign sign_a = a_i[MSG_W-1];
-  assign sign_b = b_i[MSG_W-1];
+  assign sign_b    = b_i[MSG_W-1];
+  assign same_sign = (sign_a == sign_b);
 
   // ==========================================================================
   // Adders
@@ -52,14 +56,14 @@ module cfy_pu
   word_t neg_b_y;
   word_t neg_a;
   word_t neg_b;
-  word_t mag_a;
-  word_t mag_b;
+  logic [MAG_W-1:0] mag_a;
+  logic [MAG_W-1:0] mag_b;
   word_t cmp_x;
   word_t cmp_y;
-  logic  cmp_c;
+  logic cmp_c;
   word_t sum_x;
   word_t sum_y;
-  logic  sum_c;
+  logic sum_c;
   word_t cmp;
   word_t sum;
 
@@ -71,21 +75,31 @@ module cfy_pu
   assign neg_b_x = (mode_i == PU_F) ? ~b_w : word_t'(comb_a_i[ADD_NEG_B]);
   assign neg_b_y = (mode_i == PU_F) ? '0 : word_t'(comb_b_i[ADD_NEG_B]);
   assign neg_b   = neg_b_x + neg_b_y + word_t'(mode_i == PU_F);
-  assign mag_a   = sign_a ? neg_a : a_w;
-  assign mag_b   = sign_b ? neg_b : b_w;
+  assign mag_a   = sign_a ? MAG_W'(neg_a) : MAG_W'(a_w);
+  assign mag_b   = sign_b ? MAG_W'(neg_b) : MAG_W'(b_w);
 
-  // Comparison in f, the negated sum in g, or cost sum 2
+  // Comparison in f, the negated sum in g, or cost sum 2. The comparison
+  // works on a and b directly, a - b for equal signs and a + b otherwise, so
+  // that no adder output feeds another adder's input in f. The negated sum
+  // is needed for a leaf magnitude only, and lanes that never hold a leaf
+  // message leave the adder free in g.
   always_comb begin
     case (mode_i)
       PU_F: begin
-        cmp_x = mag_a;
-        cmp_y = ~mag_b;
-        cmp_c = 1'b1;
+        cmp_x = a_w;
+        cmp_y = same_sign ? ~b_w : b_w;
+        cmp_c = same_sign;
       end
       PU_G: begin
-        cmp_x = beta_i ? a_w : neg_a;
-        cmp_y = ~b_w;
-        cmp_c = 1'b1;
+        if (MAG_EN) begin
+          cmp_x = beta_i ? a_w : neg_a;
+          cmp_y = ~b_w;
+          cmp_c = 1'b1;
+        end else begin
+          cmp_x = word_t'(comb_a_i[ADD_CMP]);
+          cmp_y = word_t'(comb_b_i[ADD_CMP]);
+          cmp_c = 1'b0;
+        end
       end
       default: begin
         cmp_x = word_t'(comb_a_i[ADD_CMP]);
@@ -122,9 +136,13 @@ module cfy_pu
 
   // f takes the operand of smaller magnitude times the other sign. g is
   // saturated, and its magnitude comes from the negated sum.
+  logic cmp_negative;
+  logic cmp_positive;
   logic a_smaller;
 
-  assign a_smaller = cmp[ADD_W-1];
+  assign cmp_negative = cmp[ADD_W-1];
+  assign cmp_positive = !cmp[ADD_W-1] && (cmp != '0);
+  assign a_smaller    = sign_a ? cmp_positive : cmp_negative;
 
   always_comb begin
     if (mode_i == PU_G) begin
@@ -146,7 +164,7 @@ module cfy_pu
       end else begin
         y_o = msg_t'(sign_a ? neg_b : b_w);
       end
-      mag_o = a_smaller ? MAG_W'(mag_a) : MAG_W'(mag_b);
+      mag_o = a_smaller ? mag_a : mag_b;
     end
   end
 
