@@ -128,8 +128,9 @@ module cfy_lmem
   assign re_ll = op_valid_i && !op_l1_i;
 
   cfy_ram_1r1w #(
-      .WIDTH(ROW_BITS),
-      .DEPTH(LL_ROWS)
+      .WIDTH       (ROW_BITS),
+      .DEPTH       (LL_ROWS),
+      .MIN_UTIL_PCT(SIZED_RAM_MIN_UTIL_PCT)
   ) u_bank_lo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -142,8 +143,9 @@ module cfy_lmem
   );
 
   cfy_ram_1r1w #(
-      .WIDTH(ROW_BITS),
-      .DEPTH(LL_ROWS)
+      .WIDTH       (ROW_BITS),
+      .DEPTH       (LL_ROWS),
+      .MIN_UTIL_PCT(SIZED_RAM_MIN_UTIL_PCT)
   ) u_bank_hi (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

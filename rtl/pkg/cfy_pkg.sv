@@ -361,6 +361,14 @@ package cfy_pkg;
   localparam int unsigned L1_ROWS        = NMAX / 2 / L1_LANES;
   localparam int unsigned L1_ROW_W       = $clog2(L1_ROWS);
 
+  // Least macro use accepted for the LL banks and the frozen-set staging
+  // RAM. The reduced banks are too shallow to fill half a macro.
+`ifdef CFY_REDUCED
+  localparam int unsigned SIZED_RAM_MIN_UTIL_PCT = 20;
+`else
+  localparam int unsigned SIZED_RAM_MIN_UTIL_PCT = 50;
+`endif
+
   // Level-1 store write from cfy_pcms, 16 pairs per beat
   localparam int unsigned PCMS_PAIRS = 16;
 

@@ -473,8 +473,9 @@ module cfy_jobq_tab
   logic [AXI_DATA_W-1:0] stage_rdata;
 
   cfy_ram_1r1w #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(ENTRIES * FROZEN_BEATS_MAX)
+      .WIDTH       (AXI_DATA_W),
+      .DEPTH       (ENTRIES * FROZEN_BEATS_MAX),
+      .MIN_UTIL_PCT(SIZED_RAM_MIN_UTIL_PCT)
   ) u_stage (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
