@@ -106,12 +106,21 @@ module cfy_mpu
   logic      stage_two_zero;
   logic      pair_valid_q;
   sym_info_t pair_info_q;
-  logic      quad_mode;
+  logic      quad_mode_q;
 
-  assign quad_mode      = (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX));
+  // The configuration is fixed from candidate start, and the first leaf op
+  // comes many cycles later, so a registered decode is safe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_mode_q <= 1'b0;
+    end else begin
+      quad_mode_q <= (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX));
+    end
+  end
+
   assign stage_one      = pu_valid_q && pu_ctl_q.leaf;
-  assign stage_two      = pair_valid_q && quad_mode && !pair_info_q.all_frozen;
-  assign stage_two_zero = pair_valid_q && quad_mode && pair_info_q.all_frozen;
+  assign stage_two      = pair_valid_q && quad_mode_q && !pair_info_q.all_frozen;
+  assign stage_two_zero = pair_valid_q && quad_mode_q && pair_info_q.all_frozen;
 
   // ==========================================================================
   // Processing units
@@ -281,21 +290,47 @@ module cfy_mpu
   // Cost output
   // ==========================================================================
 
-  // Costs leave one cycle after the leaf op. The stage-two sums are not
-  // registered here. They pass the slot select of cfy_mask into the first
-  // ranking register of cfy_lpn.
+  // At M = 4 the stage-two sums are registered, so that neither the shared
+  // adders nor the slot select of cfy_mask share a cycle with the ranking in
+  // cfy_lpn. At M = 1 and 2 the stage-one register is the output.
+  cost_t     [LMAX-1:0][HYP_MAX-1:0] quad_cost;
+  cost_t     [LMAX-1:0][HYP_MAX-1:0] quad_cost_q;
+  logic                              quad_valid_q;
+  sym_info_t                         quad_info_q;
+
+  always_comb begin
+    for (int s = 0; s < LMAX; s++) begin
+      for (int h = 0; h < HYP_MAX; h++) begin
+        quad_cost[s][h] = pu_comb[s*MIN_SLOT_LANES+QUAD_LANE+h/PU_ADDERS][h%PU_ADDERS];
+      end
+      if (pair_info_q.all_frozen) begin
+        quad_cost[s][0] = pu_comb[s*MIN_SLOT_LANES+ZERO_LANE][zero_adder];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_q) begin
+      quad_cost_q <= quad_cost;
+      quad_info_q <= pair_info_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_valid_q <= 1'b0;
+    end else begin
+      quad_valid_q <= pair_valid_q && quad_mode_q;
+    end
+  end
+
   always_comb begin
     cost_o       = '0;
-    cost_valid_o = pair_valid_q;
-    cost_info_o  = pair_info_q;
+    cost_valid_o = quad_mode_q ? quad_valid_q : pair_valid_q;
+    cost_info_o  = quad_mode_q ? quad_info_q : pair_info_q;
     for (int s = 0; s < LMAX; s++) begin
-      if (quad_mode) begin
-        for (int h = 0; h < HYP_MAX; h++) begin
-          cost_o[s][h] = pu_comb[s*MIN_SLOT_LANES+QUAD_LANE+h/PU_ADDERS][h%PU_ADDERS];
-        end
-        if (pair_info_q.all_frozen) begin
-          cost_o[s][0] = pu_comb[s*MIN_SLOT_LANES+ZERO_LANE][zero_adder];
-        end
+      if (quad_mode_q) begin
+        cost_o[s] = quad_cost_q[s];
       end else begin
         for (int h = 0; h < PAIR_HYP; h++) begin
           cost_o[s][h] = pair_lo_q[s][h];
@@ -321,6 +356,8 @@ module cfy_mpu
   `CFY_ASSERT(a_cost_range, cost_valid_o |-> cost_o[0][0] <= COST_W'(MMAX * MSG_MAX))
   `CFY_ASSERT_NEVER(a_leaf_group, op_valid_i && op_leaf_i && op_group_en_i)
   `CFY_ASSERT_NEVER(a_stage_two_busy, stage_two && pu_valid_q)
+  `CFY_ASSERT(a_quad_mode_current,
+              pu_valid_q |-> quad_mode_q == (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)))
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,
