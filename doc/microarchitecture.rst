@@ -216,7 +216,7 @@ Operand    t+1      Row select, slice crossbar, fold, level-1 select, into
 Execute    t+2      Result bypass, PU arithmetic, first S-COMBS stage of a
                     leaf op
 Write      t+3      PU output register written to its LL bank row, second
-                    S-COMBS stage, costs sent to ``cfy_mask``
+                    S-COMBS stage into the cost register
 =========  =======  ========================================================
 
 The scheduler registers the LL read row of the op that issues next. It is
@@ -268,10 +268,11 @@ Lanes       Cycle           Work
 ==========  ==============  =====================================================
 
 The pair costs are registered after the leaf op. At M = 1 and 2 they are the
-symbol costs. At M = 4 the second stage is not registered in ``cfy_mpu``. Its
-sums pass through the slot select of ``cfy_mask`` into the first ranking
-register of ``cfy_lpn``. No op is in the PUs in that cycle after a decided
-symbol, because the next op waits for the decision. After an all-frozen
+symbol costs. At M = 4 the second stage is registered in ``cfy_mpu`` as well,
+so that the shared adders and the slot select of ``cfy_mask`` do not share a
+cycle with the first ranking stage of ``cfy_lpn``. This costs one cycle per
+decided symbol at M = 4. No op is in the PUs in the second-stage cycle after
+a decided symbol, because the next op waits for the decision. After an all-frozen
 symbol the next ops issue at once, so its one sum uses a free adder instead.
 The two stages use different lanes, so that no path runs from a leaf message
 through both stages to ``cost_o``.

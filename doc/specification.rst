@@ -268,9 +268,9 @@ Blind search of 32 candidates, L = 8, M = 4           ≤ 36,000 cycles for the 
                                                       list
 ====================================================  ===========================  ==============
 
-With seed 1, ``make -f dv/tb/tb.mk tb-long_codeword`` measured at most 1,838
+With seed 1, ``make -f dv/tb/tb.mk tb-long_codeword`` measured at most 1,983
 cycles from the last LLR to the result over its four frames, and
-``make -f dv/tb/tb.mk tb-blind_rate_full`` measured 18,320 cycles for its
+``make -f dv/tb/tb.mk tb-blind_rate_full`` measured 19,314 cycles for its
 list of 32 candidates without early termination.
 
 Each unit is built to the budget listed in the table below. The measured
@@ -284,7 +284,7 @@ Dependent B-TRANS op                           1 per chunk of W elements,   1 pe
                                                min(W, 32) reading level 1
 Operand register ahead of the PUs              0, hidden by the g           1 per decided symbol, no
                                                look-ahead                   look-ahead yet
-S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    1 / 1 / 1, stage one folded
+S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    2 / 1 / 1, stage one folded
                                                                             into the leaf op
 Screening                                      folded into pruning          0, in the first ranking cycle
 Pruning, first stage                           2                            2
@@ -303,8 +303,8 @@ table below, from candidate start to candidate end and to the result.
 ====================================  ==============  ==============
 Workload                              Decode          To the result
 ====================================  ==============  ==============
-N = 1,024, K = 480, L = 4, M = 4      1,743           1,790
-N = 512, K = 140, L = 8, M = 4        871             892
-N = 256, K = 80, L = 8, M = 4         456             472
+N = 1,024, K = 480, L = 4, M = 4      1,884           1,931
+N = 512, K = 140, L = 8, M = 4        919             940
+N = 256, K = 80, L = 8, M = 4         483             499
 N = 1,024, K = 512, L = 1, M = 1      4,671           4,810
 ====================================  ==============  ==============
