@@ -266,6 +266,15 @@ killed by ``unit_path`` once ``cfy_crc`` asserts that the registered
 polynomial and length match the configuration in the cycle after each
 start.
 
+The symbol combination moved onto the PU adders and the pruning
+configuration was registered at candidate start, which removed the lines of
+m17 (``cfy_mpu.sv``) and m13 (``cfy_lpn_norm.sv``). Both moved to the removed
+rows, and a sixth draw added m42 (``cfy_llrin_frame.sv``, an AND turned into
+an OR in the drain condition) and m43 (``cfy_axi_rd.sv``, a page-boundary
+subtraction turned into an addition). ``unit_llrin`` kills m42 and
+``unit_jobq`` kills m43. The table holds 28 killed rows and the two waived
+rows m28 and m38. The run times below were taken before that draw.
+
 Once each mutant started from the build of its unmutated copy (Section 5),
 ``make mutants MUTANTS_JOBS=2`` took 1,150 s at a machine load of 16 to 20
 on eight cores, with the same outcome of 28 killed rows and the two waived

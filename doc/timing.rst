@@ -54,8 +54,10 @@ carries a false path. There is no other timing exception.
 summary of ``syn/report.py``. ``make synth-unit UNIT=cfy_mpu`` does the same
 for one unit as the top, with the same SDC. ``SNAPSHOT=keep`` reuses the
 previous copy, so that units and the full design are synthesized from the
-same RTL. The flow writes only under ``SYNTH_DIR`` (``build/synth`` by
-default), and ``FLOW_HOME`` must point at the flow.
+same RTL. ``REDUCED=1`` builds at the reduced capacity of the package
+(``CFY_REDUCED``, Section 4.3) from the same configuration and SDC. The flow
+writes only under ``SYNTH_DIR`` (``build/synth`` by default), and
+``FLOW_HOME`` must point at the flow.
 
 The timing step loads the synthesized netlist before placement. Clocks are
 ideal, wires have no parasitics and high-fanout nets are not yet buffered.
@@ -83,9 +85,7 @@ every unit, to leave room for placement and the clock tree.
 
 The full design was last synthesized on an earlier snapshot of the RTL
 (``make synth``), with the figures in the table below. It had no latch and no
-Yosys check problem, and Yosys took 1 h 51 min on it, most of it in abc. The
-units have changed since, as listed in Section 4.2, and the full design has
-not been synthesized again.
+Yosys check problem, and Yosys took 1 h 51 min on it, most of it in abc.
 
 =======================  ==============================================
 Figure                   Value
@@ -98,8 +98,14 @@ WC worst setup slack     -1,048.0 ps (TNS -628,699.4 ps)
 BC worst setup slack     316.1 ps
 =======================  ==============================================
 
-The worst WC setup path of each unit in that run is listed in the table
-below, with its state in the current RTL.
+A second ``make synth`` of the full design, on the RTL before the datapath
+changes of Section 4.2, was stopped by the operating system after 51 minutes
+in Yosys (5.1 GB at that point), while other builds held most of the memory
+of the machine. The full design has therefore not been synthesized on the
+current RTL, and paths that cross units are not timed (Section 5).
+
+The worst WC setup path of each unit in the earlier run is listed in the
+table below, with its state in the current RTL.
 
 =============  ===========  =====  ================================================================
 Unit           Slack        Depth  Path and current state
@@ -107,16 +113,16 @@ Unit           Slack        Depth  Path and current state
 ``cfy_enc``    -1,048.0 ps  54     ``s_enc_tlast_i`` to ``crc_q``. Closed by the pipelined CRC
                                    update, 817.5 ps alone (Section 4.2)
 ``cfy_mpu``    -628.7 ps    41     ``u_lmem.write_valid_q`` through the forwarding select, the
-                                   operand crossbar and the PU to ``pu_out_o``. Open. The
-                                   forwarding matches are now registered at issue, but the
-                                   crossbar and the PU are still in one cycle
+                                   operand crossbar and the PU to ``pu_out_o``. Closed by the
+                                   operand register in ``cfy_lmem``, with the previous result
+                                   forwarded after that register
 ``cfy_lmem``   -276.0 ps    15     Scheduler level to ``exec_lo_row_q``. Closed by computing the
                                    read row one cycle ahead in ``cfy_seq_sched``
 ``cfy_path``   -129.7 ps    49     Bit compaction to the decision-memory macro. Closed by
                                    registering the write, 158.3 ps alone (Section 4.2)
 ``cfy_mask``   214.9 ps     46     Configuration to ``sym_all_frozen_o``. 588.1 ps alone after the
                                    look-up was split by symbol size
-``cfy_lpn``    228.9 ps     45     Rank keys into the L = 8 merge. 232.6 ps alone, now on another
+``cfy_lpn``    228.9 ps     45     Rank keys into the L = 8 merge. 316.5 ps alone, now on another
                                    path (Section 4.2)
 ``cfy_jobq``   374.0 ps     21     ``m_axi_awready_i`` to ``u_axi_wr.addr_q``
 ``cfy_top``    392.0 ps     11     ``paddr_i`` to ``prdata_o``
@@ -130,77 +136,114 @@ Unit           Slack        Depth  Path and current state
 4.2 Units alone
 ---------------
 
-The units synthesized alone on the current RTL (``make synth-unit``) are
-listed in the table below. Depth counts the cells between the start and end
-points of the worst WC path. A unit alone assumes 30% of the cycle on each
-side of its ports, which is not what its neighbour uses, so port-to-port
+The units synthesized alone (``make synth-unit``) are listed in the table
+below. Depth counts the cells between the start and end points of the worst
+WC path. A unit alone assumes 30% of the cycle on each side of its ports,
+which is not what its neighbour uses, so port-to-port and port-to-register
 paths are pessimistic here.
 
-=============  ========  ==========  ======  =====================  ==========  =====  ==========
-Unit           Cells     Area (um2)  Flops   Macros                 WC setup    Depth  BC setup
-=============  ========  ==========  ======  =====================  ==========  =====  ==========
-``cfy_regs``   2,663     360.8       406     none                   417.7 ps    11     661.0 ps
-``cfy_seq``    2,218     n/r         361     none                   304.8 ps    14     607.7 ps
-``cfy_pcms``   3,145     426.8       379     none                   1,040.2 ps  10     1,309.3 ps
-``cfy_mask``   33,087    n/r         2,053   none                   588.1 ps    8      742.9 ps
-``cfy_enc``    60,808    7,398.2     5,249   none                   817.5 ps    16     1,202.7 ps
-``cfy_jobq``   93,874    13,337.6    17,280  3 fakeregfile_32x46    580.5 ps    23     858.3 ps
-``cfy_lpn``    100,138   n/r         5,727   none                   232.6 ps    n/r    567.3 ps
-``cfy_path``   245,931   n/r         9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
-``cfy_llrin``  246,099   29,624.8    27,468  none                   632.3 ps    20     1,107.1 ps
-=============  ========  ==========  ======  =====================  ==========  =====  ==========
+=============  ========  ======  =====================  ==========  =====  ==========
+Unit           Cells     Flops   Macros                 WC setup    Depth  BC setup
+=============  ========  ======  =====================  ==========  =====  ==========
+``cfy_regs``   2,663     406     none                   417.7 ps    11     661.0 ps
+``cfy_seq``    2,206     361     none                   451.7 ps    8      685.7 ps
+``cfy_pcms``   3,145     379     none                   1,040.2 ps  10     1,309.3 ps
+``cfy_crc``    12,240    n/r     none                   608.0 ps    19     1,220.1 ps
+``cfy_mask``   33,087    2,053   none                   588.1 ps    8      742.9 ps
+``cfy_mpu``    54,756    2,831   none                   80.4 ps     31     842.5 ps
+``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
+``cfy_jobq``   93,874    17,280  3 fakeregfile_32x46    580.5 ps    23     858.3 ps
+``cfy_lpn``    98,741    5,744   none                   316.5 ps    27     959.0 ps
+``cfy_lmem``   178,405   15,341  46 fakeregfile_32x46   568.1 ps    9      739.0 ps
+``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
+``cfy_llrin``  246,099   27,468  none                   632.3 ps    20     1,107.1 ps
+=============  ========  ======  =====================  ==========  =====  ==========
 
-An entry of n/r was not recorded in that run. ``cfy_path`` was synthesized
-before the resets were removed from its data registers. ``cfy_mpu``,
-``cfy_lmem`` and ``cfy_crc`` were not synthesized on the current RTL. Their
-last figures alone were 43,617 cells and 415.5 ps (``cfy_mpu``), 159,881
-cells and -110.3 ps (``cfy_lmem``), and 13,194 cells and 898.1 ps
-(``cfy_crc``).
+An entry of n/r was not recorded in that run. Not every figure is of the
+final RTL. ``cfy_crc`` is the routed figure of Section 6 (cells at
+synthesis). ``cfy_mask`` was measured before its look-up configuration was
+registered at candidate start, ``cfy_lmem`` before the forwarding and macro
+tiling changes that followed its operand register, and ``cfy_path`` before
+its data-register resets were removed and before ``cfg_i`` was taken out of
+the path to ``psum_lanes_o``. ``cfy_mpu``, ``cfy_lpn`` and ``cfy_seq`` are of
+the final RTL.
 
-Three units stay under the 333 ps aim. ``cfy_lpn`` fails it on the list size
-from ``cfg_i`` through the active flags to ``surv_o``, which became an
-input-to-output path when the survivors were released with the merged list.
-``cfy_seq`` fails it port to port, from ``abort_tag_i`` to
-``sym_req_symbol_o``. ``cfy_path`` fails it from ``cfg_i`` to
-``psum_lanes_o``.
+Three units stay under the 333 ps aim. ``cfy_mpu`` fails it from the operand
+input ``opnd_a_i`` through the f arithmetic to ``pu_out_o``. In the design
+that input comes straight from the operand register of ``cfy_lmem``, so the
+666.6 ps input budget assumed alone is about 600 ps more than the path has,
+but the path has not been timed in place. ``cfy_lpn`` fails it by 16.5 ps
+from the normalization state to ``pm_o``, a port. ``cfy_path`` was last
+measured at full size with 158.3 ps, on the ``cfg_i`` path that has since
+been registered. The reduced build of Section 4.3 no longer shows it, and
+the full-size unit has not been synthesized again.
 
-``cfy_jobq`` holds no array over 4,096 bits apart from the frozen-set staging
-RAM, which is already in three macros. Its largest flop arrays are the four
-2,080-bit AXI read buffers (one per ID) and the 2,048-bit result data FIFO.
-The four read buffers are drained in the same cycle by their own consumers,
-so one shared macro would need an output stage per port and an arbiter, and
-they stay in flops.
+4.3 Reduced configuration
+-------------------------
 
-5. Required changes
-===================
+``CFY_REDUCED`` sets NMAX to 256, LMAX to 4 and the lane count to 64, and
+every size-dependent width of the package follows from them. The widths seen
+at the ports, registers, descriptors and result records do not change, and a
+job above the reduced NMAX or LMAX is refused as malformed. The reduced top
+passes ``tb_reduced_smoke`` (``make test``). The units synthesized at that
+size (``make synth-unit REDUCED=1``) are listed in the table below, with the
+full-size cells for comparison.
 
-``cfy_lmem`` and ``cfy_mpu`` must put a register between the operand
-crossbar and the processing units, with the previous result forwarded into
-the registered operand. That version of ``cfy_lmem`` alone has 712.9 ps of WC
-slack (173,557 cells), but it costs one cycle per decided symbol, 141 cycles
-on the (1024, 480) code, which takes that code past its 2,000-cycle target.
-It can land only with the g look-ahead of the symbol loop, which is not built.
+=============  =================  ======  =====================  ==========  ==========
+Unit           Cells (full size)  Flops   Macros                 WC setup    BC setup
+=============  =================  ======  =====================  ==========  ==========
+``cfy_mpu``    19,738 (54,756)    802     none                   451.0 ps    756.0 ps
+``cfy_enc``    22,084 (60,808)    2,158   none                   833.9 ps    1,210.7 ps
+``cfy_path``   28,167 (245,931)   2,203   6                      532.1 ps    1,066.7 ps
+``cfy_lpn``    33,700 (98,741)    1,690   none                   378.0 ps    989.5 ps
+``cfy_lmem``   57,199 (178,405)   4,571   24 fakeregfile_32x46   253.8 ps    579.5 ps
+``cfy_llrin``  88,294 (246,099)   10,406  none                   697.9 ps    1,151.8 ps
+``cfy_jobq``   93,608 (93,874)    17,260  3 fakeregfile_32x46    564.9 ps    858.3 ps
+=============  =================  ======  =====================  ==========  ==========
 
-``cfy_lpn`` must register the position-limit mask at candidate start, to
-take ``cfg_i`` out of the path to ``surv_o``. ``cfy_seq`` must keep the late
-stop input out of the symbol look-up.
+The reduced ``cfy_mpu`` figure is of the RTL before its stage-two cost
+register. ``cfy_llrin`` keeps about 35,000 cells that do not depend on N, and
+``cfy_jobq`` hardly depends on the capacity at all, so neither comes under
+40,000 cells this way. A reduced build leaves out the 128-lane operand
+crossbar and PU array, the L = 8 merge of ``cfy_lpn`` and the deeper select
+and compare trees of N = 1,024. Those are the paths that are hardest to time
+and route, so reduced figures are optimistic for them.
+
+The reduced top, synthesized with the RAMs in flops (496,946 cells), passes
+the gate-level reset check of Section 6.
+
+5. Open timing items
+====================
+
+The units alone do not time paths that cross units. Screening is
+combinational from the cost register of ``cfy_mpu`` through the slot select
+of ``cfy_mask`` into the first ranking register of ``cfy_lpn``, and the
+survivors leave ``cfy_lpn`` straight from its merge registers. The stage-two
+costs are now registered in ``cfy_mpu``, which takes the shared PU adders
+out of that chain at the cost of one cycle per decided symbol at M = 4.
+
+The operand register between the crossbar and the PUs costs one cycle per
+decided symbol. The g look-ahead of the symbol loop, which would hide it, is
+not built. Both cycles are within the cycle targets (the specification's
+cycle budget), with 17 cycles of margin on the long codeword.
 
 6. Layout
 =========
 
 ``make pnr`` runs the stock OpenROAD flow to a routed layout for each unit of
 ``PNR_UNITS``, one at a time, from ``syn/config.mk`` and ``syn/cfy_top.sdc``
-(the same files as synthesis). Each layout is then timed at WC and BC with
-extracted parasitics and propagated clocks, and ``syn/report.py --pnr``
-fails on a missing report or metric, an unparsed line, a clock period other
-than 2,222 ps, an unrouted net, a router DRC violation, or negative setup or
-hold slack at either corner. ``dv/gate/reset_check.py`` then simulates the
-routed netlist in Icarus from X with the ASAP7 cell models and checks that
-every control output is known after reset.
+(the same files as synthesis). ``REDUCED=1`` lays out at the reduced
+capacity. Each layout is then timed at WC and BC with extracted parasitics
+and propagated clocks, and ``syn/report.py --pnr`` fails on a missing report
+or metric, an unparsed line, a clock period other than 2,222 ps, an unrouted
+net, a router DRC violation, or negative setup or hold slack at either
+corner. ``dv/gate/reset_check.py`` then simulates the routed netlist in
+Icarus from X with the ASAP7 cell models and checks that every control
+output is known after reset.
 
 The full design cannot be laid out here (Section 7), so units are laid out
-alone. The units laid out whole are listed in the table below, with slacks
-as WC and BC.
+alone. The units laid out, all whole, are listed in the table below, with
+slacks as WC and BC.
 
 =============  =========================  ==========  ===========  ================  ============  =========  ========
 Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC        Run time
@@ -208,22 +251,28 @@ Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)   
 ``cfy_seq``    2,080 and 3,610            396.7       53.9%        199.6, 581.5      5.4, 16.5     0          34 min
 ``cfy_regs``   2,663 and 3,711            420.9       47.3%        198.9, 577.9      5.1, 15.2     0          47 min
 ``cfy_pcms``   3,145 and 4,005            482.8       45.8%        1,103.5, 1,354.8  11.2, 20.3    0          27 min
+``cfy_crc``    12,240 and 12,994          1,421.8     41.6%        608.0, 1,220.1    25.6, 22.0    0          2 h 07 min
 =============  =========================  ==========  ===========  ================  ============  =========  ========
 
 Each has every net routed and passes the reset check. The routed counts
-include tap, tie and port buffer cells. The worst setup paths are port to
-port (``abort_tag_i`` to ``sym_req_symbol_o`` and ``paddr_i`` to
-``prdata_o``). The ``cfy_seq`` layout was made before its read row moved one
-cycle ahead, so it is of an earlier RTL. The run times were taken with the
-machine under other load.
+include tap, tie and port buffer cells. The ``cfy_seq`` and ``cfy_crc``
+layouts are of an earlier RTL (``cfy_seq`` before its read row moved one
+cycle ahead and its symbol look-up left the late stop input). The run times
+were taken with the machine under other load, which is why ``cfy_crc`` took
+2 hours (1 h 47 min of it in detailed routing, 4.1 GB peak).
 
-``cfy_crc`` (13,172 cells) was stopped in global routing, and ``cfy_mask``
-(31,166 cells) was not started. ``cfy_enc`` (60,921 cells), ``cfy_mpu``,
-``cfy_jobq``, ``cfy_lpn``, ``cfy_lmem``, ``cfy_llrin`` and ``cfy_path`` are
-above 40,000 cells and need a reduced configuration, which the package does
-not yet provide. Its widths are literals, so a reduced build needs them
-derived from ``NMAX`` and ``LMAX`` first. The gate-level reset check of
-``cfy_top`` (``make pnr-gate-top``) needs a top-level netlist and was not run.
+The other eight units are not laid out. ``cfy_mask`` (about 31,000 cells)
+fits whole but was not started for lack of time. ``cfy_mpu``, ``cfy_enc``,
+``cfy_path`` and ``cfy_lpn`` fit at the reduced size (Section 4.3) but were
+not laid out either. ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem`` stay above
+40,000 cells even reduced and would need a layout by sub-unit.
+
+The reduced top netlist (RAMs in flops, 496,946 cells) passes the reset
+check from X in Icarus (``make gate-reset``): every control output of
+``cfy_top`` is known for 32 cycles after reset, in 254 s and 4.8 GB. The
+netlist decode test (``make gate-decode``) did not run, because its Verilator
+build of the flattened netlist did not finish compiling. That netlist is of
+an earlier RTL, before the datapath changes of Section 4.2.
 
 7. Limits
 =========
@@ -235,5 +284,6 @@ in that step, because its output drives every reset pin unbuffered (one
 INVx1 stage of 71.8 ns on the full-design run). The synchronized reset also
 reaches ports as data (for example ``pslverr_o`` through ``cfy_regs``), and
 that path is left to the placed design. A layout on this machine fits about
-60,000 cells in 18 GB and routes about 30,000 cells an hour, so the full
-design of about 900,000 cells is laid out only unit by unit.
+60,000 cells in 18 GB and routes about 30,000 cells an hour when the machine
+is otherwise idle, so the full design of about 900,000 cells is laid out only
+unit by unit.
