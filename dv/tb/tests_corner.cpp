@@ -126,70 +126,73 @@ TB_TEST(corner_pm) {
   env.set_backpressure(10);
   std::vector<DecJob> jobs;
 
-  struct ListChoice {
-    int l_log2, q;
-  };
-  for (ListChoice list : {ListChoice{1, 2}, ListChoice{2, 4}, ListChoice{3, 16}}) {
-    std::vector<uint8_t> frozen(1024, 1);
-    frozen[255] = 0;
-    frozen[511] = 0;
-    cfy::CodeParams cp = fixed_code(10, frozen, 1, 0, env.rng);
-    cp.id              = 0;
-    bool found         = false;
-    for (int tries = 0; tries < 600 && !found; ++tries) {
-      CandSpec cand;
-      cand.cp      = cp;
-      cand.payload = random_bits(env.rng, 1);
-      cand.llr     = packet_of(cp, u_of(cp, cand.payload, true),
-                               [&] { return env.rng.chance(50) ? 100 : 1; });
-      JobParams params = job_params(list.l_log2, 2, list.q, cp);
-      if (!reaches(model_points(cand, params), {"PM saturated in the list", "selected PM saturated"})) continue;
-      DecJob job = make_job({cand}, list.l_log2, 2, list.q);
-      jobs.push_back(job);
-      found = true;
+  int rounds = options.large ? 6 : 1;
+  for (int round = 0; round < rounds; ++round) {
+    struct ListChoice {
+      int l_log2, q;
+    };
+    for (ListChoice list : {ListChoice{1, 2}, ListChoice{2, 4}, ListChoice{3, 16}}) {
+      std::vector<uint8_t> frozen(1024, 1);
+      frozen[255] = 0;
+      frozen[511] = 0;
+      cfy::CodeParams cp = fixed_code(10, frozen, 1, 0, env.rng);
+      cp.id              = 0;
+      bool found         = false;
+      for (int tries = 0; tries < 600 && !found; ++tries) {
+        CandSpec cand;
+        cand.cp      = cp;
+        cand.payload = random_bits(env.rng, 1);
+        cand.llr     = packet_of(cp, u_of(cp, cand.payload, true),
+                                 [&] { return env.rng.chance(50) ? 100 : 1; });
+        JobParams params = job_params(list.l_log2, 2, list.q, cp);
+        if (!reaches(model_points(cand, params), {"PM saturated in the list", "selected PM saturated"})) continue;
+        DecJob job = make_job({cand}, list.l_log2, 2, list.q);
+        jobs.push_back(job);
+        found = true;
+      }
+      TB_CHECK(found, "corner_pm: no frame saturates the selected PM at L %d", 1 << list.l_log2);
     }
-    TB_CHECK(found, "corner_pm: no frame saturates the selected PM at L %d", 1 << list.l_log2);
-  }
 
-  // Ties: LLRs of one magnitude with a few signs inverted give equal costs,
-  // and the frames kept are those whose model decode ties at the cut or at
-  // the selection
-  struct TieCase {
-    int n_log2, l_log2, m_log2, q;
-    const char* point;
-  };
-  const TieCase ties[] = {
-      {6, 1, 0, 2, "PM tie at the cut"},    {7, 2, 1, 2, "PM tie at the cut"},
-      {7, 3, 2, 4, "PM tie at the cut"},    {6, 3, 0, 2, "PM tie at selection"},
-      {7, 2, 2, 16, "PM tie at selection"}, {8, 3, 1, 4, "PM tie at selection"},
-  };
-  for (const TieCase& tie : ties) {
-    bool found = false;
-    for (int tries = 0; tries < 400 && !found; ++tries) {
-      CodeChoice choice;
-      choice.n_log2   = tie.n_log2;
-      choice.k        = (1 << tie.n_log2) / 2;
-      choice.e        = 1 << tie.n_log2;
-      choice.crc_len  = tries % 2 ? 6 : 0;
-      choice.crc_poly = crc_poly_for(choice.crc_len, env.rng);
-      choice.crc_init = static_cast<uint32_t>(env.rng.bits(choice.crc_len));
-      choice.id       = static_cast<uint16_t>(env.rng.bits(16));
-      cfy::CodeParams cp = make_code(choice, env.rng);
-      int             magnitude = env.rng.range(2, 40);
-      int             flips     = env.rng.range(3, 20);
-      CandSpec        cand;
-      cand.cp      = cp;
-      cand.payload = random_bits(env.rng, cp.k - cp.crc_len);
-      cand.llr     = packet_of(cp, u_of(cp, cand.payload, false), [&] {
-        return env.rng.chance(static_cast<unsigned>(flips)) ? -magnitude : magnitude;
-      });
-      JobParams params = job_params(tie.l_log2, tie.m_log2, tie.q, cp);
-      if (!reaches(model_points(cand, params), {tie.point})) continue;
-      jobs.push_back(make_job({cand}, tie.l_log2, tie.m_log2, tie.q));
-      found = true;
+    // Ties: LLRs of one magnitude with a few signs inverted give equal costs,
+    // and the frames kept are those whose model decode ties at the cut or at
+    // the selection
+    struct TieCase {
+      int n_log2, l_log2, m_log2, q;
+      const char* point;
+    };
+    const TieCase ties[] = {
+        {6, 1, 0, 2, "PM tie at the cut"},    {7, 2, 1, 2, "PM tie at the cut"},
+        {7, 3, 2, 4, "PM tie at the cut"},    {6, 3, 0, 2, "PM tie at selection"},
+        {7, 2, 2, 16, "PM tie at selection"}, {8, 3, 1, 4, "PM tie at selection"},
+    };
+    for (const TieCase& tie : ties) {
+      bool found = false;
+      for (int tries = 0; tries < 400 && !found; ++tries) {
+        CodeChoice choice;
+        choice.n_log2   = tie.n_log2;
+        choice.k        = (1 << tie.n_log2) / 2;
+        choice.e        = 1 << tie.n_log2;
+        choice.crc_len  = tries % 2 ? 6 : 0;
+        choice.crc_poly = crc_poly_for(choice.crc_len, env.rng);
+        choice.crc_init = static_cast<uint32_t>(env.rng.bits(choice.crc_len));
+        choice.id       = static_cast<uint16_t>(env.rng.bits(16));
+        cfy::CodeParams cp = make_code(choice, env.rng);
+        int             magnitude = env.rng.range(2, 40);
+        int             flips     = env.rng.range(3, 20);
+        CandSpec        cand;
+        cand.cp      = cp;
+        cand.payload = random_bits(env.rng, cp.k - cp.crc_len);
+        cand.llr     = packet_of(cp, u_of(cp, cand.payload, false), [&] {
+          return env.rng.chance(static_cast<unsigned>(flips)) ? -magnitude : magnitude;
+        });
+        JobParams params = job_params(tie.l_log2, tie.m_log2, tie.q, cp);
+        if (!reaches(model_points(cand, params), {tie.point})) continue;
+        jobs.push_back(make_job({cand}, tie.l_log2, tie.m_log2, tie.q));
+        found = true;
+      }
+      TB_CHECK(found, "corner_pm: no frame reaches [%s] at %s", tie.point,
+               config_text(job_params(tie.l_log2, tie.m_log2, tie.q, cfy::CodeParams()), tie.n_log2).c_str());
     }
-    TB_CHECK(found, "corner_pm: no frame reaches [%s] at %s", tie.point,
-             config_text(job_params(tie.l_log2, tie.m_log2, tie.q, cfy::CodeParams()), tie.n_log2).c_str());
   }
 
   RunStats stats = run_decode(env, jobs, 2);
@@ -209,146 +212,149 @@ TB_TEST(corner_symbols) {
   env.set_backpressure(20);
   std::vector<DecJob> jobs;
 
-  // All-frozen first and last symbols, and all-frozen symbols while the list
-  // grows. The last symbol's information bits move to the highest frozen
-  // indices below it, so K is kept.
-  struct Config {
-    int n_log2, l_log2, m_log2, q;
-  };
-  for (Config config : {Config{7, 3, 2, 2}, Config{7, 3, 1, 4}, Config{8, 2, 2, 16}, Config{6, 1, 1, 1}}) {
-    int  m     = 1 << config.m_log2;
-    bool found = false;
-    for (int tries = 0; tries < 100 && !found; ++tries) {
-      CodeChoice choice;
-      choice.n_log2   = config.n_log2;
-      choice.k        = env.rng.range((1 << config.n_log2) / 4, (1 << config.n_log2) / 2);
-      choice.e        = 1 << config.n_log2;
-      choice.crc_len  = 6;
-      choice.crc_poly = crc_poly_for(6, env.rng);
-      choice.crc_init = static_cast<uint32_t>(env.rng.bits(6));
-      choice.id       = static_cast<uint16_t>(env.rng.bits(16));
-      cfy::CodeParams cp = make_code(choice, env.rng);
-      int             n  = 1 << cp.n_log2;
-      for (int j = n - m; j < n; ++j) {
-        if (cp.frozen[j]) continue;
-        for (int i = n - m - 1; i >= 0; --i) {
-          if (!cp.frozen[i]) continue;
-          cp.frozen[i] = 0;
-          break;
-        }
-        cp.frozen[j] = 1;
-      }
-      CandSpec  cand   = make_candidate(cp, env.rng.chance(50) ? 100.0 : 1.0, env.rng);
-      JobParams params = job_params(config.l_log2, config.m_log2, config.q, cp);
-      std::vector<std::string> wanted = {"all-frozen first symbol", "all-frozen last symbol"};
-      if (config.l_log2 > 1 && config.q > 1) wanted.push_back("all-frozen symbol in list growth");
-      if (!reaches(model_points(cand, params), wanted)) continue;
-      jobs.push_back(make_job({cand, make_candidate(cp, 2.0, env.rng)}, config.l_log2, config.m_log2,
-                              config.q));
-      found = true;
-    }
-    TB_CHECK(found, "corner_symbols: no frozen-symbol case at %s",
-             config_text(job_params(config.l_log2, config.m_log2, config.q, cfy::CodeParams()),
-                         config.n_log2).c_str());
-  }
-
-  // One information bit per decided symbol, on each bit position in turn,
-  // with q above and below the two valid hypotheses
-  for (Config config : {Config{7, 3, 2, 16}, Config{7, 1, 2, 1}, Config{6, 2, 1, 4}, Config{8, 3, 1, 3}}) {
-    int                  m       = 1 << config.m_log2;
-    int                  n       = 1 << config.n_log2;
-    std::vector<uint8_t> frozen(n, 1);
-    for (int s = n / m / 4, bit = 0; s < n / m; s += 1 + static_cast<int>(env.rng.below(2)), ++bit) {
-      frozen[s * m + bit % m] = 0;
-    }
-    cfy::CodeParams cp = fixed_code(config.n_log2, frozen, 6, static_cast<uint32_t>(env.rng.bits(6)), env.rng);
-    JobParams       params = job_params(config.l_log2, config.m_log2, config.q, cp);
-    std::vector<CandSpec> cands = {make_candidate(cp, 100.0, env.rng), make_candidate(cp, 0.0, env.rng)};
-    std::vector<std::string> wanted = {"one information bit in a symbol"};
-    if (config.q > 1) wanted.push_back("list growth before L");
-    if (config.q > 2) wanted.push_back("invalid hypothesis past the first stage");
-    TB_CHECK(reaches(model_points(cands[1], params), wanted),
-             "corner_symbols: single-bit symbols miss a corner at %s",
-             config_text(params, config.n_log2).c_str());
-    jobs.push_back(make_job(cands, config.l_log2, config.m_log2, config.q));
-  }
-
-  // List growth spread over many symbols: sparse information bits at M = 1
-  // and q = 2 at M = 4, so the list doubles per decided symbol
-  for (Config config : {Config{8, 3, 0, 2}, Config{8, 3, 2, 2}}) {
-    int                  n = 1 << config.n_log2;
-    std::vector<uint8_t> frozen(n, 1);
-    for (int i = n / 4; i < n; i += 13) frozen[i] = 0;
-    for (int i = n - 8; i < n; ++i) frozen[i] = 0;
-    cfy::CodeParams cp = fixed_code(config.n_log2, frozen, 6, static_cast<uint32_t>(env.rng.bits(6)), env.rng);
-    JobParams       params = job_params(config.l_log2, config.m_log2, config.q, cp);
-    std::vector<CandSpec> cands = {make_candidate(cp, 0.0, env.rng), make_candidate(cp, 100.0, env.rng)};
-    TB_CHECK(reaches(model_points(cands[0], params), {"list growth before L"}),
-             "corner_symbols: no list growth at %s", config_text(params, config.n_log2).c_str());
-    jobs.push_back(make_job(cands, config.l_log2, config.m_log2, config.q));
-  }
-
-  // Early termination. A noise frame stops at its last symbol when the
-  // threshold sits just below the last step of its offset, and does not stop
-  // when the threshold equals the final offset. u_{N-1} is frozen so that the
-  // last symbol can raise the offset. A third frame stops at an all-frozen
-  // symbol in the middle.
-  for (Config config : {Config{6, 0, 0, 1}, Config{7, 3, 0, 2}, Config{7, 1, 1, 4}, Config{8, 3, 2, 16},
-                        Config{6, 2, 2, 1}}) {
-    int placed = 0;
-    for (int tries = 0; tries < 300 && placed < 3; ++tries) {
-      CodeChoice choice;
-      choice.n_log2   = config.n_log2;
-      choice.k        = env.rng.range(8, (1 << config.n_log2) / 2);
-      choice.e        = 1 << config.n_log2;
-      choice.crc_len  = 6;
-      choice.crc_poly = crc_poly_for(6, env.rng);
-      cfy::CodeParams cp = make_code(choice, env.rng);
-      int             n  = 1 << cp.n_log2;
-      for (int i = n - 2; i >= 0 && !cp.frozen[n - 1]; --i) {
-        if (!cp.frozen[i]) continue;
-        cp.frozen[i]     = 0;
-        cp.frozen[n - 1] = 1;
-      }
-      CandSpec cand;
-      cand.cp      = cp;
-      cand.payload = random_bits(env.rng, cp.k - cp.crc_len);
-      cand.llr     = noise_only(cp.e, env.rng);
-      JobParams      params = job_params(config.l_log2, config.m_log2, config.q, cp);
-      cfy::Trace     trace;
-      cfy::DecResult full;
-      model_points(cand, params, &full, &trace);
-      int symbols = static_cast<int>(trace.symbols.size());
-      if (symbols < 3) continue;
-      uint32_t before = trace.symbols[symbols - 2].offset;
-      uint32_t last   = trace.symbols[symbols - 1].offset;
-
-      std::vector<std::pair<uint32_t, std::vector<std::string>>> variants;
-      if (placed == 0 && last > before && before > 0) {
-        variants.push_back({before, {"early termination, last symbol"}});
-      } else if (placed == 1 && last > 0) {
-        variants.push_back({last, {"offset equal to the threshold"}});
-      } else if (placed == 2) {
-        for (int s = 1; s + 1 < symbols; ++s) {
-          uint32_t prior = trace.symbols[s - 1].offset;
-          if (trace.symbols[s].all_frozen && trace.symbols[s].offset > prior && prior > 0) {
-            variants.push_back({prior, {"early termination after an all-frozen symbol"}});
+  int rounds = options.large ? 6 : 1;
+  for (int round = 0; round < rounds; ++round) {
+    // All-frozen first and last symbols, and all-frozen symbols while the list
+    // grows. The last symbol's information bits move to the highest frozen
+    // indices below it, so K is kept.
+    struct Config {
+      int n_log2, l_log2, m_log2, q;
+    };
+    for (Config config : {Config{7, 3, 2, 2}, Config{7, 3, 1, 4}, Config{8, 2, 2, 16}, Config{6, 1, 1, 1}}) {
+      int  m     = 1 << config.m_log2;
+      bool found = false;
+      for (int tries = 0; tries < 100 && !found; ++tries) {
+        CodeChoice choice;
+        choice.n_log2   = config.n_log2;
+        choice.k        = env.rng.range((1 << config.n_log2) / 4, (1 << config.n_log2) / 2);
+        choice.e        = 1 << config.n_log2;
+        choice.crc_len  = 6;
+        choice.crc_poly = crc_poly_for(6, env.rng);
+        choice.crc_init = static_cast<uint32_t>(env.rng.bits(6));
+        choice.id       = static_cast<uint16_t>(env.rng.bits(16));
+        cfy::CodeParams cp = make_code(choice, env.rng);
+        int             n  = 1 << cp.n_log2;
+        for (int j = n - m; j < n; ++j) {
+          if (cp.frozen[j]) continue;
+          for (int i = n - m - 1; i >= 0; --i) {
+            if (!cp.frozen[i]) continue;
+            cp.frozen[i] = 0;
             break;
           }
+          cp.frozen[j] = 1;
+        }
+        CandSpec  cand   = make_candidate(cp, env.rng.chance(50) ? 100.0 : 1.0, env.rng);
+        JobParams params = job_params(config.l_log2, config.m_log2, config.q, cp);
+        std::vector<std::string> wanted = {"all-frozen first symbol", "all-frozen last symbol"};
+        if (config.l_log2 > 1 && config.q > 1) wanted.push_back("all-frozen symbol in list growth");
+        if (!reaches(model_points(cand, params), wanted)) continue;
+        jobs.push_back(make_job({cand, make_candidate(cp, 2.0, env.rng)}, config.l_log2, config.m_log2,
+                                config.q));
+        found = true;
+      }
+      TB_CHECK(found, "corner_symbols: no frozen-symbol case at %s",
+               config_text(job_params(config.l_log2, config.m_log2, config.q, cfy::CodeParams()),
+                           config.n_log2).c_str());
+    }
+
+    // One information bit per decided symbol, on each bit position in turn,
+    // with q above and below the two valid hypotheses
+    for (Config config : {Config{7, 3, 2, 16}, Config{7, 1, 2, 1}, Config{6, 2, 1, 4}, Config{8, 3, 1, 3}}) {
+      int                  m       = 1 << config.m_log2;
+      int                  n       = 1 << config.n_log2;
+      std::vector<uint8_t> frozen(n, 1);
+      for (int s = n / m / 4, bit = 0; s < n / m; s += 1 + static_cast<int>(env.rng.below(2)), ++bit) {
+        frozen[s * m + bit % m] = 0;
+      }
+      cfy::CodeParams cp = fixed_code(config.n_log2, frozen, 6, static_cast<uint32_t>(env.rng.bits(6)), env.rng);
+      JobParams       params = job_params(config.l_log2, config.m_log2, config.q, cp);
+      std::vector<CandSpec> cands = {make_candidate(cp, 100.0, env.rng), make_candidate(cp, 0.0, env.rng)};
+      std::vector<std::string> wanted = {"one information bit in a symbol"};
+      if (config.q > 1) wanted.push_back("list growth before L");
+      if (config.q > 2) wanted.push_back("invalid hypothesis past the first stage");
+      TB_CHECK(reaches(model_points(cands[1], params), wanted),
+               "corner_symbols: single-bit symbols miss a corner at %s",
+               config_text(params, config.n_log2).c_str());
+      jobs.push_back(make_job(cands, config.l_log2, config.m_log2, config.q));
+    }
+
+    // List growth spread over many symbols: sparse information bits at M = 1
+    // and q = 2 at M = 4, so the list doubles per decided symbol
+    for (Config config : {Config{8, 3, 0, 2}, Config{8, 3, 2, 2}}) {
+      int                  n = 1 << config.n_log2;
+      std::vector<uint8_t> frozen(n, 1);
+      for (int i = n / 4; i < n; i += 13) frozen[i] = 0;
+      for (int i = n - 8; i < n; ++i) frozen[i] = 0;
+      cfy::CodeParams cp = fixed_code(config.n_log2, frozen, 6, static_cast<uint32_t>(env.rng.bits(6)), env.rng);
+      JobParams       params = job_params(config.l_log2, config.m_log2, config.q, cp);
+      std::vector<CandSpec> cands = {make_candidate(cp, 0.0, env.rng), make_candidate(cp, 100.0, env.rng)};
+      TB_CHECK(reaches(model_points(cands[0], params), {"list growth before L"}),
+               "corner_symbols: no list growth at %s", config_text(params, config.n_log2).c_str());
+      jobs.push_back(make_job(cands, config.l_log2, config.m_log2, config.q));
+    }
+
+    // Early termination. A noise frame stops at its last symbol when the
+    // threshold sits just below the last step of its offset, and does not stop
+    // when the threshold equals the final offset. u_{N-1} is frozen so that the
+    // last symbol can raise the offset. A third frame stops at an all-frozen
+    // symbol in the middle.
+    for (Config config : {Config{6, 0, 0, 1}, Config{7, 3, 0, 2}, Config{7, 1, 1, 4}, Config{8, 3, 2, 16},
+                          Config{6, 2, 2, 1}}) {
+      int placed = 0;
+      for (int tries = 0; tries < 300 && placed < 3; ++tries) {
+        CodeChoice choice;
+        choice.n_log2   = config.n_log2;
+        choice.k        = env.rng.range(8, (1 << config.n_log2) / 2);
+        choice.e        = 1 << config.n_log2;
+        choice.crc_len  = 6;
+        choice.crc_poly = crc_poly_for(6, env.rng);
+        cfy::CodeParams cp = make_code(choice, env.rng);
+        int             n  = 1 << cp.n_log2;
+        for (int i = n - 2; i >= 0 && !cp.frozen[n - 1]; --i) {
+          if (!cp.frozen[i]) continue;
+          cp.frozen[i]     = 0;
+          cp.frozen[n - 1] = 1;
+        }
+        CandSpec cand;
+        cand.cp      = cp;
+        cand.payload = random_bits(env.rng, cp.k - cp.crc_len);
+        cand.llr     = noise_only(cp.e, env.rng);
+        JobParams      params = job_params(config.l_log2, config.m_log2, config.q, cp);
+        cfy::Trace     trace;
+        cfy::DecResult full;
+        model_points(cand, params, &full, &trace);
+        int symbols = static_cast<int>(trace.symbols.size());
+        if (symbols < 3) continue;
+        uint32_t before = trace.symbols[symbols - 2].offset;
+        uint32_t last   = trace.symbols[symbols - 1].offset;
+
+        std::vector<std::pair<uint32_t, std::vector<std::string>>> variants;
+        if (placed == 0 && last > before && before > 0) {
+          variants.push_back({before, {"early termination, last symbol"}});
+        } else if (placed == 1 && last > 0) {
+          variants.push_back({last, {"offset equal to the threshold"}});
+        } else if (placed == 2) {
+          for (int s = 1; s + 1 < symbols; ++s) {
+            uint32_t prior = trace.symbols[s - 1].offset;
+            if (trace.symbols[s].all_frozen && trace.symbols[s].offset > prior && prior > 0) {
+              variants.push_back({prior, {"early termination after an all-frozen symbol"}});
+              break;
+            }
+          }
+        }
+        for (auto& variant : variants) {
+          params.et = variant.first;
+          if (!reaches(model_points(cand, params), variant.second)) continue;
+          DecJob job    = make_job({cand}, config.l_log2, config.m_log2, config.q);
+          job.params.et = variant.first;
+          jobs.push_back(job);
+          ++placed;
         }
       }
-      for (auto& variant : variants) {
-        params.et = variant.first;
-        if (!reaches(model_points(cand, params), variant.second)) continue;
-        DecJob job    = make_job({cand}, config.l_log2, config.m_log2, config.q);
-        job.params.et = variant.first;
-        jobs.push_back(job);
-        ++placed;
-      }
+      TB_CHECK(placed == 3, "corner_symbols: %d of 3 early-termination cases found at %s", placed,
+               config_text(job_params(config.l_log2, config.m_log2, config.q, cfy::CodeParams()),
+                           config.n_log2).c_str());
     }
-    TB_CHECK(placed == 3, "corner_symbols: %d of 3 early-termination cases found at %s", placed,
-             config_text(job_params(config.l_log2, config.m_log2, config.q, cfy::CodeParams()),
-                         config.n_log2).c_str());
   }
 
   RunStats stats = run_decode(env, jobs, 2);
