@@ -138,7 +138,7 @@ TB_TEST(corner_pm) {
       cfy::CodeParams cp = fixed_code(10, frozen, 1, 0, env.rng);
       cp.id              = 0;
       bool found         = false;
-      for (int tries = 0; tries < 600 && !found; ++tries) {
+      for (int tries = 0; tries < 3000 && !found; ++tries) {
         CandSpec cand;
         cand.cp      = cp;
         cand.payload = random_bits(env.rng, 1);
