@@ -98,7 +98,8 @@ W1C (write one to clear) and WC (any write clears).
 ==========  ===================  ======  ============  ==============================================
 Offset      Name                 Access  Reset         Fields
 ==========  ===================  ======  ============  ==============================================
-0x000       ID                   RO      0x43465901    Block identifier and version
+0x000       ID                   RO      0x43465910    [31:8] identifier 0x434659, [7:4] major and
+                                                       [3:0] minor version (1.0)
 0x004       CTRL                 RW      0x0           [0] decode ring enable, [1] encode ring enable
 0x008       STATUS               RO      0x0           [0] decode busy, [1] encode busy
 0x00C       ABORT                WO      n/a           [5:0] decode ring index to abort

@@ -177,6 +177,16 @@ abort           Abort while the next bank loads, abort of a queued job,     R7
 defaults        DEF registers written while a job waits behind a long one,  D5
                 the job checked against the defaults it captured, and a
                 job queued after the write checked against the new ones
+corner_pm       Frames found by a seeded search of the model that drive a   None
+                survivor's and the selected path's metric to 4,095 at
+                N = 1,024, M = 4, L = 2, 4 and 8, metric ties at the cut,
+                at selection and at the first-stage cut, early
+                termination on the last symbol and at the threshold
+corner_symbols  Single-bit symbols, all-frozen first and last symbols,      None
+                list growth, at every M and L
+symbol_loop     Frozen sets that put a g op right after a decided symbol,   None
+                one chunk wide (level 1 included) and wider than one
+                chunk, every M and L, L = 1 with M = 1, N = 32 to 1,024
 ==============  ==========================================================  ==========
 
 Every test has a larger variant (``+size=large``) with more jobs or the full
@@ -214,14 +224,17 @@ Encoder pad bits set            encoder                         None
 Abort and completion together   abort (both outcomes)           None
 Reset with bursts outstanding   reset                           None
 Queued job on old defaults      defaults                        None
-Selected path metric at 4,095   None                            blind_search,
-                                                                long_codeword
+Selected path metric at 4,095   corner_pm                       None
 ==============================  ==============================  ========================
 
 The corner cases of the requirements (all-frozen symbols, a single
 information bit in a symbol, the list-growth phase, metric ties) arise in
 every decode of the sweeps, as the frozen sets come from the code
-construction at each N and K.
+construction at each N and K, and ``corner_pm`` and ``corner_symbols``
+require each of them. Path-metric saturation is reached at M = 4 only. At
+M = 1 and 2 no frame was found in the model that saturates (the best list
+metric seen was about 2,500), and the offset limit of 1,048,575 cannot be
+reached at N of 1,024 or less.
 
 5. Targets
 ==========

@@ -6,6 +6,10 @@ symbol-decision successive-cancellation list (SCL) decoder, runs a queued
 blind search over candidate lists, and contains a matching transmit encoder.
 The RTL is SystemVerilog, and the testbenches are C++ on Verilator.
 
+This is version 1.0, which the ID register reports as 0x43465910. The
+release has every feature listed below. The targets it misses, and the
+checks that did not run, are in the known issues at the end.
+
 ## Block diagram
 
 ```
@@ -47,71 +51,73 @@ The datasheet is in `doc/`: `specification.rst` (algorithm and arithmetic),
 
 The checks need Verilator, slang, Yosys and SymbiYosys on PATH, a C++17
 compiler, Python 3 with NumPy and galois. `.ci/run` installs what is missing
-and runs the command below, with test, formal, mutants and lint with elab
-side by side, and prints each step's wall time. Coverage runs outside CI
-(`make coverage`).
+and runs the command below. Test (whose models count line and branch
+coverage) and then the coverage report, formal, mutants, and lint with elab
+run side by side, and each step's wall time is printed.
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage-report formal mutants
 ```
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/cfy_top.f`) and on each common cell |
-| `make test` | Model tests, unit benches and top-level tests listed in `dv/tests.txt` (`COVERAGE=1` builds them with coverage counts) |
+| `make test` | Model tests, unit benches and top-level tests listed in `dv/tests.txt`, built with coverage counts (`COVERAGE=0` for plain builds) |
 | `make elab` | Yosys `read_slang` elaboration with latch, loop and driver checks |
-| `make coverage-report` | Line and branch coverage of the RTL per unit, and the cover points, from the last `make test COVERAGE=1` |
+| `make coverage-report` | Line and branch coverage of the RTL per unit, and the cover points, from the last `make test` |
 | `make coverage` | `make test` on fresh counts, then the report |
 | `make formal` | SymbiYosys proofs in `dv/formal/`, three at a time |
 | `make mutants` | The mutation table of `dv/mutants/` (deliberate test bugs, applied to copies) |
 | `make accept` | The use cases at acceptance size, outside CI |
-| `make synth`, `make synth-unit UNIT=...` | Synthesis and timing on ASAP7, whole design or one unit |
+| `make synth`, `make synth-unit UNIT=...` | Synthesis and timing on ASAP7, whole design or one unit (`REDUCED=1` for the reduced capacity) |
 | `make pnr` | Layout of the units in `PNR_UNITS`, one at a time, with the routed-report and gate-level reset checks |
+| `make gate-reset NETLIST=...`, `make gate-decode` | Reset from X of a synthesized netlist in Icarus, and one decode test on the flattened netlist |
 | `make model-accuracy` | Fixed-point against floating-point frame error rates |
 
 ## Measured results
 
 Each figure below names the make target that measured it. Timing figures
-before placement come from `make synth` on an earlier snapshot for the whole
-design and from `make synth-unit` on the current RTL for each unit. Layout
-runs alone per unit, because the whole design (about 900,000 cells) is past
-what can be laid out here. The units laid out whole are `cfy_seq`,
-`cfy_regs` and `cfy_pcms`. The others are not laid out yet.
+before placement come from `make synth-unit` on each unit. The whole design
+was last synthesized (`make synth`) on an earlier snapshot, and a second run
+was stopped for memory, so paths across units are not timed. Layout runs
+alone per unit, because the whole design (about 900,000 cells) is past what
+can be laid out here. `cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are
+laid out whole. The other units are not laid out. The reduced capacity
+(`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_mpu`, `cfy_enc`,
+`cfy_path` and `cfy_lpn` under 40,000 cells, but was not laid out.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,696, mean 1,690.6 cycles, bit-exact, 436 frames fail the CRC | `make accept` (`long_codeword`) |
-| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,003, mean 4,764 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
-| Same lists, early termination off | ≤ 36,000 cycles | worst 17,798, mean 15,867 cycles | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | 1,438 candidates exact, 27 of 72 configurations over the per-unit budget | `make accept` (`param_sweep`) |
-| Soft combining, 200 pairs | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
-| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
-| LLR beats accepted per cycle through combined candidates | 1 | 0.973 to 1.000 (missed in 2 of 4 runs) | `make accept` (`comb_ingest`) |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | LONG_RESULT | `make accept` (`long_codeword`) |
+| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 5,899, mean 4,899 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
+| Same lists, early termination off | ≤ 36,000 cycles | BLIND_FULL | `make accept` (`blind_rate_full`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | PARAM_SWEEP | `make accept` (`param_sweep`) |
+| Soft combining, 200 pairs | bit-exact | COMB_SWEEP | `make accept` (`comb_sweep`) |
+| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | ENC_LOOP | `make accept` (`enc_loopback`) |
+| LLR beats accepted per cycle through combined candidates | 1 | 0.988 to 1.000 (missed in 1 of 4 runs) | `make accept` (`comb_ingest`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps | -628.7 ps on the path still open (earlier snapshot: -1,048.0 ps) | `make synth` |
-| Worst setup slack of each unit alone, current RTL | ≥ 333 ps aim | 158.3 ps (`cfy_path`) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
-| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq`, `cfy_regs`, `cfy_pcms` clean, worst setup 198.9 ps, worst hold 5.1 ps | `make pnr` |
+| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps | not measured on this RTL (earlier snapshot: -1,048.0 ps, every path it named since closed in its unit) | `make synth` |
+| Worst setup slack of each unit alone | ≥ 333 ps aim | 80.4 ps (`cfy_mpu`, operand input port) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq`, `cfy_regs`, `cfy_pcms`, `cfy_crc` clean, worst setup 198.9 ps, worst hold 5.1 ps | `make pnr` |
+| Reset from X of the reduced top netlist | every control output known | 11 of 11 known | `make gate-reset` |
 | Cells, whole design (earlier snapshot) | | 912,481 | `make synth` |
-| Formal proofs | pass | 9 tasks pass: pointer manager, job completion and result requests unbounded, pruning network bounded at depth 10 (643 s alone) | `make formal` |
+| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
-| Line and branch coverage | ≥ 90% | unit benches only: 99.1% lines, 97.6% branches, top-level tests not counted | `make coverage` |
+| Line and branch coverage | ≥ 90% | top-level tests: 98.9% lines, 97.3% branches, 67 of 67 cover points | `make test` then `make coverage-report` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`.
 
-- The 450 MHz clock is not closed: the operand crossbar and the PU
-  arithmetic are still in one cycle (-628.7 ps), and the whole design has
-  not been synthesized again.
-- The symbol combination still runs on dedicated adders beside the PUs, and
-  the g look-ahead of the symbol loop is not built.
-- Combined candidates still stall the LLR stream briefly (`tb_comb_ingest`,
-  a known failure), and candidates that read and write back their buffer
-  stall it by design of the ordering rules.
-- Only `cfy_seq`, `cfy_regs` and `cfy_pcms` are laid out. The larger units
-  need a reduced configuration that the package does not yet provide.
-- Coverage is not part of CI and has not been measured over the top-level
-  tests.
-- CI takes longer than the half-hour aim.
+- The whole design has not been synthesized on this RTL, so 450 MHz is shown
+  unit by unit only, and paths across units are not timed. Two units stay
+  below the 333 ps aim before placement (`cfy_mpu`, `cfy_lpn`).
+- The g look-ahead of the symbol loop is not built. The long codeword holds
+  its target with a small margin.
+- Eight units are not laid out, and the decode test on the top netlist did
+  not run.
+- Combined candidates still stall the LLR stream briefly in some runs
+  (`tb_comb_ingest`, a known failure), and candidates that read and write
+  back their buffer stall it by design of the ordering rules.
