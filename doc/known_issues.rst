@@ -89,11 +89,13 @@ the table below with the best figure measured.
        when every candidate fetches its own frozen set.
    * - Per-unit cycle budget
      - Specification, cycle budget
-     - 27 of 72 configurations over budget, worst by 1,164 cycles at
-       N = 1,024, L = 8, M = 1 (``make accept``, ``param_sweep``, before the
-       datapath changes)
+     - 57 of 72 configurations over budget, worst by 2,183 cycles at
+       N = 1,024, L = 1, M = 1 (``make accept``, ``param_sweep``)
      - ``param_sweep`` prints the configurations whose cycles exceed the
-       budget built from the per-unit table. The two use-case targets hold.
+       budget built from the per-unit table. The budget hides the operand
+       register behind the g look-ahead, which is not built, so every
+       decided symbol costs one cycle more than budgeted, most at M = 1.
+       The two use-case targets hold.
 
 3. Checks not in CI
 ===================
@@ -128,8 +130,8 @@ them on the current RTL.
   summary proofs at depth 12. The pointer-manager proof is unbounded by
   k-induction with lemmas that read internal names of ``cfy_ptr``, and the
   job-completion and job-request proofs are unbounded.
-- The cycle margin on the long codeword is small: 1,983 cycles worst against
-  2,000 (``tb_long_codeword``). Any further register in the symbol loop
+- The cycle margin on the long codeword is small: 1,985 cycles worst over
+  2,000 frames against 2,000 (``make accept``, ``long_codeword``). Any further register in the symbol loop
   needs the g look-ahead first.
 - The stage-one costs and the f and g share the PU adders of their lanes, so
   the timing tools see paths from the operands through those adders to the

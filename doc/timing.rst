@@ -225,7 +225,8 @@ out of that chain at the cost of one cycle per decided symbol at M = 4.
 The operand register between the crossbar and the PUs costs one cycle per
 decided symbol. The g look-ahead of the symbol loop, which would hide it, is
 not built. Both cycles are within the cycle targets (the specification's
-cycle budget), with 17 cycles of margin on the long codeword.
+cycle budget), with 15 cycles of margin on the long codeword (worst 1,985
+over 2,000 frames, ``make accept``).
 
 6. Layout
 =========

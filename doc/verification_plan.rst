@@ -386,31 +386,32 @@ the table below.
 ===============  =========  ======  ===================================================
 Test             Runs       Result  Figures
 ===============  =========  ======  ===================================================
-blind_rate       20 lists   Pass    Doorbell to status word worst 6,003 and mean 4,764
+blind_rate       20 lists   Pass    Doorbell to status word worst 5,899 and mean 4,899
                                     cycles against 36,000. Threshold 128 from a largest
-                                    valid offset of 75, 531 candidates stopped early
-blind_rate_full  20 lists   Pass    Worst 17,798 and mean 15,867 cycles against 36,000.
-                                    Every packet was taken in full before the previous
-                                    candidate's record
-long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 436 frames
-                 frames             failed the CRC. Last LLR to result worst 1,696 and
-                                    mean 1,690.6 cycles against 2,000
-param_sweep      1,000      Pass    1,438 candidates exact. 27 of the 72 (N, L, M)
+                                    valid offset of 75, 546 candidates stopped early
+blind_rate_full  20 lists   Pass    Worst 20,187 and mean 17,647 cycles against 36,000.
+                                    620 of 620 packets taken in full before the
+                                    previous candidate's record
+long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 396 frames
+                 frames             failed the CRC. Last LLR to result worst 1,985 and
+                                    mean 1,978.7 cycles against 2,000
+param_sweep      1,000      Pass    1,449 candidates exact. 57 of the 72 (N, L, M)
                  jobs               configurations miss the cycle budget of Section 7.1,
-                                    by up to 1,164 cycles (N = 1,024, L = 8, M = 1)
-comb_sweep       200 pairs  Pass    400 candidates exact, 138 pairs with E above N, 88
-                                    pairs in one job
-enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 170.3
+                                    by up to 2,183 cycles (N = 1,024, L = 1, M = 1)
+comb_sweep       200 pairs  Pass    400 candidates exact in 308 jobs
+enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 168.6
                  jobs               cycles per encode job from doorbell to status word
-                                    (worst 510)
-comb_ingest      5 jobs     Fail    0.988, 1.000, 0.973 and 1.000 beats per cycle at
+                                    (worst 508)
+comb_ingest      5 jobs     Fail    0.988, 1.000, 1.000 and 1.000 beats per cycle at
                                     (N, E) = (512, 2,048), (512, 4,096), (1,024, 4,096)
                                     and (1,024, 8,192). Without combining 1.000 at
+                                    (1,024, 4,096). An earlier run measured 0.973 at
                                     (1,024, 4,096)
 ===============  =========  ======  ===================================================
 
 The budget misses are largest at M = 1 and at N = 1,024, where most symbols
-carry an information bit.
+carry an information bit, because the budget counts no cycle for the operand
+register that the g look-ahead was to hide.
 
 8. Coverage
 ===========

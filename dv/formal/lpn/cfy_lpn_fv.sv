@@ -33,6 +33,7 @@ module cfy_lpn_fv
   logic                                  first_q = 1'b1;
   logic      [     Q_W-1:0]              q_q = '0;
   logic                                  busy_q = 1'b0;
+  logic                                  started_q = 1'b0;
 
   // ==========================================================================
   // Design under proof
@@ -81,10 +82,14 @@ module cfy_lpn_fv
   // ==========================================================================
 
   // A symbol with an information bit holds the network until its survivors
-  // are released, and the next symbol may arrive in that cycle.
+  // are released, and the next symbol may arrive in that cycle. Symbols
+  // arrive only after a candidate start, which loads the configuration.
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
     q_q     <= q_i;
+    if (rst_ni && cand_start_i) begin
+      started_q <= 1'b1;
+    end
     if (!rst_ni || cand_start_i) begin
       busy_q <= 1'b0;
     end else if (scr_valid_i && !all_frozen_i) begin
@@ -100,6 +105,7 @@ module cfy_lpn_fv
     assume (first_q || q_i == q_q);
     assume (!(scr_valid_i && busy_q && !surv_valid));
     assume (!(scr_valid_i && cand_start_i));
+    assume (!scr_valid_i || started_q);
     for (int p = 0; p < POS; p++) begin
       for (int h = 0; h < HYP; h++) begin
         assume (cost_i[p][h] <= cost_t'(508));

@@ -88,12 +88,12 @@ laid out whole. The other units are not laid out. The reduced capacity
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | LONG_RESULT | `make accept` (`long_codeword`) |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,985, mean 1,978.7 cycles, bit-exact, 396 frames fail the CRC | `make accept` (`long_codeword`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 5,899, mean 4,899 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
-| Same lists, early termination off | ≤ 36,000 cycles | BLIND_FULL | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | PARAM_SWEEP | `make accept` (`param_sweep`) |
-| Soft combining, 200 pairs | bit-exact | COMB_SWEEP | `make accept` (`comb_sweep`) |
-| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | ENC_LOOP | `make accept` (`enc_loopback`) |
+| Same lists, early termination off | ≤ 36,000 cycles | worst 20,187, mean 17,647 cycles | `make accept` (`blind_rate_full`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | 1,449 candidates exact, 57 of 72 configurations over the per-unit budget | `make accept` (`param_sweep`) |
+| Soft combining, 200 pairs | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
+| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
 | LLR beats accepted per cycle through combined candidates | 1 | 0.988 to 1.000 (missed in 1 of 4 runs) | `make accept` (`comb_ingest`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
