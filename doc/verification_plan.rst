@@ -564,8 +564,10 @@ Task                         Unit and size                 Mode     Depth       
 The pruning proof checks that the survivors follow the two-stage rule of the
 specification for every q, that they are the exact L best hypotheses when
 q is at least L, ties included, that they are valid and distinct, and that
-the path metrics and the offset are normalized. The next symbol may arrive
-in the cycle its list is released. The bmc task runs without the check at
+the path metrics and the offset are normalized. Symbols arrive only after a
+candidate start out of reset, because the network registers its list size,
+symbol size and q at that start. The next symbol may arrive in the cycle its
+list is released. The bmc task runs without the check at
 every step that the input rules can still be met (``--nopresat``), and the
 cover task shows instead that survivors are checked with both positions
 active right after an all-frozen symbol, which is reached by step 5 of the
