@@ -112,10 +112,12 @@ laid out whole. The other units are not laid out. The reduced capacity
 The full list, with reasons, is in `doc/known_issues.rst`.
 
 - The whole design has not been synthesized on this RTL, so 450 MHz is shown
-  unit by unit only, and paths across units are not timed. Two units stay
-  below the 333 ps aim before placement (`cfy_mpu`, `cfy_lpn`).
+  unit by unit only, and paths across units are not timed. Three units stay
+  below the 333 ps aim before placement (`cfy_mpu`, `cfy_lpn`, and
+  `cfy_path` as last measured at full size).
 - The g look-ahead of the symbol loop is not built. The long codeword holds
-  its target with a small margin.
+  its target with 15 cycles of margin, and 57 of 72 configurations of the
+  parameter sweep exceed the per-unit cycle budget, which counts on it.
 - Eight units are not laid out, and the decode test on the top netlist did
   not run.
 - Combined candidates still stall the LLR stream briefly in some runs
