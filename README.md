@@ -105,7 +105,8 @@ laid out whole. The other units are not laid out. The reduced capacity
 | Cells, whole design (earlier snapshot) | | 912,481 | `make synth` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
-| Line and branch coverage | ≥ 90% | top-level tests: 98.9% lines, 97.3% branches, 67 of 67 cover points | `make test` then `make coverage-report` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.3% branches, 67 of 67 cover points | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 23 min 43 s on this machine kind | `.ci/run` |
 
 ## Known issues
 
