@@ -50,9 +50,14 @@ COMMON_VARIANTS := $(COMMON_CELLS) \
   cfy_ram_1r1w:WIDTH=7,DEPTH=3,RDW_ALLOWED=0 \
   cfy_lane_ram:NREAD=1,REG_READ=1 cfy_lane_ram:WIDTH=3,DEPTH=5,NREAD=8
 # RAM shapes checked with CFY_ASAP7_MACROS against stubs made from the ASAP7 LEFs.
+# Arrays of up to 4,096 bits stay in flops, so each wrapper is checked on
+# both sides of that limit.
 MACRO_VARIANTS := cfy_ram_1p cfy_ram_1p:WIDTH=100,DEPTH=300 cfy_ram_1p:WIDTH=39,DEPTH=4096 \
   cfy_ram_1p:WIDTH=512,DEPTH=64 cfy_ram_1p:WIDTH=64,DEPTH=128 \
-  cfy_ram_1r1w cfy_ram_1r1w:WIDTH=46,DEPTH=96 cfy_ram_1r1w:WIDTH=128,DEPTH=256
+  cfy_ram_1p:WIDTH=32,DEPTH=128 cfy_ram_1p:WIDTH=21,DEPTH=200 cfy_ram_1p:WIDTH=1,DEPTH=2 \
+  cfy_ram_1r1w cfy_ram_1r1w:WIDTH=46,DEPTH=96 cfy_ram_1r1w:WIDTH=128,DEPTH=256 \
+  cfy_ram_1r1w:WIDTH=65,DEPTH=64 cfy_ram_1r1w:WIDTH=128,DEPTH=8,RDW_ALLOWED=0 \
+  cfy_ram_1r1w:WIDTH=130,DEPTH=96,RDW_ALLOWED=0
 ASAP7_MACROS := fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_64x21 \
   fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39 \
   fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46

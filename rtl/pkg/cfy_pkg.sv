@@ -361,8 +361,9 @@ package cfy_pkg;
   localparam int unsigned L1_ROWS        = NMAX / 2 / L1_LANES;
   localparam int unsigned L1_ROW_W       = $clog2(L1_ROWS);
 
-  // Least macro use accepted for the LL banks and the frozen-set staging
-  // RAM. The reduced banks are too shallow to fill half a macro.
+  // Least macro use accepted for the LL banks. The reduced banks (5,120
+  // bits) are above the flop limit of the RAM wrappers but too shallow to
+  // fill half a macro.
 `ifdef CFY_REDUCED
   localparam int unsigned SIZED_RAM_MIN_UTIL_PCT = 20;
 `else
