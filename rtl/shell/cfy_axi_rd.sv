@@ -7,12 +7,11 @@
 module cfy_axi_rd
   import cfy_pkg::*;
 #(
-    parameter  int unsigned PORTS     = 4,
-    parameter  int unsigned BUF_DEPTH = 16,
-    parameter  int unsigned BURSTS    = 4,
-    localparam int unsigned BEATS_W   = 9,
-    localparam int unsigned CREDIT_W  = $clog2(BUF_DEPTH + 1),
-    localparam int unsigned PORT_W    = (PORTS > 1) ? $clog2(PORTS) : 1
+    parameter  int unsigned PORTS          = 4,
+    parameter  int unsigned DEPTHS [PORTS] = '{default: 16},
+    parameter  int unsigned BURSTS         = 4,
+    localparam int unsigned BEATS_W        = 9,
+    localparam int unsigned PORT_W         = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,13 +45,29 @@ module cfy_axi_rd
     output logic                  m_axi_rready_o
 );
 
+  // Buffer regions, one per port, in port order
+  function automatic int unsigned depth_sum(int unsigned ports);
+    int unsigned sum = 0;
+    for (int unsigned i = 0; i < ports; i++) sum += DEPTHS[i];
+    return sum;
+  endfunction
+
+  function automatic int unsigned depth_max();
+    int unsigned dmax = 0;
+    for (int unsigned i = 0; i < PORTS; i++) dmax = (DEPTHS[i] > dmax) ? DEPTHS[i] : dmax;
+    return dmax;
+  endfunction
+
   localparam int unsigned ENTRY_W = AXI_DATA_W + 2;
   localparam int unsigned BURST_W = 5;
   localparam int unsigned PAGE_W = 8;
+  localparam int unsigned TOTAL = depth_sum(PORTS);
+  localparam int unsigned RAM_AW = $clog2(TOTAL);
+  localparam int unsigned CREDIT_W = $clog2(depth_max() + 1);
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 1);
 
   `CFY_ELAB_ASSERT(g_ports_chk, PORTS >= 1 && PORTS <= 16, "cfy_axi_rd: PORTS must be 1 to 16")
-  `CFY_ELAB_ASSERT(g_depth_chk, BUF_DEPTH >= AXI_BURST_MAX,
-                   "cfy_axi_rd: BUF_DEPTH must hold one full burst")
 
   // ==========================================================================
   // Burst splitting
@@ -70,7 +85,8 @@ module cfy_axi_rd
   logic [    PORT_W-1:0]                 arb_idx;
   logic                                  ar_load;
   logic                                  ar_accept;
-  logic [     PORTS-1:0]                 beat_pop;
+  logic [     PORTS-1:0]                 ram_rd_gnt;
+  logic [     PORTS-1:0]                 bypass;
 
   // AR register
   logic                                  arvalid_q;
@@ -82,6 +98,8 @@ module cfy_axi_rd
   assign ar_accept = ar_load && |arb_gnt;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_split
+    localparam int unsigned BLEN_MAX = (DEPTHS[p] < AXI_BURST_MAX) ? DEPTHS[p] : AXI_BURST_MAX;
+
     logic [BEATS_W-1:0] to_page;
     logic [BEATS_W-1:0] len_cap;
     logic [BURST_W-1:0] len_next;
@@ -89,7 +107,7 @@ module cfy_axi_rd
 
     // beats up to the next 4 KB boundary
     assign to_page = BEATS_W'(1 << PAGE_W) - BEATS_W'(addr_q[p][11:4]);
-    assign len_cap = (to_page < BEATS_W'(AXI_BURST_MAX)) ? to_page : BEATS_W'(AXI_BURST_MAX);
+    assign len_cap = (to_page < BEATS_W'(BLEN_MAX)) ? to_page : BEATS_W'(BLEN_MAX);
     assign len_next = (left_q[p] < len_cap) ? BURST_W'(left_q[p]) : BURST_W'(len_cap);
     assign granted = ar_accept && arb_gnt[p];
 
@@ -121,13 +139,15 @@ module cfy_axi_rd
       else if (granted) addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen_q[p], 4'b0000});
     end
 
-    // Credits count free buffer entries, so read data is always accepted and
-    // one slow requester can never stall the shared R channel.
+    // Credits count free entries of the port's region and are taken before
+    // AR, so read data is always accepted and one slow requester can never
+    // stall the shared R channel.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        credit_q[p] <= CREDIT_W'(BUF_DEPTH);
+        credit_q[p] <= CREDIT_W'(DEPTHS[p]);
       end else begin
-        credit_q[p] <= credit_q[p] - (granted ? CREDIT_W'(blen_q[p]) : '0) + CREDIT_W'(beat_pop[p]);
+        credit_q[p] <= credit_q[p] - (granted ? CREDIT_W'(blen_q[p]) : '0) +
+                       CREDIT_W'(ram_rd_gnt[p]) + CREDIT_W'(bypass[p]);
       end
     end
 
@@ -137,7 +157,7 @@ module cfy_axi_rd
                 ))
     `CFY_ASSERT_NEVER(a_req_zero, req_valid_i[p] && req_ready_o[p] && req_beats_i[p] == '0)
     `CFY_ASSERT_NEVER(a_req_big, req_valid_i[p] && req_beats_i[p] > BEATS_W'(256))
-    `CFY_ASSERT(a_credit_range, credit_q[p] <= CREDIT_W'(BUF_DEPTH))
+    `CFY_ASSERT(a_credit_range, credit_q[p] <= CREDIT_W'(DEPTHS[p]))
   end
 
   cfy_rr_arb #(
@@ -213,16 +233,50 @@ module cfy_axi_rd
   logic rresp_unused;
   assign rresp_unused = m_axi_rresp_i[0];
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic                           hit;
-    logic                           track_valid;
-    logic                           track_last;
-    logic                           buf_ready;
-    logic [            ENTRY_W-1:0] buf_out;
-    logic [   $clog2(BURSTS+1)-1:0] track_count_unused;
-    logic [$clog2(BUF_DEPTH+1)-1:0] buf_count_unused;
+  // ==========================================================================
+  // Shared buffer
+  // ==========================================================================
 
-    assign hit = rvalid_q && (rid_q == AXI_ID_W'(p));
+  // Every port owns a region of DEPTHS[p] entries in one RAM, written in R
+  // order and read out in the same order into a two-entry output stage. The
+  // RAM read port serves, round robin, only ports whose stage has room, so a
+  // stalled consumer holds its own region and nothing else. A beat for an
+  // empty region goes straight to the stage when it has room, so that a
+  // consumer that keeps up sees no RAM latency.
+  logic [  PORTS-1:0]             hit;
+  logic [  PORTS-1:0]             ram_hit;
+  logic [  PORTS-1:0]             track_last;
+  logic [  PORTS-1:0]             ram_rd_req;
+  logic [  PORTS-1:0][RAM_AW-1:0] port_waddr;
+  logic [  PORTS-1:0][RAM_AW-1:0] port_raddr;
+  logic [ PORT_W-1:0]             ram_rd_idx;
+  logic                           ram_we;
+  logic                           ram_re;
+  logic [ RAM_AW-1:0]             ram_waddr;
+  logic [ RAM_AW-1:0]             ram_raddr;
+  logic [ENTRY_W-1:0]             ram_wdata;
+  logic [ENTRY_W-1:0]             ram_rdata;
+  logic [  PORTS-1:0]             rd_pend_q;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    localparam int unsigned D = DEPTHS[p];
+    localparam int unsigned PW = $clog2(D);
+    localparam int unsigned BASE = depth_sum(p);
+
+    logic                        track_valid;
+    logic [              PW-1:0] wptr_q;
+    logic [              PW-1:0] rptr_q;
+    logic [        CREDIT_W-1:0] stored_q;
+    logic                        out_ready;
+    logic [         ENTRY_W-1:0] out_data;
+    logic [          OUT_CW-1:0] out_count;
+    logic                        beat_pop;
+    logic [$clog2(BURSTS+1)-1:0] track_count_unused;
+
+    `CFY_ELAB_ASSERT(g_depth_chk, D >= 2 && (D & (D - 1)) == 0,
+                     "cfy_axi_rd: every DEPTHS entry must be a power of two >= 2")
+
+    assign hit[p] = rvalid_q && (rid_q == AXI_ID_W'(p));
 
     // final-burst flags in AR order
     cfy_fifo #(
@@ -235,36 +289,114 @@ module cfy_axi_rd
         .push_ready_o(track_ready[p]),
         .push_data_i (left_q[p] == BEATS_W'(blen_q[p])),
         .pop_valid_o (track_valid),
-        .pop_ready_i (hit && rlast_q),
-        .pop_data_o  (track_last),
+        .pop_ready_i (hit[p] && rlast_q),
+        .pop_data_o  (track_last[p]),
         .count_o     (track_count_unused)
     );
 
+    // Region pointers
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wptr_q   <= '0;
+        rptr_q   <= '0;
+        stored_q <= '0;
+      end else begin
+        if (ram_hit[p]) wptr_q <= wptr_q + 1'b1;
+        if (ram_rd_gnt[p]) rptr_q <= rptr_q + 1'b1;
+        stored_q <= stored_q + CREDIT_W'(ram_hit[p]) - CREDIT_W'(ram_rd_gnt[p]);
+      end
+    end
+
+    assign port_waddr[p] = RAM_AW'(BASE) + RAM_AW'(wptr_q);
+    assign port_raddr[p] = RAM_AW'(BASE) + RAM_AW'(rptr_q);
+
+    // A read is asked for when its data will find room in the stage, counting
+    // the read still in the RAM and the pop of this cycle.
+    assign bypass[p] = hit[p] && stored_q == '0 && !rd_pend_q[p] && out_count < OUT_CW'(OUT_DEPTH);
+    assign ram_hit[p] = hit[p] && !bypass[p];
+
+    assign beat_pop = rd_valid_o[p] && rd_ready_i[p];
+    assign ram_rd_req[p] = stored_q != '0 &&
+                           (OUT_CW'(out_count) + OUT_CW'(rd_pend_q[p]) < OUT_CW'(OUT_DEPTH) || beat_pop);
+
     cfy_fifo #(
         .WIDTH        (ENTRY_W),
-        .DEPTH        (BUF_DEPTH),
+        .DEPTH        (OUT_DEPTH),
         .CHECK_PUSH_HS(1'b0)
-    ) u_buf (
+    ) u_out (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(hit),
-        .push_ready_o(buf_ready),
-        .push_data_i ({rdata_q, rerr_q, rlast_q && track_last}),
+        .push_valid_i(rd_pend_q[p] || bypass[p]),
+        .push_ready_o(out_ready),
+        .push_data_i (bypass[p] ? ram_wdata : ram_rdata),
         .pop_valid_o (rd_valid_o[p]),
         .pop_ready_i (rd_ready_i[p]),
-        .pop_data_o  (buf_out),
-        .count_o     (buf_count_unused)
+        .pop_data_o  (out_data),
+        .count_o     (out_count)
     );
 
-    assign beat_pop[p]   = rd_valid_o[p] && rd_ready_i[p];
-    assign rd_data_o[p]  = buf_out[ENTRY_W-1:2];
-    assign rd_error_o[p] = buf_out[1];
-    assign rd_last_o[p]  = buf_out[0];
+    assign rd_data_o[p]  = out_data[ENTRY_W-1:2];
+    assign rd_error_o[p] = out_data[1];
+    assign rd_last_o[p]  = out_data[0];
 
-    `CFY_ASSERT_NEVER(a_buf_overflow, hit && !buf_ready)
-    `CFY_ASSERT_NEVER(a_unexpected_beat, hit && !track_valid)
+    `CFY_ASSERT_NEVER(a_region_overflow, ram_hit[p] && stored_q == CREDIT_W'(D))
+    `CFY_ASSERT_NEVER(a_bypass_order, bypass[p] && (ram_rd_gnt[p] || rd_pend_q[p]))
+    `CFY_ASSERT(a_stored_range, stored_q <= CREDIT_W'(D))
+    `CFY_ASSERT(a_space_held, 32'(credit_q[p]) + 32'(stored_q) <= D)
+    `CFY_ASSERT_NEVER(a_out_overflow, (rd_pend_q[p] || bypass[p]) && !out_ready)
+    `CFY_ASSERT_NEVER(a_unexpected_beat, hit[p] && !track_valid)
+    `CFY_COVER(c_region_full, stored_q == CREDIT_W'(D))
+    `CFY_COVER(c_bypass, bypass[p])
+    `CFY_COVER(c_through_ram, ram_hit[p])
   end
 
+  // RAM read arbitration
+  cfy_rr_arb #(
+      .N(PORTS)
+  ) u_rd_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ram_rd_req),
+      .accept_i (ram_re),
+      .gnt_o    (ram_rd_gnt),
+      .gnt_idx_o(ram_rd_idx)
+  );
+
+  assign ram_re    = |ram_rd_req;
+  assign ram_raddr = port_raddr[ram_rd_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rd_pend_q <= '0;
+    else rd_pend_q <= ram_rd_gnt;
+  end
+
+  // RAM write in R order
+  always_comb begin
+    ram_waddr = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (ram_hit[p]) ram_waddr = port_waddr[p];
+    end
+  end
+
+  assign ram_we    = |ram_hit;
+  assign ram_wdata = {rdata_q, rerr_q, rlast_q && |(hit & track_last)};
+
+  cfy_ram_1r1w #(
+      .WIDTH      (ENTRY_W),
+      .DEPTH      (TOTAL),
+      .RDW_ALLOWED(1'b0)
+  ) u_buf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  `CFY_COVER(c_read_contention, |(ram_rd_req & (ram_rd_req - 1'b1)))
   // ==========================================================================
   // Protocol checks
   // ==========================================================================

@@ -151,10 +151,13 @@ module cfy_jobq
   logic [WR_PORTS-1:0]                 wr_done_valid;
   logic [WR_PORTS-1:0]                 wr_done_error;
 
+  // Buffer entries per read port (descriptor, table, combining buffer,
+  // encoder). The table and combining-buffer ports keep two bursts
+  // outstanding, enough for one beat per cycle at the memory latency.
   cfy_axi_rd #(
-      .PORTS    (RD_PORTS),
-      .BUF_DEPTH(16),
-      .BURSTS   (4)
+      .PORTS (RD_PORTS),
+      .DEPTHS('{16, 32, 32, 16}),
+      .BURSTS(4)
   ) u_axi_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
