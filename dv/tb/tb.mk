@@ -24,6 +24,8 @@ TB_TOP_SRC := $(addprefix $(TB_DIR)/,tb_main.cpp tests_common.cpp tests_decode.c
               tests_coverage.cpp $(TB_COMMON))
 TB_TOP_SRC += $(TB_DIR)/tests_reduced.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_corner.cpp
+TB_TOP_SRC += $(TB_DIR)/tests_stream.cpp
+TB_TOP_SRC += $(TB_DIR)/tests_regs.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
@@ -56,6 +58,8 @@ TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encod
               shell_corners llr_saturation abort_sweep
 TB_TESTS   += reduced_smoke
 TB_TESTS   += corner_pm corner_symbols symbol_loop
+TB_TESTS   += stream_rate
+TB_TESTS   += regs_rules
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
         $(addprefix tb-large-,$(TB_TESTS))
