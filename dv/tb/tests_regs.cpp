@@ -220,7 +220,7 @@ TB_TEST(regs_rules) {
     size_write_at_reset(env, reg, 7);
     size_write_at_reset(env, reg, static_cast<uint32_t>(env.rng.range(2, 6)));
   }
-  std::printf("regs_rules: DEC_SIZE and ENC_SIZE writes checked, %d against the rules\n", g_mismatches);
+  std::printf("regs_rules: DEC_SIZE and ENC_SIZE writes checked, %d mismatches so far\n", g_mismatches);
 
   // Two-slot rings after refused writes: the jobs wrap the ring as size 1
   env.reset(env.rng.range(2, 6));
