@@ -128,6 +128,60 @@ CandExpect Scoreboard::expect(const DecJob& job, const CandSpec& cand) {
   return x;
 }
 
+// Look-ahead of the first op after a decided symbol, from the tree walk.
+// Symbol s + 1 starts with a g whose node sits at level depth - t, t being
+// the trailing zeros of s + 1. The look-ahead takes that g when it reads the
+// LL memory (level 3 or deeper) and fits one chunk of W = 128/L elements.
+// A level-2 g reads the level-1 store, and at level 1 the right child comes
+// from the store and the next op is an f, so both issue normally, as does a
+// g of several chunks.
+namespace {
+
+void lookahead_points(const cfy::CodeParams& cp, const cfy::ListParams& lp, const cfy::Trace& trace,
+                      const cfy::DecResult& dec, std::set<std::string>& found) {
+  int m_log2 = 0;
+  while ((1 << m_log2) < lp.m) ++m_log2;
+  const int         depth   = cp.n_log2 - m_log2;
+  const int         width   = 128 / lp.l;
+  const int         symbols = (1 << cp.n_log2) / lp.m;
+  const int         count   = static_cast<int>(trace.symbols.size());
+  const std::string config  = " M" + std::to_string(lp.m) + " L" + std::to_string(lp.l);
+  for (int s = 0; s < count && s + 1 < symbols; ++s) {
+    const cfy::TraceSymbol& ts = trace.symbols[s];
+    if (ts.all_frozen) continue;
+
+    int next  = s + 1;
+    int zeros = 0;
+    while (((next >> zeros) & 1) == 0) ++zeros;
+    int  level = depth - zeros;
+    int  size  = (1 << cp.n_log2) >> level;
+    bool taken = level >= 3 && size <= width;
+
+    // Stopped by early termination while the look-ahead ran
+    if (s + 1 == count) {
+      if (dec.early_term && taken) found.insert("lookahead early termination");
+      continue;
+    }
+    if (!taken) {
+      found.insert("lookahead fallback" + config);
+      if (level >= 3) found.insert("lookahead fallback several chunks L" + std::to_string(lp.l));
+      continue;
+    }
+    found.insert("lookahead taken" + config);
+    if (level == depth) found.insert("lookahead into the leaf");
+
+    // Survivors by source position
+    std::vector<int> heirs(ts.active_in, 0);
+    for (int source : ts.source) ++heirs[source];
+    for (int p = 0; p < ts.active_in; ++p) {
+      if (heirs[p] > 1) found.insert("lookahead fork shared source");
+      if (heirs[p] == 0) found.insert("lookahead source dies");
+    }
+  }
+}
+
+}  // namespace
+
 // Corner cases of the decode, read from the model's trace
 std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cfy::ListParams& lp,
                                              const cfy::Trace& trace, const cfy::DecResult& dec) {
@@ -230,6 +284,7 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
     }
     if (tied > 1) found.insert("PM tie at selection");
   }
+  lookahead_points(cp, lp, trace, dec, found);
   return std::vector<std::string>(found.begin(), found.end());
 }
 
