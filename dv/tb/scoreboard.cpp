@@ -201,6 +201,7 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
     if (lp.l > 1 && ts.active_in < lp.l && survivors > ts.active_in) found.insert("list growth before L");
     for (uint32_t pm : ts.pm) {
       if (pm == pm_max) found.insert("PM saturated in the list");
+      if (pm == pm_max) found.insert("pm saturation M" + std::to_string(lp.m));
     }
     if (lp.et_threshold != 0 && ts.offset == lp.et_threshold) found.insert("offset equal to the threshold");
     for (int p = 0; p < ts.active_in; ++p) {

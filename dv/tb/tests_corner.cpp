@@ -153,6 +153,56 @@ TB_TEST(corner_pm) {
       TB_CHECK(found, "corner_pm: no frame saturates the selected PM at L %d", 1 << list.l_log2);
     }
 
+    // The same code at M = 1 and 2, where random LLRs of 31 and 1 leave the
+    // trailing path short of 4,095. One magnitude at a time is redrawn, and
+    // the change is kept while the model's selected PM does not fall.
+    struct Climb {
+      int l_log2, m_log2, q;
+    };
+    for (Climb climb : {Climb{1, 0, 2}, Climb{3, 0, 2}, Climb{1, 1, 4}, Climb{2, 1, 4}}) {
+      std::vector<uint8_t> frozen(1024, 1);
+      frozen[255] = 0;
+      frozen[511] = 0;
+      cfy::CodeParams cp = fixed_code(10, frozen, 1, 0, env.rng);
+      cp.id              = 0;
+      CandSpec cand;
+      cand.cp      = cp;
+      cand.payload = random_bits(env.rng, 1);
+
+      std::vector<uint8_t> x = cfy::polar_transform(u_of(cp, cand.payload, true));
+      std::vector<int>     magnitude(cp.e);
+      for (auto& value : magnitude) value = env.rng.chance(50) ? 31 : 1;
+      JobParams       params = job_params(climb.l_log2, climb.m_log2, climb.q, cp);
+      cfy::ListParams lp     = Scoreboard::list_params(params);
+      cand.llr.resize(cp.e);
+      auto selected_pm = [&] {
+        for (int e = 0; e < cp.e; ++e) {
+          cand.llr[e] = x[cfy::cb_position(cp, cfy::cb_index(cp, e))] ? -magnitude[e] : magnitude[e];
+        }
+        auto rx  = cfy::rate_recover(cp, cand.llr, nullptr);
+        auto dec = cfy::decode_fixed(cp, lp, rx.llr);
+        return dec.crc_pass ? dec.best_pm : 0u;
+      };
+      uint32_t best = selected_pm();
+      for (int step = 0; step < 5000 && best < 4095; ++step) {
+        int e         = static_cast<int>(env.rng.below(cp.e));
+        int kept      = magnitude[e];
+        magnitude[e]  = env.rng.chance(50) ? 31 : env.rng.range(1, 31);
+        uint32_t next = selected_pm();
+        if (next >= best) {
+          best = next;
+        } else {
+          magnitude[e] = kept;
+        }
+      }
+      selected_pm();
+      std::string saturated = "pm saturation M" + std::to_string(1 << climb.m_log2);
+      TB_CHECK(reaches(model_points(cand, params), {"PM saturated in the list", "selected PM saturated", saturated}),
+               "corner_pm: no frame saturates the selected PM at %s (best %u)",
+               config_text(params, 10).c_str(), best);
+      jobs.push_back(make_job({cand}, climb.l_log2, climb.m_log2, climb.q));
+    }
+
     // Ties: LLRs of one magnitude with a few signs inverted give equal costs,
     // and the frames kept are those whose model decode ties at the cut or at
     // the selection
@@ -198,7 +248,8 @@ TB_TEST(corner_pm) {
   RunStats stats = run_decode(env, jobs, 2);
   check_counters(env);
   print_rate("corner_pm", stats);
-  env.sb.require_cover({"PM saturated in the list", "selected PM saturated", "PM tie at the cut",
+  env.sb.require_cover({"PM saturated in the list", "selected PM saturated", "pm saturation M1",
+                        "pm saturation M2", "pm saturation M4", "PM tie at the cut",
                         "PM tie at selection", "pruning sum above 4,095", "symbol cost at its limit",
                         "cost tie at the first-stage cut"});
 }
