@@ -40,6 +40,8 @@ TB_SPLIT   ?= 5000
 
 TB_CFLAGS  := -std=c++17 -Wall -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/include \
               $(addprefix -D,$(TB_DEFINES))
+# Package parameters made public for the tests (Vdut_cfy_pkg.h)
+TB_PUBLIC  := $(TB_DIR)/tb_public.vlt
 TB_VFLAGS  := --cc --exe --build -j $(TB_JOBS) --assert -Wall --x-initial unique --x-assign unique -O2 \
               --output-split-cfuncs $(TB_SPLIT) --MAKEFLAGS "$(TB_OPT)" \
               +define+CFY_ASSERT_ON $(addprefix +define+,$(TB_DEFINES)) --top-module cfy_top --prefix Vdut \
@@ -67,11 +69,11 @@ TB_TESTS   += corner_pm corner_symbols symbol_loop
 # Concurrent test runs share one build. The build runs under a lock, and the
 # locked make checks the binary again so that a waiting run does not rebuild.
 ifeq ($(TB_LOCKED),1)
-$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST)
-	verilator $(TB_VFLAGS) $(TB_VEXTRA) -Mdir $(TB_BUILD)/top -o Vtb \
+$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST) $(TB_PUBLIC)
+	verilator $(TB_VFLAGS) $(TB_VEXTRA) $(TB_PUBLIC) -Mdir $(TB_BUILD)/top -o Vtb \
 	  -CFLAGS "$(TB_CFLAGS)" -f $(TB_FILELIST) $(abspath $(TB_TOP_SRC) $(TB_MODEL))
 else
-$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST)
+$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST) $(TB_PUBLIC)
 	@mkdir -p $(TB_BUILD)
 	flock $(TB_BUILD)/top.lock $(MAKE) -f dv/tb/tb.mk TB_LOCKED=1 TB_FILELIST=$(TB_FILELIST) $@
 endif

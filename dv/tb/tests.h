@@ -43,6 +43,10 @@ constexpr uint64_t kJobLimit    = 3'000'000;
 // Reset with the models, then rings of 2^log2size slots and all interrupts
 void bring_up(Env& env, int log2size = 4);
 
+// Code of one candidate with the job's CRC, a fresh identifier and K from
+// c + 1 to k_max, rate recovery left to the caller
+CodeChoice code_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init, int k_max);
+
 uint64_t dec_slot_addr(const Env& env, const DecJob& job);
 uint64_t enc_slot_addr(const Env& env, const EncJob& job);
 

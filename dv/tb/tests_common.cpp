@@ -4,6 +4,8 @@
 
 #include <cfy_regs.h>
 
+#include <algorithm>
+
 #include "tests.h"
 
 namespace tb {
@@ -21,6 +23,18 @@ void bring_up(Env& env, int log2size) {
   TB_CHECK(id == CFY_ID_VALUE, "ID reads 0x%08x", id);
   env.fw.setup_decode(kDecRingBase, log2size);
   env.fw.setup_encode(kEncRingBase, log2size);
+}
+
+CodeChoice code_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init, int k_max) {
+  CodeChoice choice;
+  choice.n_log2    = n_log2;
+  choice.crc_len   = crc_len;
+  choice.crc_poly  = crc_poly_for(crc_len, rng);
+  choice.crc_init  = crc_len == 0 ? 0 : crc_init & static_cast<uint32_t>((1ULL << crc_len) - 1);
+  choice.id        = static_cast<uint16_t>(rng.bits(16));
+  choice.k         = rng.range(crc_len + 1, std::max(crc_len + 1, k_max));
+  choice.design_db = 1.0;
+  return choice;
 }
 
 uint64_t dec_slot_addr(const Env& env, const DecJob& job) {

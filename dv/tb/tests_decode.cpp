@@ -18,16 +18,9 @@ const int kCrcLengths[] = {0, 6, 11, 16, 24, 32};
 // Every candidate of a job shares the job's CRC, so the initial value comes
 // from the caller.
 CodeChoice random_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init = 0) {
-  CodeChoice choice;
   int        n      = 1 << n_log2;
-  choice.n_log2     = n_log2;
-  choice.crc_len    = crc_len;
-  choice.crc_poly   = crc_poly_for(crc_len, rng);
-  choice.crc_init   = crc_len == 0 ? 0 : crc_init & static_cast<uint32_t>((1ULL << crc_len) - 1);
-  choice.id         = static_cast<uint16_t>(rng.bits(16));
-  choice.k          = rng.range(crc_len + 1, std::max(crc_len + 1, n * 3 / 4));
+  CodeChoice choice = code_choice(rng, n_log2, crc_len, crc_init, n * 3 / 4);
   choice.random_map = rng.chance(50);
-  choice.design_db  = 1.0;
   switch (rng.below(3)) {
     case 0:
       choice.mode      = cfy::RrMode::Repeat;

@@ -8,31 +8,34 @@
 
 #include "tests.h"
 
+#if __has_include("Vdut_cfy_pkg.h")
+#include "Vdut_cfy_pkg.h"
+#endif
+
 namespace tb {
 
 namespace {
 
-// Capacity of the RTL build, from the same define as the package
-#ifdef CFY_REDUCED
-constexpr int kLog2Nmax = 8;
-constexpr int kLog2Lmax = 2;
+// Capacity of the RTL build, from the package parameters that dv/tb/tb_public.vlt
+// makes public. A build without the package (a netlist) has none.
+#if __has_include("Vdut_cfy_pkg.h")
+constexpr int kNmax = static_cast<int>(Vdut_cfy_pkg::NMAX);
+constexpr int kLmax = static_cast<int>(Vdut_cfy_pkg::LMAX);
 #else
-constexpr int kLog2Nmax = 10;
-constexpr int kLog2Lmax = 3;
+constexpr int kNmax = 0;
+constexpr int kLmax = 0;
 #endif
 
+constexpr int log2_of(int value) { return value > 1 ? 1 + log2_of(value / 2) : 0; }
+
+constexpr int kLog2Nmax = log2_of(kNmax);
+constexpr int kLog2Lmax = log2_of(kLmax);
+
 CodeChoice smoke_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init) {
-  CodeChoice choice;
-  int        n     = 1 << n_log2;
-  choice.n_log2    = n_log2;
-  choice.crc_len   = crc_len;
-  choice.crc_poly  = crc_poly_for(crc_len, rng);
-  choice.crc_init  = crc_len == 0 ? 0 : crc_init & static_cast<uint32_t>((1ULL << crc_len) - 1);
-  choice.id        = static_cast<uint16_t>(rng.bits(16));
-  choice.k         = rng.range(crc_len + 1, std::max(crc_len + 1, n / 2));
-  choice.mode      = cfy::RrMode::Repeat;
-  choice.e         = n + static_cast<int>(rng.below(n / 2 + 1));
-  choice.design_db = 1.0;
+  int        n      = 1 << n_log2;
+  CodeChoice choice = code_choice(rng, n_log2, crc_len, crc_init, n / 2);
+  choice.mode       = cfy::RrMode::Repeat;
+  choice.e          = n + static_cast<int>(rng.below(n / 2 + 1));
   return choice;
 }
 
@@ -57,6 +60,10 @@ DecJob smoke_job(Rng& rng, const std::vector<int>& n_log2s, int l_log2, int m_lo
 // ============================================================================
 
 TB_TEST(reduced_smoke) {
+  TB_CHECK(kNmax >= 32 && kNmax <= 1024 && (1 << kLog2Nmax) == kNmax && kLmax >= 1 && kLmax <= 8 &&
+               (1 << kLog2Lmax) == kLmax,
+           "reduced_smoke: capacity NMAX %d LMAX %d not read from the package", kNmax, kLmax);
+  std::printf("reduced_smoke: capacity NMAX %d LMAX %d\n", kNmax, kLmax);
   bring_up(env);
   env.set_backpressure(20);
 
