@@ -153,9 +153,9 @@ TB_TEST(corner_pm) {
       TB_CHECK(found, "corner_pm: no frame saturates the selected PM at L %d", 1 << list.l_log2);
     }
 
-    // The same code at M = 1 and 2, where random LLRs of 31 and 1 leave the
-    // trailing path short of 4,095. One magnitude at a time is redrawn, and
-    // the change is kept while the model's selected PM does not fall.
+    // The same code at M = 1 and 2, where random LLRs of 31 and 1 seldom
+    // bring the trailing path to 4,095. One magnitude at a time is redrawn,
+    // and the change is kept while the model's selected PM does not fall.
     struct Climb {
       int l_log2, m_log2, q;
     };
