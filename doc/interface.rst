@@ -134,12 +134,16 @@ Offset      Name                 Access  Reset         Fields
 0x088       CNT_CRC_FAIL         WC      0x0           Candidates with the CRC-fail status
 0x08C       CNT_EARLY_TERM       WC      0x0           Candidates stopped early
 0x090       CNT_ABORTED          WC      0x0           Candidates with the aborted status
-0x094       CNT_ERRORS           WC      0x0           Candidates with any error status, plus jobs
-                                                       with a descriptor or list error
+0x094       CNT_ERRORS           WC      0x0           Candidates with any error status, decode jobs
+                                                       with a descriptor or list error, and encode
+                                                       jobs with any error status
 ==========  ===================  ======  ============  ==============================================
 
 Counters saturate at 0xFFFFFFFF. A write of a counter in the same cycle as an
-increment clears it, and the increment is lost.
+increment clears it, and the increment is lost. An encode job that ends with
+any status but OK (DESC_FORMAT, DESC_BUS, ENC_LENGTH or ENC_TABLE) adds one
+to CNT_ERRORS in the cycle in which its encode done cause is set. Errors of
+both rings that arrive in the same cycle all count.
 
 4.2 Rings
 ---------
@@ -152,6 +156,13 @@ word into its slot, and advances HEAD after that write's response. A ring
 holds at most 2^size - 1 jobs, so it is empty when HEAD equals TAIL. BASE and
 SIZE may be changed only while the ring is disabled and empty. Disabling a
 ring stops fetching, and jobs already fetched complete.
+
+SIZE accepts the values 1 to 6 in field [2:0], and bits [31:3] are ignored. A
+write that would leave 0 or 7 in the field completes with ``pslverr_o`` high
+and has no effect, as an access to an unmapped address does (Section 3). The
+check applies to the field after byte merging, so a write with ``pstrb_i[0]``
+low leaves the field unchanged and completes without an error. The same rule
+holds for DEC_SIZE and ENC_SIZE.
 
 A TAIL write and a HEAD advance in the same cycle both take effect. A TAIL
 write that moves TAIL past HEAD (more than 2^size - 1 jobs) is not detected,
@@ -187,8 +198,9 @@ completion wins and the abort is reported as missed.
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. The decode and encode done
 causes are set when a job's status word has its write response. The job
-error cause is set with them when the job status is not OK. A cause set in
-the same cycle as a W1C write of that bit stays set.
+error cause is set with them when the job status is not OK, for a job of
+either ring. A cause set in the same cycle as a W1C write of that bit stays
+set.
 
 5. Memory formats
 =================
