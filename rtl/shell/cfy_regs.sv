@@ -39,6 +39,7 @@ module cfy_regs
 );
 
   localparam int unsigned CNT_W = 32;
+  localparam int unsigned CNT_STEP_W = 2;
   localparam int unsigned COUNTERS = 6;
   localparam int unsigned CNT_DECODED = 0;
   localparam int unsigned CNT_PASS = 1;
@@ -54,6 +55,7 @@ module cfy_regs
   logic                  access;
   logic                  wr;
   logic                  mapped;
+  logic                  size_error;
   logic [APB_DATA_W-1:0] wmask;
 
   // An access during the reset synchronizer window is held until the core
@@ -102,8 +104,9 @@ module cfy_regs
   logic [ RING_IDX_W-1:0] enc_tail_q;
   logic                   size_ok;
 
-  // A SIZE value outside 1 to 6 is not taken.
-  assign size_ok = wnew[2:0] >= 3'd1 && wnew[2:0] <= 3'd6;
+  // A SIZE value outside 1 to 6 is refused with PSLVERR.
+  assign size_ok    = wnew[2:0] >= 3'd1 && wnew[2:0] <= 3'd6;
+  assign size_error = wr && (paddr_i == REG_DEC_SIZE || paddr_i == REG_ENC_SIZE) && !size_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,17 +272,24 @@ module cfy_regs
   // Counters
   // ==========================================================================
 
-  logic [COUNTERS-1:0]            cnt_inc;
-  logic [COUNTERS-1:0]            cnt_clear;
-  logic [COUNTERS-1:0][CNT_W-1:0] cnt_q;
+  logic                                enc_job_error;
+  logic [COUNTERS-1:0][CNT_STEP_W-1:0] cnt_step;
+  logic [COUNTERS-1:0]                 cnt_clear;
+  logic [COUNTERS-1:0][     CNT_W-1:0] cnt_q;
+  logic [COUNTERS-1:0][       CNT_W:0] cnt_sum;
 
-  assign cnt_inc[CNT_DECODED] = events_i.cand_crc_pass || events_i.cand_crc_fail ||
-                                events_i.cand_early_term;
-  assign cnt_inc[CNT_PASS] = events_i.cand_crc_pass;
-  assign cnt_inc[CNT_FAIL] = events_i.cand_crc_fail;
-  assign cnt_inc[CNT_ET] = events_i.cand_early_term;
-  assign cnt_inc[CNT_ABORTED] = events_i.cand_aborted;
-  assign cnt_inc[CNT_ERRORS] = events_i.cand_error;
+  // An encode job error is the job error event that comes with the encode
+  // done event. It can arrive with a decode error event, so the error step
+  // can be two.
+  assign enc_job_error = events_i.enc_job_done && events_i.job_error;
+
+  assign cnt_step[CNT_DECODED] = CNT_STEP_W'(events_i.cand_crc_pass || events_i.cand_crc_fail ||
+                                             events_i.cand_early_term);
+  assign cnt_step[CNT_PASS] = CNT_STEP_W'(events_i.cand_crc_pass);
+  assign cnt_step[CNT_FAIL] = CNT_STEP_W'(events_i.cand_crc_fail);
+  assign cnt_step[CNT_ET] = CNT_STEP_W'(events_i.cand_early_term);
+  assign cnt_step[CNT_ABORTED] = CNT_STEP_W'(events_i.cand_aborted);
+  assign cnt_step[CNT_ERRORS] = CNT_STEP_W'(events_i.cand_error) + CNT_STEP_W'(enc_job_error);
 
   assign cnt_clear[CNT_DECODED] = wr && paddr_i == REG_CNT_DECODED;
   assign cnt_clear[CNT_PASS] = wr && paddr_i == REG_CNT_CRC_PASS;
@@ -289,13 +299,16 @@ module cfy_regs
   assign cnt_clear[CNT_ERRORS] = wr && paddr_i == REG_CNT_ERRORS;
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_cnt
+    assign cnt_sum[c] = {1'b0, cnt_q[c]} + (CNT_W + 1)'(cnt_step[c]);
+
+    // saturating
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cnt_q[c] <= '0;
       end else if (cnt_clear[c]) begin
         cnt_q[c] <= '0;
-      end else if (cnt_inc[c] && cnt_q[c] != '1) begin
-        cnt_q[c] <= cnt_q[c] + 1'b1;
+      end else if (cnt_step[c] != '0) begin
+        cnt_q[c] <= cnt_sum[c][CNT_W] ? '1 : cnt_sum[c][CNT_W-1:0];
       end
     end
   end
@@ -343,7 +356,7 @@ module cfy_regs
   end
 
   assign prdata_o  = (access && !pwrite_i) ? rdata : '0;
-  assign pslverr_o = access && !mapped;
+  assign pslverr_o = access && (!mapped || size_error);
 
   // ==========================================================================
   // Checks
@@ -357,6 +370,9 @@ module cfy_regs
   `CFY_ASSERT(a_pready_up, pready_o)
   `CFY_ASSERT(a_irq_level, irq_o == |(irq_status_q & irq_enable_q))
   `CFY_ASSERT(a_abort_pulse, abort_valid_o |=> !abort_valid_o || $past(wr))
+  `CFY_ASSERT_NEVER(a_job_error_alone,
+                    events_i.job_error && !(events_i.dec_job_done || events_i.enc_job_done))
+  `CFY_ASSERT_NEVER(a_done_both, events_i.dec_job_done && events_i.enc_job_done)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {pready_o, pslverr_o, irq_o, abort_valid_o})
 
 endmodule

@@ -230,14 +230,45 @@ int main(int argc, char** argv) {
     TB_CHECK(bits(97, 2) == (shadow[0x060] & 3), "default L");
   }
 
-  // SIZE takes 1 to 6 only
-  for (unsigned v = 0; v < 8; v++) {
-    uint32_t before = rd(0x028);
-    wr(0x028, v);
-    uint32_t expect = (v >= 1 && v <= 6) ? v : before;
-    TB_CHECK(rd(0x028) == expect, "DEC_SIZE after writing %u", v);
-    TB_CHECK(((top->dec_ring_o >> 6) & 7) == expect, "dec size output");
+  // ==========================================================================
+  // Ring SIZE range
+  // ==========================================================================
+
+  // ring_cfg_t, LSB first: tail[5:0] size[8:6] base[48:9] enable[49]
+  auto size_out = [&](uint32_t a) {
+    return (unsigned)(((a == 0x028 ? top->dec_ring_o : top->enc_ring_o) >> 6) & 7);
+  };
+  for (uint32_t a : {0x028u, 0x048u}) {
+    // out-of-range values straight after reset, then from every legal value
+    for (unsigned v : {0u, 7u}) {
+      Resp w = apb(true, a, v);
+      TB_CHECK(w.err, "no PSLVERR for SIZE %u at %03x after reset", v, a);
+      TB_CHECK(rd(a) == 1 && size_out(a) == 1, "%03x changed from its reset value by %u", a, v);
+    }
+    for (unsigned from = 1; from <= 6; from++) {
+      for (unsigned v = 0; v < 8; v++) {
+        wr(a, from);
+        TB_CHECK(rd(a) == from && size_out(a) == from, "%03x after writing %u", a, from);
+        bool bad = v == 0 || v == 7;
+        uint32_t upper = (uint32_t)r.bits(29) << 3;
+        Resp w = apb(true, a, upper | v);
+        TB_CHECK(w.err == bad, "%03x write of %u: PSLVERR %d", a, v, w.err);
+        uint32_t expect = bad ? from : v;
+        TB_CHECK(rd(a) == expect, "%03x reads %u after a write of %u, expected %u", a, rd(a), v,
+                 expect);
+        TB_CHECK(size_out(a) == expect, "%03x size output after a write of %u", a, v);
+      }
+    }
+    // the field is checked after byte merging
+    wr(a, 4);
+    Resp keep = apb(true, a, 7, 0xE);
+    TB_CHECK(!keep.err && rd(a) == 4, "%03x write of 7 without byte 0", a);
+    Resp lone = apb(true, a, 0xFFFFFF00, 0x1);
+    TB_CHECK(lone.err && rd(a) == 4, "%03x write of 0 in byte 0 alone", a);
+    Resp err_read = apb(false, a);
+    TB_CHECK(!err_read.err && err_read.data == 4, "%03x read after a refused write", a);
   }
+  TB_CHECK(rd(0x028) == 4 && rd(0x048) == 4, "one SIZE write changed the other ring");
 
   // read-only registers ignore writes and follow their inputs
   top->dec_state_i = (5u << 14) | (9u << 8) | 0xA7;
@@ -274,14 +305,22 @@ int main(int argc, char** argv) {
   // Interrupt causes
   // ==========================================================================
 
-  const unsigned cause_event[6] = {EV_DEC_DONE, EV_ENC_DONE, EV_JOB_ERROR, EV_RESULT_ERROR,
-                                   EV_STATUS_ERROR, EV_ABORT_MISSED};
+  // A job error event always comes with the done event of its job, so the
+  // job error cause is set together with a done cause.
+  const uint32_t cause_event[6] = {1u << EV_DEC_DONE,
+                                   1u << EV_ENC_DONE,
+                                   1u << EV_JOB_ERROR | 1u << EV_DEC_DONE,
+                                   1u << EV_RESULT_ERROR,
+                                   1u << EV_STATUS_ERROR,
+                                   1u << EV_ABORT_MISSED};
+  const uint32_t cause_set[6] = {1u << 0, 1u << 1, 1u << 2 | 1u << 0, 1u << 3, 1u << 4, 1u << 5};
   wr(0x010, 0);
   wr(0x014, 0x3F);
   for (int c = 0; c < 6; c++) {
-    events = 1u << cause_event[c];
+    uint32_t others = cause_set[c] & ~(1u << c);
+    events = cause_event[c];
     tick();
-    TB_CHECK(rd(0x014) == (1u << c), "cause %d", c);
+    TB_CHECK(rd(0x014) == cause_set[c], "cause %d", c);
     TB_CHECK(!top->irq_o, "irq without enable");
     wr(0x010, 1u << c);
     top->eval();
@@ -292,11 +331,17 @@ int main(int argc, char** argv) {
     top->eval();
     TB_CHECK(!top->irq_o && rd(0x014) == 0, "W1C of cause %d", c);
     // set and clear in one cycle: the cause stays
-    wr(0x014, 1u << c, 0xF, 1u << cause_event[c]);
-    TB_CHECK(rd(0x014) == (1u << c), "cause %d set with its clear", c);
-    wr(0x014, 1u << c);
+    wr(0x014, 1u << c, 0xF, cause_event[c]);
+    TB_CHECK(rd(0x014) == cause_set[c], "cause %d set with its clear", c);
+    wr(0x014, 1u << c | others);
     wr(0x010, 0);
   }
+
+  // an encode job error raises the job error cause as a decode one does
+  events = 1u << EV_JOB_ERROR | 1u << EV_ENC_DONE;
+  tick();
+  TB_CHECK(rd(0x014) == (1u << 2 | 1u << 1), "causes of an encode job error: %02x", rd(0x014));
+  wr(0x014, 0x3F);
 
   // ==========================================================================
   // Error capture
@@ -324,22 +369,43 @@ int main(int argc, char** argv) {
   // ==========================================================================
 
   const uint32_t cnt_addr[6] = {0x080, 0x084, 0x088, 0x08C, 0x090, 0x094};
+  const uint32_t enc_error = 1u << EV_ENC_DONE | 1u << EV_JOB_ERROR;
+  const uint32_t dec_error = 1u << EV_DEC_DONE | 1u << EV_JOB_ERROR;
   for (auto a : cnt_addr) wr(a, 0);
   uint32_t expect[6] = {0};
-  for (int n = 0; n < 500; n++) {
-    unsigned kind = (unsigned)r.below(6);
+  for (int n = 0; n < 800; n++) {
+    unsigned kind = (unsigned)r.below(10);
     uint32_t ev = 0;
     if (kind == 0) ev = 1u << EV_CAND_PASS, expect[0]++, expect[1]++;
     if (kind == 1) ev = 1u << EV_CAND_FAIL, expect[0]++, expect[2]++;
     if (kind == 2) ev = 1u << EV_CAND_ET, expect[0]++, expect[3]++;
     if (kind == 3) ev = 1u << EV_CAND_ABORTED, expect[4]++;
     if (kind == 4) ev = 1u << EV_CAND_ERROR, expect[5]++;
+    if (kind == 5) ev = enc_error, expect[5]++;
+    if (kind == 6) ev = enc_error | 1u << EV_CAND_ERROR, expect[5] += 2;
+    // done events without an error, and a decode job error, which counts
+    // through the candidate error event only
+    if (kind == 7) ev = 1u << EV_ENC_DONE;
+    if (kind == 8) ev = dec_error;
+    if (kind == 9) ev = 1u << EV_DEC_DONE | 1u << EV_CAND_ERROR, expect[5]++;
     events = ev;
     tick();
   }
   for (int c = 0; c < 6; c++)
     TB_CHECK(rd(cnt_addr[c]) == expect[c], "counter %03x %u expected %u", cnt_addr[c],
              rd(cnt_addr[c]), expect[c]);
+
+  // encode job errors alone, one per event
+  wr(0x094, 0);
+  for (int n = 0; n < 5; n++) {
+    events = enc_error;
+    tick();
+    tick();
+  }
+  TB_CHECK(rd(0x094) == 5, "CNT_ERRORS %u after five encode job errors", rd(0x094));
+  wr(0x094, 0, 0xF, enc_error);
+  TB_CHECK(rd(0x094) == 0, "CNT_ERRORS write with an encode job error");
+  wr(0x014, 0x3F);
   // any write clears, and wins over an increment in the same cycle
   wr(0x084, 0x12345678, 0x1, 1u << EV_CAND_PASS);
   TB_CHECK(rd(0x084) == 0, "counter write with an increment");
