@@ -586,6 +586,7 @@ void Scoreboard::check_encode(const EncJob& job, uint64_t slot_addr,
   ++cover["job status " + std::to_string(job.expect_job_status)];
   ++cover["encode mode " + std::to_string(static_cast<int>(job.cp.mode))];
   if (job.expect_job_status != kJobOk) {
+    ++expected.errors;
     TB_CHECK(packet == nullptr, "encode job %u with status %d sent code bits", job.number,
              job.expect_job_status);
     return;

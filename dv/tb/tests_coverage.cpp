@@ -76,16 +76,17 @@ TB_TEST(shell_corners) {
   TB_CHECK(env.fw.read(CFY_REG_DEF_ET) == def_et, "write of unmapped 0x%03x changed DEF_ET",
            kUnmapped);
 
-  // Ring sizes outside 1 to 6, written with both rings disabled and empty.
-  // The interface gives only the range, so the value read back must lie in it.
+  // Ring sizes outside 1 to 6, written with both rings disabled and empty:
+  // PSLVERR, and the size is kept
   uint32_t ctrl = env.fw.read(CFY_REG_CTRL);
   env.fw.write(CFY_REG_CTRL, ctrl & ~(CFY_CTRL_DEC_ENABLE_MASK | CFY_CTRL_ENC_ENABLE_MASK));
   for (uint16_t reg : {CFY_REG_DEC_SIZE, CFY_REG_ENC_SIZE}) {
+    uint32_t before = env.fw.read(reg) & CFY_DEC_SIZE_LOG2_MASK;
     for (uint32_t size : {0u, 7u}) {
-      env.fw.write(reg, size);
+      env.fw.write(reg, size, 0xF, true);
       uint32_t got = env.fw.read(reg) & CFY_DEC_SIZE_LOG2_MASK;
-      TB_CHECK(got >= 1 && got <= 6, "size register 0x%03x reads %u after a write of %u", reg, got,
-               size);
+      TB_CHECK(got == before, "size register 0x%03x reads %u after a write of %u, expected %u",
+               reg, got, size, before);
     }
   }
   env.fw.setup_decode(kDecRingBase, 4);
@@ -110,10 +111,9 @@ TB_TEST(shell_corners) {
     finish_encode(env, next);
   }
 
-  // The interface leaves open whether an encode job's descriptor error
-  // counts in CNT_ERRORS, so the count is printed and every counter cleared
-  std::printf("shell_corners: CNT_ERRORS %u after an encode descriptor read error\n",
-              env.fw.read(CFY_REG_CNT_ERRORS));
+  // The encode descriptor error counts in CNT_ERRORS, then every counter
+  // is cleared
+  check_counters(env);
   for (uint16_t reg = CFY_REG_CNT_DECODED; reg <= CFY_REG_CNT_ERRORS; reg += 4) {
     env.fw.write(reg, 0);
     TB_CHECK(env.fw.read(reg) == 0, "counter 0x%03x not cleared by a write", reg);
