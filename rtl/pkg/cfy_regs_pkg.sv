@@ -52,33 +52,44 @@ package cfy_regs_pkg;
   // ==========================================================================
 
   // CTRL
-  localparam int unsigned CTRL_DEC_ENABLE  = 0;
-  localparam int unsigned CTRL_ENC_ENABLE  = 1;
+  localparam int unsigned CTRL_DEC_ENABLE    = 0;
+  localparam int unsigned CTRL_ENC_ENABLE    = 1;
+  localparam int unsigned CTRL_W             = 2;
 
   // STATUS
-  localparam int unsigned STATUS_DEC_BUSY  = 0;
-  localparam int unsigned STATUS_ENC_BUSY  = 1;
+  localparam int unsigned STATUS_DEC_BUSY    = 0;
+  localparam int unsigned STATUS_ENC_BUSY    = 1;
 
   // ABORT: ring index in [5:0]
-  localparam int unsigned ABORT_INDEX_LSB  = 0;
+  localparam int unsigned ABORT_INDEX_LSB    = 0;
 
   // IRQ_ENABLE and IRQ_STATUS
-  localparam int unsigned IRQ_DEC_DONE     = 0;
-  localparam int unsigned IRQ_ENC_DONE     = 1;
-  localparam int unsigned IRQ_JOB_ERROR    = 2;
-  localparam int unsigned IRQ_RESULT_ERROR = 3;
-  localparam int unsigned IRQ_STATUS_ERROR = 4;
-  localparam int unsigned IRQ_ABORT_MISSED = 5;
-  localparam int unsigned IRQ_COUNT        = 6;
+  localparam int unsigned IRQ_DEC_DONE       = 0;
+  localparam int unsigned IRQ_ENC_DONE       = 1;
+  localparam int unsigned IRQ_JOB_ERROR      = 2;
+  localparam int unsigned IRQ_RESULT_ERROR   = 3;
+  localparam int unsigned IRQ_STATUS_ERROR   = 4;
+  localparam int unsigned IRQ_ABORT_MISSED   = 5;
+  localparam int unsigned IRQ_COUNT          = 6;
 
   // ERR_CAPTURE: [0] valid, [1] ring (1 = encode), [13:8] ring index
-  localparam int unsigned ERRCAP_VALID     = 0;
-  localparam int unsigned ERRCAP_RING      = 1;
-  localparam int unsigned ERRCAP_INDEX_LSB = 8;
+  localparam int unsigned ERRCAP_VALID       = 0;
+  localparam int unsigned ERRCAP_RING        = 1;
+  localparam int unsigned ERRCAP_INDEX_LSB   = 8;
+
+  // Ring BASE_LO [31:6] and BASE_HI [7:0]
+  localparam int unsigned BASE_LO_LSB        = 6;
+  localparam int unsigned BASE_HI_W          = 8;
+
+  // Ring SIZE: log2 of the slot count in [2:0]
+  localparam int unsigned RING_SIZE_LOG2_MIN = 1;
+  localparam int unsigned RING_SIZE_LOG2_MAX = 6;
 
   // DEF_LIST: [1:0] log2 L, [3:2] log2 M, [8:4] q
-  localparam int unsigned DEF_L_LSB        = 0;
-  localparam int unsigned DEF_M_LSB        = 2;
-  localparam int unsigned DEF_Q_LSB        = 4;
+  localparam int unsigned DEF_L_LSB          = 0;
+  localparam int unsigned DEF_M_LSB          = 2;
+  localparam int unsigned DEF_Q_LSB          = 4;
+  localparam int unsigned DEF_LIST_W         = 9;
+  localparam int unsigned DEF_LIST_RESET     = 'h10;
 
 endpackage

@@ -54,8 +54,8 @@ module cfy_jobq_enc
     F_MAP_REQ,
     F_MAP,
     F_IDLE_WAIT,
-    F_FRZ_REQ,
-    F_FRZ,
+    F_FROZEN_REQ,
+    F_FROZEN,
     F_EVAL,
     F_PUSH
   } fetch_e;
@@ -67,7 +67,14 @@ module cfy_jobq_enc
   } comp_e;
 
   localparam int unsigned N_W = LOG2_NMAX + 1;
-  localparam int unsigned JOB_W = RING_IDX_W + TAG_W + 4;
+  localparam int unsigned STATUS_W = $bits(job_status_e);
+  localparam int unsigned JOB_W = RING_IDX_W + TAG_W + STATUS_W;
+  localparam int unsigned SLOT_LSB = $clog2(RING_SLOT_BYTES);
+  localparam int unsigned DESC_BEATS = 2;
+  localparam logic [N_LOG2_W-1:0] BEAT_LOG2 = N_LOG2_W'($clog2(AXI_DATA_W));
+  localparam int unsigned CHUNK_W = 32;
+  localparam int unsigned CHUNKS = AXI_DATA_W / CHUNK_W;
+  localparam int unsigned CHUNK_ONES_W = $clog2(CHUNK_W + 1);
 
   fetch_e                           state_q;
   logic        [    RING_IDX_W-1:0] fetch_q;
@@ -88,8 +95,8 @@ module cfy_jobq_enc
   // Descriptor fields
   // ==========================================================================
 
-  logic     [         127:0] word_q;
-  logic     [AXI_ADDR_W-1:0] frz_addr_q;
+  logic     [AXI_DATA_W-1:0] word_q;
+  logic     [AXI_ADDR_W-1:0] frozen_addr_q;
   logic     [AXI_ADDR_W-1:0] map_addr_q;
   logic     [  N_LOG2_W-1:0] n_log2;
   logic     [       K_W-1:0] k;
@@ -99,7 +106,7 @@ module cfy_jobq_enc
   logic                      n_ok;
   logic     [       N_W-1:0] n_size;
   logic                      format_ok;
-  logic     [           3:0] frz_beats;
+  logic     [           3:0] frozen_beats;
 
   assign n_log2 = word_q[3:0];
   assign k = word_q[18:8];
@@ -109,40 +116,39 @@ module cfy_jobq_enc
 
   assign n_ok = n_log2 >= 4'(LOG2_NMIN) && n_log2 <= 4'(LOG2_NMAX);
   assign n_size = n_ok ? N_W'(1) << n_log2 : '0;
-  assign frz_beats = (n_log2 > 4'd7) ? 4'(1 << (n_log2 - 4'd7)) : 4'd1;
-  assign format_ok = n_ok && crc_len <= 6'd32 &&
+  assign frozen_beats = (n_log2 > BEAT_LOG2) ? 4'(1 << (n_log2 - BEAT_LOG2)) : 4'd1;
+  assign format_ok = n_ok && crc_len <= CRC_LEN_W'(CRC_W) &&
                      k >= K_W'(crc_len) + 1'b1 && k <= K_W'(n_size) &&
                      e != '0 && e <= E_W'(EMAX) &&
                      mode inside {RR_REPEAT, RR_PUNCTURE, RR_SHORTEN} &&
                      !(mode == RR_REPEAT && e < E_W'(n_size)) &&
                      !(mode != RR_REPEAT && e > E_W'(n_size)) &&
-                     frz_addr_q[3:0] == '0 && map_addr_q[3:0] == '0;
+                     frozen_addr_q[3:0] == '0 && map_addr_q[3:0] == '0;
 
   // ==========================================================================
   // Fetch sequencing
   // ==========================================================================
 
-  logic                                fetch_take;
-  logic                                frz_beat;
-  logic                                map_beat;
-  subblock_map_t                       map_q;
-  logic          [ SUBBLOCKS-1:0]      seen_q;
-  logic          [ SUBBLOCKS-1:0]      seen_beat;
-  logic                                map_half_q;
-  logic          [FTAB_ROW_W-1:0]      frz_row_q;
-  logic          [           3:0][5:0] chunk_q;
-  logic                                chunk_valid_q;
-  logic          [       N_W-1:0]      ones_q;
-  logic          [AXI_DATA_W-1:0]      frz_mask;
-  logic                                job_valid_q;
-  logic                                push_take;
-  logic                                info_push;
+  logic                           fetch_take;
+  logic                           frozen_beat;
+  logic                           map_beat;
+  subblock_map_t                  map_q;
+  logic          [ SUBBLOCKS-1:0] seen_q;
+  logic          [ SUBBLOCKS-1:0] seen_beat;
+  logic                           map_half_q;
+  logic          [FTAB_ROW_W-1:0] frozen_row_q;
+  logic                           chunk_valid_q;
+  logic          [       N_W-1:0] ones_q;
+  logic          [AXI_DATA_W-1:0] frozen_mask;
+  logic                           job_valid_q;
+  logic                           push_take;
+  logic                           info_push;
 
   assign fetch_take = state_q == F_IDLE && ring_i.enable && fetch_q != ring_i.tail &&
                       rd_req_ready_i;
   assign map_beat = state_q == F_MAP && rd_valid_i;
-  assign frz_beat = state_q == F_FRZ && rd_valid_i;
-  assign rd_ready_o = state_q inside {F_DESC, F_MAP, F_FRZ};
+  assign frozen_beat = state_q == F_FROZEN && rd_valid_i;
+  assign rd_ready_o = state_q inside {F_DESC, F_MAP, F_FROZEN};
   assign push_take = job_valid_q && job_ready_i;
   assign info_push = state_q == F_PUSH && !job_valid_q && info_ready;
 
@@ -154,9 +160,30 @@ module cfy_jobq_enc
   end
 
   always_comb begin
-    frz_mask = '1;
-    if (n_log2 == 4'd5) frz_mask = AXI_DATA_W'({32{1'b1}});
-    else if (n_log2 == 4'd6) frz_mask = AXI_DATA_W'({64{1'b1}});
+    frozen_mask = '1;
+    if (n_log2 == 4'd5) frozen_mask = AXI_DATA_W'({32{1'b1}});
+    else if (n_log2 == 4'd6) frozen_mask = AXI_DATA_W'({64{1'b1}});
+  end
+
+  // Frozen-set ones, counted per chunk
+  logic [AXI_DATA_W-1:0]                   frozen_bits;
+  logic [    CHUNKS-1:0][CHUNK_ONES_W-1:0] chunk_ones;
+  logic [    CHUNKS-1:0][CHUNK_ONES_W-1:0] chunk_q;
+  logic [       N_W-1:0]                   chunk_sum;
+
+  assign frozen_bits = rd_data_i & frozen_mask;
+
+  always_comb begin
+    chunk_sum = '0;
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_sum = chunk_sum + N_W'(chunk_q[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_ones[c] = CHUNK_ONES_W'($countones(frozen_bits[CHUNK_W*c+:CHUNK_W]));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,21 +198,16 @@ module cfy_jobq_enc
       status_q      <= JST_OK;
       seen_q        <= '0;
       map_half_q    <= 1'b0;
-      frz_row_q     <= '0;
+      frozen_row_q  <= '0;
       chunk_q       <= '0;
       chunk_valid_q <= 1'b0;
       ones_q        <= '0;
       job_valid_q   <= 1'b0;
     end else begin
-      chunk_valid_q <= frz_beat;
-      if (frz_beat) begin
-        for (int c = 0; c < 4; c++) begin
-          chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
-        end
-      end
+      chunk_valid_q <= frozen_beat;
+      if (frozen_beat) chunk_q <= chunk_ones;
       if (chunk_valid_q) begin
-        ones_q <= ones_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) + N_W'(chunk_q[2]) +
-                  N_W'(chunk_q[3]);
+        ones_q <= ones_q + chunk_sum;
       end
       if (push_take) job_valid_q <= 1'b0;
 
@@ -235,23 +257,24 @@ module cfy_jobq_enc
           end
         end
         F_IDLE_WAIT: begin
-          // table written between jobs only
+          // The encoder reads the frozen table while it runs, so the
+          // table is loaded only after every earlier job has left.
           if (error_q || !(&seen_q)) begin
             status_q <= JST_ENC_TABLE;
             state_q  <= F_PUSH;
           end else if (pending_q == '0) begin
-            state_q <= F_FRZ_REQ;
+            state_q <= F_FROZEN_REQ;
           end
         end
-        F_FRZ_REQ: begin
-          frz_row_q <= '0;
-          ones_q    <= '0;
-          if (rd_req_ready_i) state_q <= F_FRZ;
+        F_FROZEN_REQ: begin
+          frozen_row_q <= '0;
+          ones_q       <= '0;
+          if (rd_req_ready_i) state_q <= F_FROZEN;
         end
-        F_FRZ: begin
-          if (frz_beat) begin
-            frz_row_q <= frz_row_q + 1'b1;
-            error_q   <= error_q || rd_error_i;
+        F_FROZEN: begin
+          if (frozen_beat) begin
+            frozen_row_q <= frozen_row_q + 1'b1;
+            error_q      <= error_q || rd_error_i;
             if (rd_last_i) state_q <= F_EVAL;
           end
         end
@@ -275,8 +298,8 @@ module cfy_jobq_enc
   always_ff @(posedge clk_i) begin
     if (state_q == F_DESC && rd_valid_i) begin
       if (desc_beat_q) begin
-        frz_addr_q <= rd_data_i[39:0];
-        map_addr_q <= rd_data_i[103:64];
+        frozen_addr_q <= rd_data_i[39:0];
+        map_addr_q    <= rd_data_i[103:64];
       end else begin
         word_q <= rd_data_i;
       end
@@ -295,25 +318,25 @@ module cfy_jobq_enc
     case (state_q)
       F_IDLE: begin
         rd_req_valid_o = ring_i.enable && fetch_q != ring_i.tail;
-        rd_req_addr_o  = ring_i.base + AXI_ADDR_W'({fetch_q, 6'b0});
-        rd_req_beats_o = 9'd2;
+        rd_req_addr_o  = ring_i.base + AXI_ADDR_W'({fetch_q, {SLOT_LSB{1'b0}}});
+        rd_req_beats_o = 9'(DESC_BEATS);
       end
       F_MAP_REQ: begin
         rd_req_valid_o = 1'b1;
         rd_req_addr_o  = map_addr_q;
         rd_req_beats_o = 9'(MAP_BYTES / BEAT_BYTES);
       end
-      F_FRZ_REQ: begin
+      F_FROZEN_REQ: begin
         rd_req_valid_o = 1'b1;
-        rd_req_addr_o  = frz_addr_q;
-        rd_req_beats_o = 9'(frz_beats);
+        rd_req_addr_o  = frozen_addr_q;
+        rd_req_beats_o = 9'(frozen_beats);
       end
       default: ;
     endcase
   end
 
-  assign ftab_wr_valid_o = frz_beat;
-  assign ftab_wr_addr_o  = frz_row_q;
+  assign ftab_wr_valid_o = frozen_beat;
+  assign ftab_wr_addr_o  = frozen_row_q;
   assign ftab_wr_data_o  = rd_data_i;
 
   // ==========================================================================
@@ -366,30 +389,30 @@ module cfy_jobq_enc
   // ==========================================================================
 
   comp_e                        comp_q;
-  logic        [RING_IDX_W-1:0] c_slot_q;
-  logic        [     TAG_W-1:0] c_tag_q;
-  job_status_e                  c_status_q;
+  logic        [RING_IDX_W-1:0] comp_slot_q;
+  logic        [     TAG_W-1:0] comp_tag_q;
+  job_status_e                  comp_status_q;
   job_status_e                  info_status;
 
-  assign info_status  = job_status_e'(info_head[3:0]);
+  assign info_status  = job_status_e'(info_head[STATUS_W-1:0]);
   assign done_ready_o = comp_q == C_IDLE && info_valid;
   assign done_take    = done_valid_i && done_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comp_q     <= C_IDLE;
-      c_slot_q   <= '0;
-      c_tag_q    <= '0;
-      c_status_q <= JST_OK;
-      head_q     <= '0;
+      comp_q        <= C_IDLE;
+      comp_slot_q   <= '0;
+      comp_tag_q    <= '0;
+      comp_status_q <= JST_OK;
+      head_q        <= '0;
     end else begin
       case (comp_q)
         C_IDLE: begin
           if (done_take) begin
-            c_slot_q   <= info_head[JOB_W-1-:RING_IDX_W];
-            c_tag_q    <= info_head[4+:TAG_W];
-            c_status_q <= (info_status != JST_OK) ? info_status : done_i.status;
-            comp_q     <= C_REQ;
+            comp_slot_q   <= info_head[JOB_W-1-:RING_IDX_W];
+            comp_tag_q    <= info_head[STATUS_W+:TAG_W];
+            comp_status_q <= (info_status != JST_OK) ? info_status : done_i.status;
+            comp_q        <= C_REQ;
           end
         end
         C_REQ: begin
@@ -407,9 +430,9 @@ module cfy_jobq_enc
   end
 
   assign stat_valid_o  = comp_q == C_REQ;
-  assign stat_slot_o   = c_slot_q;
-  assign stat_tag_o    = c_tag_q;
-  assign stat_status_o = c_status_q;
+  assign stat_slot_o   = comp_slot_q;
+  assign stat_tag_o    = comp_tag_q;
+  assign stat_status_o = comp_status_q;
 
   assign state_o.head  = head_q;
   assign state_o.fetch = fetch_q;
@@ -428,7 +451,7 @@ module cfy_jobq_enc
   `CFY_ASSERT_STABLE_HS(a_job_hs, job_valid_o, job_ready_i, job_o)
   `CFY_ASSERT_STABLE_HS(a_stat_hs, stat_valid_o, stat_ready_i, {stat_slot_o, stat_tag_o,
                                                                 stat_status_o})
-  `CFY_ASSERT_NEVER(a_done_tag, done_take && done_i.tag != info_head[4+:TAG_W])
+  `CFY_ASSERT_NEVER(a_done_tag, done_take && done_i.tag != info_head[STATUS_W+:TAG_W])
   `CFY_ASSERT_NEVER(a_ftab_busy, ftab_wr_valid_o && pending_q != '0)
   `CFY_ASSERT_NEVER(a_push_untracked, push_take && pending_q == '0)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {state_q, comp_q, rd_req_valid_o, job_valid_o, stat_valid_o})

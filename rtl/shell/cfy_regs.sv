@@ -56,7 +56,7 @@ module cfy_regs
   logic                  wr;
   logic                  mapped;
   logic                  size_error;
-  logic [APB_DATA_W-1:0] wmask;
+  logic [APB_DATA_W-1:0] write_mask;
 
   // An access during the reset synchronizer window is held until the core
   // leaves reset. The APB master is itself in reset before that, so pready
@@ -65,15 +65,15 @@ module cfy_regs
   assign access   = psel_i && penable_i && rst_ni;
   assign wr       = access && pwrite_i && mapped;
 
-  for (genvar b = 0; b < APB_DATA_W / 8; b++) begin : g_wmask
-    assign wmask[8*b+:8] = {8{pstrb_i[b]}};
+  for (genvar b = 0; b < APB_DATA_W / 8; b++) begin : g_write_mask
+    assign write_mask[8*b+:8] = {8{pstrb_i[b]}};
   end
 
   // Byte-merged write value
   logic [APB_DATA_W-1:0] rdata;
-  logic [APB_DATA_W-1:0] wnew;
+  logic [APB_DATA_W-1:0] write_merged;
 
-  assign wnew = (rdata & ~wmask) | (pwdata_i & wmask);
+  assign write_merged = (rdata & ~write_mask) | (pwdata_i & write_mask);
 
   always_comb begin
     case (paddr_i)
@@ -93,19 +93,20 @@ module cfy_regs
   // Control and ring registers
   // ==========================================================================
 
-  logic [            1:0] ctrl_q;
-  logic [           31:6] dec_base_lo_q;
-  logic [            7:0] dec_base_hi_q;
-  logic [RING_SIZE_W-1:0] dec_size_q;
-  logic [ RING_IDX_W-1:0] dec_tail_q;
-  logic [           31:6] enc_base_lo_q;
-  logic [            7:0] enc_base_hi_q;
-  logic [RING_SIZE_W-1:0] enc_size_q;
-  logic [ RING_IDX_W-1:0] enc_tail_q;
-  logic                   size_ok;
+  logic [              CTRL_W-1:0] ctrl_q;
+  logic [APB_DATA_W-1:BASE_LO_LSB] dec_base_lo_q;
+  logic [           BASE_HI_W-1:0] dec_base_hi_q;
+  logic [         RING_SIZE_W-1:0] dec_size_q;
+  logic [          RING_IDX_W-1:0] dec_tail_q;
+  logic [APB_DATA_W-1:BASE_LO_LSB] enc_base_lo_q;
+  logic [           BASE_HI_W-1:0] enc_base_hi_q;
+  logic [         RING_SIZE_W-1:0] enc_size_q;
+  logic [          RING_IDX_W-1:0] enc_tail_q;
+  logic                            size_ok;
 
   // A SIZE value outside 1 to 6 is refused with PSLVERR.
-  assign size_ok    = wnew[2:0] >= 3'd1 && wnew[2:0] <= 3'd6;
+  assign size_ok = write_merged[RING_SIZE_W-1:0] >= RING_SIZE_W'(RING_SIZE_LOG2_MIN) &&
+                   write_merged[RING_SIZE_W-1:0] <= RING_SIZE_W'(RING_SIZE_LOG2_MAX);
   assign size_error = wr && (paddr_i == REG_DEC_SIZE || paddr_i == REG_ENC_SIZE) && !size_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,26 +122,26 @@ module cfy_regs
       enc_tail_q    <= '0;
     end else if (wr) begin
       case (paddr_i)
-        REG_CTRL:        ctrl_q <= wnew[1:0];
-        REG_DEC_BASE_LO: dec_base_lo_q <= wnew[31:6];
-        REG_DEC_BASE_HI: dec_base_hi_q <= wnew[7:0];
-        REG_DEC_SIZE:    if (size_ok) dec_size_q <= wnew[RING_SIZE_W-1:0];
-        REG_DEC_TAIL:    dec_tail_q <= wnew[RING_IDX_W-1:0];
-        REG_ENC_BASE_LO: enc_base_lo_q <= wnew[31:6];
-        REG_ENC_BASE_HI: enc_base_hi_q <= wnew[7:0];
-        REG_ENC_SIZE:    if (size_ok) enc_size_q <= wnew[RING_SIZE_W-1:0];
-        REG_ENC_TAIL:    enc_tail_q <= wnew[RING_IDX_W-1:0];
+        REG_CTRL:        ctrl_q <= write_merged[CTRL_W-1:0];
+        REG_DEC_BASE_LO: dec_base_lo_q <= write_merged[APB_DATA_W-1:BASE_LO_LSB];
+        REG_DEC_BASE_HI: dec_base_hi_q <= write_merged[BASE_HI_W-1:0];
+        REG_DEC_SIZE:    if (size_ok) dec_size_q <= write_merged[RING_SIZE_W-1:0];
+        REG_DEC_TAIL:    dec_tail_q <= write_merged[RING_IDX_W-1:0];
+        REG_ENC_BASE_LO: enc_base_lo_q <= write_merged[APB_DATA_W-1:BASE_LO_LSB];
+        REG_ENC_BASE_HI: enc_base_hi_q <= write_merged[BASE_HI_W-1:0];
+        REG_ENC_SIZE:    if (size_ok) enc_size_q <= write_merged[RING_SIZE_W-1:0];
+        REG_ENC_TAIL:    enc_tail_q <= write_merged[RING_IDX_W-1:0];
         default:         ;
       endcase
     end
   end
 
   assign dec_ring_o.enable    = ctrl_q[CTRL_DEC_ENABLE];
-  assign dec_ring_o.base      = {dec_base_hi_q, dec_base_lo_q, 6'b0};
+  assign dec_ring_o.base      = {dec_base_hi_q, dec_base_lo_q, {BASE_LO_LSB{1'b0}}};
   assign dec_ring_o.size_log2 = dec_size_q;
   assign dec_ring_o.tail      = dec_tail_q;
   assign enc_ring_o.enable    = ctrl_q[CTRL_ENC_ENABLE];
-  assign enc_ring_o.base      = {enc_base_hi_q, enc_base_lo_q, 6'b0};
+  assign enc_ring_o.base      = {enc_base_hi_q, enc_base_lo_q, {BASE_LO_LSB{1'b0}}};
   assign enc_ring_o.size_log2 = enc_size_q;
   assign enc_ring_o.tail      = enc_tail_q;
 
@@ -170,38 +171,38 @@ module cfy_regs
   // Job defaults
   // ==========================================================================
 
-  logic [          8:0] def_list_q;
-  logic [    CRC_W-1:0] def_poly_q;
-  logic [    CRC_W-1:0] def_init_q;
-  logic [CRC_LEN_W-1:0] def_crc_len_q;
-  logic [ OFFSET_W-1:0] def_et_q;
+  logic [DEF_LIST_W-1:0] default_list_q;
+  logic [     CRC_W-1:0] default_poly_q;
+  logic [     CRC_W-1:0] default_init_q;
+  logic [ CRC_LEN_W-1:0] default_crc_len_q;
+  logic [  OFFSET_W-1:0] default_et_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      def_list_q    <= 9'h010;
-      def_poly_q    <= '0;
-      def_init_q    <= '0;
-      def_crc_len_q <= '0;
-      def_et_q      <= '0;
+      default_list_q    <= DEF_LIST_W'(DEF_LIST_RESET);
+      default_poly_q    <= '0;
+      default_init_q    <= '0;
+      default_crc_len_q <= '0;
+      default_et_q      <= '0;
     end else if (wr) begin
       case (paddr_i)
-        REG_DEF_LIST:     def_list_q <= wnew[8:0];
-        REG_DEF_CRC_POLY: def_poly_q <= wnew;
-        REG_DEF_CRC_INIT: def_init_q <= wnew;
-        REG_DEF_CRC_LEN:  def_crc_len_q <= wnew[CRC_LEN_W-1:0];
-        REG_DEF_ET:       def_et_q <= wnew[OFFSET_W-1:0];
+        REG_DEF_LIST:     default_list_q <= write_merged[DEF_LIST_W-1:0];
+        REG_DEF_CRC_POLY: default_poly_q <= write_merged;
+        REG_DEF_CRC_INIT: default_init_q <= write_merged;
+        REG_DEF_CRC_LEN:  default_crc_len_q <= write_merged[CRC_LEN_W-1:0];
+        REG_DEF_ET:       default_et_q <= write_merged[OFFSET_W-1:0];
         default:          ;
       endcase
     end
   end
 
-  assign defaults_o.l_log2       = def_list_q[DEF_L_LSB+:L_LOG2_W];
-  assign defaults_o.m_log2       = def_list_q[DEF_M_LSB+:M_LOG2_W];
-  assign defaults_o.q            = def_list_q[DEF_Q_LSB+:Q_W];
-  assign defaults_o.crc_len      = def_crc_len_q;
-  assign defaults_o.crc_poly     = def_poly_q;
-  assign defaults_o.crc_init     = def_init_q;
-  assign defaults_o.et_threshold = def_et_q;
+  assign defaults_o.l_log2       = default_list_q[DEF_L_LSB+:L_LOG2_W];
+  assign defaults_o.m_log2       = default_list_q[DEF_M_LSB+:M_LOG2_W];
+  assign defaults_o.q            = default_list_q[DEF_Q_LSB+:Q_W];
+  assign defaults_o.crc_len      = default_crc_len_q;
+  assign defaults_o.crc_poly     = default_poly_q;
+  assign defaults_o.crc_init     = default_init_q;
+  assign defaults_o.et_threshold = default_et_q;
 
   // ==========================================================================
   // Interrupt causes
@@ -211,9 +212,9 @@ module cfy_regs
   logic [ IRQ_COUNT-1:0] irq_status_q;
   logic [ IRQ_COUNT-1:0] irq_set;
   logic [ IRQ_COUNT-1:0] irq_clear;
-  logic [APB_DATA_W-1:0] w1c;
+  logic [APB_DATA_W-1:0] write_strobed;
 
-  assign w1c = pwdata_i & wmask;
+  assign write_strobed = pwdata_i & write_mask;
 
   always_comb begin
     irq_set                   = '0;
@@ -225,7 +226,7 @@ module cfy_regs
     irq_set[IRQ_ABORT_MISSED] = events_i.abort_missed;
   end
 
-  assign irq_clear = (wr && paddr_i == REG_IRQ_STATUS) ? w1c[IRQ_COUNT-1:0] : '0;
+  assign irq_clear = (wr && paddr_i == REG_IRQ_STATUS) ? write_strobed[IRQ_COUNT-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,7 +234,7 @@ module cfy_regs
       irq_status_q <= '0;
     end else begin
       if (wr && paddr_i == REG_IRQ_ENABLE) begin
-        irq_enable_q <= wnew[IRQ_COUNT-1:0];
+        irq_enable_q <= write_merged[IRQ_COUNT-1:0];
       end
       // set wins over clear
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -251,7 +252,7 @@ module cfy_regs
   logic [RING_IDX_W-1:0] cap_index_q;
   logic                  cap_clear;
 
-  assign cap_clear = wr && paddr_i == REG_ERR_CAPTURE && w1c[ERRCAP_VALID];
+  assign cap_clear = wr && paddr_i == REG_ERR_CAPTURE && write_strobed[ERRCAP_VALID];
 
   // The first failure is held until software clears the valid bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,34 +318,42 @@ module cfy_regs
   // Read data
   // ==========================================================================
 
+  logic [APB_DATA_W-1:0] status_word;
+
+  always_comb begin
+    status_word                  = '0;
+    status_word[STATUS_DEC_BUSY] = dec_busy_i;
+    status_word[STATUS_ENC_BUSY] = enc_busy_i;
+  end
+
   always_comb begin
     rdata = '0;
     case (paddr_i)
       REG_ID:             rdata = CFY_ID_VALUE;
       REG_CTRL:           rdata = APB_DATA_W'(ctrl_q);
-      REG_STATUS:         rdata = APB_DATA_W'({enc_busy_i, dec_busy_i});
+      REG_STATUS:         rdata = status_word;
       REG_IRQ_ENABLE:     rdata = APB_DATA_W'(irq_enable_q);
       REG_IRQ_STATUS:     rdata = APB_DATA_W'(irq_status_q);
       REG_ERR_CAPTURE:    rdata = APB_DATA_W'({cap_index_q, 6'b0, cap_ring_q, cap_valid_q});
-      REG_DEC_BASE_LO:    rdata = {dec_base_lo_q, 6'b0};
+      REG_DEC_BASE_LO:    rdata = {dec_base_lo_q, {BASE_LO_LSB{1'b0}}};
       REG_DEC_BASE_HI:    rdata = APB_DATA_W'(dec_base_hi_q);
       REG_DEC_SIZE:       rdata = APB_DATA_W'(dec_size_q);
       REG_DEC_HEAD:       rdata = APB_DATA_W'(dec_state_i.head);
       REG_DEC_TAIL:       rdata = APB_DATA_W'(dec_tail_q);
       REG_DEC_FETCH:      rdata = APB_DATA_W'(dec_state_i.fetch);
       REG_DEC_SEQ:        rdata = APB_DATA_W'(dec_state_i.seq);
-      REG_ENC_BASE_LO:    rdata = {enc_base_lo_q, 6'b0};
+      REG_ENC_BASE_LO:    rdata = {enc_base_lo_q, {BASE_LO_LSB{1'b0}}};
       REG_ENC_BASE_HI:    rdata = APB_DATA_W'(enc_base_hi_q);
       REG_ENC_SIZE:       rdata = APB_DATA_W'(enc_size_q);
       REG_ENC_HEAD:       rdata = APB_DATA_W'(enc_state_i.head);
       REG_ENC_TAIL:       rdata = APB_DATA_W'(enc_tail_q);
       REG_ENC_FETCH:      rdata = APB_DATA_W'(enc_state_i.fetch);
       REG_ENC_SEQ:        rdata = APB_DATA_W'(enc_state_i.seq);
-      REG_DEF_LIST:       rdata = APB_DATA_W'(def_list_q);
-      REG_DEF_CRC_POLY:   rdata = def_poly_q;
-      REG_DEF_CRC_INIT:   rdata = def_init_q;
-      REG_DEF_CRC_LEN:    rdata = APB_DATA_W'(def_crc_len_q);
-      REG_DEF_ET:         rdata = APB_DATA_W'(def_et_q);
+      REG_DEF_LIST:       rdata = APB_DATA_W'(default_list_q);
+      REG_DEF_CRC_POLY:   rdata = default_poly_q;
+      REG_DEF_CRC_INIT:   rdata = default_init_q;
+      REG_DEF_CRC_LEN:    rdata = APB_DATA_W'(default_crc_len_q);
+      REG_DEF_ET:         rdata = APB_DATA_W'(default_et_q);
       REG_CNT_DECODED:    rdata = cnt_q[CNT_DECODED];
       REG_CNT_CRC_PASS:   rdata = cnt_q[CNT_PASS];
       REG_CNT_CRC_FAIL:   rdata = cnt_q[CNT_FAIL];
