@@ -239,10 +239,10 @@ int main(int argc, char** argv) {
     return (unsigned)(((a == 0x028 ? top->dec_ring_o : top->enc_ring_o) >> 6) & 7);
   };
   for (uint32_t a : {0x028u, 0x048u}) {
-    // out-of-range values straight after reset, then from every legal value
+    // out-of-range values over the reset value, then over every legal value
     for (unsigned v : {0u, 7u}) {
       Resp w = apb(true, a, v);
-      TB_CHECK(w.err, "no PSLVERR for SIZE %u at %03x after reset", v, a);
+      TB_CHECK(w.err, "no PSLVERR for SIZE %u at %03x over its reset value", v, a);
       TB_CHECK(rd(a) == 1 && size_out(a) == 1, "%03x changed from its reset value by %u", a, v);
     }
     for (unsigned from = 1; from <= 6; from++) {
