@@ -37,6 +37,12 @@ module cfy_lmem
     input logic                   op_wr_bank_i,
     input logic [   LL_ROW_W-1:0] op_wr_row_i,
 
+    // look-ahead select, a writer in the execute stage of the next cycle
+    input logic                sel_valid_i,
+    input logic                sel_wr_i,
+    input logic                sel_wr_bank_i,
+    input logic [LL_ROW_W-1:0] sel_wr_row_i,
+
     // processing units
     input  msg_t [LANES-1:0] pu_out_i,
     output msg_t [LANES-1:0] opnd_a_o,
@@ -93,7 +99,13 @@ module cfy_lmem
   // An op computes one cycle after its operand select and writes its row
   // one cycle later still. The bank returns old data for the three reads
   // issued before the write lands, so those take the result from the PU
-  // output register or from the copy kept one cycle longer.
+  // output register or from the copy kept one cycle longer. A look-ahead
+  // select joins this pipeline as if it had issued one cycle before, which
+  // no op did.
+  logic                sel_wr;
+  logic                tag_wr;
+  logic                tag_wr_bank;
+  logic [LL_ROW_W-1:0] tag_wr_row;
   logic                pu_wr_q;
   logic                pu_wr_bank_q;
   logic [LL_ROW_W-1:0] pu_wr_row_q;
@@ -102,19 +114,24 @@ module cfy_lmem
   logic [LL_ROW_W-1:0] write_row_q;
   msg_t [   LANES-1:0] prev_data_q;
 
+  assign sel_wr      = sel_valid_i && sel_wr_i;
+  assign tag_wr      = exec_wr_q || sel_wr;
+  assign tag_wr_bank = sel_wr ? sel_wr_bank_i : exec_wr_bank_q;
+  assign tag_wr_row  = sel_wr ? sel_wr_row_i : exec_wr_row_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pu_wr_q       <= 1'b0;
       write_valid_q <= 1'b0;
     end else begin
-      pu_wr_q       <= exec_wr_q;
+      pu_wr_q       <= tag_wr;
       write_valid_q <= pu_wr_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pu_wr_bank_q <= exec_wr_bank_q;
-    pu_wr_row_q  <= exec_wr_row_q;
+    pu_wr_bank_q <= tag_wr_bank;
+    pu_wr_row_q  <= tag_wr_row;
     write_bank_q <= pu_wr_bank_q;
     write_row_q  <= pu_wr_row_q;
   end
@@ -184,8 +201,8 @@ module cfy_lmem
   logic fwd_lo_prev_q;
   logic fwd_hi_prev_q;
 
-  assign fwd_lo_pu_d    = exec_wr_q && !exec_wr_bank_q && (exec_wr_row_q == op_rd_lo_row_i);
-  assign fwd_hi_pu_d    = exec_wr_q && exec_wr_bank_q && (exec_wr_row_q == op_rd_hi_row_i);
+  assign fwd_lo_pu_d    = tag_wr && !tag_wr_bank && (tag_wr_row == op_rd_lo_row_i);
+  assign fwd_hi_pu_d    = tag_wr && tag_wr_bank && (tag_wr_row == op_rd_hi_row_i);
   assign fwd_lo_write_d = pu_wr_q && !pu_wr_bank_q && (pu_wr_row_q == op_rd_lo_row_i);
   assign fwd_hi_write_d = pu_wr_q && pu_wr_bank_q && (pu_wr_row_q == op_rd_hi_row_i);
   assign fwd_lo_prev_d  = write_valid_q && !write_bank_q && (write_row_q == op_rd_lo_row_i);
@@ -361,6 +378,7 @@ module cfy_lmem
   logic                   bypass_a_q;
   logic                   bypass_b_q;
   logic                   bypass_b_fold_q;
+  logic                   fwd_select_q;
 
   for (genvar j = 0; j < LANES; j++) begin : g_opnd
     assign opnd_a_d[j] = exec_l1_q ? l1_a[j] : xbar_lo[j];
@@ -382,7 +400,9 @@ module cfy_lmem
       bypass_a_q      <= 1'b0;
       bypass_b_q      <= 1'b0;
       bypass_b_fold_q <= 1'b0;
+      fwd_select_q    <= 1'b0;
     end else begin
+      fwd_select_q    <= sel_wr;
       bypass_a_q      <= exec_valid_q && !exec_l1_q && fwd_lo_pu_q;
       bypass_b_q      <= exec_valid_q && !exec_l1_q && !exec_fold_q && fwd_hi_pu_q;
       bypass_b_fold_q <= exec_valid_q && !exec_l1_q && exec_fold_q && fwd_lo_pu_q;
@@ -428,10 +448,13 @@ module cfy_lmem
   `CFY_ASSERT(a_fold_range, op_valid_i && op_fold_i && !op_l1_i |-> op_fold_log2_i < lane_shift)
   `CFY_ASSERT_NEVER(a_l1_busy, l1_wr_valid_i && op_valid_i && op_l1_i)
   `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write_q && fwd_lo_prev_q)
+  `CFY_ASSERT_NEVER(a_select_slot, sel_valid_i && exec_valid_q)
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS
-  // Active slices read their own slot on a level they just wrote
+  // Active slices read their own slot on a level they just wrote. A
+  // look-ahead select writes its level before the decision reaches the read
+  // pointers, and its values are already arranged by new slot.
   logic own_slices;
 
   always_comb begin
@@ -443,7 +466,8 @@ module cfy_lmem
     end
   end
 
-  `CFY_ASSERT(a_bypass_own, exec_valid_q && !exec_l1_q && fwd_lo_pu_q |-> own_slices)
+  `CFY_ASSERT(a_bypass_own,
+              exec_valid_q && !exec_l1_q && fwd_lo_pu_q && !fwd_select_q |-> own_slices)
 `endif
 `endif
 

@@ -18,6 +18,19 @@ module cfy_mpu
     input sym_info_t                  op_info_i,
     input logic                       op_group_en_i,
     input logic      [L1_GROUP_W-1:0] op_group_i,
+    input logic                       op_pre_i,
+
+    // look-ahead select, entering the execute stage in the next cycle
+    input logic                        sel_valid_i,
+    input logic                        sel_leaf_i,
+    input sym_info_t                   sel_info_i,
+    input logic      [LANE_LOG2_W-1:0] sel_size_log2_i,
+
+    // decision from cfy_path, one cycle after the survivors
+    input logic                        apply_valid_i,
+    input logic [LMAX-1:0][SLOT_W-1:0] apply_source_i,
+    input logic [LMAX-1:0][ HYP_W-1:0] apply_hyp_i,
+    input logic [LMAX-1:0]             apply_active_i,
 
     // operands from cfy_lmem, two cycles after issue
     input msg_t [LANES-1:0] opnd_a_i,
@@ -50,6 +63,11 @@ module cfy_mpu
   localparam int unsigned F_FREE_ADDER = 3;
   localparam int unsigned G_FREE_ADDER = 1;
 
+  // Saturated messages never reach -128, so the magnitude fits MAG_W bits
+  function automatic logic [MAG_W-1:0] magnitude(input msg_t value);
+    return value[MSG_W-1] ? MAG_W'(-value) : MAG_W'(value);
+  endfunction
+
   // ==========================================================================
   // Stage control
   // ==========================================================================
@@ -57,17 +75,21 @@ module cfy_mpu
   typedef struct packed {
     logic                  func;
     logic                  leaf;
+    logic                  pre;
+    logic                  select;
     sym_info_t             info;
     logic                  group_en;
     logic [L1_GROUP_W-1:0] group;
   } stage_ctl_t;
 
   // Operands are registered in cfy_lmem one cycle after issue, and the PUs
-  // compute in the cycle after that
-  logic       opnd_valid_q;
-  logic       pu_valid_q;
-  stage_ctl_t opnd_ctl_q;
-  stage_ctl_t pu_ctl_q;
+  // compute in the cycle after that. A look-ahead select has no operands and
+  // enters the execute stage directly.
+  logic                         opnd_valid_q;
+  logic                         pu_valid_q;
+  stage_ctl_t                   opnd_ctl_q;
+  stage_ctl_t                   pu_ctl_q;
+  logic       [LANE_LOG2_W-1:0] sel_size_log2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,7 +97,7 @@ module cfy_mpu
       pu_valid_q   <= 1'b0;
     end else begin
       opnd_valid_q <= op_valid_i;
-      pu_valid_q   <= opnd_valid_q;
+      pu_valid_q   <= opnd_valid_q || sel_valid_i;
     end
   end
 
@@ -83,11 +105,26 @@ module cfy_mpu
     opnd_ctl_q <= '{
         func: op_func_i,
         leaf: op_leaf_i,
+        pre: op_pre_i,
+        select: 1'b0,
         info: op_info_i,
         group_en: op_group_en_i,
         group: op_group_i
     };
-    pu_ctl_q <= opnd_ctl_q;
+    if (sel_valid_i) begin
+      pu_ctl_q <= '{
+          func: 1'b1,
+          leaf: sel_leaf_i,
+          pre: 1'b0,
+          select: 1'b1,
+          info: sel_info_i,
+          group_en: 1'b0,
+          group: '0
+      };
+      sel_size_log2_q <= sel_size_log2_i;
+    end else begin
+      pu_ctl_q <= opnd_ctl_q;
+    end
   end
 
   // ==========================================================================
@@ -104,6 +141,7 @@ module cfy_mpu
   logic      stage_one;
   logic      stage_two;
   logic      stage_two_zero;
+  logic      stage_two_any;
   logic      pair_valid_q;
   sym_info_t pair_info_q;
   logic      quad_mode_q;
@@ -118,9 +156,10 @@ module cfy_mpu
     end
   end
 
-  assign stage_one      = pu_valid_q && pu_ctl_q.leaf;
+  assign stage_one      = pu_valid_q && pu_ctl_q.leaf && !pu_ctl_q.pre;
   assign stage_two      = pair_valid_q && quad_mode_q && !pair_info_q.all_frozen;
   assign stage_two_zero = pair_valid_q && quad_mode_q && pair_info_q.all_frozen;
+  assign stage_two_any  = stage_two || stage_two_zero;
 
   // ==========================================================================
   // Processing units
@@ -132,6 +171,10 @@ module cfy_mpu
   logic     [    ADDER_W-1:0]                                        zero_adder;
   msg_t     [      LANES-1:0]                                        pu_y;
   logic     [      LANES-1:0][    MAG_W-1:0]                         pu_mag;
+  msg_t     [      LANES-1:0]                                        pu_diff;
+  msg_t     [      LANES-1:0]                                        select_y;
+  msg_t     [      LANES-1:0]                                        leaf_y;
+  logic     [      LANES-1:0][    MAG_W-1:0]                         leaf_mag;
   cost_t    [      LANES-1:0][PU_ADDERS-1:0]                         pu_comb;
   logic     [      LANES-1:0]                                        lane_en;
   msg_t     [      LANES-1:0]                                        out_q;
@@ -203,28 +246,98 @@ module cfy_mpu
         .mode_i  (mode),
         .a_i     (opnd_a_i[j]),
         .b_i     (opnd_b_i[j]),
-        .beta_i  (opnd_beta_i[j]),
+        .beta_i  (opnd_beta_i[j] && !pu_ctl_q.pre),
+        .diff_i  (pu_ctl_q.pre),
         .comb_a_i(comb_a),
         .comb_b_i(comb_b),
         .y_o     (pu_y[j]),
         .mag_o   (pu_mag[j]),
+        .diff_o  (pu_diff[j]),
         .comb_o  (pu_comb[j])
     );
 
     // Lane groups of the level-1 width when a level-1 op is narrower than a
     // slot
-    assign slot_lane  = LANE & lane_mask;
+    assign slot_lane = LANE & lane_mask;
     assign lane_group = L1_GROUP_W'(slot_lane >> L1_LANE_LOG2);
-    assign lane_en[j] = pu_valid_q && (!pu_ctl_q.group_en || (lane_group == pu_ctl_q.group));
+    assign lane_en[j] = pu_valid_q && !pu_ctl_q.pre &&
+                        (!pu_ctl_q.group_en || (lane_group == pu_ctl_q.group));
 
     always_ff @(posedge clk_i) begin
       if (lane_en[j]) begin
-        out_q[j] <= pu_y[j];
+        out_q[j] <= pu_ctl_q.select ? select_y[j] : pu_y[j];
       end
     end
   end
 
   assign pu_out_o = out_q;
+
+  // ==========================================================================
+  // g look-ahead
+  // ==========================================================================
+
+  // While pruning runs, the pre-decision op computes both g values of every
+  // slot (b + a on the sum adder, b - a on the adder that a g leaves free)
+  // and keeps them with the partial sums of its level.
+  msg_t [LANES-1:0] ahead_sum_q;
+  msg_t [LANES-1:0] ahead_diff_q;
+  logic [LANES-1:0] ahead_beta_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pu_valid_q && pu_ctl_q.pre) begin
+      ahead_sum_q  <= pu_y;
+      ahead_diff_q <= pu_diff;
+      ahead_beta_q <= opnd_beta_i;
+    end
+  end
+
+  // The decision is applied one cycle after the survivors, in the select
+  // cycle. Every new slot takes its source slot's values, and each element
+  // its new partial sum: the source's, cleared at the leaf level, plus the
+  // decided symbol's x = v F^m repeated across the node.
+  localparam int unsigned COLUMN_W = LANE_IDX_W - MIN_SLOT_LOG2;
+
+  logic [LMAX-1:0][MMAX-1:0] x_bits;
+
+  always_comb begin
+    for (int s = 0; s < LMAX; s++) begin
+      logic [HYP_W-1:0] hyp;
+      hyp = apply_active_i[s] ? apply_hyp_i[s] : '0;
+      case (cfg_i.m_log2)
+        2'd0: x_bits[s] = {3'b000, hyp[0]};
+        2'd1: x_bits[s] = {2'b00, hyp[1], ^hyp[1:0]};
+        default: x_bits[s] = {hyp[3], ^hyp[3:2], hyp[3] ^ hyp[1], ^hyp};
+      endcase
+    end
+  end
+
+  for (genvar j = 0; j < LANES; j++) begin : g_select
+    localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
+
+    logic [    SLOT_W-1:0] slot;
+    logic [    SLOT_W-1:0] source;
+    logic [  COLUMN_W-1:0] column;
+    logic [LANE_IDX_W-1:0] source_lane;
+    logic [LANE_IDX_W-1:0] element;
+    logic [ LOG2_MMAX-1:0] x_index;
+    logic                  in_node;
+    logic                  beta;
+
+    assign slot = SLOT_W'(LANE >> lane_shift);
+    assign source = apply_source_i[slot];
+    assign element = LANE & lane_mask;
+    assign column = COLUMN_W'(((LANE_IDX_W'(source) << lane_shift) | element) >> MIN_SLOT_LOG2);
+    assign source_lane = {column, MIN_SLOT_LOG2'(j % MIN_SLOT_LANES)};
+    assign x_index = LOG2_MMAX'(element) & LOG2_MMAX'((1 << cfg_i.m_log2) - 1);
+    assign in_node = (32'(element) >> sel_size_log2_q) == '0;
+    assign beta        = (ahead_beta_q[source_lane] && !pu_ctl_q.leaf) ^
+                         (in_node && x_bits[slot][x_index]);
+    assign select_y[j] = beta ? ahead_diff_q[source_lane] : ahead_sum_q[source_lane];
+
+    // A leaf takes its bit costs from the selected value
+    assign leaf_y[j] = pu_ctl_q.select ? select_y[j] : pu_y[j];
+    assign leaf_mag[j] = pu_ctl_q.select ? magnitude(select_y[j]) : pu_mag[j];
+  end
 
   // ==========================================================================
   // Leaf bit costs
@@ -241,12 +354,12 @@ module cfy_mpu
       logic [MAG_W-1:0] mag;
 
       always_comb begin
-        hard = pu_y[leaf_lane(s, 0, k)][MSG_W-1];
-        mag  = pu_mag[leaf_lane(s, 0, k)];
+        hard = leaf_y[leaf_lane(s, 0, k)][MSG_W-1];
+        mag  = leaf_mag[leaf_lane(s, 0, k)];
         for (int l = 1; l <= LOG2_LMAX; l++) begin
           if (cfg_i.l_log2 == L_LOG2_W'(l)) begin
-            hard = pu_y[leaf_lane(s, l, k)][MSG_W-1];
-            mag  = pu_mag[leaf_lane(s, l, k)];
+            hard = leaf_y[leaf_lane(s, l, k)][MSG_W-1];
+            mag  = leaf_mag[leaf_lane(s, l, k)];
           end
         end
       end
@@ -310,7 +423,7 @@ module cfy_mpu
   end
 
   always_ff @(posedge clk_i) begin
-    if (pair_valid_q) begin
+    if (stage_two_any) begin
       quad_cost_q <= quad_cost;
       quad_info_q <= pair_info_q;
     end
@@ -320,7 +433,7 @@ module cfy_mpu
     if (!rst_ni) begin
       quad_valid_q <= 1'b0;
     end else begin
-      quad_valid_q <= pair_valid_q && quad_mode_q;
+      quad_valid_q <= stage_two_any;
     end
   end
 
@@ -356,6 +469,10 @@ module cfy_mpu
   `CFY_ASSERT(a_cost_range, cost_valid_o |-> cost_o[0][0] <= COST_W'(MMAX * MSG_MAX))
   `CFY_ASSERT_NEVER(a_leaf_group, op_valid_i && op_leaf_i && op_group_en_i)
   `CFY_ASSERT_NEVER(a_stage_two_busy, stage_two && pu_valid_q)
+  `CFY_ASSERT(a_select_decided, pu_valid_q && pu_ctl_q.select |-> apply_valid_i)
+  `CFY_ASSERT_NEVER(a_select_overlap, sel_valid_i && opnd_valid_q)
+  `CFY_ASSERT_NEVER(a_pre_combining, pu_valid_q && pu_ctl_q.pre && stage_two_any)
+  `CFY_ASSERT_NEVER(a_pre_group, op_valid_i && op_pre_i && (op_group_en_i || !op_func_i))
   `CFY_ASSERT(a_quad_mode_current,
               pu_valid_q |-> quad_mode_q == (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)))
 

@@ -33,6 +33,10 @@ module cfy_path
     output logic         [   LANES-1:0]                         psum_l1_hi_o,
     output logic         [    LMAX-1:0][SLOT_W-1:0]             slot_of_pos_o,
     output logic         [    LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr_o,
+    output logic                                                apply_valid_o,
+    output logic         [    LMAX-1:0][  SLOT_W-1:0]             apply_source_o,
+    output logic         [    LMAX-1:0][   HYP_W-1:0]             apply_hyp_o,
+    output logic         [    LMAX-1:0]                         apply_active_o,
     input  logic                                                sel_valid_i,
     input  logic         [  SLOT_W-1:0]                         sel_position_i,
     input  logic                                                sel_pass_i,
@@ -96,6 +100,11 @@ module cfy_path
       .apply_hyp_o          (apply_hyp),
       .apply_active_o       (apply_active)
   );
+
+  assign apply_valid_o  = apply_valid;
+  assign apply_source_o = apply_source;
+  assign apply_hyp_o    = apply_hyp;
+  assign apply_active_o = apply_active;
 
   // ==========================================================================
   // Partial sums

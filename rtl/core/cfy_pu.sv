@@ -13,10 +13,12 @@ module cfy_pu
     input  msg_t                     a_i,
     input  msg_t                     b_i,
     input  logic                     beta_i,
+    input  logic                     diff_i,
     input  cost_t    [PU_ADDERS-1:0] comb_a_i,
     input  cost_t    [PU_ADDERS-1:0] comb_b_i,
     output msg_t                     y_o,
     output logic     [    MSG_W-2:0] mag_o,
+    output msg_t                     diff_o,
     output cost_t    [PU_ADDERS-1:0] comb_o
 );
 
@@ -68,15 +70,28 @@ module cfy_pu
   word_t sum;
 
   // Magnitudes, or cost sums 0 and 1. A g leaves the second magnitude adder
-  // free.
+  // free, and the look-ahead uses it for b - a.
+  logic diff_g;
+
+  assign diff_g  = diff_i && (mode_i == PU_G);
   assign neg_a_x = comb ? word_t'(comb_a_i[ADD_NEG_A]) : ~a_w;
   assign neg_a_y = comb ? word_t'(comb_b_i[ADD_NEG_A]) : '0;
   assign neg_a   = neg_a_x + neg_a_y + word_t'(!comb);
-  assign neg_b_x = (mode_i == PU_F) ? ~b_w : word_t'(comb_a_i[ADD_NEG_B]);
-  assign neg_b_y = (mode_i == PU_F) ? '0 : word_t'(comb_b_i[ADD_NEG_B]);
-  assign neg_b   = neg_b_x + neg_b_y + word_t'(mode_i == PU_F);
-  assign mag_a   = sign_a ? MAG_W'(neg_a) : MAG_W'(a_w);
-  assign mag_b   = sign_b ? MAG_W'(neg_b) : MAG_W'(b_w);
+  always_comb begin
+    if (mode_i == PU_F) begin
+      neg_b_x = ~b_w;
+      neg_b_y = '0;
+    end else if (diff_g) begin
+      neg_b_x = b_w;
+      neg_b_y = ~a_w;
+    end else begin
+      neg_b_x = word_t'(comb_a_i[ADD_NEG_B]);
+      neg_b_y = word_t'(comb_b_i[ADD_NEG_B]);
+    end
+  end
+  assign neg_b = neg_b_x + neg_b_y + word_t'((mode_i == PU_F) || diff_g);
+  assign mag_a = sign_a ? MAG_W'(neg_a) : MAG_W'(a_w);
+  assign mag_b = sign_b ? MAG_W'(neg_b) : MAG_W'(b_w);
 
   // Comparison in f, the negated sum in g, or cost sum 2. The comparison
   // works on a and b directly, a - b for equal signs and a + b otherwise, so
@@ -165,6 +180,17 @@ module cfy_pu
         y_o = msg_t'(sign_a ? neg_b : b_w);
       end
       mag_o = a_smaller ? mag_a : mag_b;
+    end
+  end
+
+  // Second g value of the look-ahead, saturated like the first
+  always_comb begin
+    if (neg_b > word_t'(MSG_MAX)) begin
+      diff_o = msg_t'(MSG_MAX);
+    end else if (neg_b < -word_t'(MSG_MAX)) begin
+      diff_o = -msg_t'(MSG_MAX);
+    end else begin
+      diff_o = msg_t'(neg_b);
     end
   end
 

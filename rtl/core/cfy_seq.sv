@@ -79,7 +79,17 @@ module cfy_seq
     output logic      [LANE_LOG2_W-1:0] op_fold_log2_o,
     output logic                        op_wr_o,
     output logic                        op_wr_bank_o,
-    output logic      [   LL_ROW_W-1:0] op_wr_row_o
+    output logic      [   LL_ROW_W-1:0] op_wr_row_o,
+    output logic                        op_pre_o,
+
+    // look-ahead select
+    output logic                        sel_valid_o,
+    output logic                        sel_wr_o,
+    output logic                        sel_wr_bank_o,
+    output logic      [   LL_ROW_W-1:0] sel_wr_row_o,
+    output logic                        sel_leaf_o,
+    output sym_info_t                   sel_info_o,
+    output logic      [LANE_LOG2_W-1:0] sel_size_log2_o
 );
 
   // ==========================================================================
@@ -278,7 +288,15 @@ module cfy_seq
       .op_fold_log2_o       (op_fold_log2_o),
       .op_wr_o              (op_wr_o),
       .op_wr_bank_o         (op_wr_bank_o),
-      .op_wr_row_o          (op_wr_row_o)
+      .op_wr_row_o          (op_wr_row_o),
+      .op_pre_o             (op_pre_o),
+      .sel_valid_o          (sel_valid_o),
+      .sel_wr_o             (sel_wr_o),
+      .sel_wr_bank_o        (sel_wr_bank_o),
+      .sel_wr_row_o         (sel_wr_row_o),
+      .sel_leaf_o           (sel_leaf_o),
+      .sel_info_o           (sel_info_o),
+      .sel_size_log2_o      (sel_size_log2_o)
   );
   // ==========================================================================
   // Job sequencer

@@ -63,7 +63,17 @@ module cfy_seq_sched
     output logic      [LANE_LOG2_W-1:0] op_fold_log2_o,
     output logic                        op_wr_o,
     output logic                        op_wr_bank_o,
-    output logic      [   LL_ROW_W-1:0] op_wr_row_o
+    output logic      [   LL_ROW_W-1:0] op_wr_row_o,
+    output logic                        op_pre_o,
+
+    // look-ahead select of the g after a decided symbol
+    output logic                        sel_valid_o,
+    output logic                        sel_wr_o,
+    output logic                        sel_wr_bank_o,
+    output logic      [   LL_ROW_W-1:0] sel_wr_row_o,
+    output logic                        sel_leaf_o,
+    output sym_info_t                   sel_info_o,
+    output logic      [LANE_LOG2_W-1:0] sel_size_log2_o
 );
 
   // ==========================================================================
@@ -79,6 +89,8 @@ module cfy_seq_sched
     SCH_LOAD,
     SCH_ISSUE,
     SCH_WAIT,
+    SCH_PRE,
+    SCH_AHEAD,
     SCH_DONE
   } sched_state_e;
 
@@ -102,27 +114,35 @@ module cfy_seq_sched
   // Scheduler state
   // ==========================================================================
 
-  sched_state_e               sched_q;
-  sched_state_e               sched_d;
-  logic         [  SYM_W-1:0] sym_q;
-  logic         [  SYM_W-1:0] sym_d;
-  logic         [LEVEL_W-1:0] level_q;
-  logic         [LEVEL_W-1:0] level_d;
-  logic         [CHUNK_W-1:0] chunk_q;
-  logic         [CHUNK_W-1:0] chunk_d;
-  logic                       g_op_q;
-  logic                       g_op_d;
-  logic                       first_cycle_q;
-  logic                       first_cycle_d;
-  logic         [   MMAX-1:0] current_frozen_q;
-  logic         [   MMAX-1:0] current_frozen_d;
-  logic                       current_all_q;
-  logic                       current_all_d;
-  logic         [   MMAX-1:0] next_frozen_q;
-  logic                       next_all_q;
-  logic                       next_fresh_q;
-  logic         [   MMAX-1:0] next_frozen;
-  logic                       next_all;
+  sched_state_e                   sched_q;
+  sched_state_e                   sched_d;
+  logic         [      SYM_W-1:0] sym_q;
+  logic         [      SYM_W-1:0] sym_d;
+  logic         [    LEVEL_W-1:0] level_q;
+  logic         [    LEVEL_W-1:0] level_d;
+  logic         [    CHUNK_W-1:0] chunk_q;
+  logic         [    CHUNK_W-1:0] chunk_d;
+  logic                           g_op_q;
+  logic                           g_op_d;
+  logic                           first_cycle_q;
+  logic                           first_cycle_d;
+  logic         [       MMAX-1:0] current_frozen_q;
+  logic         [       MMAX-1:0] current_frozen_d;
+  logic                           current_all_q;
+  logic                           current_all_d;
+  logic         [       MMAX-1:0] next_frozen_q;
+  logic                           next_all_q;
+  logic                           next_fresh_q;
+  logic         [       MMAX-1:0] next_frozen;
+  logic                           next_all;
+  logic                           next_single;
+
+  // g computed ahead of the decision
+  logic                           ahead_leaf_q;
+  logic         [    LEVEL_W-1:0] ahead_level_q;
+  logic                           ahead_wr_bank_q;
+  logic         [   LL_ROW_W-1:0] ahead_wr_row_q;
+  logic         [LANE_LOG2_W-1:0] ahead_size_log2_q;
 
   assign next_frozen = next_fresh_q ? sym_frozen_i : next_frozen_q;
   assign next_all    = next_fresh_q ? sym_all_frozen_i : next_all_q;
@@ -176,6 +196,17 @@ module cfy_seq_sched
 
   assign start_level = leaf_level - trail;
 
+  // The g after a decided symbol is computed ahead for both partial sums
+  // when it is one chunk wide and reads an LL level. A multi-op all-frozen
+  // symbol is excluded, because its partial sums must reach the next
+  // symbol's look-up after the decision and before its first op.
+  logic [LEVEL_W-1:0] start_size_log2;
+  logic               ahead_ok;
+
+  assign start_size_log2 = n_level - start_level;
+  assign ahead_ok = !current_all_q && !last_symbol && (start_level >= LEVEL_W'(3)) &&
+                    (start_size_log2 <= LEVEL_W'(lane_log2)) && (!next_all || next_single);
+
   // ==========================================================================
   // LL read row, one cycle ahead
   // ==========================================================================
@@ -217,18 +248,28 @@ module cfy_seq_sched
   logic issue_slot;
   logic do_issue;
   logic load_next;
+  logic load_ahead;
   logic surv_mine;
+  logic surv_prev;
+  logic ahead_state;
+  logic pre_issue;
+  logic sel_issue;
 
-  assign issue_state  = run_i && (sched_q == SCH_ISSUE);
+  // In SCH_PRE and SCH_AHEAD the state already holds the next symbol, and
+  // the decision awaited is that of the symbol before
+  assign surv_mine    = surv_valid_i && (surv_symbol_i == sym_q);
+  assign surv_prev    = surv_valid_i && (surv_symbol_i == sym_q - SYM_W'(1));
+  assign ahead_state  = run_i && (sched_q == SCH_AHEAD) && surv_prev;
+  assign issue_state  = (run_i && (sched_q == SCH_ISSUE)) || ahead_state;
   assign issue_slot   = issue_state && !stop_i;
   assign do_issue     = issue_slot;
-  assign surv_mine    = surv_valid_i && (surv_symbol_i == sym_q);
+  assign pre_issue    = run_i && (sched_q == SCH_PRE) && !first_cycle_q && !stop_i;
+  assign sel_issue    = ahead_state && !stop_i;
   assign leaf_issue_o = do_issue && is_leaf;
   assign done_o       = run_i && (sched_q == SCH_DONE) && surv_valid_i && surv_last_i;
 
   // Symbol look-ups run one symbol ahead. A one-op symbol has no spare
   // cycle, so its successor is looked up when the one-op symbol is loaded.
-  logic next_single;
   logic single_now;
   logic lookup_load;
 
@@ -237,7 +278,8 @@ module cfy_seq_sched
 
   // Look-ups ignore stop_i, which arrives late in the cycle. A look-up has
   // no side effect, and a stopped candidate starts over at SCH_LOOKUP.
-  assign lookup_load = (issue_state && last_chunk && is_leaf && !last_symbol && current_all_q) ||
+  assign lookup_load = (issue_state && last_chunk && is_leaf && !last_symbol &&
+                        (current_all_q || ahead_ok)) ||
                        (run_i && (sched_q == SCH_WAIT) && surv_mine);
 
   always_comb begin
@@ -249,7 +291,8 @@ module cfy_seq_sched
     end else if (lookup_load && next_single) begin
       sym_req_valid_o  = (32'(sym_next) + 32'd1 < 32'(sym_count));
       sym_req_symbol_o = sym_next + SYM_W'(1);
-    end else if (issue_state && first_cycle_q && !single_now && !last_symbol) begin
+    end else if ((issue_state || (run_i && sched_q == SCH_PRE)) && first_cycle_q && !single_now &&
+                 !last_symbol) begin
       sym_req_valid_o = 1'b1;
     end
   end
@@ -262,7 +305,7 @@ module cfy_seq_sched
 
   // Partial sums: the op's own level, and both level-1 halves in the same
   // cycle for an op below the right level-1 node
-  assign psum_req_valid_o    = do_issue && g_op_q;
+  assign psum_req_valid_o    = (do_issue && g_op_q && !ahead_state) || pre_issue;
   assign psum_req_level_o    = level_q;
   assign psum_req_base_o     = row_base;
   assign psum_l1_req_valid_o = do_issue && is_l1 && l1_right;
@@ -283,7 +326,8 @@ module cfy_seq_sched
   assign element_hi      = element + quarter;
 
   always_comb begin
-    op_valid_o = do_issue;
+    op_valid_o = (do_issue && !(ahead_state && ahead_leaf_q)) || pre_issue;
+    op_pre_o = (sched_q == SCH_PRE);
     op_func_o = g_op_q;
     op_leaf_o = is_leaf;
     op_info_o = '{
@@ -304,7 +348,7 @@ module cfy_seq_sched
     op_rd_lo_row_o = rd_row_q;
     op_fold_o = 1'b0;
     op_fold_log2_o = LANE_LOG2_W'(size_log2);
-    op_wr_o = !is_leaf;
+    op_wr_o = !is_leaf && (sched_q != SCH_PRE);
     op_wr_bank_o = 1'b0;
     op_wr_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(level_q) - LL_ROW_W'(2);
 
@@ -340,6 +384,7 @@ module cfy_seq_sched
   logic next_single_frozen;
   logic frozen_now;
   logic frozen_early;
+  logic frozen_ahead;
   logic surv_next;
 
   assign surv_next = (sched_q == SCH_WAIT) && surv_mine;
@@ -349,20 +394,69 @@ module cfy_seq_sched
                               (level_q == leaf_level - LEVEL_W'(1));
   assign frozen_early       = next_single_frozen && !stop_i && run_i &&
                               ((do_issue && is_leaf && current_all_q) || surv_next);
-  assign frozen_valid_o = frozen_now || frozen_early;
+  assign frozen_ahead = sel_issue && ahead_leaf_q && current_all_q;
+  assign frozen_valid_o = frozen_now || frozen_early || frozen_ahead;
   assign frozen_symbol_o = frozen_early ? sym_next : sym_q;
 
   // Read pointers switch to the own slice from the operand cycle of the
-  // level's last chunk
+  // level's last chunk. A look-ahead select shares its cycle with the op
+  // after it, so its level waits for the first cycle without a write of
+  // its own, at the latest the one after the leaf. Nothing reads that level
+  // through the crossbar before then, and no decision comes between.
+  logic               written_now;
+  logic               written_pending;
+  logic [LEVEL_W-1:0] written_pending_level;
+  logic               written_pending_q;
+  logic [LEVEL_W-1:0] written_pending_level_q;
+
+  assign written_now = do_issue && last_chunk && !is_leaf;
+  assign written_pending = written_pending_q || (sel_issue && !ahead_leaf_q);
+  assign written_pending_level = written_pending_q ? written_pending_level_q : ahead_level_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_written_o       <= 1'b0;
-      level_written_level_o <= '0;
+      level_written_o         <= 1'b0;
+      level_written_level_o   <= '0;
+      written_pending_q       <= 1'b0;
+      written_pending_level_q <= '0;
     end else begin
-      level_written_o       <= do_issue && last_chunk && !is_leaf;
-      level_written_level_o <= level_q;
+      level_written_o         <= written_now || written_pending;
+      level_written_level_o   <= written_now ? level_q : written_pending_level;
+      written_pending_q       <= run_i && written_pending && written_now;
+      written_pending_level_q <= written_pending_level;
     end
   end
+
+  // ==========================================================================
+  // Look-ahead op
+  // ==========================================================================
+
+  // The pre-decision op reads and computes like the g itself but writes
+  // nothing. Its write row waits here for the select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_leaf_q <= 1'b0;
+    end else if (pre_issue) begin
+      ahead_leaf_q <= is_leaf;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pre_issue) begin
+      ahead_level_q     <= level_q;
+      ahead_wr_bank_q   <= op_wr_bank_o;
+      ahead_wr_row_q    <= op_wr_row_o;
+      ahead_size_log2_q <= LANE_LOG2_W'(size_log2);
+    end
+  end
+
+  assign sel_valid_o     = sel_issue;
+  assign sel_wr_o        = !ahead_leaf_q;
+  assign sel_wr_bank_o   = ahead_wr_bank_q;
+  assign sel_wr_row_o    = ahead_wr_row_q;
+  assign sel_leaf_o      = ahead_leaf_q;
+  assign sel_info_o      = op_info_o;
+  assign sel_size_log2_o = ahead_size_log2_q;
 
   // ==========================================================================
   // Scheduler transitions
@@ -379,6 +473,7 @@ module cfy_seq_sched
     current_all_d    = current_all_q;
     rd_row_d         = rd_row_q;
     load_next        = 1'b0;
+    load_ahead       = 1'b0;
 
     if (!run_i) begin
       sched_d = SCH_LOOKUP;
@@ -398,11 +493,12 @@ module cfy_seq_sched
           current_all_d    = next_all;
           rd_row_d         = row_first;
         end
-        SCH_ISSUE: begin
+        SCH_ISSUE, SCH_AHEAD: begin
           if (issue_slot) begin
             first_cycle_d = 1'b0;
           end
           if (do_issue) begin
+            sched_d = SCH_ISSUE;
             if (!last_chunk) begin
               chunk_d  = chunk_q + CHUNK_W'(1);
               rd_row_d = row_next_chunk;
@@ -413,6 +509,8 @@ module cfy_seq_sched
               rd_row_d = row_next_level;
             end else if (last_symbol) begin
               sched_d = SCH_DONE;
+            end else if (ahead_ok) begin
+              load_ahead = 1'b1;
             end else if (!current_all_q) begin
               sched_d = SCH_WAIT;
             end else begin
@@ -425,6 +523,18 @@ module cfy_seq_sched
             load_next = 1'b1;
           end
         end
+        SCH_PRE: begin
+          first_cycle_d = 1'b0;
+          if (pre_issue) begin
+            sched_d = SCH_AHEAD;
+            if (!is_leaf) begin
+              level_d  = level_q + LEVEL_W'(1);
+              chunk_d  = '0;
+              g_op_d   = 1'b0;
+              rd_row_d = row_next_level;
+            end
+          end
+        end
         SCH_DONE: begin
         end
         default: begin
@@ -432,8 +542,8 @@ module cfy_seq_sched
         end
       endcase
 
-      if (load_next) begin
-        sched_d          = SCH_ISSUE;
+      if (load_next || load_ahead) begin
+        sched_d          = load_ahead ? SCH_PRE : SCH_ISSUE;
         sym_d            = sym_next;
         level_d          = start_level_clamped;
         chunk_d          = '0;
@@ -487,10 +597,42 @@ module cfy_seq_sched
   `CFY_ASSERT(a_shape, run_i |-> n_level >= LEVEL_W'(LOG2_NMIN) && n_level <= LEVEL_W'(LOG2_NMAX))
   `CFY_ASSERT(a_m_range, run_i |-> m_log2_i <= M_LOG2_W'(LOG2_MMAX))
   `CFY_ASSERT(a_wait_nonfrozen, sched_q == SCH_WAIT && surv_mine |-> !surv_all_frozen_i)
+  `CFY_ASSERT(a_ahead_nonfrozen, sched_q == SCH_AHEAD && surv_prev |-> !surv_all_frozen_i)
+  `CFY_ASSERT_NEVER(a_ahead_early, run_i && sched_q == SCH_PRE && surv_prev)
+  `CFY_ASSERT(a_ahead_computed, ahead_state |-> $past(sched_q) == SCH_AHEAD)
+  `CFY_ASSERT(a_pre_one_chunk, pre_issue |-> last_chunk && g_op_q && !is_l1)
+  `CFY_ASSERT_NEVER(a_pending_fork, written_pending_q && surv_valid_i && !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
+  `CFY_ASSERT_NEVER(a_frozen_ahead_twice, frozen_ahead && (frozen_now || frozen_early))
   `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
-  `CFY_ASSERT(a_lookup_load, load_next |-> lookup_load)
-  `CFY_ASSERT(a_row_ahead, issue_slot |-> rd_row_q == read_row(level_q, chunk_q))
+  `CFY_ASSERT(a_lookup_load, load_next || load_ahead |-> lookup_load)
+  `CFY_ASSERT(a_row_ahead, issue_slot || pre_issue |-> rd_row_q == read_row(level_q, chunk_q))
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+`ifdef CFY_ASSERT_ENABLED
+  // A decided symbol whose next g runs ahead, or falls back to issue after
+  // the decision, by symbol size and list size
+  logic ahead_fallback;
+
+  assign ahead_fallback = do_issue && last_chunk && is_leaf && !last_symbol && !current_all_q &&
+                          !ahead_ok;
+
+  for (genvar m = 0; m <= LOG2_MMAX; m++) begin : g_cover_m
+    `CFY_COVER(c_ahead_taken, sel_issue && m_log2_i == M_LOG2_W'(m))
+    `CFY_COVER(c_ahead_leaf, sel_issue && ahead_leaf_q && m_log2_i == M_LOG2_W'(m))
+    `CFY_COVER(c_ahead_fallback, ahead_fallback && m_log2_i == M_LOG2_W'(m))
+  end
+
+  for (genvar l = 0; l <= LOG2_LMAX; l++) begin : g_cover_l
+    `CFY_COVER(c_ahead_taken, sel_issue && l_log2_i == L_LOG2_W'(l))
+    `CFY_COVER(c_ahead_fallback, ahead_fallback && l_log2_i == L_LOG2_W'(l))
+  end
+
+  `CFY_COVER(c_ahead_stopped, run_i && stop_i && (sched_q == SCH_PRE || sched_q == SCH_AHEAD))
+`endif
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS
@@ -508,7 +650,7 @@ module cfy_seq_sched
       node_q       <= '0;
     end else if (cand_start_i) begin
       node_known_q <= '0;
-    end else if (do_issue && last_chunk && !is_leaf) begin
+    end else if ((do_issue || pre_issue) && last_chunk && !is_leaf) begin
       node_known_q[level_q] <= 1'b1;
       node_q[level_q]       <= sym_q >> (leaf_level - level_q);
     end
@@ -516,7 +658,7 @@ module cfy_seq_sched
 
   `CFY_ASSERT(
       a_read_generation,
-      do_issue && !is_l1 |-> node_known_q[parent_level] && node_q[parent_level] == parent_node)
+      (do_issue || pre_issue) && !is_l1 |-> node_known_q[parent_level] && node_q[parent_level] == parent_node)
 `endif
 `endif
 

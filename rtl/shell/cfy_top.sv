@@ -203,6 +203,10 @@ module cfy_top
   logic [LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr;
   logic                             frozen_valid;
   logic [SYM_W-1:0]                 frozen_symbol;
+  logic                             apply_valid;
+  logic [LMAX-1:0][SLOT_W-1:0]      apply_source;
+  logic [LMAX-1:0][HYP_W-1:0]       apply_hyp;
+  logic [LMAX-1:0]                  apply_active;
 
   // seq, mpu and lmem
   logic                             op_valid;
@@ -224,6 +228,14 @@ module cfy_top
   logic                             op_wr;
   logic                             op_wr_bank;
   logic [LL_ROW_W-1:0]              op_wr_row;
+  logic                             op_pre;
+  logic                             ahead_valid;
+  logic                             ahead_wr;
+  logic                             ahead_wr_bank;
+  logic [LL_ROW_W-1:0]              ahead_wr_row;
+  logic                             ahead_leaf;
+  sym_info_t                        ahead_info;
+  logic [LANE_LOG2_W-1:0]           ahead_size_log2;
   msg_t [LANES-1:0]                 pu_out;
   msg_t [LANES-1:0]                 opnd_a;
   msg_t [LANES-1:0]                 opnd_b;
@@ -511,7 +523,15 @@ module cfy_top
     .op_fold_log2_o        (op_fold_log2),
     .op_wr_o               (op_wr),
     .op_wr_bank_o          (op_wr_bank),
-    .op_wr_row_o           (op_wr_row)
+    .op_wr_row_o           (op_wr_row),
+    .op_pre_o              (op_pre),
+    .sel_valid_o           (ahead_valid),
+    .sel_wr_o              (ahead_wr),
+    .sel_wr_bank_o         (ahead_wr_bank),
+    .sel_wr_row_o          (ahead_wr_row),
+    .sel_leaf_o            (ahead_leaf),
+    .sel_info_o            (ahead_info),
+    .sel_size_log2_o       (ahead_size_log2)
   );
 
   cfy_lmem u_lmem (
@@ -538,6 +558,10 @@ module cfy_top
     .op_wr_i             (op_wr),
     .op_wr_bank_i        (op_wr_bank),
     .op_wr_row_i         (op_wr_row),
+    .sel_valid_i         (ahead_valid),
+    .sel_wr_i            (ahead_wr),
+    .sel_wr_bank_i       (ahead_wr_bank),
+    .sel_wr_row_i        (ahead_wr_row),
     .pu_out_i            (pu_out),
     .opnd_a_o            (opnd_a),
     .opnd_b_o            (opnd_b),
@@ -545,22 +569,31 @@ module cfy_top
   );
 
   cfy_mpu u_mpu (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .cfg_i         (core_cfg),
-    .op_valid_i    (op_valid),
-    .op_func_i     (op_func),
-    .op_leaf_i     (op_leaf),
-    .op_info_i     (op_info),
-    .op_group_en_i (op_group_en),
-    .op_group_i    (op_group),
-    .opnd_a_i      (opnd_a),
-    .opnd_b_i      (opnd_b),
-    .opnd_beta_i   (opnd_beta),
-    .pu_out_o      (pu_out),
-    .cost_valid_o  (cost_valid),
-    .cost_o        (cost),
-    .cost_info_o   (cost_info)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (core_cfg),
+    .op_valid_i      (op_valid),
+    .op_func_i       (op_func),
+    .op_leaf_i       (op_leaf),
+    .op_info_i       (op_info),
+    .op_group_en_i   (op_group_en),
+    .op_group_i      (op_group),
+    .op_pre_i        (op_pre),
+    .sel_valid_i     (ahead_valid),
+    .sel_leaf_i      (ahead_leaf),
+    .sel_info_i      (ahead_info),
+    .sel_size_log2_i (ahead_size_log2),
+    .apply_valid_i   (apply_valid),
+    .apply_source_i  (apply_source),
+    .apply_hyp_i     (apply_hyp),
+    .apply_active_i  (apply_active),
+    .opnd_a_i        (opnd_a),
+    .opnd_b_i        (opnd_b),
+    .opnd_beta_i     (opnd_beta),
+    .pu_out_o        (pu_out),
+    .cost_valid_o    (cost_valid),
+    .cost_o          (cost),
+    .cost_info_o     (cost_info)
   );
 
   cfy_mask u_mask (
@@ -631,6 +664,10 @@ module cfy_top
     .psum_l1_hi_o          (psum_l1_hi),
     .slot_of_pos_o         (slot_of_pos),
     .rd_ptr_o              (rd_ptr),
+    .apply_valid_o         (apply_valid),
+    .apply_source_o        (apply_source),
+    .apply_hyp_o           (apply_hyp),
+    .apply_active_o        (apply_active),
     .sel_valid_i           (sel_valid),
     .sel_position_i        (sel_position),
     .sel_pass_i            (sel_pass),

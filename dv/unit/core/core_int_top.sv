@@ -164,6 +164,10 @@ module core_int_top
   logic                                                 level_written;
   logic         [ LEVEL_W-1:0]                          level_written_level;
   logic         [    LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr;
+  logic                                                 apply_valid;
+  logic         [    LMAX-1:0][ SLOT_W-1:0]             apply_source;
+  logic         [    LMAX-1:0][  HYP_W-1:0]             apply_hyp;
+  logic         [    LMAX-1:0]                          apply_active;
   logic                                                 frozen_valid;
   logic         [   SYM_W-1:0]                          frozen_symbol;
 
@@ -187,6 +191,14 @@ module core_int_top
   logic                                                 op_wr;
   logic                                                 op_wr_bank;
   logic         [         4:0]                          op_wr_row;
+  logic                                                 op_pre;
+  logic                                                 ahead_valid;
+  logic                                                 ahead_wr;
+  logic                                                 ahead_wr_bank;
+  logic         [         4:0]                          ahead_wr_row;
+  logic                                                 ahead_leaf;
+  sym_info_t                                            ahead_info;
+  logic         [         2:0]                          ahead_size_log2;
   msg_t         [   LANES-1:0]                          pu_out;
   msg_t         [   LANES-1:0]                          opnd_a;
   msg_t         [   LANES-1:0]                          opnd_b;
@@ -279,7 +291,15 @@ module core_int_top
       .op_fold_log2_o       (op_fold_log2),
       .op_wr_o              (op_wr),
       .op_wr_bank_o         (op_wr_bank),
-      .op_wr_row_o          (op_wr_row)
+      .op_wr_row_o          (op_wr_row),
+      .op_pre_o             (op_pre),
+      .sel_valid_o          (ahead_valid),
+      .sel_wr_o             (ahead_wr),
+      .sel_wr_bank_o        (ahead_wr_bank),
+      .sel_wr_row_o         (ahead_wr_row),
+      .sel_leaf_o           (ahead_leaf),
+      .sel_info_o           (ahead_info),
+      .sel_size_log2_o      (ahead_size_log2)
   );
 
   cfy_lmem u_lmem (
@@ -306,6 +326,10 @@ module core_int_top
       .op_wr_i       (op_wr),
       .op_wr_bank_i  (op_wr_bank),
       .op_wr_row_i   (op_wr_row),
+      .sel_valid_i   (ahead_valid),
+      .sel_wr_i      (ahead_wr),
+      .sel_wr_bank_i (ahead_wr_bank),
+      .sel_wr_row_i  (ahead_wr_row),
       .pu_out_i      (pu_out),
       .opnd_a_o      (opnd_a),
       .opnd_b_o      (opnd_b),
@@ -313,22 +337,31 @@ module core_int_top
   );
 
   cfy_mpu u_mpu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (core_cfg),
-      .op_valid_i   (op_valid),
-      .op_func_i    (op_func),
-      .op_leaf_i    (op_leaf),
-      .op_info_i    (op_info),
-      .op_group_en_i(op_group_en),
-      .op_group_i   (op_group),
-      .opnd_a_i     (opnd_a),
-      .opnd_b_i     (opnd_b),
-      .opnd_beta_i  (opnd_beta),
-      .pu_out_o     (pu_out),
-      .cost_valid_o (cost_valid),
-      .cost_o       (cost),
-      .cost_info_o  (cost_info)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (core_cfg),
+      .op_valid_i     (op_valid),
+      .op_func_i      (op_func),
+      .op_leaf_i      (op_leaf),
+      .op_info_i      (op_info),
+      .op_group_en_i  (op_group_en),
+      .op_group_i     (op_group),
+      .op_pre_i       (op_pre),
+      .sel_valid_i    (ahead_valid),
+      .sel_leaf_i     (ahead_leaf),
+      .sel_info_i     (ahead_info),
+      .sel_size_log2_i(ahead_size_log2),
+      .apply_valid_i  (apply_valid),
+      .apply_source_i (apply_source),
+      .apply_hyp_i    (apply_hyp),
+      .apply_active_i (apply_active),
+      .opnd_a_i       (opnd_a),
+      .opnd_b_i       (opnd_b),
+      .opnd_beta_i    (opnd_beta),
+      .pu_out_o       (pu_out),
+      .cost_valid_o   (cost_valid),
+      .cost_o         (cost),
+      .cost_info_o    (cost_info)
   );
 
   cfy_mask u_mask (
@@ -401,6 +434,10 @@ module core_int_top
       .psum_l1_hi_o         (psum_l1_hi),
       .slot_of_pos_o        (slot_of_pos),
       .rd_ptr_o             (rd_ptr),
+      .apply_valid_o        (apply_valid),
+      .apply_source_o       (apply_source),
+      .apply_hyp_o          (apply_hyp),
+      .apply_active_o       (apply_active),
       .sel_valid_i          (sel_valid),
       .sel_position_i       (sel_position),
       .sel_pass_i           (sel_pass),
@@ -413,20 +450,20 @@ module core_int_top
   );
 
   cfy_crc u_crc (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cand_start_i  (cand_start),
-      .cfg_i         (core_cfg),
-      .surv_valid_i  (surv_valid),
-      .surv_i        (surv),
-      .surv_info_i   (surv_info),
-      .pm_i          (pm),
-      .offset_i      (offset),
-      .early_term_o  (early_term),
-      .early_term_offset_o (early_term_offset),
-      .sel_valid_o   (sel_valid),
-      .sel_position_o(sel_position),
-      .sel_pass_o    (sel_pass)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cand_start_i       (cand_start),
+      .cfg_i              (core_cfg),
+      .surv_valid_i       (surv_valid),
+      .surv_i             (surv),
+      .surv_info_i        (surv_info),
+      .pm_i               (pm),
+      .offset_i           (offset),
+      .early_term_o       (early_term),
+      .early_term_offset_o(early_term_offset),
+      .sel_valid_o        (sel_valid),
+      .sel_position_o     (sel_position),
+      .sel_pass_o         (sel_pass)
   );
 
   assign end_valid_o = end_valid;

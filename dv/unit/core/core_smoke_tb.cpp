@@ -181,6 +181,7 @@ class Bench {
     std::deque<PendingSurv> lpn_queue;
     uint64_t last_emit = 0;
     bool psum_pending = false;
+    bool psum_pre = false;
     int psum_level = 0;
     int psum_base = 0;
     bool l1_pending = false;
@@ -246,12 +247,13 @@ class Bench {
         top_->sym_frozen_i = frozen;
         top_->sym_all_frozen_i = (frozen == (1 << M_) - 1);
       }
-      if (psum_pending) drive_psum(top_->psum_lanes_i, psum_level, psum_base);
+      if (psum_pending) drive_psum(top_->psum_lanes_i, psum_level, psum_base, psum_pre);
       if (l1_pending) {
         drive_psum(top_->psum_l1_lo_i, 1, l1_lo_base);
         drive_psum(top_->psum_l1_hi_i, 1, l1_hi_base);
       }
       drive_rd_ptr();
+      drive_apply();
 
       PendingSurv* emit = nullptr;
       if (!lpn_queue.empty() && lpn_queue.front().cycle <= cycle_) {
@@ -310,6 +312,8 @@ class Bench {
       sym_pending = top_->sym_req_valid_o;
       sym_symbol = top_->sym_req_symbol_o;
       psum_pending = top_->psum_req_valid_o;
+      psum_pre = top_->op_pre_o;
+      if (top_->ahead_valid_o) ahead_count_++;
       if (psum_pending && (top_->psum_req_base_o % 16) != 0) fail("unaligned partial-sum base");
       psum_level = top_->psum_req_level_o;
       psum_base = top_->psum_req_base_o;
@@ -354,6 +358,7 @@ class Bench {
       if (emit) {
         if (!emit->all_frozen) {
           PendingSurv copy = *emit;
+          schedule(1, [this, copy]() { apply_next_ = copy; apply_now_ = true; });
           schedule(2, [this, copy]() { apply_survivors(copy); });
         }
         lpn_queue.pop_front();
@@ -459,11 +464,13 @@ class Bench {
     return -1;
   }
 
-  // Lanes as the partial sums stand in the response cycle
+  // Lanes as the partial sums stand in the response cycle. The look-ahead
+  // asks for the next g's partial sums before the decision, without the
+  // symbol being decided.
   template <typename W>
-  void drive_psum(W& lanes, int level, int base) {
+  void drive_psum(W& lanes, int level, int base, bool pre = false) {
     int S = N_ >> level;
-    int done = decided_ / S;
+    int done = (decided_ + (pre ? M_ : 0)) / S;
     int left = (done & 1) ? done - 1 : done - 2;
     for (int slot = 0; slot < L_; slot++) {
       int p = pos_of_slot(slot);
@@ -484,6 +491,70 @@ class Bench {
     for (int s = 0; s < kLmax; s++) {
       for (int l = 0; l < kLevels; l++) {
         set_bits(top_->rd_ptr_i, (s * kLevels + l) * 3, 3, rd_ptr_[s][l]);
+      }
+    }
+  }
+
+  // Decision as cfy_path presents it one cycle after the survivors: by new
+  // slot, the slot whose values it takes, the hypothesis and the active flag
+  void drive_apply() {
+    top_->apply_valid_i = 0;
+    top_->apply_source_i = 0;
+    top_->apply_hyp_i = 0;
+    top_->apply_active_i = 0;
+    if (!apply_now_) return;
+    apply_now_ = false;
+    int new_slot[kLmax];
+    assign_slots(apply_next_, new_slot);
+    uint32_t source = 0, hyp = 0, active = 0;
+    for (int s = 0; s < kLmax; s++) source |= uint32_t(s) << (3 * s);
+    for (int i = 0; i < kLmax; i++) {
+      if (!apply_next_.surv[i].active) continue;
+      int slot = new_slot[i];
+      int from = slot_of_pos_[apply_next_.surv[i].source];
+      source = (source & ~(7u << (3 * slot))) | (uint32_t(from) << (3 * slot));
+      hyp |= uint32_t(apply_next_.surv[i].hyp) << (4 * slot);
+      active |= 1u << slot;
+    }
+    top_->apply_valid_i = 1;
+    top_->apply_source_i = source;
+    top_->apply_hyp_i = hyp;
+    top_->apply_active_i = active;
+  }
+
+  // New slot of every position: a source's first survivor keeps its slot,
+  // the others take free slots in ascending order
+  void assign_slots(const PendingSurv& ps, int* new_slot) const {
+    bool kept[kLmax] = {};
+    bool slot_used[kLmax] = {};
+    for (int i = 0; i < kLmax; i++) {
+      new_slot[i] = -1;
+      if (!ps.surv[i].active) continue;
+      int src = ps.surv[i].source;
+      if (!kept[src]) {
+        kept[src] = true;
+        new_slot[i] = slot_of_pos_[src];
+        slot_used[slot_of_pos_[src]] = true;
+      }
+    }
+    for (int i = 0; i < kLmax; i++) {
+      if (!ps.surv[i].active || new_slot[i] >= 0) continue;
+      for (int s = 0; s < L_; s++) {
+        if (!slot_used[s]) {
+          slot_used[s] = true;
+          new_slot[i] = s;
+          break;
+        }
+      }
+    }
+    for (int i = 0; i < kLmax; i++) {
+      if (new_slot[i] >= 0) continue;
+      for (int s = 0; s < kLmax; s++) {
+        if (!slot_used[s]) {
+          slot_used[s] = true;
+          new_slot[i] = s;
+          break;
+        }
       }
     }
   }
@@ -519,43 +590,18 @@ class Bench {
     for (int s = 0; s < kLmax; s++) {
       for (int l = 0; l < kLevels; l++) old_ptr[s][l] = rd_ptr_[s][l];
     }
-    bool kept[kLmax] = {};
-    bool slot_used[kLmax] = {};
     int new_slot[kLmax];
+    assign_slots(ps, new_slot);
     int count = 0;
     for (int i = 0; i < kLmax; i++) {
-      new_slot[i] = -1;
       if (!ps.surv[i].active) continue;
       count++;
-      int src = ps.surv[i].source;
-      if (!kept[src]) {
-        kept[src] = true;
-        new_slot[i] = old_slot[src];
-        slot_used[old_slot[src]] = true;
-      }
-    }
-    for (int i = 0; i < kLmax; i++) {
-      if (!ps.surv[i].active || new_slot[i] >= 0) continue;
-      for (int s = 0; s < L_; s++) {
-        if (!slot_used[s]) {
-          slot_used[s] = true;
-          new_slot[i] = s;
-          break;
-        }
-      }
       int src_slot = old_slot[ps.surv[i].source];
-      for (int l = 0; l < kLevels; l++) rd_ptr_[new_slot[i]][l] = old_ptr[src_slot][l];
+      if (new_slot[i] != src_slot) {
+        for (int l = 0; l < kLevels; l++) rd_ptr_[new_slot[i]][l] = old_ptr[src_slot][l];
+      }
     }
     for (int i = 0; i < kLmax; i++) {
-      if (new_slot[i] < 0) {
-        for (int s = 0; s < kLmax; s++) {
-          if (!slot_used[s]) {
-            slot_used[s] = true;
-            new_slot[i] = s;
-            break;
-          }
-        }
-      }
       slot_of_pos_[i] = new_slot[i];
       if (ps.surv[i].active) {
         u_[i] = old_u[ps.surv[i].source];
@@ -611,6 +657,7 @@ class Bench {
 
  public:
   uint64_t checked_costs_ = 0;
+  uint64_t ahead_count_ = 0;
 
  private:
   std::mt19937_64 rng_;
@@ -625,6 +672,8 @@ class Bench {
   int slot_of_pos_[kLmax];
   std::vector<int> u_[kLmax];
   int rd_ptr_[kLmax][kLevels];
+  bool apply_now_ = false;
+  PendingSurv apply_next_;
   std::vector<std::pair<uint64_t, std::function<void()>>> events_;
   int fixed_latency_ = 0;
   int pcms_left = -1;
@@ -775,8 +824,9 @@ int main(int argc, char** argv) {
     index++;
     if (!ok) break;
   }
-  std::printf("core smoke: %llu symbol cost checks, %d failures\n",
-              (unsigned long long)bench.checked_costs_, bench.failures());
+  std::printf("core smoke: %llu symbol cost checks, %llu look-ahead selects, %d failures\n",
+              (unsigned long long)bench.checked_costs_, (unsigned long long)bench.ahead_count_,
+              bench.failures());
   std::printf(bench.failures() == 0 ? "PASS\n" : "FAIL\n");
   return bench.failures() == 0 ? 0 : 1;
 }

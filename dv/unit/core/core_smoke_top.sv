@@ -65,6 +65,12 @@ module core_smoke_top
     output logic [ LEVEL_W-1:0]                          level_written_level_o,
     input  logic [    LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr_i,
     input  logic [    LMAX-1:0][ SLOT_W-1:0]             slot_of_pos_i,
+    input  logic                                         apply_valid_i,
+    input  logic [    LMAX-1:0][ SLOT_W-1:0]             apply_source_i,
+    input  logic [    LMAX-1:0][  HYP_W-1:0]             apply_hyp_i,
+    input  logic [    LMAX-1:0]                          apply_active_i,
+    output logic                                         op_pre_o,
+    output logic                                         ahead_valid_o,
     output logic                                         frozen_valid_o,
     output logic [   SYM_W-1:0]                          frozen_symbol_o,
     output logic                                         cost_valid_o,
@@ -166,10 +172,21 @@ module core_smoke_top
   logic                    op_wr;
   logic                    op_wr_bank;
   logic      [        4:0] op_wr_row;
-  msg_t      [  LANES-1:0] pu_out;
-  msg_t      [  LANES-1:0] opnd_a;
-  msg_t      [  LANES-1:0] opnd_b;
-  logic      [  LANES-1:0] opnd_beta;
+  logic                    op_pre;
+  logic                    ahead_valid;
+  logic                    ahead_wr;
+  logic                    ahead_wr_bank;
+  logic      [        4:0] ahead_wr_row;
+  logic                    ahead_leaf;
+  sym_info_t               ahead_info;
+  logic      [        2:0] ahead_size_log2;
+
+  assign op_pre_o      = op_valid && op_pre;
+  assign ahead_valid_o = ahead_valid;
+  msg_t [LANES-1:0] pu_out;
+  msg_t [LANES-1:0] opnd_a;
+  msg_t [LANES-1:0] opnd_b;
+  logic [LANES-1:0] opnd_beta;
 
   cfy_seq u_seq (
       .clk_i                (clk_i),
@@ -230,7 +247,15 @@ module core_smoke_top
       .op_fold_log2_o       (op_fold_log2),
       .op_wr_o              (op_wr),
       .op_wr_bank_o         (op_wr_bank),
-      .op_wr_row_o          (op_wr_row)
+      .op_wr_row_o          (op_wr_row),
+      .op_pre_o             (op_pre),
+      .sel_valid_o          (ahead_valid),
+      .sel_wr_o             (ahead_wr),
+      .sel_wr_bank_o        (ahead_wr_bank),
+      .sel_wr_row_o         (ahead_wr_row),
+      .sel_leaf_o           (ahead_leaf),
+      .sel_info_o           (ahead_info),
+      .sel_size_log2_o      (ahead_size_log2)
   );
 
   cfy_lmem u_lmem (
@@ -257,6 +282,10 @@ module core_smoke_top
       .op_wr_i       (op_wr),
       .op_wr_bank_i  (op_wr_bank),
       .op_wr_row_i   (op_wr_row),
+      .sel_valid_i   (ahead_valid),
+      .sel_wr_i      (ahead_wr),
+      .sel_wr_bank_i (ahead_wr_bank),
+      .sel_wr_row_i  (ahead_wr_row),
       .pu_out_i      (pu_out),
       .opnd_a_o      (opnd_a),
       .opnd_b_o      (opnd_b),
@@ -264,22 +293,31 @@ module core_smoke_top
   );
 
   cfy_mpu u_mpu (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (core_cfg),
-      .op_valid_i   (op_valid),
-      .op_func_i    (op_func),
-      .op_leaf_i    (op_leaf),
-      .op_info_i    (op_info),
-      .op_group_en_i(op_group_en),
-      .op_group_i   (op_group),
-      .opnd_a_i     (opnd_a),
-      .opnd_b_i     (opnd_b),
-      .opnd_beta_i  (opnd_beta),
-      .pu_out_o     (pu_out),
-      .cost_valid_o (cost_valid_o),
-      .cost_o       (cost),
-      .cost_info_o  (cost_info)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (core_cfg),
+      .op_valid_i     (op_valid),
+      .op_func_i      (op_func),
+      .op_leaf_i      (op_leaf),
+      .op_info_i      (op_info),
+      .op_group_en_i  (op_group_en),
+      .op_group_i     (op_group),
+      .op_pre_i       (op_pre),
+      .sel_valid_i    (ahead_valid),
+      .sel_leaf_i     (ahead_leaf),
+      .sel_info_i     (ahead_info),
+      .sel_size_log2_i(ahead_size_log2),
+      .apply_valid_i  (apply_valid_i),
+      .apply_source_i (apply_source_i),
+      .apply_hyp_i    (apply_hyp_i),
+      .apply_active_i (apply_active_i),
+      .opnd_a_i       (opnd_a),
+      .opnd_b_i       (opnd_b),
+      .opnd_beta_i    (opnd_beta),
+      .pu_out_o       (pu_out),
+      .cost_valid_o   (cost_valid_o),
+      .cost_o         (cost),
+      .cost_info_o    (cost_info)
   );
 
 endmodule
