@@ -23,8 +23,11 @@ perf: build
 
 build: $(BUILD)/Vcore_int_top
 
-$(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp
+MODEL := $(ROOT)/dv/model/cfy_model.cpp
+
+$(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp $(MODEL) $(ROOT)/dv/model/cfy_model.h
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_int_top \
-	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp
+	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/model" $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp \
+	  $(MODEL)

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vcore_int_top.h"
+#include "cfy_model.h"
 #include "verilated.h"
 
 namespace {
@@ -161,6 +162,32 @@ struct Candidate {
   long et_threshold = 0;
   bool expect_et = false;
 };
+
+// List decoding of a noisy candidate by the reference model, at the
+// candidate's own L, M and q. With early set, the threshold lies below the
+// final offset, and the model says whether the candidate stops.
+void model_expect(Candidate& c, std::mt19937_64& rng, bool early) {
+  cfy::CodeParams cp;
+  cp.n_log2 = c.n;
+  cp.k = c.k;
+  cp.e = 1 << c.n;
+  cp.frozen.assign(c.frozen.begin(), c.frozen.end());
+  for (int i = 0; i < 32; i++) cp.map[i] = uint8_t(i);
+  cfy::ListParams lp;
+  lp.l = 1 << c.l;
+  lp.m = 1 << c.m;
+  lp.q = c.q;
+  cfy::DecResult r = cfy::decode_fixed(cp, lp, c.y);
+  c.et_threshold = 0;
+  if (early && r.offset >= 2) {
+    c.et_threshold = 1 + rng() % (r.offset - 1);
+    lp.et_threshold = uint32_t(c.et_threshold);
+    r = cfy::decode_fixed(cp, lp, c.y);
+  }
+  c.expect_et = r.early_term;
+  c.offset = r.offset;
+  c.payload.assign(r.payload.begin(), r.payload.end());
+}
 
 Candidate make_candidate(std::mt19937_64& rng, int n, int l, int m, int tag, bool noisy) {
   Candidate c;
@@ -479,6 +506,24 @@ int main(int argc, char** argv) {
       std::vector<int> x = encode(c.u, 0, 1 << sh.n);
       for (int i = 0; i < (1 << sh.n); i++) c.y[i] = x[i] ? -31 : 31;
       list.push_back(c);
+    }
+  }
+  // Look-ahead cases checked against the model: every L and M, sizes where
+  // the g after a decision is a leaf, one chunk or several chunks, forks
+  // from shared sources and dying paths at L > 1, and early termination
+  // while the next g is computed ahead
+  if (!perf) {
+    for (int m = 0; m <= 2; m++) {
+      for (int l = 0; l <= 3; l++) {
+        for (int n : {6, 10}) {
+          Candidate c = make_candidate(rng, n, l, m, tag++ % 256, true);
+          model_expect(c, rng, false);
+          list.push_back(c);
+        }
+        Candidate c = make_candidate(rng, 8, l, m, tag++ % 256, true);
+        model_expect(c, rng, true);
+        list.push_back(c);
+      }
     }
   }
   Bench bench(seed ^ 0x77);
