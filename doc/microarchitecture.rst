@@ -159,8 +159,12 @@ On ``surv_valid`` of a symbol with an information bit in cycle t,
 ``cfy_path`` updates the slot table, forks, partial sums and survivor memory,
 and ``cfy_crc`` updates each path's CRC register. The slot table, read
 pointers and CRC registers are visible from cycle t+2, and a partial-sum
-look-up requested from cycle t+1 returns the updated sums. An all-frozen
-symbol's partial sums are updated from ``frozen_valid``, which ``cfy_seq``
+look-up requested from cycle t+1 returns the updated sums. In cycle t+1
+``cfy_path`` also drives the registered decision by slot for the g
+look-ahead (Section 5.5): ``apply_valid``, and for every new slot
+``apply_source`` (the slot whose values it takes), ``apply_hyp`` and
+``apply_active``. An all-frozen symbol's partial sums are updated from
+``frozen_valid``, which ``cfy_seq``
 pulses with the symbol index once the symbol's leaf is reached, and a
 look-up requested from the cycle after that pulse sees them. The next
 symbol's ops therefore never wait for an all-frozen symbol's PM update.
@@ -190,21 +194,23 @@ negated sum of a g gives the magnitude of a leaf message for the bit costs.
 Only lanes 0 to 3 of each group of 16 can hold a leaf message, so the other
 lanes leave that adder free in g.
 
-=====  ========================  ==========================  ==================
-Adder  f                         g                           S-COMBS
-=====  ========================  ==========================  ==================
-0      −a                        −a                          cost sum 0
-1      −b                        free                        cost sum 1
-2      a − b or a + b            −(b ± a), leaf lanes only   cost sum 2
-3      free                      b ± a                       cost sum 3
-=====  ========================  ==========================  ==================
+=====  ========================  ============================  ==================
+Adder  f                         g                             S-COMBS
+=====  ========================  ============================  ==================
+0      −a                        −a                            cost sum 0
+1      −b                        free, b − a in a look-ahead   cost sum 1
+2      a − b or a + b            −(b ± a), leaf lanes only     cost sum 2
+3      free                      b ± a                         cost sum 3
+=====  ========================  ============================  ==================
 
 5.2 Op pipeline
 ---------------
 
 Every op that ``cfy_seq`` issues passes through ``cfy_lmem`` and ``cfy_mpu``
 in the four stages listed in the table below. A dependent op issues in the
-cycle after the op it depends on.
+cycle after the op it depends on. The look-ahead select of Section 5.5 has
+no issue or operand stage and enters the execute stage directly, one cycle
+after the survivors.
 
 =========  =======  ========================================================
 Stage      Cycle    Work
@@ -242,10 +248,15 @@ Distance   Source of the row
 4 or more  LL bank
 =========  ==============================================================
 
+A look-ahead select counts as an op issued in the cycle before the
+survivors, so the op issued with the survivors reads its row at distance 1.
+
 At distance 1 the row never passes the crossbar. The reading op's level was
 written by the op just before it, so every read pointer of that level names
 the own slot and the crossbar would pass the row unchanged. Only the fold
-shift is applied. Two consecutive writes never hit the same row, so at most
+shift is applied. After a look-ahead select the read pointers of its level
+still hold the values before the decision, but the selected row is already
+arranged by new slot, so the same holds. Two consecutive writes never hit the same row, so at most
 one source matches ahead of the crossbar.
 
 5.4 Symbol combination
@@ -267,12 +278,86 @@ Lanes       Cycle           Work
 8 to 11     Next cycle      The 16 symbol costs at M = 4, four per lane
 ==========  ==============  =====================================================
 
-The pair costs are registered after the leaf op. At M = 1 and 2 they are the
-symbol costs. At M = 4 the second stage is registered in ``cfy_mpu`` as well,
-so that the shared adders and the slot select of ``cfy_mask`` do not share a
-cycle with the first ranking stage of ``cfy_lpn``. This costs one cycle per
-decided symbol at M = 4. No op is in the PUs in the second-stage cycle after
-a decided symbol, because the next op waits for the decision. After an all-frozen
-symbol the next ops issue at once, so its one sum uses a free adder instead.
-The two stages use different lanes, so that no path runs from a leaf message
-through both stages to ``cost_o``.
+A leaf op computed ahead (Section 5.5) takes its bit costs from the selected
+messages, and its first stage runs in the select cycle. The pair costs are
+registered after the leaf op. At M = 1 and 2 they are the symbol costs. At
+M = 4 the second stage is registered in ``cfy_mpu`` as well, so that the
+shared adders and the slot select of ``cfy_mask`` do not share a cycle with
+the first ranking stage of ``cfy_lpn``. This costs one cycle per decided
+symbol at M = 4. No op is in the PUs in the second-stage cycle after a
+decided symbol, because the next op waits for the decision and the
+look-ahead op of the next symbol issues two cycles after the leaf at the
+earliest. After an all-frozen symbol the next ops issue at once, so its one
+sum uses a free adder instead. The two stages use different lanes, so that
+no path runs from a leaf message through both stages to ``cost_o``.
+
+5.5 g look-ahead
+----------------
+
+The first op after a symbol with an information bit is a g whose partial
+sums differ from those of its source path only by the decided symbol. When
+that g is one chunk wide and reads an LL level (ℓ ≥ 3), it is computed
+before the decision. The scheduler loads the next symbol when the
+leaf op issues and, two cycles later, issues the g once as a look-ahead op.
+It reads and computes like the g itself but writes nothing. Its PUs take
+β = 0, so the sum adder gives b + a, and the adder that a g leaves free gives
+b − a, both saturated like a g. ``cfy_mpu`` keeps both values of every lane
+with the partial sums of the g's level as they stood before the decision,
+in the registers listed in the table below.
+
+==================  ==========  ==============================================
+Register            Bits        Content
+==================  ==========  ==============================================
+``ahead_sum_q``     128 × 8     b + a of every lane
+``ahead_diff_q``    128 × 8     b − a of every lane
+``ahead_beta_q``    128         Partial sums of the g's lanes before the
+                                decision
+==================  ==========  ==============================================
+
+The partial sums are looked up before the decision and updated at the
+select, rather than looked up after it, because a look-up after the decision
+returns one cycle later and would cost that cycle per decided symbol.
+
+In the survivor cycle t the scheduler hands the g to the execute stage as a
+select, and issues the op after it (an f reading the g's level) in the same
+cycle. In cycle t+1 ``cfy_mpu`` takes the registered decision from
+``cfy_path`` and forms each element of new slot s from the values of its
+source slot. Element e takes β = β_source[e] ⊕ x[e mod M] above the leaf
+level and β = x[e mod M] at the leaf level, where x = v·F^{⊗m} for the
+hypothesis v that slot s decided, and x is 0 beyond the node. The
+chosen value (b − a for β = 1, b + a otherwise) goes to the PU output
+register, from which the LL memory is written in cycle t+2 to the row and
+bank of the g, and from which the f takes its operand in its execute cycle
+t+2. When the g is the leaf, the selected messages feed the first S-COMBS
+stage in cycle t+1 instead. The partial sums are updated by ``cfy_path`` in
+the same way as for any decision, so later look-ups see no difference.
+
+The g's ``level_written`` pulse shares its cycle with that of the op after
+it, so it is held until the first cycle without one, at the latest the cycle
+after the leaf op. No op reads that level through the crossbar before then,
+and no decision comes between.
+
+The look-ahead is skipped in the cases listed in the table below, where the
+g issues after the decision as before.
+
+=========================================  ==================================
+Case                                       Reason
+=========================================  ==================================
+g of more than one chunk                   Results do not fit one row of
+                                           registers
+g at level 2                               Reads the level-1 store
+First symbol of a candidate                No decision before it
+Next symbol all-frozen with more than one  Its partial sums must reach the
+op                                         symbol after it between the
+                                           decision and that symbol's first op
+=========================================  ==================================
+
+The cycles from the survivors of a symbol to the execute stage of the next
+op are listed in the table below.
+
+=====================================  ===========  ===========
+Next op                                Look-ahead   Otherwise
+=====================================  ===========  ===========
+g, then its f                          1, then 2    3, then 4
+g at the leaf, first S-COMBS stage     1            3
+=====================================  ===========  ===========

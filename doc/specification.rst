@@ -282,15 +282,17 @@ Step                                           Budget (cycles)              Meas
 =============================================  ===========================  ==========================
 Dependent B-TRANS op                           1 per chunk of W elements,   1 per chunk
                                                min(W, 32) reading level 1
-Operand register ahead of the PUs              0, hidden by the g           1 per decided symbol, no
-                                               look-ahead                   look-ahead yet
+Operand register ahead of the PUs              0, hidden by the g           0 with the look-ahead, 1
+                                               look-ahead                   where it is skipped
 S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    2 / 1 / 1, stage one folded
-                                                                            into the leaf op
+                                                                            into the leaf op or the
+                                                                            look-ahead select
 Screening                                      folded into pruning          0, in the first ranking cycle
 Pruning, first stage                           2                            2
 Pruning, second stage, L = 8 / 4 / 2 / 1       6 / 3 / 1 / 0                6 / 3 / 1 / 0
-Normalization and survivor update              0 to 1                       0, next op in the cycle
-                                                                            after the survivors
+Normalization and survivor update              0 to 1                       0, next op in the survivor
+                                                                            cycle with the look-ahead,
+                                                                            in the cycle after otherwise
 All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
 Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
@@ -303,8 +305,8 @@ table below, from candidate start to candidate end and to the result.
 ====================================  ==============  ==============
 Workload                              Decode          To the result
 ====================================  ==============  ==============
-N = 1,024, K = 480, L = 4, M = 4      1,884           1,931
-N = 512, K = 140, L = 8, M = 4        919             940
-N = 256, K = 80, L = 8, M = 4         483             499
-N = 1,024, K = 512, L = 1, M = 1      4,671           4,810
+N = 1,024, K = 480, L = 4, M = 4      1,642           1,689
+N = 512, K = 140, L = 8, M = 4        847             868
+N = 256, K = 80, L = 8, M = 4         443             459
+N = 1,024, K = 512, L = 1, M = 1      3,735           3,874
 ====================================  ==============  ==============
