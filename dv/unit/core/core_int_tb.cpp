@@ -161,6 +161,7 @@ struct Candidate {
   long offset = 0;
   long et_threshold = 0;
   bool expect_et = false;
+  bool directed = false;
 };
 
 // List decoding of a noisy candidate by the reference model, at the
@@ -184,6 +185,7 @@ void model_expect(Candidate& c, std::mt19937_64& rng, bool early) {
     lp.et_threshold = uint32_t(c.et_threshold);
     r = cfy::decode_fixed(cp, lp, c.y);
   }
+  c.directed = true;
   c.expect_et = r.early_term;
   c.offset = r.offset;
   c.payload.assign(r.payload.begin(), r.payload.end());
@@ -406,7 +408,7 @@ class Bench {
         fail(where + ": early-termination record status " + std::to_string(status));
         ok = false;
       }
-      if (printed_++ < 40 || !ok) {
+      if (printed_++ < 40 || !ok || c.directed) {
         std::printf("  %-44s %6d cycles %s (early termination)\n", where.c_str(), cycles,
                     ok ? "ok" : "FAIL");
       }
@@ -438,7 +440,7 @@ class Bench {
            std::to_string(budget_));
       ok = false;
     }
-    if (printed_++ < 40 || !ok) {
+    if (printed_++ < 40 || !ok || c.directed) {
       std::printf("  %-44s %6d cycles, %6d to the result %s\n", where.c_str(), cycles, latency,
                   ok ? "ok" : "FAIL");
     }
@@ -520,8 +522,14 @@ int main(int argc, char** argv) {
           model_expect(c, rng, false);
           list.push_back(c);
         }
-        Candidate c = make_candidate(rng, 8, l, m, tag++ % 256, true);
-        model_expect(c, rng, true);
+        // A clean channel ends with an offset too small for a threshold
+        // below it, so draw again until the model stops early
+        Candidate c;
+        for (int tries = 0; tries < 16 && !c.expect_et; tries++) {
+          c = make_candidate(rng, 8, l, m, tag % 256, true);
+          model_expect(c, rng, true);
+        }
+        tag++;
         list.push_back(c);
       }
     }
