@@ -268,10 +268,11 @@ Blind search of 32 candidates, L = 8, M = 4           ≤ 36,000 cycles for the 
                                                       list
 ====================================================  ===========================  ==============
 
-With seed 1, ``make -f dv/tb/tb.mk tb-long_codeword`` measured at most 1,983
-cycles from the last LLR to the result over its four frames, and
-``make -f dv/tb/tb.mk tb-blind_rate_full`` measured 19,314 cycles for its
-list of 32 candidates without early termination.
+With seed 1, ``make -f dv/tb/tb.mk tb-long_codeword`` measured at most 1,732
+cycles from the last LLR to the result over its four frames, and 1,735 over
+the 2,000 frames of the acceptance run (``long_codeword`` in
+``mk/accept.mk``). ``make -f dv/tb/tb.mk tb-blind_rate_full`` measured 17,938
+cycles for its list of 32 candidates without early termination.
 
 Each unit is built to the budget listed in the table below. The measured
 column comes from ``make -f dv/unit/core/core_int.mk perf`` and from the unit
