@@ -89,14 +89,15 @@ module cfy_llrin_frame
     input logic bank_release_id_i
 );
 
-  // Prepare, receive and finish states
-  typedef enum logic [2:0] {
-    P_ALLOC,
+  // Combining read of the prepared candidate
+  typedef enum logic [1:0] {
+    P_DONE,
     P_WAIT,
     P_REQ,
-    P_LOAD,
-    P_READY
+    P_LOAD
   } prep_e;
+
+  // Receive and finish states
 
   typedef enum logic [0:0] {
     R_RECV,
@@ -151,98 +152,157 @@ module cfy_llrin_frame
   // Prepare stage
   // ==========================================================================
 
-  logic                             prep_valid_q;
-  prep_e                            prep_state_q;
-  cand_token_t                      prep_q;
-  cand_status_e                     prep_status_q;
-  logic                             prep_abort_q;
-  logic                             prep_has_bank_q;
-  logic                             prep_bank_q;
-  logic         [COMB_BEAT_W-1:0]   load_beat_q;
-  logic                             load_error_q;
-  logic                             pend_abort_q;
-  logic         [      TAG_W-1:0]   pend_abort_tag_q;
+  // Two candidates can be prepared, so that a bank freed while the next
+  // candidate is still loading goes to the one after it. Combining reads are
+  // requested in list order as soon as a token is taken, ahead of the bank,
+  // and their data returns in the same order.
+  localparam int unsigned PREP_SLOTS = 2;
 
-  logic                             cand_take;
-  logic                             cand_aborted;
-  logic                             prep_aborted;
-  logic                             prep_ready;
-  logic                             recv_take;
-  logic                             wb_ahead;
-  logic                             load_beat;
-  logic         [  COMB_BEAT_W:0]   load_beats;
+  typedef struct packed {
+    logic         valid;
+    prep_e        state;
+    cand_status_e status;
+    logic         aborted;
+    logic         need_bank;
+    logic         has_bank;
+    logic         bank;
+  } prep_slot_t;
 
-  assign cand_ready_o = !prep_valid_q && run_q;
-  assign cand_take    = cand_valid_i && cand_ready_o;
+  prep_slot_t   [ PREP_SLOTS-1:0]               slot_q;
+  prep_slot_t   [ PREP_SLOTS-1:0]               slot_d;
+  cand_token_t  [ PREP_SLOTS-1:0]               slot_tok_q;
+  logic         [ PREP_SLOTS-1:0][AXI_ADDR_W:0] slot_end_q;
+  logic         [ PREP_SLOTS-1:0]               slot_aborted;
+  logic         [ PREP_SLOTS-1:0]               slot_overlap;
+  logic         [ PREP_SLOTS-1:0]               slot_turn;
+  logic         [ PREP_SLOTS-1:0]               slot_wants_bank;
+
+  logic                                         prep_valid_q;
+  cand_token_t                                  prep_q;
+  cand_status_e                                 prep_status_q;
+  logic                                         prep_has_bank_q;
+  logic                                         prep_bank_q;
+  logic         [   AXI_ADDR_W:0]               prep_end_q;
+  logic         [COMB_BEAT_W-1:0]               load_beat_q;
+  logic                                         load_error_q;
+  logic                                         pend_abort_q;
+  logic         [      TAG_W-1:0]               pend_abort_tag_q;
+
+  logic                                         cand_take;
+  logic                                         cand_slot;
+  logic                                         cand_aborted;
+  logic                                         cand_ok;
+  logic                                         prep_aborted;
+  logic                                         prep_ready;
+  logic                                         recv_take;
+  logic                                         alloc_slot;
+  logic                                         req_slot;
+  logic                                         rd_slot;
+  logic                                         rd_active;
+  logic                                         rd_beat;
+  logic                                         load_beat;
+  logic         [  COMB_BEAT_W:0]               load_beats;
+
+  assign prep_valid_q = slot_q[0].valid;
+  assign prep_q = slot_tok_q[0];
+  assign prep_status_q = slot_q[0].status;
+  assign prep_has_bank_q = slot_q[0].has_bank;
+  assign prep_bank_q = slot_q[0].bank;
+  assign prep_end_q = slot_end_q[0];
+  assign prep_aborted = slot_aborted[0];
+  assign prep_ready      = slot_q[0].valid && slot_q[0].state == P_DONE &&
+                           (slot_q[0].has_bank || !slot_q[0].need_bank || prep_aborted);
+
+  assign cand_ready_o = !slot_q[1].valid && run_q;
+  assign cand_take = cand_valid_i && cand_ready_o;
+  assign cand_slot = slot_q[0].valid && !recv_take;
   assign cand_aborted = (cand_i.status == CST_ABORTED) ||
                         (pend_abort_q && pend_abort_tag_q == cand_i.tag) ||
                         (abort_valid_i && abort_tag_i == cand_i.tag);
-  assign prep_aborted = prep_abort_q || (abort_valid_i && abort_tag_i == prep_q.tag);
-  assign prep_ready   = prep_valid_q && prep_state_q == P_READY;
-  assign load_beats   = comb_beat_count(prep_q.n_log2);
-  assign load_beat    = prep_state_q == P_LOAD && comb_rd_valid_i;
+  assign cand_ok = cand_i.status == CST_CRC_PASS && !cand_aborted;
+
+  for (genvar s = 0; s < PREP_SLOTS; s++) begin : g_slot
+    assign slot_aborted[s]    = slot_q[s].aborted ||
+                                (abort_valid_i && abort_tag_i == slot_tok_q[s].tag);
+    assign slot_wants_bank[s] = slot_q[s].valid && slot_q[s].need_bank && !slot_q[s].has_bank &&
+                                !slot_aborted[s];
+  end
+
+  // The second slot requests its read once the first has its request out.
+  assign slot_turn[0] = 1'b1;
+  assign slot_turn[1] = !(slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ});
+
+  // The head slot takes a bank first.
+  assign alloc_slot   = !slot_wants_bank[0];
+  assign alloc        = |slot_wants_bank && bank_free;
+
+  assign req_slot     = !(slot_q[0].valid && slot_q[0].state == P_REQ);
+  assign rd_slot      = !(slot_q[0].valid && slot_q[0].state == P_LOAD);
+  assign rd_active    = slot_q[rd_slot].valid && slot_q[rd_slot].state == P_LOAD;
+  assign load_beats   = comb_beat_count(slot_tok_q[rd_slot].n_log2);
+  assign rd_beat      = comb_rd_valid_i && comb_rd_ready_o;
+  assign load_beat    = rd_beat && slot_q[rd_slot].has_bank;
+
+  always_comb begin
+    slot_d = slot_q;
+    for (int s = 0; s < PREP_SLOTS; s++) begin
+      if (abort_valid_i && abort_tag_i == slot_tok_q[s].tag) slot_d[s].aborted = 1'b1;
+      if (alloc && alloc_slot == 1'(s)) begin
+        slot_d[s].has_bank = 1'b1;
+        slot_d[s].bank     = bank_pick;
+      end
+      case (slot_q[s].state)
+        // Only an earlier write-back to an overlapping buffer holds the read,
+        // including one whose candidate has not sent it yet.
+        P_WAIT: begin
+          if (slot_aborted[s]) slot_d[s].state = P_DONE;
+          else if (!slot_overlap[s] && slot_turn[s]) slot_d[s].state = P_REQ;
+        end
+
+        P_REQ: begin
+          if (comb_rd_req_ready_i) slot_d[s].state = P_LOAD;
+        end
+
+        // The load always runs to its last beat, so that no read data is
+        // left behind in the job queue. Without a bank the beats are dropped.
+        P_LOAD: begin
+          if (rd_beat && rd_slot == 1'(s) && comb_rd_last_i) begin
+            if (load_error_q || comb_rd_error_i) slot_d[s].status = CST_BUS_ERROR;
+            slot_d[s].state = P_DONE;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+
+    if (recv_take) begin
+      slot_d[0] = slot_d[1];
+      slot_d[1] = '0;
+    end
+
+    if (cand_take) begin
+      slot_d[cand_slot].valid     = 1'b1;
+      slot_d[cand_slot].state     = (cand_ok && cand_i.comb_read) ? P_WAIT : P_DONE;
+      slot_d[cand_slot].status    = cand_i.status;
+      slot_d[cand_slot].aborted   = cand_aborted;
+      slot_d[cand_slot].need_bank = cand_ok;
+      slot_d[cand_slot].has_bank  = 1'b0;
+      slot_d[cand_slot].bank      = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prep_valid_q    <= 1'b0;
-      prep_state_q    <= P_READY;
-      prep_status_q   <= CST_CRC_PASS;
-      prep_abort_q    <= 1'b0;
-      prep_has_bank_q <= 1'b0;
-      prep_bank_q     <= 1'b0;
-      load_beat_q     <= '0;
-      load_error_q    <= 1'b0;
-      pend_abort_q    <= 1'b0;
+      slot_q       <= '0;
+      load_beat_q  <= '0;
+      load_error_q <= 1'b0;
+      pend_abort_q <= 1'b0;
     end else begin
-      if (recv_take) prep_valid_q <= 1'b0;
-      if (abort_valid_i && abort_tag_i == prep_q.tag) prep_abort_q <= 1'b1;
-
-      if (cand_take) begin
-        prep_valid_q    <= 1'b1;
-        prep_status_q   <= cand_i.status;
-        prep_abort_q    <= cand_aborted;
-        prep_has_bank_q <= 1'b0;
-        prep_state_q    <= (cand_i.status == CST_CRC_PASS && !cand_aborted) ? P_ALLOC : P_READY;
-      end else begin
-        case (prep_state_q)
-          P_ALLOC: begin
-            if (prep_aborted) begin
-              prep_state_q <= P_READY;
-            end else if (bank_free) begin
-              prep_has_bank_q <= 1'b1;
-              prep_bank_q     <= bank_pick;
-              prep_state_q    <= prep_q.comb_read ? P_WAIT : P_READY;
-            end
-          end
-
-          // Every write-back of an earlier candidate must have its response
-          // before the read is issued, including one not yet started.
-          P_WAIT: begin
-            if (prep_aborted) prep_state_q <= P_READY;
-            else if (!wb_ahead) prep_state_q <= P_REQ;
-          end
-
-          P_REQ: begin
-            load_beat_q  <= '0;
-            load_error_q <= 1'b0;
-            if (comb_rd_req_ready_i) prep_state_q <= P_LOAD;
-          end
-
-          // The load always runs to its last beat, so that no read data is
-          // left behind in the job queue.
-          P_LOAD: begin
-            if (comb_rd_valid_i) begin
-              load_beat_q  <= load_beat_q + 1'b1;
-              load_error_q <= load_error_q || comb_rd_error_i;
-              if (comb_rd_last_i) begin
-                if (load_error_q || comb_rd_error_i) prep_status_q <= CST_BUS_ERROR;
-                prep_state_q <= P_READY;
-              end
-            end
-          end
-
-          default: ;
-        endcase
+      slot_q <= slot_d;
+      if (rd_beat) begin
+        load_beat_q  <= comb_rd_last_i ? '0 : load_beat_q + 1'b1;
+        load_error_q <= !comb_rd_last_i && (load_error_q || comb_rd_error_i);
       end
 
       // Every abort is also kept for tokens still to come. A token of a later
@@ -256,48 +316,56 @@ module cfy_llrin_frame
   end
 
   always_ff @(posedge clk_i) begin
-    if (cand_take) prep_q <= cand_i;
+    if (recv_take) begin
+      slot_tok_q[0] <= slot_tok_q[1];
+      slot_end_q[0] <= slot_end_q[1];
+    end
+    if (cand_take) begin
+      slot_tok_q[cand_slot] <= cand_i;
+      slot_end_q[cand_slot] <= (AXI_ADDR_W + 1)'(cand_i.comb_addr) +
+                               ((AXI_ADDR_W + 1)'(COMB_ENTRY_BYTES) << cand_i.n_log2);
+    end
     if (abort_valid_i) pend_abort_tag_q <= abort_tag_i;
   end
 
-  assign alloc = prep_valid_q && prep_state_q == P_ALLOC && !prep_aborted && bank_free;
-
+  // ==========================================================================
   // ==========================================================================
   // Receive stage
   // ==========================================================================
 
-  logic                             recv_valid_q;
-  recv_e                            recv_state_q;
-  cand_token_t                      recv_q;
-  cand_status_e                     recv_status_q;
-  cand_status_e                     recv_status_d;
-  logic                             recv_abort_q;
-  logic                             recv_has_bank_q;
-  logic                             recv_bank_q;
-  logic                             discard_q;
-  logic         [        E_W-1:0]   remain_q;
-  logic         [        E_W-1:0]   remain_d;
-  logic         [       CB_W-1:0]   k0_q;
-  logic         [       CB_W-1:0]   k0_d;
-  logic                             recv_finish;
-  logic                             recv_hand;
-  logic                             recv_aborted;
+  logic                        recv_valid_q;
+  recv_e                       recv_state_q;
+  cand_token_t                 recv_q;
+  logic         [AXI_ADDR_W:0] recv_end_q;
+  cand_status_e                recv_status_q;
+  cand_status_e                recv_status_d;
+  logic                        recv_abort_q;
+  logic                        recv_has_bank_q;
+  logic                        recv_bank_q;
+  logic                        discard_q;
+  logic         [     E_W-1:0] remain_q;
+  logic         [     E_W-1:0] remain_d;
+  logic         [    CB_W-1:0] k0_q;
+  logic         [    CB_W-1:0] k0_d;
+  logic                        recv_finish;
+  logic                        recv_hand;
+  logic                        recv_aborted;
 
   // Job and stream
-  logic         [      TAG_W-1:0]   job_tag_q;
-  logic                             job_framed_q;
-  logic                             job_framed_d;
-  logic                             job_aborted_q;
-  logic                             job_aborted_d;
-  logic                             need_marker_q;
-  logic                             need_marker_d;
-  logic                             drain_tlast_q;
-  logic                             drain_tlast_d;
+  logic         [   TAG_W-1:0] job_tag_q;
+  logic                        job_framed_q;
+  logic                        job_framed_d;
+  logic                        job_aborted_q;
+  logic                        job_aborted_d;
+  logic                        need_marker_q;
+  logic                        need_marker_d;
+  logic                        drain_tlast_q;
+  logic                        drain_tlast_d;
 
-  logic         [      POS_W:0]     recv_n;
-  logic         [       CB_W-1:0]   k0_start;
-  logic                             enter_aborted;
-  logic                             enter_framed;
+  logic         [     POS_W:0] recv_n;
+  logic         [    CB_W-1:0] k0_start;
+  logic                        enter_aborted;
+  logic                        enter_framed;
 
   assign recv_aborted = recv_valid_q &&
                         (recv_abort_q || (abort_valid_i && abort_tag_i == recv_q.tag));
@@ -355,14 +423,14 @@ module cfy_llrin_frame
   // Packet
   always_comb begin
     recv_status_d = recv_status_q;
-    remain_d      = remain_q;
-    k0_d          = k0_q;
-    job_framed_d  = job_framed_q;
+    remain_d = remain_q;
+    k0_d = k0_q;
+    job_framed_d = job_framed_q;
     job_aborted_d = job_aborted_q || (abort_valid_i && abort_tag_i == job_tag_q) ||
                     (recv_valid_q && abort_valid_i && abort_tag_i == recv_q.tag);
     need_marker_d = need_marker_q;
     drain_tlast_d = drain_tlast_q;
-    recv_finish   = 1'b0;
+    recv_finish = 1'b0;
 
     if (recv_valid_q && recv_state_q == R_RECV) begin
       if (recv_aborted) begin
@@ -417,23 +485,24 @@ module cfy_llrin_frame
   // Finish stage
   // ==========================================================================
 
-  logic                             done_valid_q;
-  done_e                            done_state_q;
-  cand_token_t                      done_q;
-  cand_status_e                     done_status_q;
-  logic                             done_abort_q;
-  logic                             done_has_bank_q;
-  logic                             done_bank_q;
-  logic                             comb_updated_q;
-  logic         [COMB_BEAT_W-1:0]   wb_beat_q;
-  logic                             wb_done_q;
-  logic                             wb_error_q;
-  logic                             done_aborted;
-  logic                             done_flushed;
-  logic         [  COMB_BEAT_W:0]   wb_beats;
-  logic                             wb_last_read;
-  logic                             wb_push_ready;
-  logic                             out_ready;
+  logic                           done_valid_q;
+  done_e                          done_state_q;
+  cand_token_t                    done_q;
+  logic         [   AXI_ADDR_W:0] done_end_q;
+  cand_status_e                   done_status_q;
+  logic                           done_abort_q;
+  logic                           done_has_bank_q;
+  logic                           done_bank_q;
+  logic                           comb_updated_q;
+  logic         [COMB_BEAT_W-1:0] wb_beat_q;
+  logic                           wb_done_q;
+  logic                           wb_error_q;
+  logic                           done_aborted;
+  logic                           done_flushed;
+  logic         [  COMB_BEAT_W:0] wb_beats;
+  logic                           wb_last_read;
+  logic                           wb_push_ready;
+  logic                           out_ready;
 
   assign recv_hand    = recv_valid_q && (recv_state_q == R_HAND || recv_finish) && !done_valid_q;
   assign recv_take    = prep_ready && (!recv_valid_q || recv_hand);
@@ -488,7 +557,10 @@ module cfy_llrin_frame
   end
 
   always_ff @(posedge clk_i) begin
-    if (recv_take) recv_q <= prep_q;
+    if (recv_take) begin
+      recv_q     <= prep_q;
+      recv_end_q <= prep_end_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -568,22 +640,61 @@ module cfy_llrin_frame
   end
 
   always_ff @(posedge clk_i) begin
-    if (recv_hand) done_q <= recv_q;
+    if (recv_hand) begin
+      done_q     <= recv_q;
+      done_end_q <= recv_end_q;
+    end
   end
 
   assign release_own = done_valid_q && done_state_q == D_EMIT && out_ready && done_has_bank_q &&
                        done_status_q != CST_CRC_PASS;
 
-  // Write-back ahead of a combining read
-  assign wb_ahead = (recv_valid_q && recv_q.comb_write) ||
-                    (done_valid_q && done_q.comb_write && done_state_q != D_EMIT);
+  // ==========================================================================
+  // Pending write-backs
+  // ==========================================================================
+
+  // A write-back is pending from the cycle its candidate is prepared until
+  // its response, and only the head prepare slot and the receive and finish
+  // stages can hold one for a later candidate. Every prepared buffer is
+  // compared with the ranges ahead of it at once.
+  localparam int unsigned WB_PEND = 3;
+
+  logic [   WB_PEND-1:0]               wb_pend_valid;
+  logic [   WB_PEND-1:0][AXI_ADDR_W:0] wb_pend_base;
+  logic [   WB_PEND-1:0][AXI_ADDR_W:0] wb_pend_end;
+  logic [PREP_SLOTS-1:0][ WB_PEND-1:0] wb_pend_hit;
+
+  assign wb_pend_valid[0] = done_valid_q && done_q.comb_write && done_state_q != D_EMIT;
+  assign wb_pend_base[0]  = (AXI_ADDR_W + 1)'(done_q.comb_addr);
+  assign wb_pend_end[0]   = done_end_q;
+  assign wb_pend_valid[1] = recv_valid_q && recv_q.comb_write;
+  assign wb_pend_base[1]  = (AXI_ADDR_W + 1)'(recv_q.comb_addr);
+  assign wb_pend_end[1]   = recv_end_q;
+  assign wb_pend_valid[2] = slot_q[0].valid && slot_tok_q[0].comb_write;
+  assign wb_pend_base[2]  = (AXI_ADDR_W + 1)'(slot_tok_q[0].comb_addr);
+  assign wb_pend_end[2]   = slot_end_q[0];
+
+  // Slot s is compared with the finish and receive stages and the slots
+  // ahead of it.
+  for (genvar s = 0; s < PREP_SLOTS; s++) begin : g_wb_slot
+    for (genvar i = 0; i < WB_PEND; i++) begin : g_wb_pend
+      if (i < 2 + s) begin : g_ahead
+        assign wb_pend_hit[s][i] = wb_pend_valid[i] &&
+                                   (AXI_ADDR_W + 1)'(slot_tok_q[s].comb_addr) < wb_pend_end[i] &&
+                                   wb_pend_base[i] < slot_end_q[s];
+      end else begin : g_behind
+        assign wb_pend_hit[s][i] = 1'b0;
+      end
+    end
+    assign slot_overlap[s] = |wb_pend_hit[s];
+  end
 
   // ==========================================================================
   // Output queue
   // ==========================================================================
 
-  logic              [1:0] out_count;
-  bank_token_t             out_token;
+  logic        [1:0] out_count;
+  bank_token_t       out_token;
 
   always_comb begin
     out_token              = '0;
@@ -634,14 +745,14 @@ module cfy_llrin_frame
         next_bank_q              <= !bank_pick;
         bank_loaded_q[bank_pick] <= 1'b0;
       end
-      if (load_beat && comb_rd_last_i) bank_loaded_q[prep_bank_q] <= 1'b1;
+      if (load_beat && comb_rd_last_i) bank_loaded_q[slot_q[rd_slot].bank] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      bank_shift_q[bank_pick]   <= prep_q.llr_shift;
-      bank_shorten_q[bank_pick] <= (prep_q.mode == RR_SHORTEN);
+      bank_shift_q[bank_pick]   <= slot_tok_q[alloc_slot].llr_shift;
+      bank_shorten_q[bank_pick] <= (slot_tok_q[alloc_slot].mode == RR_SHORTEN);
     end
   end
 
@@ -670,11 +781,12 @@ module cfy_llrin_frame
     end
   end
 
-  assign load_bank_o         = prep_bank_q;
-  assign comb_rd_req_valid_o = prep_valid_q && prep_state_q == P_REQ;
-  assign comb_rd_req_addr_o  = prep_q.comb_addr;
-  assign comb_rd_req_beats_o = 8'(load_beats);
-  assign comb_rd_ready_o     = prep_valid_q && prep_state_q == P_LOAD;
+  assign load_bank_o = slot_q[rd_slot].bank;
+  assign comb_rd_req_valid_o = slot_q[req_slot].valid && slot_q[req_slot].state == P_REQ;
+  assign comb_rd_req_addr_o = slot_tok_q[req_slot].comb_addr;
+  assign comb_rd_req_beats_o = 8'(comb_beat_count(slot_tok_q[req_slot].n_log2));
+  assign comb_rd_ready_o     = rd_active && (slot_q[rd_slot].has_bank ||
+                                             !slot_q[rd_slot].need_bank || slot_q[rd_slot].aborted);
 
   // ==========================================================================
   // Write-back
@@ -713,7 +825,7 @@ module cfy_llrin_frame
   );
 
   logic unused_wb_count;
-  assign unused_wb_count = ^wb_count;
+  assign unused_wb_count     = ^wb_count;
 
   assign comb_wr_req_valid_o = done_valid_q && done_state_q == D_WB_REQ;
   assign comb_wr_req_addr_o  = done_q.comb_addr;
@@ -728,12 +840,30 @@ module cfy_llrin_frame
   // Assertions
   // ==========================================================================
 
-  logic [2:0] held;
-  logic [2:0] held_bank;
+  localparam int unsigned HOLDERS = PREP_SLOTS + 2;
 
-  assign held      = {prep_valid_q && prep_has_bank_q, recv_valid_q && recv_has_bank_q,
-                      done_valid_q && done_has_bank_q};
-  assign held_bank = {prep_bank_q, recv_bank_q, done_bank_q};
+  logic [HOLDERS-1:0] held;
+  logic [HOLDERS-1:0] held_bank;
+  logic [HOLDERS-1:0] held_shared;
+  logic [HOLDERS-1:0] held_unowned;
+
+  assign held = {
+    slot_q[1].valid && slot_q[1].has_bank,
+    slot_q[0].valid && slot_q[0].has_bank,
+    recv_valid_q && recv_has_bank_q,
+    done_valid_q && done_has_bank_q
+  };
+  assign held_bank = {slot_q[1].bank, slot_q[0].bank, recv_bank_q, done_bank_q};
+
+  always_comb begin
+    held_shared = '0;
+    for (int i = 0; i < HOLDERS; i++) begin
+      held_unowned[i] = held[i] && !bank_busy_q[held_bank[i]];
+      for (int j = i + 1; j < HOLDERS; j++) begin
+        if (held[i] && held[j] && held_bank[i] == held_bank[j]) held_shared[i] = 1'b1;
+      end
+    end
+  end
 
   `CFY_ASSERT_STABLE_HS(a_cand_hs, cand_valid_i, cand_ready_o, cand_i)
   `CFY_ASSERT_STABLE_HS(a_comb_rd_req_hs, comb_rd_req_valid_o, comb_rd_req_ready_i, {
@@ -745,23 +875,24 @@ module cfy_llrin_frame
   // Only an abort may withdraw a beat offered to rate recovery.
   `CFY_ASSERT(a_route_hold, route_valid_o && !route_ready_i |=> (route_valid_o && $stable
                             (route_k0_o)) || recv_aborted)
-  `CFY_ASSERT_NEVER(a_comb_rd_stray, comb_rd_valid_i && !comb_rd_ready_o)
-  `CFY_ASSERT_NEVER(a_comb_rd_short, load_beat &&
-                    comb_rd_last_i != (load_beat_q == COMB_BEAT_W'(load_beats - 1'b1)))
-  `CFY_ASSERT_NEVER(a_comb_rd_after_wb, comb_rd_req_valid_o && wb_ahead)
-  `CFY_ASSERT_NEVER(a_wb_done_stray, comb_wr_done_valid_i &&
-                    !(done_valid_q && done_state_q inside {D_WB_READ, D_WB_RESP}))
+  `CFY_ASSERT_NEVER(a_comb_rd_stray, comb_rd_valid_i && !rd_active)
+  `CFY_ASSERT_NEVER(a_comb_rd_short,
+                    rd_beat && comb_rd_last_i != (load_beat_q == COMB_BEAT_W'(load_beats - 1'b1)))
+  `CFY_ASSERT_NEVER(a_comb_rd_after_wb, comb_rd_req_valid_o && slot_overlap[req_slot])
+  `CFY_ASSERT_NEVER(
+      a_comb_req_order,
+      slot_q[1].valid && slot_q[1].state inside {P_REQ, P_LOAD} && slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ})
+  `CFY_ASSERT_NEVER(
+      a_wb_done_stray,
+      comb_wr_done_valid_i && !(done_valid_q && done_state_q inside {D_WB_READ, D_WB_RESP}))
   `CFY_ASSERT_NEVER(a_release_free, bank_release_i && !bank_busy_q[bank_release_id_i])
-  `CFY_ASSERT_NEVER(a_release_held, bank_release_i && (|(held & ~(held_bank ^ {3{
-                    bank_release_id_i}}))))
-  `CFY_ASSERT_NEVER(a_bank_shared, held[0] && held[1] && held_bank[0] == held_bank[1] ||
-                    held[0] && held[2] && held_bank[0] == held_bank[2] ||
-                    held[1] && held[2] && held_bank[1] == held_bank[2])
-  `CFY_ASSERT_NEVER(a_bank_unowned, (held[0] && !bank_busy_q[held_bank[0]]) ||
-                    (held[1] && !bank_busy_q[held_bank[1]]) ||
-                    (held[2] && !bank_busy_q[held_bank[2]]))
-  `CFY_ASSERT(a_ok_has_bank, done_valid_q && done_state_q == D_EMIT &&
-              done_status_q == CST_CRC_PASS |-> done_has_bank_q)
+  `CFY_ASSERT_NEVER(a_release_held,
+                    bank_release_i && (|(held & ~(held_bank ^{HOLDERS{bank_release_id_i}}))))
+  `CFY_ASSERT_NEVER(a_bank_shared, |held_shared)
+  `CFY_ASSERT_NEVER(a_bank_unowned, |held_unowned)
+  `CFY_ASSERT(
+      a_ok_has_bank,
+      done_valid_q && done_state_q == D_EMIT && done_status_q == CST_CRC_PASS |-> done_has_bank_q)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {prep_valid_q, recv_valid_q, done_valid_q, beat_ready_o,
                                    cand_ready_o, route_valid_o, comb_rd_req_valid_o,
                                    comb_wr_req_valid_o, comb_wr_valid_o, bank_valid_o})
@@ -775,5 +906,7 @@ module cfy_llrin_frame
   `CFY_COVER(c_load_beside_packet, load_beat && route_take)
   `CFY_COVER(c_wb_beside_packet, wb_push_valid && route_take)
   `CFY_COVER(c_packet_back_to_back, recv_hand && recv_take)
+  `CFY_COVER(c_two_prepared_banks, slot_q[0].has_bank && slot_q[1].has_bank)
+  `CFY_COVER(c_read_beside_wb, comb_rd_req_valid_o && (|wb_pend_valid))
 
 endmodule

@@ -448,6 +448,8 @@ int main(int argc, char** argv) {
   };
   std::deque<Wr> wr_queue;
   int wb_outstanding = 0;
+  size_t rd_owner_next = 0;
+  uint64_t rd_beside_wb = 0;
   uint64_t pairs_checked = 0, pcms_runs = 0, updated_seen = 0;
 
   unsigned p_stream = rng.chance(50) ? 100 : 70, p_bank = 80, p_cand = 60, p_comb = 70;
@@ -456,6 +458,10 @@ int main(int argc, char** argv) {
   const int rd_latency = comb_rate ? mem_latency : 0;
   uint64_t rate_cycles = 0, rate_beats = 0, stall_cycles = 0;
   std::vector<uint64_t> taken_at(stream.size(), 0);
+  // Cycles in which beat b was offered with a bank free, and whether one was
+  // free when it was taken
+  std::vector<uint64_t> free_at(stream.size(), 0);
+  std::vector<uint8_t> free_taken(stream.size(), 0);
   uint64_t limit = 400000 + stream.size() * 20;
 
   while (expect_next < cands.size()) {
@@ -549,20 +555,41 @@ int main(int argc, char** argv) {
       rate_cycles++;
     }
     if (comb_rate && stream_hold && beats_taken > 0) stall_cycles++;
+    if (dut->s_llr_tvalid_i && dut->bank_free_o) free_at[beat_next]++;
     if (cand_take) cand_next++;
     if (beat_take) {
       taken_at[beat_next] = cycle;
+      free_taken[beat_next] = dut->bank_free_o;
       beat_next++;
       beats_taken++;
       if (rate) rate_beats++;
     }
     if (rd_req) {
-      TB_CHECK(wb_outstanding == 0, "combining read issued with %d write-backs outstanding",
-               wb_outstanding);
       uint64_t a = dut->comb_rd_req_addr_o;
       TB_CHECK(dut_buffer.count(a), "combining read of unknown address 0x%llx", (unsigned long long)a);
       TB_CHECK(int(dut->comb_rd_req_beats_o) * 8 == int(dut_buffer[a].size()),
                "combining read of %d beats", int(dut->comb_rd_req_beats_o));
+      // The reading candidate is the next one in list order that reads this
+      // buffer. No earlier write-back to an overlapping range may still be
+      // outstanding or not yet requested.
+      size_t owner = rd_owner_next;
+      while (owner < cands.size() &&
+             !(cands[owner].comb_read && cands[owner].status == CRC_PASS && cands[owner].comb_addr == a))
+        owner++;
+      TB_CHECK(owner < cands.size(), "combining read of 0x%llx by no candidate", (unsigned long long)a);
+      rd_owner_next = owner + 1;
+      uint64_t end = a + 16ull * dut->comb_rd_req_beats_o;
+      auto overlaps = [&](uint64_t b, uint64_t bytes) { return a < b + bytes && b < end; };
+      for (const auto& w : wr_queue)
+        TB_CHECK(!overlaps(w.addr, 16ull * w.beats), "combining read of 0x%llx overlaps a write-back outstanding to 0x%llx",
+                 (unsigned long long)a, (unsigned long long)w.addr);
+      for (size_t w : wb_cands) {
+        if (w >= owner) break;
+        TB_CHECK(!overlaps(cands[w].comb_addr, 2ull << cands[w].n_log2),
+                 "combining read of 0x%llx ahead of the write-back of tag %d cand %d",
+                 (unsigned long long)a, cands[w].tag, cands[w].index);
+      }
+      if (wb_outstanding > 0) rd_beside_wb++;
       rd_queue.push_back({a, int(dut->comb_rd_req_beats_o), 0, cycle + uint64_t(rd_latency)});
     }
     if (rd_take) {
@@ -728,9 +755,20 @@ int main(int argc, char** argv) {
       const CombRate& r = comb_rate_jobs[jn];
       static const char* pattern[] = {"read+write", "read", "write", "alternate", "none"};
       double beats_per_cycle = double(b1 - b0 + 1) / double(span);
-      std::printf("  N=%4d E=%dN %-10s: %5zu beats in %6llu cycles, %.3f beats per cycle%s\n",
+      // Over the cycles with a bank free, from the second packet on
+      uint64_t free_cycles = 0, free_beats = 0;
+      for (size_t b = cands[c0 + 1].stream_begin; b <= b1; b++) {
+        free_cycles += free_at[b];
+        free_beats += free_taken[b];
+      }
+      double free_rate = free_cycles ? double(free_beats) / double(free_cycles) : 1.0;
+      std::printf("  N=%4d E=%dN %-10s: %5zu beats in %6llu cycles, %.3f beats per cycle%s, "
+                  "%.3f with a bank free (%llu cycles)\n",
                   1 << r.n_log2, r.e_times, pattern[r.pattern], b1 - b0 + 1,
-                  (unsigned long long)span, beats_per_cycle, r.full ? " (target 1)" : "");
+                  (unsigned long long)span, beats_per_cycle, r.full ? " (target 1)" : "", free_rate,
+                  (unsigned long long)free_cycles);
+      TB_CHECK(free_beats == free_cycles,
+               "combining rate %.3f beats per cycle with a bank free, below one", free_rate);
       if (getenv("TB_GAPS")) {
         for (size_t c = c0; c < c1; c++) {
           std::printf("    gap before cand %zu: %lld, in-packet stalls at", c - c0,
@@ -744,6 +782,10 @@ int main(int argc, char** argv) {
       TB_CHECK(!r.full || beats_per_cycle >= 0.99, "combining rate %.3f below one beat per cycle",
                beats_per_cycle);
     }
+  }
+  if (comb_rate) {
+    std::printf("combining reads issued beside an outstanding write-back: %llu\n",
+                (unsigned long long)rd_beside_wb);
   }
   std::printf("checked: %llu pre-computations, %llu pairs, %llu write-backs\n",
               (unsigned long long)pcms_runs, (unsigned long long)pairs_checked,

@@ -68,7 +68,11 @@ module tb_llrin_top
     input  logic      [N_LOG2_W-1:0] pcms_start_n_log2_i,
     output logic                     pcms_done_o,
     output logic                     l1_wr_valid_o,
-    output l1_write_t                l1_wr_o
+    output l1_write_t                l1_wr_o,
+
+    // A bank held by no candidate and not taken in this cycle, for the rate
+    // measurement
+    output logic bank_free_o
 );
 
   cand_token_t                             cand;
@@ -105,6 +109,7 @@ module tb_llrin_top
   assign bank_status_o       = bank.cand.status;
   assign bank_id_o           = bank.bank;
   assign bank_comb_updated_o = bank.comb_updated;
+  assign bank_free_o         = !(&(u_llrin.u_frame.bank_busy_q | u_llrin.u_frame.bank_clear_o));
 
   cfy_llrin u_llrin (
       .clk_i               (clk_i),
