@@ -221,35 +221,76 @@ module cfy_jobq
   // Combining buffer traffic
   // ==========================================================================
 
-  // A combining read is held while any earlier write-back awaits its
-  // response, because AXI does not order a read after a write.
-  logic [4:0] comb_wr_open_q;
-  logic       comb_wr_take;
+  // A combining read is held while an earlier write-back to an overlapping
+  // range awaits its response, because AXI does not order a read after a
+  // write. The pending ranges are kept in request order and compared at once.
+  localparam int unsigned COMB_PEND = 4;
+  localparam int unsigned COMB_PEND_W = $clog2(COMB_PEND);
+
+  logic [  COMB_PEND-1:0]               pend_valid_q;
+  logic [  COMB_PEND-1:0][AXI_ADDR_W:0] pend_base_q;
+  logic [  COMB_PEND-1:0][AXI_ADDR_W:0] pend_end_q;
+  logic [COMB_PEND_W-1:0]               pend_head_q;
+  logic [COMB_PEND_W-1:0]               pend_tail_q;
+  logic [  COMB_PEND-1:0]               pend_hit;
+  logic [   AXI_ADDR_W:0]               comb_rd_end;
+  logic                                 comb_rd_hold;
+  logic                                 comb_wr_full;
+  logic                                 comb_wr_take;
+  logic                                 comb_wr_done;
 
   assign comb_wr_take = comb_wr_req_valid_i && comb_wr_req_ready_o;
+  assign comb_wr_done = wr_done_valid[WR_COMB];
+  assign comb_wr_full = &pend_valid_q;
+  assign comb_rd_end  = (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) +
+                        (AXI_ADDR_W + 1)'({comb_rd_req_beats_i, 4'b0000});
+
+  for (genvar i = 0; i < COMB_PEND; i++) begin : g_comb_pend
+    assign pend_hit[i] = pend_valid_q[i] && (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) < pend_end_q[i] &&
+                         pend_base_q[i] < comb_rd_end;
+  end
+
+  assign comb_rd_hold = |pend_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      comb_wr_open_q <= '0;
+      pend_valid_q <= '0;
+      pend_head_q  <= '0;
+      pend_tail_q  <= '0;
     end else begin
-      comb_wr_open_q <= comb_wr_open_q + 5'(comb_wr_take) - 5'(wr_done_valid[WR_COMB]);
+      if (comb_wr_done) begin
+        pend_valid_q[pend_head_q] <= 1'b0;
+        pend_head_q               <= pend_head_q + 1'b1;
+      end
+      if (comb_wr_take) begin
+        pend_valid_q[pend_tail_q] <= 1'b1;
+        pend_tail_q               <= pend_tail_q + 1'b1;
+      end
     end
   end
 
-  assign rd_req_valid[RD_COMB] = comb_rd_req_valid_i && comb_wr_open_q == '0;
+  always_ff @(posedge clk_i) begin
+    if (comb_wr_take) begin
+      pend_base_q[pend_tail_q] <= (AXI_ADDR_W + 1)'(comb_wr_req_addr_i);
+      pend_end_q[pend_tail_q]  <= (AXI_ADDR_W + 1)'(comb_wr_req_addr_i) +
+                                  (AXI_ADDR_W + 1)'({comb_wr_req_beats_i, 4'b0000});
+    end
+  end
+
+  assign rd_req_valid[RD_COMB] = comb_rd_req_valid_i && !comb_rd_hold;
   assign rd_req_addr[RD_COMB]  = comb_rd_req_addr_i;
   assign rd_req_beats[RD_COMB] = {1'b0, comb_rd_req_beats_i};
-  assign comb_rd_req_ready_o   = rd_req_ready[RD_COMB] && comb_wr_open_q == '0;
+  assign comb_rd_req_ready_o   = rd_req_ready[RD_COMB] && !comb_rd_hold;
   assign comb_rd_valid_o       = rd_valid[RD_COMB];
   assign rd_ready[RD_COMB]     = comb_rd_ready_i;
   assign comb_rd_data_o        = rd_data[RD_COMB];
   assign comb_rd_last_o        = rd_last[RD_COMB];
   assign comb_rd_error_o       = rd_error[RD_COMB];
 
-  assign wr_req_valid[WR_COMB] = comb_wr_req_valid_i && comb_wr_open_q != '1;
+  assign wr_req_valid[WR_COMB] = comb_wr_req_valid_i && !comb_wr_full;
   assign wr_req_addr[WR_COMB]  = comb_wr_req_addr_i;
   assign wr_req_beats[WR_COMB] = {1'b0, comb_wr_req_beats_i};
-  assign comb_wr_req_ready_o   = wr_req_ready[WR_COMB] && comb_wr_open_q != '1;
+  assign comb_wr_req_ready_o   = wr_req_ready[WR_COMB] && !comb_wr_full;
   assign wr_valid[WR_COMB]     = comb_wr_valid_i;
   assign comb_wr_ready_o       = wr_ready[WR_COMB];
   assign wr_data[WR_COMB]      = comb_wr_data_i;
@@ -593,8 +634,10 @@ module cfy_jobq
   `CFY_ASSERT_STABLE_HS(a_comb_rd_hs, comb_rd_valid_o, comb_rd_ready_i, {
                         comb_rd_data_o, comb_rd_last_o, comb_rd_error_o})
   `CFY_ASSERT_STABLE_HS(a_enc_done_hs, enc_done_valid_i, enc_done_ready_o, enc_done_i)
-  `CFY_ASSERT_NEVER(a_comb_open_wrap, comb_wr_take && comb_wr_open_q == '1)
-  `CFY_ASSERT_NEVER(a_comb_done_extra, wr_done_valid[WR_COMB] && comb_wr_open_q == '0)
+  `CFY_ASSERT_NEVER(a_comb_pend_wrap, comb_wr_take && pend_valid_q[pend_tail_q])
+  `CFY_ASSERT_NEVER(a_comb_done_extra, comb_wr_done && !pend_valid_q[pend_head_q])
+  `CFY_COVER(c_comb_read_beside_write,
+             rd_req_valid[RD_COMB] && rd_req_ready[RD_COMB] && (|pend_valid_q))
   `CFY_ASSERT_NEVER(a_error_owed, error_owed_q == 2'd3)
   `CFY_ASSERT_NEVER(a_abort_no_job, abort_valid_o && dec_head == dec_fetch && !desc_busy)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_valid_o, table_valid_o, ftab_wr_valid_o, res_ready_o,

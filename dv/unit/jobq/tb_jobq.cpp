@@ -511,7 +511,7 @@ int main(int argc, char** argv) {
   unsigned cw_beats = 0;
   std::deque<std::vector<uint8_t>> cw_data;
   bool cw_expect_error = false;
-  unsigned cw_ops = 0, cr_ops = 0, cr_errors = 0;
+  unsigned cw_ops = 0, cr_ops = 0, cr_errors = 0, cr_beside_cw = 0;
   bool cr_req = false, cr_active = false;
   u64 cr_addr = 0;
   unsigned cr_beats = 0, cr_beat = 0;
@@ -976,7 +976,11 @@ int main(int argc, char** argv) {
       cw_ops++;
     }
     if (top->comb_rd_req_valid_i && top->comb_rd_req_ready_o) {
-      TB_CHECK(!cw_done_wait, "combining read taken before the write-back response");
+      // Only a write-back to an overlapping range holds the read.
+      bool overlap = cr_addr < cw_addr + 16ULL * cw_beats && cw_addr < cr_addr + 16ULL * cr_beats;
+      TB_CHECK(!(cw_done_wait && overlap),
+               "combining read taken before the response of an overlapping write-back");
+      if (cw_done_wait) cr_beside_cw++;
       cr_req = false;
       cr_active = true;
       cr_beat = 0;
@@ -1158,6 +1162,7 @@ int main(int argc, char** argv) {
     }
   }
 
+  if (comb) std::printf("combining reads taken beside a write-back: %u\n", cr_beside_cw);
   std::printf("PASS tb_jobq: %u decode jobs, %u tokens, %u records, %u encode jobs, %u aborted, "
               "%u write-backs, %u combining reads, %llu cycles (SEED=%llu)\n",
               njobs, tokens_seen, (unsigned)recs.size(), nenc, aborted_jobs, cw_ops, cr_ops,
