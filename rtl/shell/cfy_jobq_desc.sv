@@ -78,8 +78,13 @@ module cfy_jobq_desc
   logic          [AXI_ADDR_W-1:0] list_addr_q;
   logic          [RING_IDX_W-1:0] size_mask;
   logic                           fetch_take;
+  logic          [CAND_CNT_W-1:0] req_left_q;
+  logic                           list_req_take;
 
   assign size_mask = RING_IDX_W'((1 << ring_i.size_log2) - 1);
+  // The list is read one entry per request, so that the read port's buffer
+  // credits come back a few beats at a time and the entries stream.
+  assign list_req_take = state_q inside {S_LREQ, S_LIST} && req_left_q != '0 && rd_req_ready_i;
   assign fetch_take = state_q == S_IDLE && ring_i.enable && fetch_q != ring_i.tail &&
                       rd_req_ready_i;
 
@@ -198,7 +203,9 @@ module cfy_jobq_desc
           if (rd_req_ready_i) state_q <= S_LIST;
         end
         S_LIST: begin
-          if (list_beat && rd_last_i) state_q <= S_IDLE;
+          if (list_beat && beat_q == 2'(ENTRY_BEATS - 1) && {1'b0, index_q} == count_q - 1'b1) begin
+            state_q <= S_IDLE;
+          end
         end
         default: state_q <= S_IDLE;
       endcase
@@ -210,11 +217,20 @@ module cfy_jobq_desc
     if (state_q == S_CHECK) begin
       job_q       <= job;
       list_addr_q <= list_addr;
+    end else if (list_req_take) begin
+      list_addr_q <= list_addr_q + AXI_ADDR_W'(CAND_ENTRY_BYTES);
     end
     if (state_q == S_DESC && rd_valid_i) begin
       if (desc_beat_q) desc_list_q <= rd_data_i[39:0];
       else desc_q <= rd_data_i[115:0];
     end
+  end
+
+  // Entries still to request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) req_left_q <= '0;
+    else if (state_q == S_CHECK) req_left_q <= count;
+    else if (list_req_take) req_left_q <= req_left_q - 1'b1;
   end
 
   always_comb begin
@@ -225,10 +241,10 @@ module cfy_jobq_desc
       rd_req_valid_o = ring_i.enable && fetch_q != ring_i.tail;
       rd_req_addr_o  = ring_i.base + AXI_ADDR_W'({fetch_q, 6'b0});
       rd_req_beats_o = 9'(RING_SLOT_BYTES / BEAT_BYTES / 2);
-    end else if (state_q == S_LREQ) begin
-      rd_req_valid_o = 1'b1;
+    end else if (state_q inside {S_LREQ, S_LIST}) begin
+      rd_req_valid_o = req_left_q != '0;
       rd_req_addr_o  = list_addr_q;
-      rd_req_beats_o = {count_q, 2'b00};
+      rd_req_beats_o = 9'(ENTRY_BEATS);
     end
   end
 

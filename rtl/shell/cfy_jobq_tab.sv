@@ -78,9 +78,8 @@ module cfy_jobq_tab
     A_HAND
   } lookup_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [0:0] {
     B_WAIT,
-    B_EVAL,
     B_OUT
   } eval_e;
 
@@ -128,7 +127,11 @@ module cfy_jobq_tab
   logic                       a_map_miss_q;
   logic                       a_frz_miss_q;
 
-  assign ent_ready_o = a_state_q == A_IDLE;
+  logic                       a_take;
+
+  // A new entry is taken in the cycle the previous one is handed on.
+  assign ent_ready_o = a_state_q == A_IDLE || a_hand;
+  assign a_take      = ent_valid_i && ent_ready_o;
 
   // entry checks
   logic [N_W-1:0] n_size;
@@ -181,10 +184,13 @@ module cfy_jobq_tab
   logic          [ENTRY_W-1:0]                 map_next_q;
   logic          [ENTRY_W-1:0]                 frz_next_q;
 
-  // evaluate and load stage pins
+  // evaluate, wait and load stage pins
   logic                                        b_valid_q;
   logic          [ENTRY_W-1:0]                 b_map_sel_q;
   logic          [ENTRY_W-1:0]                 b_frz_sel_q;
+  logic                                        w_valid_q;
+  logic          [ENTRY_W-1:0]                 w_map_sel_q;
+  logic          [ENTRY_W-1:0]                 w_frz_sel_q;
   logic                                        pin_valid;
   logic          [ENTRY_W-1:0]                 pin_idx;
 
@@ -192,12 +198,14 @@ module cfy_jobq_tab
     assign map_match[i] = map_found_q[i] && map_tag_q[i] == a_q.entry.map_addr;
     assign frz_match[i] = frz_found_q[i] && frz_tag_q[i] == a_q.entry.frozen_addr &&
                           frz_n_q[i] == a_q.entry.n_log2;
-    assign map_pinned[i] = b_valid_q && b_map_sel_q == ENTRY_W'(i);
+    assign map_pinned[i] = (b_valid_q && b_map_sel_q == ENTRY_W'(i)) ||
+                           (w_valid_q && w_map_sel_q == ENTRY_W'(i));
     assign frz_pinned[i] = (b_valid_q && b_frz_sel_q == ENTRY_W'(i)) ||
+                           (w_valid_q && w_frz_sel_q == ENTRY_W'(i)) ||
                            (pin_valid && pin_idx == ENTRY_W'(i));
   end
 
-  // Victims rotate from the next pointer past the pinned entries. At most two
+  // Victims rotate from the next pointer past the pinned entries. At most three
   // entries are pinned, so one of four is always free.
   always_comb begin
     map_hit_idx = '0;
@@ -218,13 +226,15 @@ module cfy_jobq_tab
   // Lookup sequencing
   // ==========================================================================
 
-  logic      a_hand;
-  logic      aborted_lookup;
-  logic      rd_req_take;
-  logic      track_ready;
+  logic a_hand;
+  logic a_frz_done;
+  logic aborted_lookup;
+  logic rd_req_take;
+  logic track_ready;
 
   assign aborted_lookup = aborted_i[a_q.slot];
-  assign a_hand         = a_state_q == A_HAND && !b_valid_q;
+  assign a_frz_done     = a_state_q == A_FRZ_REQ && (!a_frz_miss_q || rd_req_take);
+  assign a_hand         = (a_state_q == A_HAND || a_frz_done) && (!w_valid_q || b_free);
   assign rd_req_take    = rd_req_valid_o && rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,7 +250,7 @@ module cfy_jobq_tab
     end else begin
       case (a_state_q)
         A_IDLE: begin
-          if (ent_valid_i) a_state_q <= A_CHECK;
+          if (a_take) a_state_q <= A_CHECK;
         end
         A_CHECK: begin
           a_map_miss_q <= !(|map_match);
@@ -258,19 +268,25 @@ module cfy_jobq_tab
             a_state_q  <= A_HAND;
           end else begin
             a_status_q <= CST_CRC_PASS;
-            a_state_q  <= A_MAP_REQ;
+            a_state_q  <= (|map_match) ? A_FRZ_REQ : A_MAP_REQ;
           end
         end
         A_MAP_REQ: begin
-          if (!a_map_miss_q || rd_req_take) a_state_q <= A_FRZ_REQ;
-          if (a_map_miss_q && rd_req_take) map_next_q <= a_map_sel_q + 1'b1;
+          if (rd_req_take) begin
+            a_state_q  <= A_FRZ_REQ;
+            map_next_q <= a_map_sel_q + 1'b1;
+          end
         end
+        // The candidate is handed on with its last request where it can be.
         A_FRZ_REQ: begin
-          if (!a_frz_miss_q || rd_req_take) a_state_q <= A_HAND;
+          if (a_take) a_state_q <= A_CHECK;
+          else if (a_hand) a_state_q <= A_IDLE;
+          else if (a_frz_done) a_state_q <= A_HAND;
           if (a_frz_miss_q && rd_req_take) frz_next_q <= a_frz_sel_q + 1'b1;
         end
         A_HAND: begin
-          if (!b_valid_q) a_state_q <= A_IDLE;
+          if (a_take) a_state_q <= A_CHECK;
+          else if (a_hand) a_state_q <= A_IDLE;
         end
         default: a_state_q <= A_IDLE;
       endcase
@@ -278,7 +294,7 @@ module cfy_jobq_tab
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_state_q == A_IDLE && ent_valid_i) begin
+    if (a_take) begin
       a_q.entry      <= ent_i;
       a_q.high       <= ent_high_i;
       a_q.index      <= ent_index_i;
@@ -311,13 +327,14 @@ module cfy_jobq_tab
   read_tag_t       track_head;
   logic            track_valid;
   logic            track_pop;
-  logic      [2:0] track_count;
+  logic      [3:0] track_count;
 
   assign track_in.frozen = a_state_q == A_FRZ_REQ;
   assign track_in.entry  = (a_state_q == A_FRZ_REQ) ? a_frz_sel_q : a_map_sel_q;
 
+  // Two reads for each of the three candidates in lookup, wait and evaluate
   cfy_fifo #(
-      .DEPTH        (4),
+      .DEPTH        (8),
       .T            (read_tag_t),
       .CHECK_PUSH_HS(1'b0)
   ) u_track (
@@ -372,18 +389,18 @@ module cfy_jobq_tab
   end
 
   // Popcount pipeline
-  logic [      3:0][5:0] chunk_q;
-  logic                  chunk_valid_q;
-  logic                  chunk_last_q;
-  logic [ENTRY_W-1:0]    chunk_entry_q;
-  logic [    N_W-1:0]    ones_acc_q;
-  logic [    N_W-1:0]    ones_sum;
+  logic [        3:0][5:0] chunk_q;
+  logic                    chunk_valid_q;
+  logic                    chunk_last_q;
+  logic [ENTRY_W-1:0]      chunk_entry_q;
+  logic [    N_W-1:0]      ones_acc_q;
+  logic [    N_W-1:0]      ones_sum;
 
   assign ones_sum = ones_acc_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) +
                     N_W'(chunk_q[2]) + N_W'(chunk_q[3]);
 
   logic a_first_take;
-  assign a_first_take = a_state_q == A_IDLE && ent_valid_i && ent_first_i;
+  assign a_first_take = a_take && ent_first_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,17 +505,27 @@ module cfy_jobq_tab
   // Evaluate stage
   // ==========================================================================
 
-  eval_e              b_state_q;
-  cand_info_t         b_q;
-  cand_status_e       status_q;
-  logic               out_ready;
-  logic               out_take;
-  logic               aborted_now;
+  // A candidate whose reads are out waits in a second register while the one
+  // ahead is evaluated, so the tables of three candidates are in flight.
+  eval_e                  b_state_q;
+  cand_info_t             b_q;
+  cand_status_e           status_q;
+  cand_info_t             w_q;
+  cand_status_e           w_status_q;
+  logic                   b_free;
+  logic                   b_from_w;
+  logic                   b_from_a;
+  logic                   out_ready;
+  logic                   out_take;
+  logic                   aborted_now;
   logic         [N_W-1:0] b_n_size;
 
   assign aborted_now = aborted_i[b_q.slot];
   assign out_take    = b_valid_q && b_state_q == B_OUT && out_ready;
   assign b_n_size    = N_W'(1) << b_q.entry.n_log2;
+  assign b_free      = !b_valid_q || out_take;
+  assign b_from_w    = b_free && w_valid_q;
+  assign b_from_a    = b_free && !w_valid_q && a_hand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,9 +534,19 @@ module cfy_jobq_tab
       status_q    <= CST_CRC_PASS;
       b_map_sel_q <= '0;
       b_frz_sel_q <= '0;
+      w_valid_q   <= 1'b0;
+      w_status_q  <= CST_CRC_PASS;
+      w_map_sel_q <= '0;
+      w_frz_sel_q <= '0;
     end else begin
       if (out_take) b_valid_q <= 1'b0;
-      if (a_hand) begin
+      if (b_from_w) begin
+        b_valid_q   <= 1'b1;
+        b_state_q   <= (w_status_q == CST_CRC_PASS) ? B_WAIT : B_OUT;
+        status_q    <= w_status_q;
+        b_map_sel_q <= w_map_sel_q;
+        b_frz_sel_q <= w_frz_sel_q;
+      end else if (b_from_a) begin
         b_valid_q   <= 1'b1;
         b_state_q   <= (a_status_q == CST_CRC_PASS) ? B_WAIT : B_OUT;
         status_q    <= a_status_q;
@@ -517,26 +554,36 @@ module cfy_jobq_tab
         b_frz_sel_q <= a_frz_sel_q;
       end else if (b_valid_q) begin
         case (b_state_q)
+          // The tables are checked in the cycle both are ready.
           B_WAIT: begin
-            if (map_ready_q[b_map_sel_q] && frz_ready_q[b_frz_sel_q]) b_state_q <= B_EVAL;
-          end
-          B_EVAL: begin
-            if (map_error_q[b_map_sel_q] || frz_error_q[b_frz_sel_q]) begin
-              status_q <= CST_BUS_ERROR;
-            end else if (!map_perm_q[b_map_sel_q] ||
-                         b_n_size - frz_ones_q[b_frz_sel_q] != N_W'(b_q.entry.k)) begin
-              status_q <= CST_MALFORMED;
+            if (map_ready_q[b_map_sel_q] && frz_ready_q[b_frz_sel_q]) begin
+              if (map_error_q[b_map_sel_q] || frz_error_q[b_frz_sel_q]) begin
+                status_q <= CST_BUS_ERROR;
+              end else if (!map_perm_q[b_map_sel_q] ||
+                           b_n_size - frz_ones_q[b_frz_sel_q] != N_W'(b_q.entry.k)) begin
+                status_q <= CST_MALFORMED;
+              end
+              b_state_q <= B_OUT;
             end
-            b_state_q <= B_OUT;
           end
           default: ;
         endcase
+      end
+
+      if (b_from_w) w_valid_q <= 1'b0;
+      if (a_hand && !b_from_a) begin
+        w_valid_q   <= 1'b1;
+        w_status_q  <= a_status_q;
+        w_map_sel_q <= a_map_sel_q;
+        w_frz_sel_q <= a_frz_sel_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_hand) b_q <= a_q;
+    if (b_from_w) b_q <= w_q;
+    else if (b_from_a) b_q <= a_q;
+    if (a_hand && !b_from_a) w_q <= a_q;
   end
 
   // ==========================================================================
@@ -549,7 +596,12 @@ module cfy_jobq_tab
   cand_status_e out_status;
 
   assign out_status = aborted_now ? CST_ABORTED : status_q;
-  assign out_ready  = (!cand_valid_q || cand_ready_i) && load_q == L_IDLE && res_push_ready_i;
+  logic load_free;
+
+  // The next candidate enters the load stage in the cycle its table token
+  // leaves.
+  assign load_free = load_q == L_IDLE || (load_q == L_TOKEN && (!table_valid_q || table_ready_i));
+  assign out_ready = (!cand_valid_q || cand_ready_i) && load_free && res_push_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -581,18 +633,17 @@ module cfy_jobq_tab
     end
   end
 
-  assign cand_valid_o          = cand_valid_q;
-  assign cand_o                = cand_q;
+  assign cand_valid_o = cand_valid_q;
+  assign cand_o = cand_q;
 
   // A record is written only where its address passes the checks.
-  assign res_push_valid_o      = out_take;
-  assign res_push_addr_o       = b_q.entry.result_addr;
-  assign res_push_write_o      = !b_q.list_error && !b_q.high[3] &&
-                                 b_q.entry.result_addr[3:0] == '0;
+  assign res_push_valid_o = out_take;
+  assign res_push_addr_o = b_q.entry.result_addr;
+  assign res_push_write_o = !b_q.list_error && !b_q.high[3] && b_q.entry.result_addr[3:0] == '0;
   assign res_push_list_error_o = b_q.list_error;
-  assign res_push_last_o       = b_q.last;
-  assign res_push_slot_o       = b_q.slot;
-  assign res_push_index_o      = b_q.index;
+  assign res_push_last_o = b_q.last;
+  assign res_push_slot_o = b_q.slot;
+  assign res_push_index_o = b_q.index;
 
   // ==========================================================================
   // Frozen-set load
@@ -640,17 +691,7 @@ module cfy_jobq_tab
       if (table_release_i) half_free_q[table_release_half_i] <= 1'b1;
 
       case (load_q)
-        L_IDLE: begin
-          if (out_take) begin
-            ld_status_q <= out_status;
-            ld_entry_q  <= b_frz_sel_q;
-            ld_beats_q  <= frozen_beats(b_q.entry.n_log2);
-            ld_slot_q   <= b_q.slot;
-            ld_row_q    <= '0;
-            ld_loaded_q <= 1'b0;
-            load_q      <= L_WAIT;
-          end
-        end
+        L_IDLE:  ;
         L_WAIT: begin
           if (ld_status_q != CST_CRC_PASS) begin
             load_q <= L_TOKEN;
@@ -680,18 +721,28 @@ module cfy_jobq_tab
         end
         default: load_q <= L_IDLE;
       endcase
+
+      if (out_take) begin
+        ld_status_q <= out_status;
+        ld_entry_q  <= b_frz_sel_q;
+        ld_beats_q  <= frozen_beats(b_q.entry.n_log2);
+        ld_slot_q   <= b_q.slot;
+        ld_row_q    <= '0;
+        ld_loaded_q <= 1'b0;
+        load_q      <= L_WAIT;
+      end
     end
   end
 
   assign ftab_wr_valid_o = wr_valid_q;
-  assign ftab_wr_half_o  = ld_half_q;
-  assign ftab_wr_addr_o  = wr_addr_q;
-  assign ftab_wr_data_o  = stage_rdata;
-  assign table_valid_o   = table_valid_q;
-  assign table_o         = table_q;
+  assign ftab_wr_half_o = ld_half_q;
+  assign ftab_wr_addr_o = wr_addr_q;
+  assign ftab_wr_data_o = stage_rdata;
+  assign table_valid_o = table_valid_q;
+  assign table_o = table_q;
 
-  assign busy_o = a_state_q != A_IDLE || b_valid_q || load_q != L_IDLE || cand_valid_q ||
-                  table_valid_q;
+  assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q || load_q != L_IDLE ||
+                  cand_valid_q || table_valid_q;
 
   // ==========================================================================
   // Checks
@@ -702,14 +753,18 @@ module cfy_jobq_tab
   `CFY_ASSERT_NEVER(a_release_free, table_release_i && half_free_q[table_release_half_i])
   `CFY_ASSERT_NEVER(a_write_free, ftab_wr_valid_o && half_free_q[ftab_wr_half_o])
   `CFY_ASSERT_NEVER(a_beat_unexpected, rd_valid_i && !track_valid)
-  `CFY_ASSERT_NEVER(a_evict_pinned_frz, a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take &&
-                    frz_pinned[a_frz_sel_q])
-  `CFY_ASSERT_NEVER(a_evict_pinned_map, a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take &&
-                    map_pinned[a_map_sel_q])
+  `CFY_ASSERT_NEVER(
+      a_evict_pinned_frz,
+      a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take && frz_pinned[a_frz_sel_q])
+  `CFY_ASSERT_NEVER(
+      a_evict_pinned_map,
+      a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take && map_pinned[a_map_sel_q])
   `CFY_ASSERT(a_hit_onehot, $onehot0(map_match) && $onehot0(frz_match))
   `CFY_ASSERT_NEVER(a_map_beats, map_beat && !map_half_q && rd_last_i)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, load_q, cand_valid_o, table_valid_o,
                                    ftab_wr_valid_o})
   `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)
+  `CFY_COVER(c_three_in_flight, rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q)
+  `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q && !b_from_w)
 
 endmodule

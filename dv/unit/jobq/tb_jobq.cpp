@@ -168,6 +168,7 @@ std::vector<int> good_maps;
 int bad_perm_map, err_map;
 unsigned result_counter = 0;
 unsigned max_cands = 24;
+unsigned fixed_n_log2 = 0;  // every candidate at this N when set
 
 void build_job(Job& j, bool allow_errors) {
   j.l_log2 = rng->below(4);
@@ -233,7 +234,7 @@ void build_job(Job& j, bool allow_errors) {
   int shared_table = -1;
   for (unsigned i = 0; i < j.count; i++) {
     Cand c;
-    c.n_log2 = 5 + rng->below(6);
+    c.n_log2 = fixed_n_log2 ? fixed_n_log2 : 5 + rng->below(6);
     unsigned n = 1u << c.n_log2;
     unsigned kmin = j.eff_crc + 1;
     if (kmin > n) c.n_log2 = 10, n = 1024;
@@ -365,11 +366,15 @@ int main(int argc, char** argv) {
   unsigned stall = (unsigned)tb::plusarg_u64(*ctx, "stall", 20);
   bool comb = tb::plusarg_u64(*ctx, "comb", 1) != 0;
   max_cands = (unsigned)tb::plusarg_u64(*ctx, "maxcands", 24);
+  fixed_n_log2 = (unsigned)tb::plusarg_u64(*ctx, "n_log2", 0);
   u64 reset_at = tb::plusarg_u64(*ctx, "reset_at", 0);
   // Token rate: the consumers never wait and table halves come back at once,
   // so the gaps between candidate tokens show the table fetch alone.
   bool token_rate = tb::plusarg_u64(*ctx, "token_rate", 0) != 0;
   unsigned rd_latency = (unsigned)tb::plusarg_u64(*ctx, "latency", 12);
+  // With latency_min set, each burst draws its latency from latency_min to
+  // latency, as the top-level harness memory does.
+  unsigned rd_latency_min = (unsigned)tb::plusarg_u64(*ctx, "latency_min", rd_latency);
   if (token_rate) stall = 0, errors = false, aborts = false, comb = false;
   tb::Rng r(seed);
   bool dbg = getenv("TBDBG") != nullptr;
@@ -757,7 +762,9 @@ int main(int argc, char** argv) {
         else if (status == ABORTED) cand_aborted_seen++;
         else cand_errors++;
       }
-      next_result_at = cycle + 5 + r.below(40);
+      // The token rate runs return results at once, so that the result
+      // queue never holds tokens back.
+      next_result_at = token_rate ? cycle : cycle + 5 + r.below(40);
     }
     top->res_valid_i = !res_beats.empty() && (top->res_valid_i || stall_ok());
     if (!res_beats.empty()) {
@@ -838,7 +845,8 @@ int main(int argc, char** argv) {
       b.id = top->m_axi_arid_o;
       b.addr = top->m_axi_araddr_o;
       b.len = top->m_axi_arlen_o;
-      b.ready_at = token_rate ? cycle + rd_latency : cycle + 4 + r.below(30);
+      b.ready_at = token_rate ? cycle + rd_latency_min + r.below(rd_latency - rd_latency_min + 1)
+                              : cycle + 4 + r.below(30);
       TB_CHECK(top->m_axi_arsize_o == 4 && top->m_axi_arburst_o == 1, "AR size or burst");
       TB_CHECK(b.len < 16, "AR len %u", b.len);
       TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AR crosses 4 KB at %llx",
@@ -1155,10 +1163,18 @@ int main(int argc, char** argv) {
       }
     }
     for (int hit = 1; hit >= 0; hit--) {
-      std::printf("token gap, frozen set %s: %llu tokens, mean %.1f cycles, max %llu (read latency %u)\n",
+      std::printf("token gap, frozen set %s: %llu tokens, mean %.1f cycles, max %llu (read latency %u to %u)\n",
                   hit ? "shared" : "fetched", (unsigned long long)gap_n[hit],
                   gap_n[hit] ? double(gap_sum[hit]) / double(gap_n[hit]) : 0.0,
-                  (unsigned long long)gap_max[hit], rd_latency);
+                  (unsigned long long)gap_max[hit], rd_latency_min, rd_latency);
+    }
+    // A packet of N = E = 128 is 8 beats, so candidates that fetch their own
+    // tables must come faster than one per 8 cycles to keep the stream going.
+    double limit = tb::plusarg_u64(*ctx, "gap_limit", 0);
+    if (limit > 0) {
+      TB_CHECK(gap_n[0] > 0, "no token with a fetched frozen set");
+      double mean = double(gap_sum[0]) / double(gap_n[0]);
+      TB_CHECK(mean < limit, "mean token gap %.1f cycles, not below %.0f", mean, limit);
     }
   }
 
