@@ -128,6 +128,9 @@ module cfy_jobq_tab
   logic                       a_frz_miss_q;
 
   logic                       a_take;
+  logic                       a_hand;
+  logic                       a_frz_done;
+  logic                       b_free;
 
   // A new entry is taken in the cycle the previous one is handed on.
   assign ent_ready_o = a_state_q == A_IDLE || a_hand;
@@ -226,8 +229,6 @@ module cfy_jobq_tab
   // Lookup sequencing
   // ==========================================================================
 
-  logic a_hand;
-  logic a_frz_done;
   logic aborted_lookup;
   logic rd_req_take;
   logic track_ready;
@@ -512,7 +513,6 @@ module cfy_jobq_tab
   cand_status_e           status_q;
   cand_info_t             w_q;
   cand_status_e           w_status_q;
-  logic                   b_free;
   logic                   b_from_w;
   logic                   b_from_a;
   logic                   out_ready;
@@ -597,6 +597,7 @@ module cfy_jobq_tab
 
   assign out_status = aborted_now ? CST_ABORTED : status_q;
   logic load_free;
+  logic table_valid_q;
 
   // The next candidate enters the load stage in the cycle its table token
   // leaves.
@@ -659,7 +660,6 @@ module cfy_jobq_tab
   logic                          ld_loaded_q;
   logic                          wr_valid_q;
   logic         [FTAB_ROW_W-1:0] wr_addr_q;
-  logic                          table_valid_q;
   table_token_t                  table_q;
   logic                          half_pick;
 
