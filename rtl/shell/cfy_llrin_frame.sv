@@ -696,13 +696,24 @@ module cfy_llrin_frame
   logic        [1:0] out_count;
   bank_token_t       out_token;
 
+  // Only the fields that cfy_seq reads are queued. The map, rate-recovery and
+  // combining fields end here.
   always_comb begin
     out_token              = '0;
-    out_token.cand         = done_q;
+    out_token.cand.tag     = done_q.tag;
+    out_token.cand.index   = done_q.index;
     out_token.cand.status  = done_status_q;
+    out_token.cand.job     = done_q.job;
+    out_token.cand.n_log2  = done_q.n_log2;
+    out_token.cand.k       = done_q.k;
+    out_token.cand.id      = done_q.id;
     out_token.bank         = (done_status_q == CST_CRC_PASS) ? done_bank_q : 1'b0;
     out_token.comb_updated = comb_updated_q;
   end
+
+  logic unused_done_fields;
+  assign unused_done_fields = ^{done_q.status, done_q.first, done_q.last, done_q.e, done_q.mode,
+                                done_q.llr_shift, done_q.comb_read, done_q.map};
 
   // Fill level, for a cover point only
   logic unused_out_count;
