@@ -39,8 +39,9 @@ another target is named.
        write-back still reads it.
      - High
      - A bank is released only after pre-computation and its write-back have
-       both read it. A combining read waits for every earlier write-back's
-       response. A candidate's result waits for its own write-back.
+       both read it. A combining read waits for the response of every earlier
+       write-back whose byte range overlaps its buffer, including one not yet
+       sent. A candidate's result waits for its own write-back.
      - soft_combine (back-to-back jobs on one buffer, slow write responses,
        write-back SLVERR)
    * - R2

@@ -260,10 +260,12 @@ a job that names it is outstanding.
 5.4 Combining buffer
 --------------------
 
-A combining buffer holds N signed 16-bit entries in codeword position order.
-A read of the buffer waits until every earlier combining write-back of the
-block has its write response, so a job that reads a buffer written back by an
-earlier candidate sees the written data.
+A combining buffer holds N signed 16-bit entries in codeword position order,
+2N bytes from its address. A read of the buffer waits until every earlier
+combining write-back whose 2N bytes overlap it has its write response, so a
+candidate that reads a buffer written back by an earlier candidate, of its
+own job or of another, sees the written data. Reads of other buffers do not
+wait for write-backs.
 
 5.5 Result record and payload
 -----------------------------
@@ -415,13 +417,13 @@ a beat that places two LLRs in one bank lane takes one cycle per LLR of that
 lane. Discarded beats are taken at one per cycle.
 
 Candidates pass the front end in list order through three stages. The
-prepare stage takes the candidate's token from the job queue, takes a free
-bank and loads the combining buffer into it. The receive stage takes the
-packet. The finish stage waits for the last accumulation, performs the
-write-back, waits for its response and hands the bank to the decoder. A
-candidate enters the prepare stage in the cycle after the candidate ahead of
-it enters the receive stage. The front end takes the first beat of a packet
-in the cycle after the previous packet's last beat only when the conditions
+prepare stage holds up to two candidates. It takes a token from the job
+queue while its second place is free, requests the candidate's combining
+read at once, takes a free bank for it and loads the read data into that
+bank. The receive stage takes the packet. The finish stage waits for the
+last accumulation, performs the write-back, waits for its response and hands
+the bank to the decoder. The front end takes the first beat of a packet in
+the cycle after the previous packet's last beat only when the conditions
 listed below hold. Otherwise it waits until they do, and the buffer fills.
 
 ==============================================  ============================================
@@ -432,25 +434,48 @@ The token of candidate k has arrived            ``cfy_jobq`` has fetched its ent
 A bank is held for candidate k                  A bank is free. A bank is freed when PCMS
                                                 has read it, or when its candidate leaves
                                                 the front end with an error status
-The combining read of candidate k is complete   Every write-back of an earlier candidate
-(read flag only)                                has its response, and then the read has
-                                                returned all of its N/8 beats
+The combining read of candidate k is complete   Every earlier write-back to an overlapping
+(read flag only)                                buffer has its response, and then the read
+                                                has returned all of its N/8 beats
 The finish stage is free                        The write-back of candidate k - 2 has its
                                                 response and its bank has been handed on
 ==============================================  ============================================
 
-Two banks serve three candidates, so a bank is held from the cycle after its
-candidate enters the prepare stage until PCMS has read it, which is after the
-packet, the write-back and its response, and the wait for the decoder. The
-combining read of a candidate never starts before the write-back response of
-the candidate ahead of it, whatever the buffer addresses, so that through a
-run of candidates that both read and write back their buffers the stream
-stops after each packet for about N/4 cycles plus one write and one read
-latency. A candidate whose token carries an error status, or which is
-aborted before it takes a bank, takes no bank and no combining read, so its
-packet waits only for its token and for the finish stage.
+Combining reads are requested in list order, one at a time, and a read whose
+bank is not yet free waits in the job queue's read buffer. A bank is held
+from the cycle it is taken until PCMS has read it, which is after the load,
+the packet, the write-back and its response, and the wait for the decoder.
+A candidate whose token carries an error status, or which is aborted before
+it takes a bank, takes no bank and no combining read, so its packet waits
+only for its token and for the finish stage.
 
-7.4 Encoder streams
+7.4 LLR stall conditions
+------------------------
+
+Outside the rate-recovery limit for N below 512 (Section 7.3),
+``s_llr_tready_o`` drops only between packets, and only in the cases listed
+below. In every other cycle in which a bank is free, the front end takes one
+beat per cycle.
+
+- No bank is free. Both banks are held by earlier candidates, or by the
+  candidate itself while its combining buffer is loaded. This is the normal
+  case when the decoder is behind, and when a candidate's buffer load (N/8
+  beats) is longer than the packet ahead of it.
+- The candidate's combining buffer overlaps the buffer of an earlier
+  candidate whose write-back has no response yet. The read waits for that
+  response and then for its N/8 beats.
+- The memory read latency is above 12 cycles. The job queue fetches the
+  entries and tables of up to three candidates at once, which keeps the mean
+  interval between tokens below 8 cycles for candidates of N = 128 that each
+  fetch their own frozen set and map while the latency is at most 12 cycles
+  (``unit_jobq_token_rate``). Above that latency, packets shorter than the
+  token interval wait for their tokens.
+
+The first packet of a job also waits for the job's descriptor and list reads
+and for its own table reads, so these conditions apply from the second
+packet of a job on.
+
+7.5 Encoder streams
 -------------------
 
 Each encode job, including one that fails, consumes exactly one input packet

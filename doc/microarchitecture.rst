@@ -48,31 +48,50 @@ and exactly one result record.
 3. Front end
 ============
 
-``cfy_llrin`` holds up to three candidates, one in each of its prepare,
-receive and finish stages (``cfy_llrin_frame``), and each stage owns at most
-one bank. The rate-recovery pipeline (``cfy_llrin_route``) carries the bank
-and the candidate configuration with every beat, so the next packet follows
-the last beat of the previous one without a gap. The finish stage waits
-until no beat of its bank remains in that pipeline before it writes the bank
-back or hands it on. Write-back rows are read from the bank into a two-entry
-queue, so ``comb_wr_data_o`` leaves from a register.
+``cfy_llrin`` holds up to four candidates: two in its prepare stage and one
+each in its receive and finish stages (``cfy_llrin_frame``). Each candidate
+owns at most one of the two banks. The prepare stage takes a token while its
+second place is free and requests the candidate's combining read at once, so
+the first burst is on its way before a bank is free. The head place takes a
+free bank first, and the second place takes the other one when the head
+already has a bank, so a bank freed while the next candidate is still loading
+goes to the candidate after it. Reads are requested in list order and their
+beats are written into the bank of the place that requested them, or dropped
+if that candidate has been aborted without a bank. The rate-recovery pipeline
+(``cfy_llrin_route``) carries the bank and the candidate configuration with
+every beat, so the next packet follows the last beat of the previous one
+without a gap. The finish stage waits until no beat of its bank remains in
+that pipeline before it writes the bank back or hands it on. Write-back rows
+are read from the bank into a two-entry queue, so ``comb_wr_data_o`` leaves
+from a register.
 
 Three rules order the combining traffic. A combining read is requested only
-when neither the receive nor the finish stage holds a candidate with the
-write-back flag, so it follows the responses of every earlier write-back. A
-bank is handed to ``cfy_seq`` only after its write-back has the response, so
-PCMS never reads a bank that is still being written back, and the bank is
-free again only after PCMS has read it. The load into the prepared bank runs
-to its last beat even when the candidate is aborted, so that no read data is
-left in the job queue.
+when no earlier candidate with the write-back flag, in the head prepare place
+or in the receive or finish stage, has a buffer whose 2N bytes overlap its
+own. The three pending ranges are compared with both prepare places at once,
+and ``cfy_jobq`` holds a read behind the ranges of up to four write-backs
+that have no response yet in the same way. A bank is handed to ``cfy_seq``
+only after its write-back has the response, so PCMS never reads a bank that
+is still being written back, and the bank is free again only after PCMS has
+read it. A load runs to its last beat even when the candidate is aborted, so
+that no read data is left in the job queue.
 
-The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``), which
-also has two stages. The lookup stage checks a candidate and requests its
-missing frozen set and map while the evaluate stage waits for the tables of
-the candidate ahead, so the read latency of one candidate overlaps the
-lookup of the next. Each table cache holds four entries, an entry can be
-found from the cycle its read is requested, and a miss never evicts an entry
-that the evaluate stage or the frozen-set load still holds.
+The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``). The
+lookup stage checks a candidate and requests its missing map and frozen set,
+and hands it on with its last request to a wait register or to the evaluate
+stage, which checks the tables in the cycle both are ready. The reads of
+three candidates, one in each of lookup, wait and evaluate, are outstanding
+together, and the next frozen-set load starts as the previous table token
+leaves. The candidate list is read one entry per request, so the entries
+stream through the descriptor port. Each table cache holds four entries, an
+entry can be found from the cycle its read is requested, and a miss never
+evicts an entry that the wait or evaluate stage or the frozen-set load still
+holds. At most three are held, so a victim always exists.
+
+The table port of the read engine allows four bursts in flight, two
+candidates' worth, which sets the 12-cycle latency limit of the token rate
+(Interface, Section 7.4). The combining port holds one 16-beat burst of read
+data, so a buffer load of N/8 beats takes one memory round trip per 16 beats.
 
 4. Decode core contracts
 ========================
