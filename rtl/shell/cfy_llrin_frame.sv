@@ -145,8 +145,13 @@ module cfy_llrin_frame
   logic       alloc;
   logic       release_own;
 
-  assign bank_free = !(&bank_busy_q);
-  assign bank_pick = bank_busy_q[next_bank_q] ? !next_bank_q : next_bank_q;
+  logic [1:0] bank_freed;
+  logic [1:0] bank_busy_now;
+
+  // A bank released in this cycle can be taken in the same cycle.
+  assign bank_busy_now = bank_busy_q & ~bank_freed;
+  assign bank_free     = !(&bank_busy_now);
+  assign bank_pick     = bank_busy_now[next_bank_q] ? !next_bank_q : next_bank_q;
 
   // ==========================================================================
   // Prepare stage
@@ -179,7 +184,8 @@ module cfy_llrin_frame
 
   logic                                         prep_valid_q;
   cand_token_t                                  prep_q;
-  cand_status_e                                 prep_status_q;
+  cand_status_e                                 prep_status;
+  logic                                         prep_load_last;
   logic                                         prep_has_bank_q;
   logic                                         prep_bank_q;
   logic         [   AXI_ADDR_W:0]               prep_end_q;
@@ -205,12 +211,15 @@ module cfy_llrin_frame
 
   assign prep_valid_q = slot_q[0].valid;
   assign prep_q = slot_tok_q[0];
-  assign prep_status_q = slot_q[0].status;
+  assign prep_load_last = slot_q[0].state == P_LOAD && rd_beat && comb_rd_last_i;
+  assign prep_status = (prep_load_last && (load_error_q || comb_rd_error_i)) ? CST_BUS_ERROR :
+                       slot_q[0].status;
   assign prep_has_bank_q = slot_q[0].has_bank;
   assign prep_bank_q = slot_q[0].bank;
   assign prep_end_q = slot_end_q[0];
   assign prep_aborted = slot_aborted[0];
-  assign prep_ready      = slot_q[0].valid && slot_q[0].state == P_DONE &&
+  // The head candidate may enter the receive stage with its last load beat.
+  assign prep_ready      = slot_q[0].valid && (slot_q[0].state == P_DONE || prep_load_last) &&
                            (slot_q[0].has_bank || !slot_q[0].need_bank || prep_aborted);
 
   assign cand_ready_o = !slot_q[1].valid && run_q;
@@ -545,12 +554,12 @@ module cfy_llrin_frame
         recv_abort_q    <= enter_aborted;
         recv_has_bank_q <= prep_has_bank_q;
         recv_bank_q     <= prep_bank_q;
-        discard_q       <= prep_status_q != CST_CRC_PASS;
+        discard_q       <= prep_status != CST_CRC_PASS;
         remain_q        <= prep_q.e;
         k0_q            <= k0_start;
         if (enter_aborted) recv_status_q <= CST_ABORTED;
         else if (enter_framed) recv_status_q <= CST_FRAMING;
-        else recv_status_q <= prep_status_q;
+        else recv_status_q <= prep_status;
         if (prep_q.first) job_tag_q <= prep_q.tag;
       end
     end
@@ -737,6 +746,11 @@ module cfy_llrin_frame
   // ==========================================================================
   // Bank bookkeeping
   // ==========================================================================
+
+  for (genvar b = 0; b < 2; b++) begin : g_freed
+    assign bank_freed[b] = (bank_release_i && bank_release_id_i == 1'(b)) ||
+                           (release_own && done_bank_q == 1'(b));
+  end
 
   logic [1:0][SHIFT_W-1:0] bank_shift_q;
   logic [1:0]              bank_shorten_q;
