@@ -277,14 +277,76 @@ module cfy_jobq
     end
   end
 
-  assign rd_req_valid[RD_COMB] = comb_rd_req_valid_i && !comb_rd_hold;
-  assign rd_req_addr[RD_COMB]  = comb_rd_req_addr_i;
-  assign rd_req_beats[RD_COMB] = {1'b0, comb_rd_req_beats_i};
-  assign comb_rd_req_ready_o   = rd_req_ready[RD_COMB] && !comb_rd_hold;
+  // A buffer read is requested from the read port in pieces of four beats.
+  // The port holds one 16-beat burst of data, so short bursts keep four in
+  // flight instead of one and the buffer streams at the memory latency.
+  localparam int unsigned COMB_PIECE = 4;
+
+  logic                  piece_busy_q;
+  logic [AXI_ADDR_W-1:0] piece_addr_q;
+  logic [           7:0] piece_left_q;
+  logic [           7:0] piece_beats;
+  logic                  piece_final;
+  logic                  piece_issue;
+  logic                  piece_flag_ready;
+  logic                  piece_flag_valid;
+  logic                  piece_flag;
+  logic                  piece_end;
+  logic [           3:0] piece_flag_count;
+
+  assign piece_final = piece_left_q <= 8'(COMB_PIECE);
+  assign piece_beats = piece_final ? piece_left_q : 8'(COMB_PIECE);
+  assign piece_issue = rd_req_valid[RD_COMB] && rd_req_ready[RD_COMB];
+  assign piece_end   = rd_valid[RD_COMB] && rd_ready[RD_COMB] && rd_last[RD_COMB];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_busy_q <= 1'b0;
+      piece_left_q <= '0;
+    end else if (comb_rd_req_valid_i && comb_rd_req_ready_o) begin
+      piece_busy_q <= 1'b1;
+      piece_left_q <= comb_rd_req_beats_i;
+    end else if (piece_issue) begin
+      piece_busy_q <= !piece_final;
+      piece_left_q <= piece_left_q - piece_beats;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (comb_rd_req_valid_i && comb_rd_req_ready_o) begin
+      piece_addr_q <= comb_rd_req_addr_i;
+    end else if (piece_issue) begin
+      piece_addr_q <= piece_addr_q + AXI_ADDR_W'({piece_beats, 4'b0000});
+    end
+  end
+
+  // Which pieces end a buffer, in request order
+  cfy_fifo #(
+      .WIDTH(1),
+      .DEPTH(8)
+  ) u_comb_piece (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(piece_issue),
+      .push_ready_o(piece_flag_ready),
+      .push_data_i (piece_final),
+      .pop_valid_o (piece_flag_valid),
+      .pop_ready_i (piece_end),
+      .pop_data_o  (piece_flag),
+      .count_o     (piece_flag_count)
+  );
+
+  logic unused_piece_count;
+  assign unused_piece_count    = ^piece_flag_count;
+
+  assign rd_req_valid[RD_COMB] = piece_busy_q && piece_flag_ready;
+  assign rd_req_addr[RD_COMB]  = piece_addr_q;
+  assign rd_req_beats[RD_COMB] = {1'b0, piece_beats};
+  assign comb_rd_req_ready_o   = !piece_busy_q && !comb_rd_hold;
   assign comb_rd_valid_o       = rd_valid[RD_COMB];
   assign rd_ready[RD_COMB]     = comb_rd_ready_i;
   assign comb_rd_data_o        = rd_data[RD_COMB];
-  assign comb_rd_last_o        = rd_last[RD_COMB];
+  assign comb_rd_last_o        = rd_last[RD_COMB] && piece_flag;
   assign comb_rd_error_o       = rd_error[RD_COMB];
 
   assign wr_req_valid[WR_COMB] = comb_wr_req_valid_i && !comb_wr_full;
@@ -636,6 +698,7 @@ module cfy_jobq
   `CFY_ASSERT_STABLE_HS(a_enc_done_hs, enc_done_valid_i, enc_done_ready_o, enc_done_i)
   `CFY_ASSERT_NEVER(a_comb_pend_wrap, comb_wr_take && pend_valid_q[pend_tail_q])
   `CFY_ASSERT_NEVER(a_comb_done_extra, comb_wr_done && !pend_valid_q[pend_head_q])
+  `CFY_ASSERT_NEVER(a_comb_piece_stray, piece_end && !piece_flag_valid)
   `CFY_COVER(c_comb_read_beside_write,
              rd_req_valid[RD_COMB] && rd_req_ready[RD_COMB] && (|pend_valid_q))
   `CFY_ASSERT_NEVER(a_error_owed, error_owed_q == 2'd3)
