@@ -79,10 +79,10 @@ that no read data is left in the job queue.
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``). The
 lookup stage checks a candidate and requests its missing map and frozen set,
 and hands it on with its last request to a wait register or to the evaluate
-stage, which checks the tables in the cycle both are ready. The reads of
-three candidates, one in each of lookup, wait and evaluate, are outstanding
-together, and the next frozen-set load starts as the previous table token
-leaves. The candidate list is read one entry per request, so the entries
+stage, which checks the tables in the cycle both are ready. Three
+candidates, one in each of lookup, wait and evaluate, can have their reads
+outstanding together, and the next frozen-set load starts as the previous
+table token leaves. The candidate list is read one entry per request, so the entries
 stream through the descriptor port. Each table cache holds four entries, an
 entry can be found from the cycle its read is requested, and a miss never
 evicts an entry that the wait or evaluate stage or the frozen-set load still
@@ -90,8 +90,10 @@ holds. At most three are held, so a victim always exists.
 
 The table port of the read engine allows four bursts in flight, two
 candidates' worth, which sets the 12-cycle latency limit of the token rate
-(Interface, Section 7.4). The combining port holds one 16-beat burst of read
-data, so a buffer load of N/8 beats takes one memory round trip per 16 beats.
+(Interface, Section 7.4). The combining port buffers 16 beats of read data,
+so ``cfy_jobq`` requests a buffer in pieces of four beats. Four bursts are
+then in flight, and a buffer load streams at about 16 beats per memory
+latency plus 9 cycles.
 
 4. Decode core contracts
 ========================
