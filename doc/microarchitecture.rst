@@ -68,8 +68,8 @@ from a register.
 Three rules order the combining traffic. A combining read is requested only
 when no earlier candidate with the write-back flag, in the head prepare place
 or in the receive or finish stage, has a buffer whose 2N bytes overlap its
-own. The three pending ranges are compared with both prepare places at once,
-and ``cfy_jobq`` holds a read behind the ranges of up to four write-backs
+own. Each prepare place is compared with the pending ranges ahead of it at
+once, and ``cfy_jobq`` holds a read behind the ranges of up to four write-backs
 that have no response yet in the same way. A bank is handed to ``cfy_seq``
 only after its write-back has the response, so PCMS never reads a bank that
 is still being written back, and the bank is free again only after PCMS has
@@ -82,8 +82,8 @@ and hands it on with its last request to a wait register or to the evaluate
 stage, which checks the tables in the cycle both are ready. Three
 candidates, one in each of lookup, wait and evaluate, can have their reads
 outstanding together, and the next frozen-set load starts as the previous
-table token leaves. The candidate list is read one entry per request, so the entries
-stream through the descriptor port. Each table cache holds four entries, an
+table token leaves. The candidate list is read one entry per request, so the
+entries stream through the descriptor port. Each table cache holds four entries, an
 entry can be found from the cycle its read is requested, and a miss never
 evicts an entry that the wait or evaluate stage or the frozen-set load still
 holds. At most three are held, so a victim always exists.
@@ -92,8 +92,8 @@ The table port of the read engine allows four bursts in flight, two
 candidates' worth, which sets the 12-cycle latency limit of the token rate
 (Interface, Section 7.4). The combining port buffers 16 beats of read data,
 so ``cfy_jobq`` requests a buffer in pieces of four beats. Four bursts are
-then in flight, and a buffer load streams at about 16 beats per memory
-latency plus 9 cycles.
+then in flight, where a 16-beat burst would wait for the whole buffer to
+drain before the next one is sent.
 
 4. Decode core contracts
 ========================
