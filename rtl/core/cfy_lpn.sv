@@ -44,13 +44,8 @@ module cfy_lpn
   key_t      [   LMAX-1:0][   LMAX-1:0] rank_keys;
   logic                                 ranked;
 
-  logic                                 l8_valid;
-  key_t      [   LMAX-1:0]              l8_list;
-  logic                                 l4_valid;
-  key_t      [   LMAX-1:0]              l4_list;
-  logic                                 l2_valid;
-  key_t      [   LMAX-1:0]              l2_list;
-  logic                                 l1_valid;
+  logic      [LOG2_LMAX:0]              list_valid;
+  key_t      [LOG2_LMAX:0][   LMAX-1:0] list_keys;
 
   logic                                 merge_valid;
   key_t      [   LMAX-1:0]              merge_keys;
@@ -136,177 +131,84 @@ module cfy_lpn
   assign ranked = &rank_valid;
 
   // ==========================================================================
-  // Second stage, L = 8: three levels of two cycles
+  // Second stage: one merge tree per list size
   // ==========================================================================
 
-  if (LMAX >= 8) begin : g_l8
-    logic [3:0]      valid_1;
-    key_t [3:0][7:0] keys_1;
-    logic [1:0]      valid_2;
-    key_t [1:0][7:0] keys_2;
-    key_t [7:0]      keys_3;
+  // A list of 2^n keys is merged in n levels of n + 1 layers each, with a
+  // register after every second layer of the tree. A level that would end
+  // on an odd layer leaves its adjacent-pair layer to the half-cleaner of
+  // the next level, so L = 4 takes three cycles instead of four.
+  for (genvar n = 1; n <= LOG2_LMAX; n++) begin : g_list
+    localparam int unsigned WIDTH = 1 << n;
+    localparam int unsigned LAYERS = n + 1;
 
-    for (genvar u = 0; u < 4; u++) begin : g_level1
-      cfy_lpn_merge #(
-          .WIDTH   (8),
-          .KEY_W   (KEY_W),
-          .REG_MASK(32'b1010)
-      ) u_merge (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .flush_i(cand_start_i),
-          .valid_i(ranked && (list_log2_q == 2'd3)),
-          .a_i    (rank_keys[2*u][7:0]),
-          .b_i    (rank_keys[2*u+1][7:0]),
-          .valid_o(valid_1[u]),
-          .keys_o (keys_1[u])
-      );
+    // Heap order: node 1 is the root and node WIDTH + p is position p
+    logic [2*WIDTH-1:1]            node_valid;
+    key_t [2*WIDTH-1:1][WIDTH-1:0] node_keys;
+
+    for (genvar p = 0; p < WIDTH; p++) begin : g_leaf
+      assign node_valid[WIDTH+p] = ranked && (list_log2_q == L_LOG2_W'(n));
+      assign node_keys[WIDTH+p]  = rank_keys[p][WIDTH-1:0];
     end
 
-    for (genvar u = 0; u < 2; u++) begin : g_level2
-      cfy_lpn_merge #(
-          .WIDTH   (8),
-          .KEY_W   (KEY_W),
-          .REG_MASK(32'b1010)
-      ) u_merge (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .flush_i(cand_start_i),
-          .valid_i(valid_1[2*u] && valid_1[2*u+1]),
-          .a_i    (keys_1[2*u]),
-          .b_i    (keys_1[2*u+1]),
-          .valid_o(valid_2[u]),
-          .keys_o (keys_2[u])
-      );
+    for (genvar level = 1; level <= n; level++) begin : g_level
+      localparam bit PAIRS_IN = ((level - 1) * LAYERS) % 2 == 1;
+      localparam bit PAIRS_OUT = (level * LAYERS) % 2 == 1;
+      localparam int unsigned MERGE_LAYERS = LAYERS - 32'(PAIRS_OUT);
+      localparam int unsigned REG_MASK = (PAIRS_IN ? 32'h5555_5555 : 32'haaaa_aaaa)
+                                         & ((32'd1 << MERGE_LAYERS) - 1);
+
+      for (genvar u = 0; u < (WIDTH >> level); u++) begin : g_merge
+        localparam int unsigned NODE = (WIDTH >> level) + u;
+
+        cfy_lpn_merge #(
+            .WIDTH    (WIDTH),
+            .KEY_W    (KEY_W),
+            .REG_MASK (REG_MASK),
+            .PAIRS_IN (PAIRS_IN),
+            .PAIRS_OUT(PAIRS_OUT)
+        ) u_merge (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .flush_i(cand_start_i),
+            .valid_i(node_valid[2*NODE] && node_valid[2*NODE+1]),
+            .a_i    (node_keys[2*NODE]),
+            .b_i    (node_keys[2*NODE+1]),
+            .valid_o(node_valid[NODE]),
+            .keys_o (node_keys[NODE])
+        );
+      end
     end
 
-    cfy_lpn_merge #(
-        .WIDTH   (8),
-        .KEY_W   (KEY_W),
-        .REG_MASK(32'b1010)
-    ) u_level3 (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(cand_start_i),
-        .valid_i(&valid_2),
-        .a_i    (keys_2[0]),
-        .b_i    (keys_2[1]),
-        .valid_o(l8_valid),
-        .keys_o (keys_3)
-    );
+    assign list_valid[n] = node_valid[1];
 
     always_comb begin
-      l8_list      = '1;
-      l8_list[7:0] = keys_3;
+      list_keys[n]            = '1;
+      list_keys[n][WIDTH-1:0] = node_keys[1];
     end
-  end else begin : g_no_l8
-    assign l8_valid = 1'b0;
-    assign l8_list  = '1;
   end
 
-  // ==========================================================================
-  // Second stage, L = 4: two levels in three cycles
-  // ==========================================================================
+  // L = 1 takes the best key of position 0 as it is
+  assign list_valid[0] = ranked && (list_log2_q == '0);
 
-  // The first level's final layer moves into the second level, where it
-  // shares a cycle with the half-cleaner
-  if (LMAX >= 4) begin : g_l4
-    logic [1:0]      valid_1;
-    key_t [1:0][3:0] keys_1;
-    key_t [3:0]      keys_2;
-
-    for (genvar u = 0; u < 2; u++) begin : g_level1
-      cfy_lpn_merge #(
-          .WIDTH    (4),
-          .KEY_W    (KEY_W),
-          .REG_MASK (32'b10),
-          .PAIRS_OUT(1'b1)
-      ) u_merge (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .flush_i(cand_start_i),
-          .valid_i(ranked && (list_log2_q == 2'd2)),
-          .a_i    (rank_keys[2*u][3:0]),
-          .b_i    (rank_keys[2*u+1][3:0]),
-          .valid_o(valid_1[u]),
-          .keys_o (keys_1[u])
-      );
-    end
-
-    cfy_lpn_merge #(
-        .WIDTH   (4),
-        .KEY_W   (KEY_W),
-        .REG_MASK(32'b101),
-        .PAIRS_IN(1'b1)
-    ) u_level2 (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(cand_start_i),
-        .valid_i(&valid_1),
-        .a_i    (keys_1[0]),
-        .b_i    (keys_1[1]),
-        .valid_o(l4_valid),
-        .keys_o (keys_2)
-    );
-
-    always_comb begin
-      l4_list      = '1;
-      l4_list[3:0] = keys_2;
-    end
-  end else begin : g_no_l4
-    assign l4_valid = 1'b0;
-    assign l4_list  = '1;
+  always_comb begin
+    list_keys[0]    = '1;
+    list_keys[0][0] = rank_keys[0][0];
   end
-
-  // ==========================================================================
-  // Second stage, L = 2 and L = 1
-  // ==========================================================================
-
-  if (LMAX >= 2) begin : g_l2
-    key_t [1:0] keys_1;
-
-    cfy_lpn_merge #(
-        .WIDTH   (2),
-        .KEY_W   (KEY_W),
-        .REG_MASK(32'b10)
-    ) u_level1 (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(cand_start_i),
-        .valid_i(ranked && (list_log2_q == 2'd1)),
-        .a_i    (rank_keys[0][1:0]),
-        .b_i    (rank_keys[1][1:0]),
-        .valid_o(l2_valid),
-        .keys_o (keys_1)
-    );
-
-    always_comb begin
-      l2_list      = '1;
-      l2_list[1:0] = keys_1;
-    end
-  end else begin : g_no_l2
-    assign l2_valid = 1'b0;
-    assign l2_list  = '1;
-  end
-
-  assign l1_valid = ranked && (list_log2_q == 2'd0);
 
   // ==========================================================================
   // Merged list
   // ==========================================================================
 
-  assign merge_valid = l8_valid || l4_valid || l2_valid || l1_valid;
+  assign merge_valid = |list_valid;
 
+  // At most one list size is valid in a cycle
   always_comb begin
-    merge_keys = '1;
-    if (l8_valid) begin
-      merge_keys = l8_list;
-    end else if (l4_valid) begin
-      merge_keys = l4_list;
-    end else if (l2_valid) begin
-      merge_keys = l2_list;
-    end else begin
-      merge_keys[0] = rank_keys[0][0];
+    merge_keys = list_keys[0];
+    for (int n = 1; n <= LOG2_LMAX; n++) begin
+      if (list_valid[n]) begin
+        merge_keys = list_keys[n];
+      end
     end
   end
 
@@ -346,7 +248,7 @@ module cfy_lpn
   `CFY_ASSERT_NEVER(a_input_at_start, scr_valid_i && cand_start_i)
   `CFY_ASSERT(a_cfg_q, scr_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
   `CFY_ASSERT(a_cfg_m, scr_valid_i |-> cfg_i.m_log2 <= 2'd2)
-  `CFY_ASSERT(a_one_network, $onehot0({l8_valid, l4_valid, l2_valid, l1_valid}))
+  `CFY_ASSERT(a_one_network, $onehot0(list_valid))
   `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
   `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
 
