@@ -56,9 +56,11 @@ module cfy_lpn_norm
   logic      [OFFSET_W-1:0]           frozen_offset;
 
   logic                               frozen_valid_q;
-  cost_t     [    LMAX-1:0]           frozen_cost_q;
+  pm_sum_t   [    LMAX-1:0]           frozen_sum_q;
   sym_info_t                          frozen_info_q;
+  pm_t       [    LMAX-1:0]           pm_d;
   pm_t       [    LMAX-1:0]           pm_q;
+  logic      [OFFSET_W-1:0]           offset_d;
   logic      [OFFSET_W-1:0]           offset_q;
   logic      [    LMAX-1:0]           pos_active_q;
   logic      [    LMAX-1:0]           pm_zero;
@@ -107,8 +109,10 @@ module cfy_lpn_norm
   // All-frozen symbol
   // ==========================================================================
 
-  // The costs are registered first, so that a symbol arriving in the cycle
-  // the merged list is released still sees the new PMs.
+  // The sums are registered first, from the PMs being written in the same
+  // cycle, so that a symbol arriving in the cycle the merged list is
+  // released still sees the new PMs. This also keeps the adder out of the
+  // path to pm_o.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frozen_valid_q <= 1'b0;
@@ -119,20 +123,18 @@ module cfy_lpn_norm
 
   always_ff @(posedge clk_i) begin
     if (frozen_valid_i) begin
-      frozen_cost_q <= frozen_cost_i;
+      for (int p = 0; p < LMAX; p++) begin
+        frozen_sum_q[p] <= pm_sum_t'(pm_d[p]) + pm_sum_t'(frozen_cost_i[p]);
+      end
       frozen_info_q <= frozen_info_i;
     end
   end
 
   // The least sum is found by all-pairs comparison, and every position takes
-  // its own difference to the winner. This keeps the loop from pm_q back to
-  // pm_q at one adder and a select, so all-frozen symbols can follow each
-  // other on consecutive cycles.
-  always_comb begin
-    for (int p = 0; p < LMAX; p++) begin
-      frozen_sum[p] = pm_sum_t'(pm_q[p]) + pm_sum_t'(frozen_cost_q[p]);
-    end
-  end
+  // its own difference to the winner. This keeps the loop back to the sum
+  // registers short, so all-frozen symbols can follow each other on
+  // consecutive cycles.
+  assign frozen_sum = frozen_sum_q;
 
   // frozen_ahead[p][j]: position p beats j, ties to the lower position
   always_comb begin
@@ -188,17 +190,25 @@ module cfy_lpn_norm
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (cand_start_i) begin
-      pm_q     <= '0;
-      offset_q <= '0;
+      pm_d     = '0;
+      offset_d = '0;
     end else if (merge_valid_i) begin
-      pm_q     <= merge_pm;
-      offset_q <= merge_offset;
+      pm_d     = merge_pm;
+      offset_d = merge_offset;
     end else if (frozen_valid_q) begin
-      pm_q     <= frozen_pm;
-      offset_q <= frozen_offset;
+      pm_d     = frozen_pm;
+      offset_d = frozen_offset;
+    end else begin
+      pm_d     = pm_q;
+      offset_d = offset_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pm_q     <= pm_d;
+    offset_q <= offset_d;
   end
 
   for (genvar i = 0; i < LMAX; i++) begin : g_pm_zero
