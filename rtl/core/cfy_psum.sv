@@ -29,11 +29,16 @@ module cfy_psum
   // Level l (1 to LOG2_NMAX) holds NMAX >> l elements, element b at bit
   // (NMAX >> l) + b of the slot vector. Bit 0 is never used.
   localparam int unsigned BLOCK = 16;
+  localparam int unsigned BLOCK_W = $clog2(BLOCK);
   localparam int unsigned GROUPS = LANES / BLOCK;
   localparam int unsigned DEPTH_W = LOG2_NMAX + 1;
   localparam int unsigned SYM_IDX_W = $clog2(SYM_W);
-  localparam int unsigned ELEM_W = 12;
   localparam int unsigned LIST_SIZES = LOG2_LMAX + 1;
+
+  // Element, block and block address widths are fixed at the full NMAX
+  localparam int unsigned ELEM_W = 12;
+  localparam int unsigned BLOCK_NUM_W = ELEM_W - BLOCK_W;
+  localparam int unsigned BLOCK_ADDR_W = 6;
 
   typedef logic [NMAX-1:0] slot_vec_t;
 
@@ -136,8 +141,8 @@ module cfy_psum
   // lanes are selected from the registers in the following cycle, so a
   // decision applied in the request cycle is already seen.
   //
-  // A request base is a multiple of 16, so every group of 16 lanes reads one
-  // aligned block of one slot. Levels narrower than a block share block 0.
+  // A request base is a multiple of BLOCK, so every group of BLOCK lanes
+  // reads one aligned block of one slot. Levels narrower than a block share block 0.
   // Each list size gives a group a fixed slot, so the slot choice is a mux
   // over the list sizes after the block select.
   localparam int unsigned PORTS = 3;
@@ -195,44 +200,46 @@ module cfy_psum
 
     assign level        = port_level_q[port];
     assign base         = port_base_q[port];
-    assign unused_base  = ^base[3:0];
+    assign unused_base  = ^base[BLOCK_W-1:0];
     assign level_ok     = level != '0 && level <= LEVEL_W'(look_n_log2_q);
     assign node_size    = (LOG2_NMAX + 1)'(1) << (look_n_log2_q - N_LOG2_W'(level));
     assign level_base   = (LOG2_NMAX + 1)'(NMAX) >> level;
     assign narrow_level = level_base < (LOG2_NMAX + 1)'(BLOCK);
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      logic [LIST_SIZES-1:0][BLOCK-1:0] raw_by_size;
-      logic [LIST_SIZES-1:0][      7:0] block_by_size;
+      logic [LIST_SIZES-1:0][      BLOCK-1:0] raw_by_size;
+      logic [LIST_SIZES-1:0][BLOCK_NUM_W-1:0] block_by_size;
 
       for (genvar l = 0; l < LIST_SIZES; l++) begin : g_size
         localparam int unsigned SLOT = g >> (LOG2_LMAX - l);
         localparam int unsigned INDEX = g & ((GROUPS >> l) - 1);
 
-        slot_blocks_t       blocks;
-        logic         [5:0] block_addr;
+        slot_blocks_t                    blocks;
+        logic         [BLOCK_ADDR_W-1:0] block_addr;
 
-        assign blocks           = psum_q[SLOT];
-        assign block_by_size[l] = 8'(base[POS_W-1:4]) + 8'(INDEX);
-        assign block_addr       = narrow_level ? 6'd0 : 6'(level_base >> 4) + block_by_size[l][5:0];
+        assign blocks = psum_q[SLOT];
+        assign block_by_size[l] = BLOCK_NUM_W'(base[POS_W-1:BLOCK_W]) + BLOCK_NUM_W'(INDEX);
+        assign block_addr = narrow_level ? '0
+                          : BLOCK_ADDR_W'(level_base >> BLOCK_W) + block_by_size[l][BLOCK_ADDR_W-1:0];
 
         always_comb begin
           raw_by_size[l] = '0;
           for (int b = 0; b < NMAX / BLOCK; b++) begin
-            if (block_addr == 6'(b)) raw_by_size[l] = raw_by_size[l] | blocks[b];
+            if (block_addr == BLOCK_ADDR_W'(b)) raw_by_size[l] = raw_by_size[l] | blocks[b];
           end
         end
       end
 
+      // A level narrower than a block starts at bit level_base of block 0
       always_comb begin
-        logic [BLOCK-1:0] raw;
-        logic [      7:0] block;
+        logic [      BLOCK-1:0] raw;
+        logic [BLOCK_NUM_W-1:0] block;
         raw   = raw_by_size[look_l_log2_q];
         block = block_by_size[look_l_log2_q];
         for (int k = 0; k < BLOCK; k++) begin
           logic [ELEM_W-1:0] element;
-          element = {block, 4'(k)};
-          if (narrow_level) port_lanes[port][g*BLOCK+k] = raw[(4'(level_base)+4'(k))&4'hF];
+          element = {block, BLOCK_W'(k)};
+          if (narrow_level) port_lanes[port][g*BLOCK+k] = raw[BLOCK_W'(level_base)+BLOCK_W'(k)];
           else port_lanes[port][g*BLOCK+k] = raw[k];
           if (!level_ok || element >= ELEM_W'(node_size)) port_lanes[port][g*BLOCK+k] = 1'b0;
         end
@@ -254,10 +261,11 @@ module cfy_psum
   // Assertions
   // ==========================================================================
 
-  `CFY_ASSERT(a_req_base_aligned, psum_req_valid_i |-> psum_req_base_i[3:0] == '0)
+  `CFY_ASSERT(a_req_base_aligned, psum_req_valid_i |-> psum_req_base_i[BLOCK_W-1:0] == '0)
   `CFY_ASSERT(a_req_level_range, psum_req_valid_i |-> req_level_ok)
-  `CFY_ASSERT(a_l1_base_aligned,
-              psum_l1_req_valid_i |-> psum_l1_lo_base_i[3:0] == '0 && psum_l1_hi_base_i[3:0] == '0)
+  `CFY_ASSERT(
+      a_l1_base_aligned,
+      psum_l1_req_valid_i |-> psum_l1_lo_base_i[BLOCK_W-1:0] == '0 && psum_l1_hi_base_i[BLOCK_W-1:0] == '0)
   `CFY_ASSERT(a_leaf_level_range, upd_valid_i |-> leaf_level >= 0)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, upd_valid_i})
   `CFY_ASSERT_KNOWN(a_req_known, {psum_req_valid_i, psum_l1_req_valid_i})
