@@ -26,7 +26,10 @@ module cfy_trace
     output logic                       beat_last_o
 );
 
+  localparam int unsigned BUFFERS = 2;
   localparam int unsigned ROW_SYMBOLS = 8;
+  localparam int unsigned ENTRY_W = $clog2(ROW_SYMBOLS);
+  localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(ROW_SYMBOLS - 1);
   localparam int unsigned ROWS = SYM_MAX / ROW_SYMBOLS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned COUNT_W = $clog2(SYM_MAX + 1);
@@ -59,22 +62,22 @@ module cfy_trace
   // Survivor writes
   // ==========================================================================
 
-  logic                                wr_buf_q;
-  logic        [     1:0][COUNT_W-1:0] count_q;
-  surv_row_t                           staging_q;
-  surv_row_t                           staging_d;
-  surv_entry_t                         entry;
-  logic                                info_symbol;
-  logic                                frozen_last;
-  logic        [     2:0]              entry_index;
-  logic                                row_we;
-  logic        [ ROW_W:0]              row_waddr;
-  surv_row_t                           row_wdata;
-  logic        [MMAX-1:0]              beyond_m;
+  logic                                   wr_buf_q;
+  logic        [BUFFERS-1:0][COUNT_W-1:0] count_q;
+  surv_row_t                              staging_q;
+  surv_row_t                              staging_d;
+  surv_entry_t                            entry;
+  logic                                   info_symbol;
+  logic                                   frozen_last;
+  logic        [ENTRY_W-1:0]              entry_index;
+  logic                                   row_we;
+  logic        [    ROW_W:0]              row_waddr;
+  surv_row_t                              row_wdata;
+  logic        [   MMAX-1:0]              beyond_m;
 
   assign info_symbol = surv_valid_i && !surv_info_i.all_frozen;
   assign frozen_last = surv_valid_i && surv_info_i.all_frozen && surv_info_i.last;
-  assign entry_index = count_q[wr_buf_q][2:0];
+  assign entry_index = count_q[wr_buf_q][ENTRY_W-1:0];
 
   always_comb begin
     for (int j = 0; j < MMAX; j++) beyond_m[j] = (j >= (1 << m_log2_i));
@@ -88,9 +91,11 @@ module cfy_trace
     staging_d[entry_index] = entry;
   end
 
-  assign row_we    = (info_symbol && (entry_index == 3'd7 || surv_info_i.last))
-                   || (frozen_last && entry_index != 3'd0);
-  assign row_waddr = {wr_buf_q, count_q[wr_buf_q][COUNT_W-2:3]};
+  // A row is written when it fills and at the last symbol, whose row may be
+  // partly filled
+  assign row_we    = (info_symbol && (entry_index == LAST_ENTRY || surv_info_i.last))
+                   || (frozen_last && entry_index != '0);
+  assign row_waddr = {wr_buf_q, count_q[wr_buf_q][COUNT_W-2:ENTRY_W]};
   assign row_wdata = info_symbol ? staging_d : staging_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,7 +120,7 @@ module cfy_trace
 
   cfy_ram_1r1w #(
       .WIDTH(SURV_ROW_W),
-      .DEPTH(2 * ROWS)
+      .DEPTH(BUFFERS * ROWS)
   ) u_surv_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -143,7 +148,7 @@ module cfy_trace
   logic      [  ROW_W-1:0] read_row_q;
   logic      [    ROW_W:0] reads_left_q;
   logic      [    ROW_W:0] rows_q;
-  logic      [        2:0] last_entry_q;
+  logic      [ENTRY_W-1:0] last_entry_q;
   logic      [ SLOT_W-1:0] position_q;
   logic      [    K_W-1:0] payload_bits_q;
 
@@ -155,8 +160,8 @@ module cfy_trace
   logic      [    ROW_W:0] start_rows;
 
   assign start_count = count_q[tb_buf_i];
-  assign start_rows = (ROW_W + 1)'((start_count + COUNT_W'(ROW_SYMBOLS - 1)) >> 3);
-  assign start_row = ROW_W'((start_count - COUNT_W'(1)) >> 3);
+  assign start_rows = (ROW_W + 1)'((start_count + COUNT_W'(ROW_SYMBOLS - 1)) >> ENTRY_W);
+  assign start_row = ROW_W'((start_count - COUNT_W'(1)) >> ENTRY_W);
 
   // Rows are read from the last one down, one per cycle. The first read is
   // issued in the start cycle.
@@ -188,7 +193,7 @@ module cfy_trace
   always_ff @(posedge clk_i) begin
     if (row_re) trace_row_q <= tb_start_i ? start_row : read_row_q;
     if (tb_start_i) begin
-      last_entry_q <= 3'(start_count - COUNT_W'(1));
+      last_entry_q <= ENTRY_W'(start_count - COUNT_W'(1));
       read_row_q   <= start_row - ROW_W'(1);
     end else if (row_re) begin
       read_row_q <= read_row_q - ROW_W'(1);
@@ -200,14 +205,14 @@ module cfy_trace
   logic [     SLOT_W-1:0]            traced_position;
 
   always_comb begin
-    logic [SLOT_W-1:0] position;
-    logic [       2:0] limit;
+    logic [ SLOT_W-1:0] position;
+    logic [ENTRY_W-1:0] limit;
     position = position_q;
-    limit    = trace_first_q ? last_entry_q : 3'd7;
+    limit    = trace_first_q ? last_entry_q : LAST_ENTRY;
     for (int e = ROW_SYMBOLS - 1; e >= 0; e--) begin
       traced_hyp[e]  = '0;
       traced_info[e] = '0;
-      if (3'(e) <= limit) begin
+      if (ENTRY_W'(e) <= limit) begin
         traced_hyp[e]  = row_rdata[e].hyp[position];
         traced_info[e] = ~row_rdata[e].frozen;
         position       = row_rdata[e].source[position];
@@ -270,9 +275,9 @@ module cfy_trace
   end
 
   // Compacted row register, so the compaction tree does not reach the macro pins
-  logic                   decision_we_q;
-  logic [      ROW_W-1:0] decision_waddr_q;
-  decision_row_t          decision_wdata_q;
+  logic                      decision_we_q;
+  logic          [ROW_W-1:0] decision_waddr_q;
+  decision_row_t             decision_wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,6 +342,8 @@ module cfy_trace
   assign beat_last_o = beats_left_q == K_W'(1);
   assign emit = beat_valid_o && beat_ready_i;
 
+  // A row is taken up to the payload length, so the CRC bits at the end of
+  // the information bits are dropped
   always_comb begin
     absorb_count = decision_rdata.count;
     if (K_W'(absorb_count) > remaining) absorb_count = ROW_CNT_W'(remaining);
@@ -401,6 +408,7 @@ module cfy_trace
         TB_TRACE: begin
           if (reads_left_q == '0) state_q <= TB_DRAIN;
         end
+        // Packing waits until the last compacted row is written
         TB_DRAIN: begin
           if (!trace_valid_q && !compact_valid_q && !decision_we_q) state_q <= TB_PACK;
         end
