@@ -4,6 +4,8 @@
 
 `include "cfy_assert.svh"
 
+// A symbol's CRC update is registered in the cycle after its surv_valid_i,
+// and the selection follows three cycles after the last symbol.
 module cfy_crc
   import cfy_pkg::*;
 (
@@ -24,6 +26,7 @@ module cfy_crc
 );
 
   localparam int unsigned REM_W = K_W + 2;
+  localparam int unsigned ID_INDEX_W = $clog2(ID_W);
 
   typedef logic [CRC_W-1:0] crc_t;
   typedef logic signed [REM_W-1:0] rem_t;
@@ -85,7 +88,7 @@ module cfy_crc
       info_bits[j] = !surv_info_i.frozen[j] && (j < (1 << cfg_i.m_log2));
       id_index = remaining_d;
       id_flip[j]   = info_bits[j] && id_index >= 0 && id_index < rem_t'(crc_len_q)
-                     && id_index < rem_t'(ID_W) && cfg_i.id[id_index[3:0]];
+                     && id_index < rem_t'(ID_W) && cfg_i.id[id_index[ID_INDEX_W-1:0]];
       if (info_bits[j]) remaining_d = remaining_d - rem_t'(1);
     end
   end
@@ -267,8 +270,9 @@ module cfy_crc
   // ==========================================================================
 
   `CFY_ASSERT(a_crc_len_range, cand_start_i |-> 32'(cfg_i.crc_len) <= CRC_W)
-  `CFY_ASSERT(a_poly_current,
-              cand_start_i ##1 !cand_start_i |-> poly_q == poly_aligned && crc_len_q == cfg_i.crc_len)
+  `CFY_ASSERT(
+      a_poly_current,
+      cand_start_i ##1 !cand_start_i |-> poly_q == poly_aligned && crc_len_q == cfg_i.crc_len)
   `CFY_ASSERT(a_one_winner, rank_valid_q |-> $onehot(winner))
   `CFY_ASSERT(a_winner_active, rank_valid_q |-> rank_active_q[0])
   `CFY_ASSERT(a_one_early_term, early_term_o |-> !et_hit)
