@@ -4,6 +4,8 @@
 
 `include "cfy_assert.svh"
 
+// A decision is applied in the cycle after its surv_valid_i, and the slot
+// table and read pointers show it from the cycle after that.
 module cfy_ptr
   import cfy_pkg::*;
 #(
@@ -101,6 +103,8 @@ module cfy_ptr
   // ==========================================================================
   // Decision register
   // ==========================================================================
+
+  // owner_pos[p] is the new position that takes the slot of old position p
 
   logic                         apply_q;
   slot_t [SLOTS-1:0]            take_pos_q;
