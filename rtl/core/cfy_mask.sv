@@ -37,22 +37,23 @@ module cfy_mask
     output sym_info_t                               scr_info_o
 );
 
+  localparam int unsigned HALVES = 2;
   localparam int unsigned BEATS = FROZEN_BEATS_MAX;
 
-  logic      [        1:0][  BEATS-1:0][AXI_DATA_W-1:0] table_q;
+  logic  [ HALVES-1:0][  BEATS-1:0][AXI_DATA_W-1:0] table_q;
 
-  logic      [        1:0]                              sym_bits_m1;
-  logic      [        1:0][      1:0]                   sym_bits_m2;
-  logic      [        1:0][ MMAX-1:0]                   sym_bits_m4;
-  logic      [   MMAX-1:0]                              sym_frozen_d;
-  logic                                                 sym_all_frozen_d;
-  logic      [   MMAX-1:0]                              sym_frozen_q;
-  logic                                                 sym_all_frozen_q;
+  logic  [ HALVES-1:0]                              sym_bits_m1;
+  logic  [ HALVES-1:0][        1:0]                 sym_bits_m2;
+  logic  [ HALVES-1:0][   MMAX-1:0]                 sym_bits_m4;
+  logic  [   MMAX-1:0]                              sym_frozen_d;
+  logic                                             sym_all_frozen_d;
+  logic  [   MMAX-1:0]                              sym_frozen_q;
+  logic                                             sym_all_frozen_q;
 
-  logic      [   MMAX-1:0]                              symbol_bits;
-  logic      [HYP_MAX-1:0]                              hyp_allowed;
-  cost_t     [   LMAX-1:0][HYP_MAX-1:0]                 scr_cost_d;
-  logic      [   LMAX-1:0][HYP_MAX-1:0]                 scr_hyp_valid_d;
+  logic  [   MMAX-1:0]                              symbol_bits;
+  logic  [HYP_MAX-1:0]                              hyp_allowed;
+  cost_t [   LMAX-1:0][HYP_MAX-1:0]                 scr_cost_d;
+  logic  [   LMAX-1:0][HYP_MAX-1:0]                 scr_hyp_valid_d;
 
   // ==========================================================================
   // Frozen-set tables
@@ -72,13 +73,13 @@ module cfy_mask
   // the select. The configuration arrives late from cfy_seq, so it only picks
   // among the results.
   always_comb begin
-    logic [1:0][NMAX-1:0]                flat;
-    logic [1:0][NMAX/2-1:0][1:0]         flat_pairs;
-    logic [1:0][NMAX/MMAX-1:0][MMAX-1:0] flat_groups;
+    logic [HALVES-1:0][     NMAX-1:0]           flat;
+    logic [HALVES-1:0][   NMAX/2-1:0][     1:0] flat_pairs;
+    logic [HALVES-1:0][NMAX/MMAX-1:0][MMAX-1:0] flat_groups;
     flat        = table_q;
     flat_pairs  = table_q;
     flat_groups = table_q;
-    for (int half = 0; half < 2; half++) begin
+    for (int half = 0; half < HALVES; half++) begin
       sym_bits_m1[half] = flat[half][sym_req_symbol_i];
       sym_bits_m2[half] = flat_pairs[half][sym_req_symbol_i[SYM_W-2:0]];
       sym_bits_m4[half] = flat_groups[half][sym_req_symbol_i[SYM_W-3:0]];
@@ -160,7 +161,8 @@ module cfy_mask
   // Assertions
   // ==========================================================================
 
-  `CFY_ELAB_ASSERT(g_beats_check, BEATS * AXI_DATA_W == NMAX, "cfy_mask: table rows must hold NMAX bits")
+  `CFY_ELAB_ASSERT(g_beats_check, BEATS * AXI_DATA_W == NMAX,
+                   "cfy_mask: table rows must hold NMAX bits")
 
   `CFY_ASSERT_NEVER(a_cost_at_start, cost_valid_i && cand_start_i)
   `CFY_ASSERT(a_cfg_m, sym_req_valid_i || cost_valid_i |-> cfg_i.m_log2 <= 2'd2)
