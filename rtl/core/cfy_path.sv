@@ -44,6 +44,7 @@ module cfy_path
     output result_beat_t                                        res_o
 );
 
+  localparam int unsigned BUFFERS = 2;
   localparam int unsigned END_DEPTH = 4;
   localparam int unsigned END_CNT_W = $clog2(END_DEPTH + 1);
 
@@ -164,22 +165,23 @@ module cfy_path
 
   logic                                   open_q;
   logic                                   cur_buf_q;
-  logic       [          1:0]             busy_q;
+  logic       [  BUFFERS-1:0]             busy_q;
   logic                                   start_buf;
-  cand_info_t [          1:0]             info_q;
+  cand_info_t [  BUFFERS-1:0]             info_q;
   cand_info_t                             start_info;
   logic                                   await_sel_q;
   logic                                   await_buf_q;
-  logic       [          1:0]             sel_done_q;
-  logic       [          1:0][SLOT_W-1:0] sel_position_q;
-  logic       [          1:0]             sel_pass_q;
-  pm_t        [          1:0]             sel_pm_q;
+  logic       [  BUFFERS-1:0]             sel_done_q;
+  logic       [  BUFFERS-1:0][SLOT_W-1:0] sel_position_q;
+  logic       [  BUFFERS-1:0]             sel_pass_q;
+  pm_t        [  BUFFERS-1:0]             sel_pm_q;
   logic                                   free_buf;
   logic                                   end_push_ready;
   logic       [END_CNT_W-1:0]             end_count;
   logic                                   release_buf;
   logic                                   release_id;
 
+  // A new candidate takes buffer 0 unless it is still busy
   assign start_buf = busy_q[0] ? 1'b1 : 1'b0;
 
   always_comb begin
