@@ -46,6 +46,9 @@ constexpr int kPmW = 12;
 constexpr int kTableBits = 1 << kLog2Nmax;
 constexpr int kTableBeats = kTableBits / 128;
 constexpr uint64_t kWatchdog = 64;
+// Cycles from cost_valid to surv_valid (Microarchitecture, Section 4.6)
+constexpr uint64_t kFrozenLatency = 1;
+constexpr std::array<uint64_t, 4> kInfoLatency = {2, 3, 5, 8};  // by log2 L
 constexpr uint64_t kCycleLimit = 2000000;
 
 using CostTable = std::array<std::array<int, kHypMax>, kLmax>;
@@ -386,6 +389,13 @@ void Bench::check_survivors() {
   expected_.pop_front();
   const uint64_t latency = cycle_ - exp.start_cycle;
   last_surv_cycle_ = cycle_;
+  const uint64_t want = exp.all_frozen ? kFrozenLatency : kInfoLatency[exp.l];
+  if (latency != want) {
+    char text[96];
+    std::snprintf(text, sizeof text, "latency %" PRIu64 " at L %d, expected %" PRIu64, latency,
+                  1 << exp.l, want);
+    error(text);
+  }
   if (exp.all_frozen) {
     uint64_t& slot = stats_.frozen_latency[1 << exp.l];
     slot = std::max(slot, latency);
