@@ -49,6 +49,7 @@ module cfy_lpn
 
   logic                                 merge_valid;
   key_t      [   LMAX-1:0]              merge_keys;
+  key_t      [LOG2_LMAX:0]              list_best;
 
   // ==========================================================================
   // Input screening
@@ -212,6 +213,10 @@ module cfy_lpn
     end
   end
 
+  for (genvar n = 0; n <= LOG2_LMAX; n++) begin : g_best
+    assign list_best[n] = list_keys[n][0];
+  end
+
   // ==========================================================================
   // Normalization and list state
   // ==========================================================================
@@ -226,6 +231,8 @@ module cfy_lpn
       .merge_valid_i (merge_valid),
       .merge_keys_i  (merge_keys),
       .merge_info_i  (info_q),
+      .list_valid_i  (list_valid),
+      .list_best_i   (list_best),
       .frozen_valid_i(frozen_valid),
       .frozen_cost_i (frozen_cost),
       .frozen_info_i (scr_info_i),

@@ -17,6 +17,9 @@ module cfy_lpn_norm
     input  logic                                merge_valid_i,
     input  logic      [    LMAX-1:0][KEY_W-1:0] merge_keys_i,
     input  sym_info_t                           merge_info_i,
+    // best key and valid flag of every list size's tree
+    input  logic      [ LOG2_LMAX:0]            list_valid_i,
+    input  logic      [ LOG2_LMAX:0][KEY_W-1:0] list_best_i,
     // all-frozen symbol
     input  logic                                frozen_valid_i,
     input  cost_t     [    LMAX-1:0]            frozen_cost_i,
@@ -41,30 +44,32 @@ module cfy_lpn_norm
     logic [HYP_W-1:0]  hyp;
   } lpn_key_t;
 
-  lpn_key_t  [    LMAX-1:0]           merge_key;
-  logic      [    LMAX-1:0]           merge_active;
-  pm_sum_t                            merge_least;
-  pm_t       [    LMAX-1:0]           merge_pm;
-  survivor_t [    LMAX-1:0]           merge_surv;
-  logic      [OFFSET_W-1:0]           merge_offset;
+  lpn_key_t  [    LMAX-1:0]               merge_key;
+  logic      [    LMAX-1:0]               merge_active;
+  pm_sum_t                                merge_least;
+  pm_t       [    LMAX-1:0]               merge_pm;
+  survivor_t [    LMAX-1:0]               merge_surv;
+  lpn_key_t  [ LOG2_LMAX:0]               list_best;
+  logic      [ LOG2_LMAX:0][OFFSET_W-1:0] list_offset;
+  logic      [OFFSET_W-1:0]               merge_offset;
 
-  pm_sum_t   [    LMAX-1:0]           frozen_sum;
-  logic      [    LMAX-1:0][LMAX-1:0] frozen_ahead;
-  logic      [    LMAX-1:0]           frozen_best;
-  pm_t       [    LMAX-1:0]           frozen_pm;
-  survivor_t [    LMAX-1:0]           frozen_surv;
-  logic      [OFFSET_W-1:0]           frozen_offset;
+  pm_sum_t   [    LMAX-1:0]               frozen_sum;
+  logic      [    LMAX-1:0][    LMAX-1:0] frozen_ahead;
+  logic      [    LMAX-1:0]               frozen_best;
+  pm_t       [    LMAX-1:0]               frozen_pm;
+  survivor_t [    LMAX-1:0]               frozen_surv;
+  logic      [OFFSET_W-1:0]               frozen_offset;
 
-  logic                               frozen_valid_q;
-  pm_sum_t   [    LMAX-1:0]           frozen_sum_q;
-  sym_info_t                          frozen_info_q;
-  pm_t       [    LMAX-1:0]           pm_d;
-  pm_t       [    LMAX-1:0]           pm_q;
-  logic      [OFFSET_W-1:0]           offset_d;
-  logic      [OFFSET_W-1:0]           offset_q;
-  logic      [    LMAX-1:0]           pos_active_q;
-  logic      [    LMAX-1:0]           pm_zero;
-  logic      [    LMAX-1:0]           limit_q;
+  logic                                   frozen_valid_q;
+  pm_sum_t   [    LMAX-1:0]               frozen_sum_q;
+  sym_info_t                              frozen_info_q;
+  pm_t       [    LMAX-1:0]               pm_d;
+  pm_t       [    LMAX-1:0]               pm_q;
+  logic      [OFFSET_W-1:0]               offset_d;
+  logic      [OFFSET_W-1:0]               offset_q;
+  logic      [    LMAX-1:0]               pos_active_q;
+  logic      [    LMAX-1:0]               pm_zero;
+  logic      [    LMAX-1:0]               limit_q;
 
   function automatic pm_t sat_pm(input logic [DIFF_W-1:0] value);
     return (value > DIFF_W'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(value);
@@ -103,7 +108,24 @@ module cfy_lpn_norm
     end
   end
 
-  assign merge_offset = sat_offset(OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(merge_least));
+  // The offset is summed for every list size and selected after the adder,
+  // so that the late valid flags of the trees stay out of the carry chain.
+  assign list_best = list_best_i;
+
+  always_comb begin
+    for (int n = 0; n <= LOG2_LMAX; n++) begin
+      pm_sum_t least;
+      least          = list_best[n].invalid ? '0 : list_best[n].sum;
+      list_offset[n] = sat_offset(OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(least));
+    end
+
+    merge_offset = list_offset[0];
+    for (int n = 1; n <= LOG2_LMAX; n++) begin
+      if (list_valid_i[n]) begin
+        merge_offset = list_offset[n];
+      end
+    end
+  end
 
   // ==========================================================================
   // All-frozen symbol
