@@ -163,7 +163,8 @@ const uint32_t kOtherCauses = CFY_IRQ_DEC_DONE_MASK | CFY_IRQ_RESULT_ERROR_MASK 
                               CFY_IRQ_STATUS_ERROR_MASK | CFY_IRQ_ABORT_MISSED_MASK;
 
 // Wait for an encode job, check its status word, output, causes and the
-// counters. A job with any status but OK adds one to CNT_ERRORS.
+// counters. The scoreboard adds one to the expected CNT_ERRORS for a job
+// with any status but OK.
 void finish_encode(Env& env, EncJob& job, const char* what) {
   env.fw.wait_encode(job, kJobLimit);
   if (job.expect_job_status == kJobOk) {
@@ -182,7 +183,6 @@ void finish_encode(Env& env, EncJob& job, const char* what) {
   expect((causes & ~kOtherCauses) == want, "%s: causes 0x%02x, expected 0x%02x", what,
          causes & ~kOtherCauses, want);
   TB_CHECK((causes & kOtherCauses) == 0, "%s: unexpected causes 0x%02x", what, causes & kOtherCauses);
-  if (error) ++env.sb.expected.errors;
   Counters got = read_counters(env);
   std::printf("regs_rules: %s, job status %d, causes 0x%02x, CNT_ERRORS %u (expected %u)\n", what,
               job.expect_job_status, causes, got.errors, env.sb.expected.errors);
@@ -329,7 +329,6 @@ TB_TEST(regs_rules) {
     env.sb.check_decode(failing, dec_slot_addr(env, failing));
     env.sb.check_encode(job, enc_slot_addr(env, job), env.enc_out.packets.empty() ? nullptr
                                                                                : &env.enc_out.packets.front());
-    ++env.sb.expected.errors;
     uint32_t causes = env.fw.causes_seen | env.fw.read(CFY_REG_IRQ_STATUS);
     uint32_t want   = CFY_IRQ_DEC_DONE_MASK | CFY_IRQ_ENC_DONE_MASK | CFY_IRQ_JOB_ERROR_MASK;
     expect(causes == want, "both rings failing: causes 0x%02x, expected 0x%02x", causes, want);
