@@ -39,6 +39,10 @@ DESIGNS = {
         "idle": ["cand_start_i", "surv_valid_i"],
         "check": ["early_term_o", "sel_valid_o"],
     },
+    "cfy_enc": {
+        "idle": ["s_enc_tvalid_i", "m_enc_tready_i", "ftab_wr_valid_i", "job_valid_i", "done_ready_i"],
+        "check": ["s_enc_tready_o", "m_enc_tvalid_o", "job_ready_o", "done_valid_o"],
+    },
     "cfy_mask": {
         "idle": ["cand_start_i", "ftab_wr_valid_i", "sym_req_valid_i", "cost_valid_i"],
         "check": ["scr_valid_o"],
