@@ -11,7 +11,7 @@ PNR_PATHS ?= 3
 PNR_UNITS ?= cfy_seq cfy_regs cfy_pcms cfy_crc cfy_mask
 
 # Units whose routed netlist also gets the gate-level reset check
-GATE_UNITS ?= cfy_seq cfy_regs cfy_pcms
+GATE_UNITS ?= cfy_seq cfy_regs cfy_pcms cfy_crc cfy_mask cfy_enc
 
 # Same flow invocation and timing script as synthesis (mk/synth.mk)
 PNR_FLOW = $(call cfy_flow,$(PNR_DIR),$(PNR_CORES))
