@@ -86,6 +86,15 @@ module path_tb_top
 
   logic [cfy_pkg::OFFSET_W-1:0] early_term_offset;
 
+  // Decision by slot for the look-ahead, not read here
+  logic                                            apply_valid;
+  logic [cfy_pkg::LMAX-1:0][cfy_pkg::SLOT_W-1:0] apply_source;
+  logic [cfy_pkg::LMAX-1:0][ cfy_pkg::HYP_W-1:0] apply_hyp;
+  logic [cfy_pkg::LMAX-1:0]                        apply_active;
+  logic                                            unused_apply;
+
+  assign unused_apply = ^{apply_valid, apply_source, apply_hyp, apply_active};
+
   cfy_path u_path (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -113,6 +122,10 @@ module path_tb_top
       .psum_l1_hi_o         (psum_l1_hi_o),
       .slot_of_pos_o        (slot_of_pos_o),
       .rd_ptr_o             (rd_ptr),
+      .apply_valid_o        (apply_valid),
+      .apply_source_o       (apply_source),
+      .apply_hyp_o          (apply_hyp),
+      .apply_active_o       (apply_active),
       .sel_valid_i          (sel_valid_o),
       .sel_position_i       (sel_position),
       .sel_pass_i           (sel_pass),
