@@ -83,6 +83,8 @@ help:
 	@echo "make coverage     the suite with line and branch counts, then coverage-report"
 	@echo "make coverage-report  RTL coverage and cover points of the last test run"
 	@echo "make pnr          layouts of the units (mk/pnr.mk)"
+	@echo "make gate-core     decode-core bench with unit netlists (NETLIST_UNITS=..., mk/gate.mk)"
+	@echo "make gate-path     path and CRC bench with unit netlists (mk/gate.mk)"
 
 lint: lint-top lint-common
 
