@@ -13,8 +13,10 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan, recomputed its budgets, and reported only faults they could show with
 a failing case. A second reading of the plan and the requirements added the
-cases D1 to D5. Each finding below states the fix adopted and the test or run
-that covers it.
+cases D1 to D5. The g look-ahead, the combining reads ordered by address and
+the shared read buffer of the AXI read engine were reviewed in the same way
+when they changed the architecture, which gave the cases A1 to A5. Each
+finding below states the fix adopted and the test or run that covers it.
 
 2. Findings
 ===========
@@ -156,3 +158,49 @@ another target is named.
      - All defaults are captured together at descriptor fetch, and DEC_FETCH
        shows which jobs have been fetched.
      - defaults
+   * - A1
+     - A combining write-back gets SLVERR on its last burst after its other
+       bursts were written. The next candidate on the same buffer no longer
+       waits, reads the partly written buffer and decodes it with no error.
+     - High
+     - Not fixed in the RTL. The interface states that a failed write-back
+       leaves the buffer undefined and that firmware must not combine on it
+       again (Interface, Section 5.4). The same holds for the earlier rule
+       that waited for every write-back. Listed in the known issues.
+     - errors (write-back SLVERR); the following read is not tested
+   * - A2
+     - Three candidates: the first writes back buffer B, the second reads B
+       and the third reads a disjoint buffer. The third read is issued only
+       after the first write-back's response, because reads are issued in
+       list order, one buffer at a time, which the interface did not say.
+     - Low
+     - The interface and the microarchitecture describe the order as built
+       (Interface, Section 5.4).
+     - soft_combine, stream_rate
+   * - A3
+     - At 12 cycles of read latency the combining port delivers 16 beats
+       every 18 cycles (0.89 beats per cycle), because its tracker holds four
+       4-beat pieces and frees an entry one cycle late, while the documents
+       gave it two 16-beat bursts.
+     - Low
+     - Not fixed in the RTL. The documents give the figure (Microarchitecture,
+       Section 3), and the known issues list it. No use-case target depends
+       on it.
+     - Reasoning only
+   * - A4
+     - The frozen-symbol update was described as made at the leaf, while it
+       is made one cycle before the leaf op, or earlier for a one-op symbol,
+       and dropped when it meets a decision.
+     - Low
+     - The decision contract states both rules (Microarchitecture, Section
+       4.7).
+     - corner_symbols, lookahead
+   * - A5
+     - In the long codeword (N = 1,024, L = 4, M = 4) the look-ahead is
+       skipped whenever the next g spans more than one chunk, 15 of 255
+       transitions, so those decisions keep the operand register on the
+       critical path.
+     - Low
+     - As planned for a g of more than one chunk. The known issues list the
+       budget rows this leaves.
+     - lookahead (fallback cover points), make accept (long_codeword)

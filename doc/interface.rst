@@ -276,8 +276,17 @@ A combining buffer holds N signed 16-bit entries in codeword position order,
 2N bytes from its address. A read of the buffer waits until every earlier
 combining write-back whose 2N bytes overlap it has its write response, so a
 candidate that reads a buffer written back by an earlier candidate, of its
-own job or of another, sees the written data. Reads of other buffers do not
-wait for write-backs.
+own job or of another, sees the written data. Reads are issued in list
+order, one buffer at a time, so a read also waits for the combining read of
+the candidate ahead of it, but a read of a buffer that overlaps no pending
+write-back does not wait for any write response.
+
+A write-back whose response is SLVERR or DECERR gives its candidate the
+BUS_ERROR status with the updated flag clear. The buffer contents are then
+undefined, because some of its bursts may have been written. A later
+candidate that reads the same buffer reads it as memory holds it and gets no
+error of its own, so firmware must not combine on a buffer after a failed
+write-back of it.
 
 5.5 Result record and payload
 -----------------------------

@@ -51,8 +51,9 @@ and exactly one result record.
 ``cfy_llrin`` holds up to four candidates: two in its prepare stage and one
 each in its receive and finish stages (``cfy_llrin_frame``). Each candidate
 owns at most one of the two banks. The prepare stage takes a token while its
-second place is free and requests the candidate's combining read at once, so
-the first burst is on its way before a bank is free. The head place takes a
+second place is free and requests the candidate's combining read as soon as
+the place ahead of it has requested its own and no overlapping write-back is
+pending, so the first burst is on its way before a bank is free. The head place takes a
 free bank first, and the second place takes the other one when the head
 already has a bank, so a bank freed while the next candidate is still loading
 goes to the candidate after it. Reads are requested in list order and their
@@ -90,10 +91,13 @@ holds. At most three are held, so a victim always exists.
 
 The table port of the read engine allows four bursts in flight, two
 candidates' worth, which sets the 12-cycle latency limit of the token rate
-(Interface, Section 7.4). The combining port buffers 16 beats of read data,
-so ``cfy_jobq`` requests a buffer in pieces of four beats. Four bursts are
-then in flight, where a 16-beat burst would wait for the whole buffer to
-drain before the next one is sent.
+(Interface, Section 7.4). The combining port has a region of 32 beats in the
+shared read buffer (Timing, Section 4.5) and tracks four bursts, and
+``cfy_jobq`` requests a buffer in pieces of four beats, so at most 16 beats
+are in flight. A burst's tracker entry is freed one cycle after its last
+beat and the next piece is granted in the cycle after that, so the port
+delivers 16 beats every L + 6 cycles at a read latency of L cycles, which is
+one beat per cycle up to 10 cycles and 0.89 at 12.
 
 4. Decode core contracts
 ========================
@@ -185,9 +189,13 @@ look-up requested from cycle t+1 returns the updated sums. In cycle t+1
 look-ahead (Section 5.5): ``apply_valid``, and for every new slot
 ``apply_source`` (the slot whose values it takes), ``apply_hyp`` and
 ``apply_active``. An all-frozen symbol's partial sums are updated from
-``frozen_valid``, which ``cfy_seq``
-pulses with the symbol index once the symbol's leaf is reached, and a
-look-up requested from the cycle after that pulse sees them. The next
+``frozen_valid``, which ``cfy_seq`` pulses with the symbol index one cycle
+before the symbol's leaf op, or for a one-op symbol with the previous leaf
+op, with the decision before it or with the look-ahead select, and a
+look-up requested from the cycle after that pulse sees them. ``cfy_path``
+drops a frozen update that meets a decision in one cycle. That is safe
+because such a symbol always has an odd index and its all-zero symbol
+changes no partial sum. The next
 symbol's ops therefore never wait for an all-frozen symbol's PM update.
 
 4.8 Candidate end

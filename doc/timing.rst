@@ -11,10 +11,11 @@ Comfrey-SCL Synthesis and Timing
 
 Comfrey-SCL is synthesized as one block (top ``cfy_top``) for ASAP7 with the
 stock OpenROAD flow, at 450 MHz on one clock. The RAM wrappers
-(``cfy_ram_1p`` and ``cfy_ram_1r1w``) map their arrays to ASAP7 fakeram7 and
-fakeregfile macros when ``CFY_ASAP7_MACROS`` is defined, which the flow
-configuration does. Every other array is built from flops. Yosys reads the RTL through its
-slang frontend, and the netlist is flattened.
+(``cfy_ram_1p`` and ``cfy_ram_1r1w``) map an array of more than 4,096 bits
+to ASAP7 fakeram7 and fakeregfile macros when ``CFY_ASAP7_MACROS`` is
+defined, which the flow configuration does, and keep a smaller one in
+flops. Every other array is built from flops. Yosys reads the RTL through
+its slang frontend, and the netlist is flattened.
 
 The flow setup is listed in the table below.
 
@@ -83,100 +84,110 @@ every unit, to leave room for placement and the clock tree.
 4.1 Full design
 ---------------
 
-The full design was last synthesized on an earlier snapshot of the RTL
-(``make synth``), with the figures in the table below. It had no latch and no
-Yosys check problem, and Yosys took 1 h 51 min on it, most of it in abc.
+The full design was synthesized (``make synth``) from the RTL of commit
+549a068, which is release 1.0 before the g look-ahead, the shared read
+buffer of ``cfy_axi_rd``, the RAM wrapper flop fallback, the register rules,
+the combining and table fetch changes of the front end and the ``cfy_lpn``
+changes of Section 4.2. Its figures are listed in the table below. It had no
+latch and no Yosys check problem. Yosys took 1 h 50 min on it, most of it in
+abc, with a peak of 5.0 GB.
 
 =======================  ==============================================
 Figure                   Value
 =======================  ==============================================
-Cells                    912,481
-Area                     118,436.8 um2
-Flops                    83,229
+Cells                    1,002,760
+Area                     127,971.1 um2
+Flops                    86,941
+Flops with a reset pin   4,661 (DFFASRHQNx1), the other 82,280 without
 Macros                   19 fakeregfile_128x64, 49 fakeregfile_32x46
-WC worst setup slack     -1,048.0 ps (TNS -628,699.4 ps)
-BC worst setup slack     316.1 ps
+WC worst setup slack     376.8 ps (TNS 0)
+BC worst setup slack     647.2 ps
+BC worst hold slack      -2.0 ps, before clock tree synthesis
 =======================  ==============================================
 
-A second ``make synth`` of the full design, on the RTL before the datapath
-changes of Section 4.2, was stopped by the operating system after 51 minutes
-in Yosys (5.1 GB at that point), while other builds held most of the memory
-of the machine. The full design has therefore not been synthesized on the
-current RTL, and paths that cross units are not timed (Section 5).
+Every unit's path group has positive setup slack at both corners, and every
+one is above the 333 ps aim. The worst WC setup path of each unit is listed
+in the table below, with the BC slack of the same group. Depth counts the
+cells between the start and end points.
 
-The worst WC setup path of each unit in the earlier run is listed in the
-table below, with its state in the current RTL.
+=============  ==========  =====  ==========  ==================================================================
+Unit           WC setup    Depth  BC setup    Worst WC path
+=============  ==========  =====  ==========  ==================================================================
+``cfy_lmem``   376.8 ps    11     1,433.1 ps  ``u_seq.job_q`` to the upper LL bank macro
+``cfy_top``    389.3 ps    10     647.2 ps    ``paddr_i`` to ``prdata_o``
+``cfy_path``   432.0 ps    35     1,247.8 ps  Survivor memory macro to ``u_trace.position_q``
+``cfy_mpu``    446.4 ps    38     1,376.8 ps  PU output register through the bypass and a PU to another
+                                              lane's output register
+``cfy_crc``    537.4 ps    34     1,420.0 ps  ``u_lpn.u_norm`` PM state to ``early_term_offset_o``
+``cfy_jobq``   543.4 ps    22     1,065.4 ps  ``m_axi_awready_i`` to ``u_axi_wr.addr_q``
+``cfy_lpn``    585.1 ps    32     1,454.1 ps  ``u_mpu.quad_mode_q`` through screening to the first ranking
+                                              register
+``cfy_enc``    605.3 ps    25     1,099.2 ps  ``s_enc_tkeep_i`` to ``status_q``
+``cfy_regs``   668.5 ps    18     1,137.0 ps  ``paddr_i`` to a counter
+``cfy_mask``   690.0 ps    32     1,498.8 ps  ``u_seq.n_log2_q`` to ``sym_all_frozen_o``
+``cfy_seq``    1,012.3 ps  27     1,650.1 ps  Symbol index to the upper read row
+``cfy_llrin``  1,107.6 ps  27     1,441.8 ps  Bank lane forwarding flag to a bank entry
+``cfy_pcms``   1,408.8 ps  19     1,831.9 ps  LLR bank read register to a level-1 store write
+=============  ==========  =====  ==========  ==================================================================
 
-=============  ===========  =====  ================================================================
-Unit           Slack        Depth  Path and current state
-=============  ===========  =====  ================================================================
-``cfy_enc``    -1,048.0 ps  54     ``s_enc_tlast_i`` to ``crc_q``. Closed by the pipelined CRC
-                                   update, 817.5 ps alone (Section 4.2)
-``cfy_mpu``    -628.7 ps    41     ``u_lmem.write_valid_q`` through the forwarding select, the
-                                   operand crossbar and the PU to ``pu_out_o``. Closed by the
-                                   operand register in ``cfy_lmem``, with the previous result
-                                   forwarded after that register
-``cfy_lmem``   -276.0 ps    15     Scheduler level to ``exec_lo_row_q``. Closed by computing the
-                                   read row one cycle ahead in ``cfy_seq_sched``
-``cfy_path``   -129.7 ps    49     Bit compaction to the decision-memory macro. Closed by
-                                   registering the write, 158.3 ps alone (Section 4.2)
-``cfy_mask``   214.9 ps     46     Configuration to ``sym_all_frozen_o``. 588.1 ps alone after the
-                                   look-up was split by symbol size
-``cfy_lpn``    228.9 ps     45     Rank keys into the L = 8 merge. 316.5 ps alone, now on another
-                                   path (Section 4.2)
-``cfy_jobq``   374.0 ps     21     ``m_axi_awready_i`` to ``u_axi_wr.addr_q``
-``cfy_top``    392.0 ps     11     ``paddr_i`` to ``prdata_o``
-``cfy_crc``    514.0 ps     34     End FIFO pointer to ``remaining_q``
-``cfy_llrin``  709.1 ps     33     Frame state to ``bank_rd_lo_o``
-``cfy_seq``    731.9 ps     27     End FIFO pointer to ``cfg_q``
-``cfy_regs``   804.0 ps     15     ``paddr_i`` to ``enc_base_hi_q``
-``cfy_pcms``   1,255.0 ps   15     ``bank_rd_bank_o`` to itself
-=============  ===========  =====  ================================================================
+The paths across units that the units alone do not time are all in this
+run. Screening from the cost register of ``cfy_mpu`` through the slot select
+of ``cfy_mask`` into the first ranking register of ``cfy_lpn`` has 585.1 ps,
+and the survivors from ``cfy_lpn`` into ``cfy_crc`` 537.4 ps.
+
+A second full synthesis, of commit 799ee58, which adds the g look-ahead,
+the shared read buffer, the RAM wrapper flop fallback and the register rules
+to the RTL above, was started but did not finish (Section 4.4). The
+front-end and ``cfy_lpn`` changes are timed alone in Section 4.2.
 
 4.2 Units alone
 ---------------
 
 The units synthesized alone (``make synth-unit``) are listed in the table
-below. Depth counts the cells between the start and end points of the worst
-WC path. A unit alone assumes 30% of the cycle on each side of its ports,
+below. A unit alone assumes 30% of the cycle on each side of its ports,
 which is not what its neighbour uses, so port-to-port and port-to-register
 paths are pessimistic here.
 
 =============  ========  ======  =====================  ==========  =====  ==========
 Unit           Cells     Flops   Macros                 WC setup    Depth  BC setup
 =============  ========  ======  =====================  ==========  =====  ==========
-``cfy_regs``   2,663     406     none                   417.7 ps    11     661.0 ps
+``cfy_regs``   2,715     406     none                   389.5 ps    11     646.8 ps
 ``cfy_seq``    2,206     361     none                   451.7 ps    8      685.7 ps
 ``cfy_pcms``   3,145     379     none                   1,040.2 ps  10     1,309.3 ps
-``cfy_crc``    12,240    n/r     none                   608.0 ps    19     1,220.1 ps
+``cfy_crc``    12,240    549     none                   787.7 ps    n/r    1,185.7 ps
 ``cfy_mask``   33,087    2,053   none                   588.1 ps    8      742.9 ps
-``cfy_mpu``    54,756    2,831   none                   80.4 ps     31     842.5 ps
 ``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
-``cfy_jobq``   93,874    17,280  3 fakeregfile_32x46    580.5 ps    23     858.3 ps
-``cfy_lpn``    98,741    5,744   none                   316.5 ps    27     959.0 ps
-``cfy_lmem``   178,405   15,341  46 fakeregfile_32x46   568.1 ps    9      739.0 ps
+``cfy_jobq``   77,908    14,272  3 fakeregfile_128x64   587.4 ps    n/r    858.3 ps
+``cfy_lpn``    102,448   5,776   none                   408.5 ps    22     1,004.6 ps
+``cfy_mpu``    104,072   5,013   none                   1.5 ps      33     811.4 ps
+``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
 ``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
 ``cfy_llrin``  246,099   27,468  none                   632.3 ps    20     1,107.1 ps
 =============  ========  ======  =====================  ==========  =====  ==========
 
-An entry of n/r was not recorded in that run. Not every figure is of the
-final RTL. ``cfy_crc`` is the routed figure of Section 6 (cells at
-synthesis). ``cfy_mask`` was measured before its look-up configuration was
-registered at candidate start, ``cfy_lmem`` before the forwarding and macro
-tiling changes that followed its operand register, and ``cfy_path`` before
-its data-register resets were removed and before ``cfg_i`` was taken out of
-the path to ``psum_lanes_o``. ``cfy_mpu``, ``cfy_lpn`` and ``cfy_seq`` are of
-the final RTL.
+An entry of n/r was not recorded in that run. ``cfy_regs``, ``cfy_lpn``,
+``cfy_mpu`` and ``cfy_lmem`` are of their final RTL (``cfy_mpu`` and
+``cfy_lmem`` with the g look-ahead). ``cfy_jobq`` is of the shared read
+buffer, before the table fetch changes of the front end. ``cfy_crc`` and
+``cfy_mask`` are of release 1.0, whose logic they keep. ``cfy_seq`` was not
+synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
+were not synthesized again at full size (``cfy_llrin`` is in Section 4.3).
 
-Three units stay under the 333 ps aim. ``cfy_mpu`` fails it from the operand
-input ``opnd_a_i`` through the f arithmetic to ``pu_out_o``. In the design
-that input comes straight from the operand register of ``cfy_lmem``, so the
-666.6 ps input budget assumed alone is about 600 ps more than the path has,
-but the path has not been timed in place. ``cfy_lpn`` fails it by 16.5 ps
-from the normalization state to ``pm_o``, a port. ``cfy_path`` was last
-measured at full size with 158.3 ps, on the ``cfg_i`` path that has since
-been registered. The reduced build of Section 4.3 no longer shows it, and
-the full-size unit has not been synthesized again.
+``cfy_mpu`` has grown by the look-ahead registers (both g values and the
+partial sums of every lane, 2,176 flops) and the select by source slot. Its
+worst path alone runs from the ``cfg_i`` port through the leaf-lane select
+and the stage-one adders into the output register of lane 4, whose value is
+never used in a look-ahead cycle but shares the adders. From the
+``apply_source_i`` port the worst path has 33.1 ps, and into the pair-cost
+register 173.2 ps. In the design both ports come from registers, so the
+666.6 ps input budget assumed alone overstates them, but that has not been
+shown by a full synthesis (Section 4.4). ``cfy_path`` was last measured
+at full size with 158.3 ps, on a ``cfg_i`` path that has since been
+registered, and has 432.0 ps in the full run of Section 4.1.
+
+``cfy_lpn`` now registers the all-frozen sums of its normalization and sums
+the offset per list size, so its path to ``pm_o`` (316.5 ps before) is
+above the aim.
 
 4.3 Reduced configuration
 -------------------------
@@ -197,36 +208,104 @@ Unit           Cells (full size)  Flops   Macros                 WC setup    BC 
 ``cfy_path``   28,167 (245,931)   2,203   6                      532.1 ps    1,066.7 ps
 ``cfy_lpn``    33,700 (98,741)    1,690   none                   378.0 ps    989.5 ps
 ``cfy_lmem``   57,199 (178,405)   4,571   24 fakeregfile_32x46   253.8 ps    579.5 ps
-``cfy_llrin``  88,294 (246,099)   10,406  none                   697.9 ps    1,151.8 ps
+``cfy_llrin``  90,399 (246,099)   10,296  none                   663.6 ps    n/r
 ``cfy_jobq``   93,608 (93,874)    17,260  3 fakeregfile_32x46    564.9 ps    858.3 ps
 =============  =================  ======  =====================  ==========  ==========
 
-The reduced ``cfy_mpu`` figure is of the RTL before its stage-two cost
-register. ``cfy_llrin`` keeps about 35,000 cells that do not depend on N, and
-``cfy_jobq`` hardly depends on the capacity at all, so neither comes under
+``cfy_llrin`` is of its final RTL. The other reduced figures are of earlier
+RTL, ``cfy_mpu`` before its stage-two cost register and its look-ahead.
+``cfy_jobq`` hardly depends on the capacity, so it does not come under
 40,000 cells this way. A reduced build leaves out the 128-lane operand
 crossbar and PU array, the L = 8 merge of ``cfy_lpn`` and the deeper select
 and compare trees of N = 1,024. Those are the paths that are hardest to time
 and route, so reduced figures are optimistic for them.
 
+The RAM wrappers keep an array of at most 4,096 bits in flops and map a
+larger one to the smallest macro shape that it fills to the wrapper's
+least use. At the reduced size the frozen-set staging RAM (1,024 bits) and
+one survivor RAM are therefore flops, while each LL bank (5,120 bits) stays
+in 24 fakeregfile_32x46 at 29% use.
+
 The reduced top, synthesized with the RAMs in flops (496,946 cells), passes
 the gate-level reset check of Section 6.
+
+4.4 Full design with the look-ahead
+-----------------------------------
+
+A second ``make synth`` of the full design, of commit 799ee58, which adds
+the g look-ahead, the shared read buffer of ``cfy_axi_rd``, the RAM wrapper
+flop fallback and the register rules to the RTL of Section 4.1, was started
+with a layout, the continuous-integration checks and acceptance runs beside
+it. It was stopped after 1 h 26 min, in abc, before it wrote a netlist, so
+the full design with the look-ahead has no timing figures. Its new paths
+are timed in ``cfy_mpu`` and ``cfy_lmem`` alone (Section 4.2) and in the
+layout of ``cfy_seq`` (Section 6.1).
+
+4.5 Arrays of the front end and the job queue
+---------------------------------------------
+
+The arrays of ``cfy_jobq`` over 1,024 bits are listed in the table below, at
+full size. The reduced size differs only where noted.
+
+=====================  ==================  =============================  ==============================================
+Array                  Bits                Organization                   Depth
+=====================  ==================  =============================  ==============================================
+``u_axi_rd.u_buf``     12,480 (96 × 130)   ``cfy_ram_1r1w``, 3            Regions of 16, 32, 32 and 16 beats
+                                           fakeregfile_128x64             (descriptor, table, combining buffer,
+                                                                          encoder). One burst for the descriptor and
+                                                                          encoder ports, two for the table and
+                                                                          combining ports to cover the round trip of
+                                                                          their reads at 12 cycles of read latency
+                                                                          (Microarchitecture, Section 3)
+``u_tab.u_stage``      4,096, reduced      ``cfy_ram_1r1w``, flops        Four table entries of NMAX/128 frozen-set
+                       1,024                                              beats
+``u_res.u_data``       2,048 (16 × 128)    ``cfy_fifo``, flops            One 16-beat result write burst
+=====================  ==================  =============================  ==============================================
+
+The read data of the four AXI read ports is held in one RAM, in a fixed
+region per port, with a two-entry output stage per port (4 × 260 bits of
+flops). Each port reserves space in its region before its AR is issued, and
+the RAM read port serves, round robin, only ports whose output stage has
+room, so a stalled consumer fills only its own region and never holds back
+another port. Four 16-beat flop FIFOs (8,320 bits) held this data before.
+No other array of ``cfy_jobq`` reaches 1,024 bits.
+
+The arrays of ``cfy_llrin`` over 1,024 bits are listed in the table below.
+
+==========================  ======================  ===============================================
+Array                       Bits (full, reduced)    Depth
+==========================  ======================  ===============================================
+Accumulator bank, ×2        10,240, 2,560 each      One 10-bit accumulator per codeword position,
+                                                    16 lanes for 16 LLRs per beat, so repetition
+                                                    up to 8N sums in place. Two banks, so one
+                                                    candidate is received while the other waits
+                                                    for the pre-computation
+Written flags, ×2           1,024, 256 each         One per position, so positions never received
+                                                    read as 0 or the largest value without a
+                                                    clearing pass
+==========================  ======================  ===============================================
+
+The banks are per-lane flop arrays, the exception of the memory rules for
+arrays that need a read-modify-write on every lane in every cycle. The part
+of ``cfy_llrin`` that does not depend on N is logic the function needs. In a
+generic-gate count of the reduced unit (36,325 cells, RAM bits excluded),
+the rate-recovery route takes 15,774 cells for its 16 × 16 lane crossbar and
+16 sub-block map look-ups, needed below N = 512, where a sub-block is
+narrower than a beat. Each bank takes 4,904 cells for its lane adders,
+forwarding and written-flag reads, and the frame control 6,299 cells with
+its two prepare entries and the overlap comparators of the combining reads.
+The rest is the input skid buffer, the 32 channel-LLR converters (round,
+shift and clamp) and the read registers. The finish stage and its output
+queue now keep only the token fields that ``cfy_seq`` reads.
 
 5. Open timing items
 ====================
 
-The units alone do not time paths that cross units. Screening is
-combinational from the cost register of ``cfy_mpu`` through the slot select
-of ``cfy_mask`` into the first ranking register of ``cfy_lpn``, and the
-survivors leave ``cfy_lpn`` straight from its merge registers. The stage-two
-costs are now registered in ``cfy_mpu``, which takes the shared PU adders
-out of that chain at the cost of one cycle per decided symbol at M = 4.
-
-The operand register between the crossbar and the PUs costs one cycle per
-decided symbol. The g look-ahead of the symbol loop, which would hide it, is
-not built. Both cycles are within the cycle targets (the specification's
-cycle budget), with 15 cycles of margin on the long codeword (worst 1,985
-over 2,000 frames, ``make accept``).
+``cfy_mpu`` alone is below the 333 ps aim (1.5 ps) on a port-to-register
+path through shared adders that carries no live data in that cycle, and the
+whole design has not been timed with the look-ahead (Section 4.4). The
+front-end changes to ``cfy_llrin``, ``cfy_jobq_tab`` and ``cfy_jobq_desc``
+and the merge tree of ``cfy_lpn`` are timed alone only.
 
 6. Layout
 =========
@@ -234,46 +313,109 @@ over 2,000 frames, ``make accept``).
 ``make pnr`` runs the stock OpenROAD flow to a routed layout for each unit of
 ``PNR_UNITS``, one at a time, from ``syn/config.mk`` and ``syn/cfy_top.sdc``
 (the same files as synthesis). ``REDUCED=1`` lays out at the reduced
-capacity. Each layout is then timed at WC and BC with extracted parasitics
-and propagated clocks, and ``syn/report.py --pnr`` fails on a missing report
-or metric, an unparsed line, a clock period other than 2,222 ps, an unrouted
-net, a router DRC violation, or negative setup or hold slack at either
-corner. ``dv/gate/reset_check.py`` then simulates the routed netlist in
-Icarus from X with the ASAP7 cell models and checks that every control
-output is known after reset.
+capacity, into the ``reduced`` flow variant. Each layout is then timed at WC
+and BC with extracted parasitics and propagated clocks, and
+``syn/report.py --pnr`` fails on a missing report or metric, an unparsed
+line, a clock period other than 2,222 ps, an unrouted net, a router DRC
+violation, or negative setup or hold slack at either corner. For the units
+of ``GATE_UNITS``, ``dv/gate/reset_check.py`` then simulates the routed
+netlist in Icarus from X with the ASAP7 cell models and checks that every
+control output is known after reset.
+
+6.1 Units laid out
+------------------
 
 The full design cannot be laid out here (Section 7), so units are laid out
 alone. The units laid out, all whole, are listed in the table below, with
 slacks as WC and BC.
 
-=============  =========================  ==========  ===========  ================  ============  =========  ========
-Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC        Run time
-=============  =========================  ==========  ===========  ================  ============  =========  ========
-``cfy_seq``    2,080 and 3,610            396.7       53.9%        199.6, 581.5      5.4, 16.5     0          34 min
-``cfy_regs``   2,663 and 3,711            420.9       47.3%        198.9, 577.9      5.1, 15.2     0          47 min
-``cfy_pcms``   3,145 and 4,005            482.8       45.8%        1,103.5, 1,354.8  11.2, 20.3    0          27 min
-``cfy_crc``    12,240 and 12,994          1,421.8     41.6%        608.0, 1,220.1    25.6, 22.0    0          2 h 07 min
-=============  =========================  ==========  ===========  ================  ============  =========  ========
+=============  =========================  ==========  ===========  ================  ============  ===  ==========
+Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC  Run time
+=============  =========================  ==========  ===========  ================  ============  ===  ==========
+``cfy_seq``    2,492 and 4,101            448.4       52.3%        238.1, 589.7      8.3, 18.2     0    59 min
+``cfy_regs``   2,663 and 3,711            420.9       47.3%        198.9, 577.9      5.1, 15.2     0    47 min
+``cfy_pcms``   3,145 and 4,005            482.8       45.8%        1,103.5, 1,354.8  11.2, 20.3    0    27 min
+``cfy_crc``    12,240 and 12,994          1,421.8     41.6%        608.0, 1,220.1    25.6, 22.0    0    2 h 07 min
+=============  =========================  ==========  ===========  ================  ============  ===  ==========
 
 Each has every net routed and passes the reset check. The routed counts
-include tap, tie and port buffer cells. The ``cfy_seq`` and ``cfy_crc``
-layouts are of an earlier RTL (``cfy_seq`` before its read row moved one
-cycle ahead and its symbol look-up left the late stop input). The run times
-were taken with the machine under other load, which is why ``cfy_crc`` took
-2 hours (1 h 47 min of it in detailed routing, 4.1 GB peak).
+include tap, tie and port buffer cells. ``cfy_seq`` is of the current RTL
+(commit 7526387, with the look-ahead), and its reset check finds all 12
+control outputs known. The ``cfy_regs`` layout is of an RTL before the
+register rules, and ``cfy_crc`` of an RTL before release 1.0 with the same
+logic as the current one. A layout of the current ``cfy_regs`` was started
+and stopped in placement. The ``cfy_crc`` layout took 1 h 47 min in
+detailed routing, at 4.1 GB peak, with the machine under other load.
 
-The other eight units are not laid out. ``cfy_mask`` (about 31,000 cells)
-fits whole but was not started for lack of time. ``cfy_mpu``, ``cfy_enc``,
-``cfy_path`` and ``cfy_lpn`` fit at the reduced size (Section 4.3) but were
-not laid out either. ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem`` stay above
-40,000 cells even reduced and would need a layout by sub-unit.
+``cfy_enc`` at the reduced size (22,084 cells, 2,717.1 um2 at synthesis) was
+synthesized, placed, given its clock tree and globally routed, in 29 minutes
+at 0.9 GB peak, but its detailed routing was stopped, so it has no routed
+figures and no reset check. The other units are not laid out. ``cfy_mask``
+(33,087 cells) fits whole but was not started. ``cfy_mpu``, ``cfy_path`` and
+``cfy_lpn`` fit at the reduced size (Section 4.3) but were not laid out
+either. ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem`` stay above 40,000 cells
+even reduced and would need a layout by sub-unit.
 
-The reduced top netlist (RAMs in flops, 496,946 cells) passes the reset
-check from X in Icarus (``make gate-reset``): every control output of
-``cfy_top`` is known for 32 cycles after reset, in 254 s and 4.8 GB. The
-netlist decode test (``make gate-decode``) did not run, because its Verilator
-build of the flattened netlist did not finish compiling. That netlist is of
-an earlier RTL, before the datapath changes of Section 4.2.
+6.2 Reduced layouts
+-------------------
+
+A reduced layout (``REDUCED=1``) is of the unit built with ``CFY_REDUCED``.
+It leaves out the logic that only the full capacity needs: the 128-lane
+operand crossbar and PU array, the L = 8 merge of ``cfy_lpn``, the select and
+compare trees of N = 1,024 and the wider counters and addresses. In
+``cfy_enc`` the stream ports keep their width, while the codeword,
+frozen-set and transform registers and the CRC steps shrink to N = 256.
+Those are the widest and deepest parts of each unit, so the area, congestion
+and worst paths of a reduced layout are optimistic for the full unit.
+
+6.3 Gate-level simulation
+-------------------------
+
+Two benches are run with unit netlists in place of their RTL. The cell logic
+is taken from the TT liberty views for Verilator, and
+``dv/gate/cell_check.py`` first compares it, cell by cell, with the ASAP7
+Verilog models over 400 random cycles. A netlist is used only with the RTL it
+was synthesized from, and a port that does not match its connection fails
+the build.
+
+``make gate-core NETLIST_UNITS="cfy_crc cfy_mask"`` builds the decode-core
+integration bench (``dv/unit/core``) with those units taken from their
+netlists (``make synth-unit``) and every other unit from the RTL, and checks
+every result record bit for bit against the bench's reference decoder, as
+in the RTL run. ``make gate-path NETLIST_UNITS=cfy_crc`` does the same with
+the path and CRC bench, which draws CRC lengths up to 32. The runs, all on
+netlists of release 1.0, are listed in the table below.
+
+==============  ==================  ==================  ======  ==========  ======
+Target          Netlists            Cells (flops)       Seeds   Candidates  Result
+==============  ==================  ==================  ======  ==========  ======
+``gate-core``   ``cfy_crc``         12,240 (549)        1       78          pass
+``gate-core``   ``cfy_crc``,        12,240 (549),       1 to 3  78 each     pass
+                ``cfy_mask``        33,087 (2,053)
+``gate-path``   ``cfy_crc``         12,240 (549)        1 to 3  77 to 79    pass
+==============  ==================  ==================  ======  ==========  ======
+
+At seed 1 each run gives the same result as the RTL run of its bench: no
+failure in the core bench, and 62 decoded candidates (49 CRC passes and 13
+CRC failures), 12 early terminations and 4 aborts in the path bench. A build
+takes about 9 minutes and 1.2 GB, and a run less than 30 seconds.
+
+The core bench drives a CRC length of 0, so it checks ``cfy_crc`` on its
+selection and early termination only. The CRC logic is checked by the path
+bench. ``cfy_seq`` stays RTL in the core bench, which reads its cycle
+counter by name. The core bench runs at full size only, and ``cfy_path`` has
+not been synthesized for either bench (245,931 cells at full size).
+``cfy_lmem``, ``cfy_lpn`` and ``cfy_mpu`` were not synthesized for these
+benches, and no routed netlist has been run through a decode. The comment
+edits of ``cfy_crc`` and ``cfy_mask`` since release 1.0 make the RTL check
+of ``gate-core`` refuse those netlists until they are synthesized again.
+
+The reduced top netlist (RAMs in flops, 496,946 cells, of an RTL before
+release 1.0) passes the reset check from X in Icarus (``make gate-reset``):
+every control output of ``cfy_top`` is known for 32 cycles after reset, in
+254 s and 4.8 GB. The decode of the flattened top netlist
+(``make gate-decode``) did not run, because its Verilator build did not
+finish compiling.
 
 7. Limits
 =========
@@ -281,10 +423,11 @@ an earlier RTL, before the datapath changes of Section 4.2.
 The synthesis timing is taken before placement. Clocks are ideal, so hold
 slack is not meaningful until clock tree synthesis, and wire delay and
 buffering are not included. Paths from the reset synchronizer are not timed
-in that step, because its output drives every reset pin unbuffered (one
-INVx1 stage of 71.8 ns on the full-design run). The synchronized reset also
+in that step, because its output drives every reset pin unbuffered (4,661
+flops and the reset inputs of the RAM wrappers in the full run of Section
+4.1). The synchronized reset also
 reaches ports as data (for example ``pslverr_o`` through ``cfy_regs``), and
 that path is left to the placed design. A layout on this machine fits about
 60,000 cells in 18 GB and routes about 30,000 cells an hour when the machine
-is otherwise idle, so the full design of about 900,000 cells is laid out only
+is otherwise idle, so the full design of about 1,000,000 cells is laid out only
 unit by unit.

@@ -179,7 +179,8 @@ defaults        DEF registers written while a job waits behind a long one,  D5
                 job queued after the write checked against the new ones
 corner_pm       Frames found by a seeded search of the model that drive a   None
                 survivor's and the selected path's metric to 4,095 at
-                N = 1,024, M = 4, L = 2, 4 and 8, metric ties at the cut,
+                N = 1,024, M = 4, L = 2, 4 and 8, at M = 1 with L = 2 and
+                8 and at M = 2 with L = 2 and 4, metric ties at the cut,
                 at selection and at the first-stage cut, early
                 termination on the last symbol and at the threshold
 corner_symbols  Single-bit symbols, all-frozen first and last symbols,      None
@@ -187,6 +188,26 @@ corner_symbols  Single-bit symbols, all-frozen first and last symbols,      None
 symbol_loop     Frozen sets that put a g op right after a decided symbol,   None
                 one chunk wide (level 1 included) and wider than one
                 chunk, every M and L, L = 1 with M = 1, N = 32 to 1,024
+lookahead       Every M and L, a next g that is the leaf, a next g wider    None
+                than one chunk (N = 1,024 at L = 2, 4 and 8), noisy frames
+                in which two survivors share a source and in which a
+                source dies, early termination right after a decided
+                symbol whose next g is computed ahead, each case confirmed
+                in the model before the job runs
+stream_rate     Lists of 32 candidates at N = E = 128, L = 8 and 1, each    None
+                candidate with its own frozen set, map and combining
+                buffer (read and write-back), and the same lists with
+                tables only, no source gaps. Beats taken per cycle while a
+                bank is free, a bank counted free for packet c from the
+                result record of candidate c - 2
+regs_rules      DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with byte  None
+                strobes, in the first cycle after reset, then jobs on the
+                rings, and encode jobs with every error status, alone and
+                beside a decode job error, with CNT_ERRORS and the causes
+                checked
+reduced_smoke   The reduced capacity (``CFY_REDUCED``, build with           None
+                ``TB_REDUCED=1``) at its largest N and L, capacity taken
+                from the package of the build
 ==============  ==========================================================  ==========
 
 Every test has a larger variant (``+size=large``) with more jobs or the full
@@ -225,16 +246,25 @@ Abort and completion together   abort (both outcomes)           None
 Reset with bursts outstanding   reset                           None
 Queued job on old defaults      defaults                        None
 Selected path metric at 4,095   corner_pm                       None
+at M = 1, 2 and 4
+g look-ahead taken and skipped  lookahead                       symbol_loop, sweeps
+at every M and L
+Look-ahead into the leaf, with  lookahead                       None
+a shared source, a dying source
+and early termination
 ==============================  ==============================  ========================
 
 The corner cases of the requirements (all-frozen symbols, a single
 information bit in a symbol, the list-growth phase, metric ties) arise in
 every decode of the sweeps, as the frozen sets come from the code
 construction at each N and K, and ``corner_pm`` and ``corner_symbols``
-require each of them. Path-metric saturation is reached at M = 4 only. At
-M = 1 and 2 no frame was found in the model that saturates (the best list
-metric seen was about 2,500), and the offset limit of 1,048,575 cannot be
-reached at N of 1,024 or less.
+require each of them. Random frames rarely saturate the path metric at
+M = 1 and 2, so ``corner_pm`` searches with the model, changing one LLR
+magnitude at a time while the selected metric does not fall, until it
+reaches 4,095. The offset limit of 1,048,575 cannot be reached at N of 1,024
+or less. The look-ahead points are counted from the tree walk of the code
+(a decided symbol whose next g is one chunk wide at level 3 or deeper is
+taken, a level-2 or wider g is skipped), not from the design.
 
 5. Targets
 ==========
@@ -253,6 +283,10 @@ rate_recovery     LLRs accepted per cycle over the second half of      16 for N 
                   and 1,024, unaligned puncture at N = 256 and         below
                   512, shortening at N = 1,024), with no source
                   gaps
+stream_rate       Beats taken per cycle while a bank is free, first   1
+                  two packets of each list
+comb_ingest       Beats taken per cycle over the second and third     1
+                  packets of combined candidates
 All decode tests  Cycles per candidate, printed                       None
 ================  ==================================================  ================
 
@@ -372,10 +406,10 @@ harness memory at its default latency (1 to 12 cycles, 20% ready stalls) and
 no source gaps. Every candidate reads its combining buffer, and the beats of
 the second and third packets must be taken at one per cycle. E is at least 4N
 so that the buffer read (N/8 beats) needs at most half of the packet's beats.
-The candidates do not write their buffers back, because a buffer read waits
-for every earlier write-back (Interface, Section 5.4), which stalls the
-stream after every candidate that writes back. A job of the same size
-without combining is printed for reference.
+The candidates do not write their buffers back. A buffer read waits only
+for earlier write-backs to an overlapping buffer (Interface, Section 5.4),
+and ``stream_rate`` covers candidates that both read and write back. A job
+of the same size without combining is printed for reference.
 
 7.3 Results
 -----------
@@ -386,32 +420,29 @@ the table below.
 ===============  =========  ======  ===================================================
 Test             Runs       Result  Figures
 ===============  =========  ======  ===================================================
-blind_rate       20 lists   Pass    Doorbell to status word worst 5,899 and mean 4,899
-                                    cycles against 36,000. Threshold 128 from a largest
-                                    valid offset of 75, 546 candidates stopped early
-blind_rate_full  20 lists   Pass    Worst 20,187 and mean 17,647 cycles against 36,000.
+blind_rate       20 lists   Pass    Doorbell to status word worst 6,240 and mean 4,817
+                                    cycles against 36,000, 540 candidates stopped early
+blind_rate_full  20 lists   Pass    Worst 18,157 and mean 15,736 cycles against 36,000.
                                     620 of 620 packets taken in full before the
                                     previous candidate's record
-long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 396 frames
-                 frames             failed the CRC. Last LLR to result worst 1,985 and
-                                    mean 1,978.7 cycles against 2,000
-param_sweep      1,000      Pass    1,449 candidates exact. 57 of the 72 (N, L, M)
+long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 460 frames
+                 frames             failed the CRC. Last LLR to result worst 1,735 and
+                                    mean 1,728.7 cycles against 2,000
+param_sweep      1,000      Pass    1,485 candidates exact. 16 of the 72 (N, L, M)
                  jobs               configurations miss the cycle budget of Section 7.1,
-                                    by up to 2,183 cycles (N = 1,024, L = 1, M = 1)
-comb_sweep       200 pairs  Pass    400 candidates exact in 308 jobs
-enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 168.6
+                                    all at M = 1, by up to 294 cycles (N = 1,024,
+                                    L = 4)
+comb_sweep       200 pairs  Pass    400 candidates exact in 301 jobs
+enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 170.5
                  jobs               cycles per encode job from doorbell to status word
-                                    (worst 508)
-comb_ingest      5 jobs     Fail    0.988, 1.000, 1.000 and 1.000 beats per cycle at
-                                    (N, E) = (512, 2,048), (512, 4,096), (1,024, 4,096)
-                                    and (1,024, 8,192). Without combining 1.000 at
-                                    (1,024, 4,096). An earlier run measured 0.973 at
-                                    (1,024, 4,096)
+                                    (worst 494)
+comb_ingest      5 jobs     Pass    1.000 beats per cycle at (N, E) = (512, 2,048),
+                                    (512, 4,096), (1,024, 4,096) and (1,024, 8,192), and
+                                    without combining at (1,024, 4,096)
 ===============  =========  ======  ===================================================
 
-The budget misses are largest at M = 1 and at N = 1,024, where most symbols
-carry an information bit, because the budget counts no cycle for the operand
-register that the g look-ahead was to hide.
+The budget misses are all at M = 1, where the stage-one costs take one
+registered cycle that the budget does not count.
 
 8. Coverage
 ===========
@@ -508,10 +539,10 @@ Test                Content
                     of a job whose tables load behind a long decode
 ==================  ========================================================
 
-The interface leaves two outcomes open, so ``shell_corners`` checks only
-what it states: a ring size written outside 1 to 6 must read back within 1
-to 6, and ``CNT_ERRORS`` after an encode descriptor error is printed and not
-checked.
+``shell_corners`` checks that a ring size written outside 1 to 6 completes
+with ``pslverr_o`` high and leaves SIZE unchanged, and that an encode
+descriptor read error adds one to ``CNT_ERRORS`` (Interface, Sections 4.1
+and 4.2).
 
 The cover points are those the tests of section 4 require, plus the corner
 cases of the decode below. The scoreboard finds them in the reference

@@ -33,6 +33,8 @@ checks that did not run, are in the known issues at the end.
 - Two-stage list pruning (all-pairs ranking, then bitonic merging) with a
   total-order tie-break, and pre-computation of every level-1 message so
   that channel LLRs are not kept during decoding.
+- The first g after each decision computed for every source path while
+  pruning runs, and selected by the survivors, so that it costs no cycle.
 - CRC of 0 to 32 bits with any polynomial and initial value, a 16-bit
   identifier XORed into the last CRC bits, CRC-aided final selection and
   path-metric early termination.
@@ -72,55 +74,61 @@ make lint elab test coverage-report formal mutants
 | `make synth`, `make synth-unit UNIT=...` | Synthesis and timing on ASAP7, whole design or one unit (`REDUCED=1` for the reduced capacity) |
 | `make pnr` | Layout of the units in `PNR_UNITS`, one at a time, with the routed-report and gate-level reset checks |
 | `make gate-reset NETLIST=...`, `make gate-decode` | Reset from X of a synthesized netlist in Icarus, and one decode test on the flattened netlist |
+| `make gate-core NETLIST_UNITS=...`, `make gate-path` | The decode-core and path benches with unit netlists in place of their RTL |
 | `make model-accuracy` | Fixed-point against floating-point frame error rates |
 
 ## Measured results
 
 Each figure below names the make target that measured it. Timing figures
-before placement come from `make synth-unit` on each unit. The whole design
-was last synthesized (`make synth`) on an earlier snapshot, and a second run
-was stopped for memory, so paths across units are not timed. Layout runs
-alone per unit, because the whole design (about 900,000 cells) is past what
-can be laid out here. `cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are
-laid out whole. The other units are not laid out. The reduced capacity
+before placement come from `make synth` of the whole design and from
+`make synth-unit` on each unit. Layout runs alone per unit, because the
+whole design (about 1,000,000 cells) is past what can be laid out here.
+`cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are laid out whole,
+`cfy_seq` on the current RTL and the others on earlier RTL, and the other
+units are not laid out. The reduced capacity
 (`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_mpu`, `cfy_enc`,
-`cfy_path` and `cfy_lpn` under 40,000 cells, but was not laid out.
+`cfy_path` and `cfy_lpn` under 40,000 cells.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,985, mean 1,978.7 cycles, bit-exact, 396 frames fail the CRC | `make accept` (`long_codeword`) |
-| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 5,899, mean 4,899 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
-| Same lists, early termination off | ≤ 36,000 cycles | worst 20,187, mean 17,647 cycles | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | 1,449 candidates exact, 57 of 72 configurations over the per-unit budget | `make accept` (`param_sweep`) |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,735, mean 1,728.7 cycles, bit-exact, 460 frames fail the CRC | `make accept` (`long_codeword`) |
+| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,240, mean 4,817 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
+| Same lists, early termination off | ≤ 36,000 cycles | worst 18,157, mean 15,736 cycles | `make accept` (`blind_rate_full`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | 1,485 candidates exact, 16 of 72 configurations over the per-unit budget, all at M = 1, worst by 294 cycles | `make accept` (`param_sweep`) |
 | Soft combining, 200 pairs | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
 | Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
-| LLR beats accepted per cycle through combined candidates | 1 | 0.988 to 1.000 (missed in 1 of 4 runs) | `make accept` (`comb_ingest`) |
+| LLR beats accepted per cycle through combined candidates | 1 | 1.000 in each of the four combined cases | `make accept` (`comb_ingest`) |
+| LLR beats accepted per cycle with a bank free, 32 candidates at N = E = 128, own tables and buffers | 1 | 0.39 to 0.47 over the first two packets of each list (missed) | `make test` (`tb_stream_rate`) |
+| Combining buffer load at N = 512, 12-cycle read latency, E = N, 2N and 4N (read and write-back) | | 0.306, 0.545 and 0.856 beats per cycle over all cycles | `make test` (`unit_llrin_comb_rate`) |
+| Candidate tokens at N = 128, own frozen set and map per candidate | one per 8 cycles or better | mean interval 7.1 cycles | `make test` (`unit_jobq_token_rate`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps | not measured on this RTL (earlier snapshot: -1,048.0 ps, every path it named since closed in its unit) | `make synth` |
-| Worst setup slack of each unit alone | ≥ 333 ps aim | 80.4 ps (`cfy_mpu`, operand input port) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
-| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq`, `cfy_regs`, `cfy_pcms`, `cfy_crc` clean, worst setup 198.9 ps, worst hold 5.1 ps | `make pnr` |
-| Reset from X of the reduced top netlist | every control output known | 11 of 11 known | `make gate-reset` |
-| Cells, whole design (earlier snapshot) | | 912,481 | `make synth` |
+| Worst setup slack, slow corner, 450 MHz, whole design before placement, release 1.0 RTL | ≥ 0 ps, 333 ps aim | 376.8 ps, every unit above 333 ps | `make synth` |
+| Same, with the g look-ahead | ≥ 0 ps, 333 ps aim | not measured: the run was stopped in Yosys before it finished | `make synth` |
+| Worst setup slack of each unit alone, final RTL where re-run | ≥ 333 ps aim | 1.5 ps (`cfy_mpu`, a port path through shared adders) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq` of the current RTL 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_regs`, `cfy_pcms` and `cfy_crc` clean on earlier RTL | `make pnr` |
+| Decode on unit netlists | bit-exact | decode-core bench with the `cfy_crc` and `cfy_mask` netlists, path bench with `cfy_crc`, seeds 1 to 3 pass | `make gate-core`, `make gate-path` |
+| Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
+| Cells, whole design (release 1.0 RTL) | | 1,002,760, 127,971.1 um2, 86,941 flops | `make synth` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.3% branches, 67 of 67 cover points | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 23 min 43 s on this machine kind | `.ci/run` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.3% lines, 98.3% branches, 101 of 101 cover points | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 33 min 41 s on this machine kind, with a synthesis, a layout and acceptance runs beside it | `.ci/run` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`.
 
-- The whole design has not been synthesized on this RTL, so 450 MHz is shown
-  unit by unit only, and paths across units are not timed. Three units stay
-  below the 333 ps aim before placement (`cfy_mpu`, `cfy_lpn`, and
-  `cfy_path` as last measured at full size).
-- The g look-ahead of the symbol loop is not built. The long codeword holds
-  its target with 15 cycles of margin, and 57 of 72 configurations of the
-  parameter sweep exceed the per-unit cycle budget, which counts on it.
-- Eight units are not laid out, and the decode test on the top netlist did
-  not run.
-- Combined candidates still stall the LLR stream briefly in some runs
-  (`tb_comb_ingest`, a known failure), and candidates that read and write
-  back their buffer stall it by design of the ordering rules.
+- The whole design meets 450 MHz before placement on release 1.0, but has
+  not been synthesized with the g look-ahead and the later front-end and
+  `cfy_lpn` changes, which are timed unit by unit only. `cfy_mpu` alone
+  stays below the 333 ps aim on a port path.
+- 16 of 72 configurations of the parameter sweep exceed the per-unit cycle
+  budget, all at M = 1, where the stage-one costs take one registered cycle.
+- Eight units are not laid out, three of the four routed units are of
+  earlier RTL, and no top-level test has run on a netlist.
+- The first two packets of a job of short packets wait for the job's first
+  reads (`tb_stream_rate`, a known failure).
+- After a failed combining write-back the buffer is undefined, and a later
+  candidate that combines on it gets no error.
