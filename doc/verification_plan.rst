@@ -200,11 +200,11 @@ stream_rate     Lists of 32 candidates at N = E = 128, L = 8 and 1, each    None
                 tables only, no source gaps. Beats taken per cycle while a
                 bank is free, a bank counted free for packet c from the
                 result record of candidate c - 2
-regs_rules      DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with byte  None
-                strobes, in the first cycle after reset, then jobs on the
-                rings, and encode jobs with every error status, alone and
-                beside a decode job error, with CNT_ERRORS and the causes
-                checked
+regs_rules      DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with        None
+                byte strobes, in the first cycle after reset, then jobs on
+                the rings, and encode jobs with every error status, alone
+                and beside a decode job error, with CNT_ERRORS and the
+                causes checked
 reduced_smoke   The reduced capacity (``CFY_REDUCED``, build with           None
                 ``TB_REDUCED=1``) at its largest N and L, capacity taken
                 from the package of the build
