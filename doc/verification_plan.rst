@@ -245,13 +245,11 @@ Encoder pad bits set            encoder                         None
 Abort and completion together   abort (both outcomes)           None
 Reset with bursts outstanding   reset                           None
 Queued job on old defaults      defaults                        None
-Selected path metric at 4,095   corner_pm                       None
-at M = 1, 2 and 4
-g look-ahead taken and skipped  lookahead                       symbol_loop, sweeps
-at every M and L
-Look-ahead into the leaf, with  lookahead                       None
-a shared source, a dying source
-and early termination
+PM at 4,095, M = 1, 2 and 4     corner_pm                       None
+Look-ahead, every M and L       lookahead                       symbol_loop, sweeps
+Look-ahead into the leaf        lookahead                       None
+Look-ahead forks                lookahead                       None
+Look-ahead early termination    lookahead                       None
 ==============================  ==============================  ========================
 
 The corner cases of the requirements (all-frozen symbols, a single
