@@ -114,7 +114,7 @@ units are not laid out. The reduced capacity
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
 | Line and branch coverage | ≥ 90% | whole suite: 99.3% lines, 98.3% branches, 101 of 101 cover points | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 33 min 41 s on this machine kind, with a synthesis, a layout and acceptance runs beside it | `.ci/run` |
+| CI wall time, all steps | ≤ 30 min aim | 25 min 31 s on this machine kind, otherwise idle | `.ci/run` |
 
 ## Known issues
 
