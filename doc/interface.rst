@@ -98,8 +98,8 @@ W1C (write one to clear) and WC (any write clears).
 ==========  ===================  ======  ============  ==============================================
 Offset      Name                 Access  Reset         Fields
 ==========  ===================  ======  ============  ==============================================
-0x000       ID                   RO      0x43465910    [31:8] identifier 0x434659, [7:4] major and
-                                                       [3:0] minor version (1.0)
+0x000       ID                   RO      0x43465911    [31:8] identifier 0x434659, [7:4] major and
+                                                       [3:0] minor version (1.1)
 0x004       CTRL                 RW      0x0           [0] decode ring enable, [1] encode ring enable
 0x008       STATUS               RO      0x0           [0] decode busy, [1] encode busy
 0x00C       ABORT                WO      n/a           [5:0] decode ring index to abort
@@ -157,6 +157,23 @@ holds at most 2^size - 1 jobs, so it is empty when HEAD equals TAIL. BASE and
 SIZE may be changed only while the ring is disabled and empty. Disabling a
 ring stops fetching, and jobs already fetched complete.
 
+A decode job is fetched when its descriptor read is issued, and FETCH moves
+past it in that cycle. The block fetches the next queued job while the job
+ahead of it is still being fetched, loaded or decoded, so that the next
+job's descriptor, first list entries and tables are read before the current
+job's last token is taken. At most two decode jobs are fetched and not yet
+done with their candidate tokens. A job fetched ahead takes no bank and
+issues no token before every token of the job ahead of it has been issued.
+A TAIL write while a job is fetched ahead adds jobs behind it and changes
+nothing for it. Disabling the ring while a job is fetched ahead stops
+fetching after that job, which completes.
+
+Tables are cached by address within one job only. Each job reads its tables
+anew, even while the job ahead of it still holds entries of the same
+address, so a table rewritten in memory before the TAIL write that queues a
+job is read with its new content by that job. A table must not change from
+the TAIL write that queues a job using it until that job completes.
+
 SIZE accepts the values 1 to 6 in field [2:0], and bits [31:3] are ignored. A
 write that would leave 0 or 7 in the field completes with ``pslverr_o`` high
 and has no effect, as an access to an unmapped address does (Section 3). The
@@ -192,6 +209,11 @@ LLR packets are drained, and its job status is ABORTED. If the slot holds no
 outstanding job, the abort is ignored and the abort-missed cause is set. When
 an abort and the completion of the named job meet in one cycle, the
 completion wins and the abort is reported as missed.
+
+A job that is fetched ahead is aborted the same way. If none of its tokens
+has been issued, it issues none, takes no bank and no combining read, and
+its status word is written with the ABORTED status after the job ahead of it
+completes. The job behind it is fetched and decoded as usual.
 
 4.5 Interrupt
 -------------
@@ -491,10 +513,13 @@ beat per cycle.
   fetch their own frozen set and map while the latency is at most 12 cycles
   (``unit_jobq_token_rate``). Above that latency, packets shorter than the
   token interval wait for their tokens.
+- The job was queued (its TAIL write) after the last token of the job ahead
+  of it had been issued. Nothing of the job could be fetched ahead, so its
+  first packet waits for its descriptor, list and table reads.
 
-The first packet of a job also waits for the job's descriptor and list reads
-and for its own table reads, so these conditions apply from the second
-packet of a job on.
+The conditions hold across job boundaries as they do within a list. The
+first packet of a job that was queued in time, and the second packet of
+every job, wait only as listed above.
 
 7.5 Encoder streams
 -------------------
@@ -556,6 +581,11 @@ LLR packet length differs from E                    Candidate status LENGTH
 Marked beat inside a job, or a later tag            Candidate status FRAMING for the rest of the job
 Abort                                               Section 4.4
 ==================================================  =====================================================
+
+Job status words are written in ring order. A job fetched ahead whose
+descriptor fails its checks, or whose descriptor or list read fails, is
+reported after the job ahead of it completes, and the job ahead of it is
+not affected.
 
 When a candidate list read fails, the candidates whose entries arrived before
 the failing beat are processed normally and get their records. The

@@ -433,4 +433,37 @@ package cfy_pkg;
     logic                  cand_error;
   } event_t;
 
+  // ==========================================================================
+  // Shared functions
+  // ==========================================================================
+
+  // Code bits of a decided symbol, x = v F^m, for a symbol of 2^m_log2 bits
+  function automatic logic [MMAX-1:0] symbol_code_bits(input logic [HYP_W-1:0] hyp,
+                                                       input logic [M_LOG2_W-1:0] m_log2);
+    case (m_log2)
+      2'd0:    return {3'b000, hyp[0]};
+      2'd1:    return {2'b00, hyp[1], ^hyp[1:0]};
+      default: return {hyp[3], ^hyp[3:2], hyp[3] ^ hyp[1], ^hyp};
+    endcase
+  endfunction
+
+  // Lane of the g crossbar that feeds lane j. Lane j belongs to slot
+  // j >> lane_shift, which reads the slice of its source slot. Every source
+  // lane of j has the same index modulo MIN_SLOT_LANES, so only the column
+  // above that index is selected.
+  localparam int unsigned XBAR_COLUMN_W = LANE_IDX_W - MIN_SLOT_LOG2;
+
+  function automatic logic [LANE_IDX_W-1:0] g_xbar_lane(
+      input logic [LANE_IDX_W-1:0] lane, input logic [LMAX-1:0][SLOT_W-1:0] source_of_slot,
+      input logic [LANE_LOG2_W-1:0] lane_shift, input logic [LANE_IDX_W-1:0] lane_mask);
+    logic [       SLOT_W-1:0] slot;
+    logic [       SLOT_W-1:0] source;
+    logic [XBAR_COLUMN_W-1:0] column;
+    slot   = SLOT_W'(lane >> lane_shift);
+    source = source_of_slot[slot];
+    column = XBAR_COLUMN_W'(((LANE_IDX_W'(source) << lane_shift) | (lane & lane_mask))
+                            >> MIN_SLOT_LOG2);
+    return {column, lane[MIN_SLOT_LOG2-1:0]};
+  endfunction
+
 endpackage

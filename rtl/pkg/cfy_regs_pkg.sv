@@ -4,7 +4,7 @@
 
 package cfy_regs_pkg;
 
-  localparam logic [31:0] CFY_ID_VALUE = 32'h4346_5910;
+  localparam logic [31:0] CFY_ID_VALUE = 32'h4346_5911;
 
   // ==========================================================================
   // Offsets

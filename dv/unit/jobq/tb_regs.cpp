@@ -149,7 +149,7 @@ int main(int argc, char** argv) {
   // ==========================================================================
 
   const std::vector<Reg> regs = {
-      {0x000, 0x43465910, 0},          {0x004, 0, 0x3},
+      {0x000, 0x43465911, 0},          {0x004, 0, 0x3},
       {0x008, 0, 0},                   {0x00C, 0, 0},
       {0x010, 0, 0x3F},                {0x014, 0, 0},
       {0x018, 0, 0},                   {0x020, 0, 0xFFFFFFC0},
@@ -278,7 +278,7 @@ int main(int argc, char** argv) {
   wr(0x000, 0);
   TB_CHECK(rd(0x02C) == 5 && rd(0x034) == 9 && rd(0x038) == 0xA7, "dec state registers");
   TB_CHECK(rd(0x04C) == 2 && rd(0x054) == 3 && rd(0x058) == 0x11, "enc state registers");
-  TB_CHECK(rd(0x008) == 1 && rd(0x000) == 0x43465910, "STATUS or ID");
+  TB_CHECK(rd(0x008) == 1 && rd(0x000) == 0x43465911, "STATUS or ID");
   top->enc_busy_i = 1;
   top->dec_busy_i = 0;
   TB_CHECK(rd(0x008) == 2, "STATUS encode busy");
