@@ -142,8 +142,10 @@ Offset      Name                 Access  Reset         Fields
 Counters saturate at 0xFFFFFFFF. A write of a counter in the same cycle as an
 increment clears it, and the increment is lost. An encode job that ends with
 any status but OK (DESC_FORMAT, DESC_BUS, ENC_LENGTH or ENC_TABLE) adds one
-to CNT_ERRORS in the cycle in which its encode done cause is set. Errors of
-both rings that arrive in the same cycle all count.
+to CNT_ERRORS in the cycle in which its encode done cause is set. A decode
+job with a descriptor or list error adds one when its status word write is
+sent, so such errors count in ring order, also for a job fetched ahead.
+Errors of both rings that arrive in the same cycle all count.
 
 4.2 Rings
 ---------
@@ -163,16 +165,20 @@ ahead of it is still being fetched, loaded or decoded, so that the next
 job's descriptor, first list entries and tables are read before the current
 job's last token is taken. At most two decode jobs are fetched and not yet
 done with their candidate tokens. A job fetched ahead takes no bank and
-issues no token before every token of the job ahead of it has been issued.
-A TAIL write while a job is fetched ahead adds jobs behind it and changes
-nothing for it. Disabling the ring while a job is fetched ahead stops
-fetching after that job, which completes.
+issues no token while the job ahead of it still has a token to issue. A job
+whose list read failed, or which was aborted, has no further token once
+the failure or the abort is taken. Every queued job is fetched in ring
+order and takes the next job tag, whether or not it is aborted before its
+fetch. A TAIL write while a job is fetched ahead adds jobs behind it and
+changes nothing for it. Disabling the ring while a job is fetched ahead
+stops fetching after that job, which completes.
 
 Tables are cached by address within one job only. Each job reads its tables
 anew, even while the job ahead of it still holds entries of the same
-address, so a table rewritten in memory before the TAIL write that queues a
-job is read with its new content by that job. A table must not change from
-the TAIL write that queues a job using it until that job completes.
+address. A table may therefore be rewritten in memory once no outstanding
+job names it, and the job queued after the rewrite reads the new content.
+A table must not change from the TAIL write that queues a job using it until
+that job completes.
 
 SIZE accepts the values 1 to 6 in field [2:0], and bits [31:3] are ignored. A
 write that would leave 0 or 7 in the field completes with ``pslverr_o`` high
@@ -196,8 +202,10 @@ are compared as signed 8-bit differences (Section 7.2).
 The DEF registers hold job defaults. A descriptor defers to them by its flags
 (Section 5.1). All defaults are captured together when the descriptor is
 fetched, so a write to a DEF register affects every job whose descriptor is
-fetched after the write and no earlier one. Firmware that changes the
-defaults while jobs are queued waits until DEC_FETCH equals DEC_TAIL.
+fetched after the write and no earlier one. A write in the cycle in which
+a descriptor read is issued does not apply to that job. Firmware that
+changes the defaults while jobs are queued waits until DEC_FETCH equals
+DEC_TAIL.
 
 4.4 Abort
 ---------
@@ -213,7 +221,10 @@ completion wins and the abort is reported as missed.
 A job that is fetched ahead is aborted the same way. If none of its tokens
 has been issued, it issues none, takes no bank and no combining read, and
 its status word is written with the ABORTED status after the job ahead of it
-completes. The job behind it is fetched and decoded as usual.
+completes. The job behind it is fetched and decoded as usual. An abort that
+meets the failure of the same job's descriptor or list read, or its
+descriptor check, in one cycle gives either the ABORTED status or the error
+status, and which one is free. Either way the job issues no token.
 
 4.5 Interrupt
 -------------
@@ -287,9 +298,9 @@ frozen. It is read in whole 16-byte beats. The sub-block map is 32 bytes,
 byte j holding order[j] in bits [4:0], and must be a permutation of 0 to 31.
 
 Tables are cached by address within one job, so candidates that name the
-same address read it once. The cache is emptied at every job start, so
-firmware may rewrite a table between jobs. A table must not be written while
-a job that names it is outstanding.
+same address read it once. No job uses an entry that another job read, even
+while two jobs are in flight (Section 4.2). A table must not be written
+while a job that names it is outstanding.
 
 5.4 Combining buffer
 --------------------
@@ -442,7 +453,9 @@ signed 8-bit difference d = tag - expected.
   and remaining candidates, and the beat is kept for the job it names.
 
 A marked beat inside a job ends that job the same way, with the framing
-status, and is then compared as above. A packet whose TLAST comes before E
+status, and is then compared as above. After such an end every later
+candidate of the job takes no packet and gets the framing status, whatever
+its token carries, unless it is aborted. A packet whose TLAST comes before E
 LLRs, or which has not ended after E LLRs, gets the length status, and the
 stream realigns after the next TLAST. A candidate that fails its checks, or
 whose table read fails, still consumes its packet, which is discarded. The
@@ -513,13 +526,20 @@ beat per cycle.
   fetch their own frozen set and map while the latency is at most 12 cycles
   (``unit_jobq_token_rate``). Above that latency, packets shorter than the
   token interval wait for their tokens.
-- The job was queued (its TAIL write) after the last token of the job ahead
-  of it had been issued. Nothing of the job could be fetched ahead, so its
-  first packet waits for its descriptor, list and table reads.
+- The job was queued late. Its first token needs its descriptor, one list
+  entry and its tables, which take about three read latencies and ten
+  cycles after its TAIL write (46 cycles at 12 cycles of latency). When the
+  TAIL write comes later than that before the first packet could start, the
+  first packet waits for the remainder.
 
 The conditions hold across job boundaries as they do within a list. The
 first packet of a job that was queued in time, and the second packet of
 every job, wait only as listed above.
+
+Jobs that end without packets (aborted, or with a descriptor or list read
+error) still advance the expected tag. The LLR source must therefore never
+lag the block by 128 jobs or more, counting such jobs, or a marked beat
+would compare as a later tag (Section 7.2).
 
 7.5 Encoder streams
 -------------------
