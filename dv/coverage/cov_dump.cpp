@@ -29,6 +29,10 @@ void write(VerilatedContext* context) {
   static int  count = 0;
   std::string path  = std::string(dir) + "/" + (test != nullptr && *test ? test : "untitled") + "." +
                      std::to_string(getpid()) + "." + std::to_string(count++) + ".dat";
+  // Points of one instance are otherwise summed over its generate blocks,
+  // which would merge g_cover_m[0] with g_cover_m[1]. The report sums the
+  // line and branch points over instances itself.
+  context->coveragep()->forcePerInstance(true);
   context->coveragep()->write(path);
 }
 

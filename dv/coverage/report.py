@@ -141,6 +141,36 @@ def read_cover_points(path):
     return [line for _, line in run_tests.read_lines(path)]
 
 
+def read_rtl_points(path):
+    """Required cover properties, one hierarchical name below cfy_top a line."""
+    names = []
+    for num, line in run_tests.read_lines(path):
+        if len(line.split()) != 1:
+            raise Fail(f"{path}:{num}: expected one hierarchical name")
+        if line in names:
+            raise Fail(f"{path}:{num}: duplicate name {line}")
+        names.append(line)
+    return names
+
+
+def property_name(hier):
+    """Source name of a cover property from its Verilator hierarchy, below
+    cfy_top for the top level and below the bench top otherwise."""
+    name = hier.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+    name = name.replace("__PVT__", "")
+    name = re.sub(r"__0([0-9A-Fa-f]{2})", lambda m: chr(int(m.group(1), 16)), name)
+    if name.startswith("TOP."):
+        name = name[len("TOP."):]
+    if name.startswith("cfy_top."):
+        return name[len("cfy_top."):], True
+    return name, False
+
+
+def test_of(path):
+    """Test name of a counts file written as TEST.PID.N.dat."""
+    return os.path.basename(path).rsplit(".", 3)[0]
+
+
 # ============================================================================
 # Report
 # ============================================================================
@@ -159,6 +189,7 @@ def main():
     ap.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     ap.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     ap.add_argument("--points", default=os.path.join(ROOT, "dv", "coverage", "cover_points.txt"))
+    ap.add_argument("--rtl-points", default=os.path.join(ROOT, "dv", "coverage", "rtl_cover_points.txt"))
     args = ap.parse_args()
 
     errors = []
@@ -166,6 +197,7 @@ def main():
     known = run_tests.parse_known(args.known)
     code_excl, test_excl, unit_excl = read_exclusions(args.exclusions)
     required = read_cover_points(args.points)
+    rtl_required = read_rtl_points(args.rtl_points)
 
     # Every test of the list ran, and every one that runs a model left counts
     runs_path = os.path.join(args.data, "runs.json")
@@ -199,18 +231,33 @@ def main():
         if name not in tests:
             errors.append(f"exclusion of test {name}, which is not in dv/tests.txt")
 
-    # Paths made relative and hierarchy dropped, then merged by verilator_coverage
+    # Cover properties set aside by name. Paths of the other points made
+    # relative and hierarchy dropped, then merged by verilator_coverage.
     files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
     if not files:
         raise Fail("no coverage counts")
     norm_dir = os.path.join(args.out, "normalized")
     shutil.rmtree(norm_dir, ignore_errors=True)
     os.makedirs(norm_dir)
+    properties = {}   # (name, below cfy_top) -> count
+    counted = set()   # tests whose data hold cover properties
     for path in files:
         points = []
         for fields, count in read_points(path):
-            fields = {k: v for k, v in fields.items() if k != "h"}
             fields["f"] = relative(fields.get("f", ""))
+            if fields.get("t") == "user":
+                if not fields["f"].startswith("rtl/"):
+                    continue
+                hier = fields.get("h", "")
+                if not hier or "*" in hier:
+                    raise Fail(f"{os.path.relpath(path, ROOT)}: cover property {fields.get('o')} at "
+                               f"{fields['f']}:{fields.get('l')} has no single hierarchy (counts "
+                               f"written without dv/coverage/cov_dump.cpp)")
+                key = property_name(hier)
+                properties[key] = properties.get(key, 0) + count
+                counted.add(test_of(path))
+                continue
+            fields = {k: v for k, v in fields.items() if k != "h"}
             points.append((fields, count))
         write_points(os.path.join(norm_dir, os.path.basename(path)), points)
     merged = os.path.join(args.out, "merged.dat")
@@ -335,12 +382,43 @@ def main():
     for point in required:
         print(f"  {'hit   ' if hits.get(point, 0) else 'MISSED'} {point:<36} {hits.get(point, 0)}")
 
+    # Cover properties of the RTL. Every top-level model holds some, so a
+    # top-level test without them ran a model built without their counters.
+    for name, (command, _) in tests.items():
+        if "dv/tb/tb.mk tb-" not in command or "tb-selftest" in command:
+            continue
+        run = runs.get(name)
+        if run and run["files"] and name not in counted:
+            errors.append(f"test {name} left no cover property counts (a model built without "
+                          f"--coverage-user is reused: make clean)")
+    top = {name: count for (name, below_top), count in properties.items() if below_top}
+    missed_rtl = [p for p in rtl_required if top.get(p, 0) == 0]
+    print(f"RTL cover properties: {len(rtl_required) - len(missed_rtl)} of {len(rtl_required)} "
+          f"hit ({os.path.relpath(args.rtl_points, ROOT)})")
+    for point in rtl_required:
+        if point not in top:
+            leaf = point.rsplit(".", 1)[-1]
+            near = sorted(p for p in top if p.rsplit(".", 1)[-1] == leaf)
+            print(f"  MISSING {point:<52} not in the data"
+                  + (f" (found as {', '.join(near)})" if near else ""))
+        else:
+            print(f"  {'hit    ' if top[point] else 'MISSED '} {point:<52} {top[point]}")
+    others = sorted((key for key in properties if not (key[1] and key[0] in rtl_required)),
+                    key=lambda key: (not key[1], key[0]))
+    print(f"other RTL cover properties, not required: {len(others)}, "
+          f"{sum(properties[key] > 0 for key in others)} hit")
+    for name, below_top in others:
+        count = properties[(name, below_top)]
+        where = "" if below_top else "  (unit bench)"
+        print(f"  {'hit    ' if count else 'not hit'} {name:<52} {count}{where}")
+
     for e in errors:
         print(f"ERROR: {e}")
-    ok = not errors and not below and not missed_points
+    ok = not errors and not below and not missed_points and not missed_rtl
     print(f"coverage: {'PASS' if ok else 'FAIL'}"
           + (f" (below target: {', '.join(below)})" if below else "")
           + (f" ({len(missed_points)} cover points missed)" if missed_points else "")
+          + (f" ({len(missed_rtl)} RTL cover properties missed)" if missed_rtl else "")
           + (f" ({len(errors)} errors)" if errors else ""))
     return 0 if ok else 1
 
