@@ -251,8 +251,8 @@ def main():
                 hier = fields.get("h", "")
                 if not hier or "*" in hier:
                     raise Fail(f"{os.path.relpath(path, ROOT)}: cover property {fields.get('o')} at "
-                               f"{fields['f']}:{fields.get('l')} has no single hierarchy (counts "
-                               f"written without dv/coverage/cov_dump.cpp)")
+                               f"{fields['f']}:{fields.get('l')} has no single hierarchy (counts not "
+                               f"written per instance)")
                 key = property_name(hier)
                 properties[key] = properties.get(key, 0) + count
                 counted.add(test_of(path))
