@@ -448,8 +448,10 @@ registered cycle that the budget does not count.
 Code coverage is collected by Verilator over the whole test list, unit
 benches and top-level tests alike. ``make test`` builds every model with
 ``--coverage-line``, which counts each statement block and each arm of every
-``if`` and ``case``, and each test writes its counts to
-``build/coverage/data``. Toggle and expression coverage are not collected.
+``if`` and ``case``, and with ``--coverage-user``, which counts the cycles
+in which each cover property (``CFY_COVER``) holds outside reset. Each test
+writes its counts to ``build/coverage/data``, one entry per instance and
+generate block. Toggle and expression coverage are not collected.
 ``make coverage-report`` reads the counts of the last ``make test``, and
 ``make coverage`` is ``make test`` on fresh counts followed by the report, so
 the top-level model is built once for both. ``make test COVERAGE=0`` builds
@@ -461,6 +463,8 @@ places ahead of Verilator on the path. The counted top-level model has about
 1.5 times the evaluation code and three times the run-once code of the plain
 one, and the top-level tests spend far longer compiling it than running it.
 Its build is therefore set up for compile time, as listed in the table below.
+The cover property counters alone add 0.2% to its C++, too little to show in
+the build time.
 
 ===========================  ======================  ==========================
 Setting                      Plain build             Counted build
@@ -506,11 +510,13 @@ cfy_top    ``cfy_top`` and the packages
 
 The report fails when lines or branches fall below 90%, for the whole design
 or for any unit, when a cover point of ``dv/coverage/cover_points.txt`` is not
-reached by any top-level test, and when the data are incomplete: a test that
-did not run, failed outside the known failures, ran before the last RTL
-change or left no counts. Unreached lines and branches are listed in
-``build/coverage/missed.txt`` and annotated sources are written to
-``build/coverage/annotated``.
+reached by any top-level test, when a cover property of
+``dv/coverage/rtl_cover_points.txt`` is missing from the counts or has no
+hit, and when the data are incomplete: a test that did not run, failed
+outside the known failures, ran before the last RTL change, left no counts
+or, for a top-level test, left no cover property counts. Unreached lines and
+branches are listed in ``build/coverage/missed.txt`` and annotated sources
+are written to ``build/coverage/annotated``.
 
 Code that no input can reach is excluded in ``dv/coverage/exclusions.txt``,
 each entry with its reason and the source text of its first line. An entry
@@ -560,6 +566,40 @@ PM tie at the cut                The L-th and (L+1)-th smallest valid sums of
                                  a symbol are equal
 early termination, last symbol   The decode stops at the final symbol
 ===============================  ==============================================
+
+The look-ahead events of the scoreboard are also counted in the design, by
+the cover properties of ``cfy_seq_sched``. The report requires those of
+``dv/coverage/rtl_cover_points.txt``, each named by its hierarchy below
+``cfy_top`` (``u_seq.u_sched.g_cover_m[1].c_ahead_leaf``, for example) and
+summed over tests. They are listed in the table below by their names in
+``u_seq.u_sched``, where m is log2 M and l is log2 L.
+
+=================================  =======  ===================================
+Cover property                     Indices  Condition
+=================================  =======  ===================================
+``g_cover_m[m].c_ahead_taken``     0 to 2   A look-ahead op is issued
+``g_cover_m[m].c_ahead_leaf``      0 to 2   A look-ahead op into the leaf is
+                                            issued
+``g_cover_m[m].c_ahead_fallback``  0 to 2   The last chunk of a leaf op is
+                                            issued and the next op cannot be
+                                            looked ahead
+``g_cover_l[l].c_ahead_taken``     0 to 3   As for ``g_cover_m``
+``g_cover_l[l].c_ahead_fallback``  0 to 3   As for ``g_cover_m``
+``c_ahead_stopped``                None     A stop arrives in ``SCH_PRE`` or
+                                            ``SCH_AHEAD``
+``c_ahead_chunks``                 None     A g of several chunks falls back
+``c_ahead_source_dies``            None     A look-ahead is taken while a
+                                            source path has no survivor
+=================================  =======  ===================================
+
+The RTL of this revision does not hold ``c_ahead_chunks`` and
+``c_ahead_source_dies`` yet, so the report fails on both until they are
+added.
+
+Every other cover property in the counts is listed with its count and is
+not required. The suite has not been run against them, and most sit in
+instances of the common cells, where a condition such as a full FIFO may
+not occur in every instance.
 
 9. Formal Proofs
 ================
