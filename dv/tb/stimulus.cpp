@@ -110,4 +110,33 @@ JobParams job_params(int l_log2, int m_log2, int q, const cfy::CodeParams& cp) {
   return params;
 }
 
+// ============================================================================
+// Frames of their own generator
+// ============================================================================
+
+namespace {
+
+uint64_t splitmix(uint64_t value) {
+  value += 0x9E3779B97F4A7C15ULL;
+  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ULL;
+  value = (value ^ (value >> 27)) * 0x94D049BB133111EBULL;
+  return value ^ (value >> 31);
+}
+
+}  // namespace
+
+Rng frame_rng(uint64_t seed, uint64_t index) { return Rng(splitmix(splitmix(seed) ^ index)); }
+
+CandSpec frame_candidate(const cfy::CodeParams& cp, double es_n0_db, uint64_t seed, uint64_t index) {
+  Rng rng = frame_rng(seed, index);
+  return make_candidate(cp, es_n0_db, rng);
+}
+
+uint64_t frame_digest(uint64_t digest, const CandSpec& cand) {
+  const uint64_t prime = 0x100000001B3ULL;
+  for (uint8_t bit : cand.payload) digest = (digest ^ bit) * prime;
+  for (int value : cand.llr) digest = (digest ^ static_cast<uint8_t>(value)) * prime;
+  return digest;
+}
+
 }  // namespace tb

@@ -45,6 +45,16 @@ std::vector<int> noise_only(int count, Rng& rng);
 // Candidate with a random payload sent through the channel
 CandSpec make_candidate(const cfy::CodeParams& cp, double es_n0_db, Rng& rng);
 
+// Frames drawn from their own generator, seeded from the test seed and the
+// frame index alone. The harness models draw from the test's generator on
+// every cycle, so frames drawn from it would change with the block's timing.
+Rng      frame_rng(uint64_t seed, uint64_t index);
+CandSpec frame_candidate(const cfy::CodeParams& cp, double es_n0_db, uint64_t seed, uint64_t index);
+
+// FNV-1a over the payload bits and LLRs, to compare frames between runs
+uint64_t frame_digest(uint64_t digest, const CandSpec& cand);
+constexpr uint64_t kFrameDigestInit = 0xCBF29CE484222325ULL;
+
 // Job parameters with the CRC of the code
 JobParams job_params(int l_log2, int m_log2, int q, const cfy::CodeParams& cp);
 

@@ -435,10 +435,12 @@ TB_TEST(long_codeword) {
   double       es_n0 = eb_n0 + 10.0 * std::log10(static_cast<double>(cp.k - cp.crc_len) / 1024.0);
   std::printf("long_codeword: Eb/N0 %.2f dB per payload bit, Es/N0 %.2f dB\n", eb_n0, es_n0);
 
-  uint64_t worst = 0, sum = 0, crc_fail = 0;
+  uint64_t worst = 0, sum = 0, crc_fail = 0, digest = kFrameDigestInit;
   RunStats total;
   for (int frame = 0; frame < frames; ++frame) {
-    std::vector<DecJob> jobs = {make_job({make_candidate(cp, es_n0, env.rng)}, 2, 2, 4)};
+    CandSpec cand = frame_candidate(cp, es_n0, g_seed, static_cast<uint64_t>(frame));
+    digest        = frame_digest(digest, cand);
+    std::vector<DecJob> jobs = {make_job({cand}, 2, 2, 4)};
     RunStats            stats = run_decode(env, jobs, 1);
     const auto& packet  = env.llr.packets[jobs[0].packet_ids.front()];
     uint64_t    result  = write_response_cycle(env, jobs[0].cands[0].result_addr, packet.last_accept);
@@ -453,6 +455,7 @@ TB_TEST(long_codeword) {
   std::printf("long_codeword: %d frames at Eb/N0 %.2f dB, %" PRIu64 " failed the CRC, worst %" PRIu64
               " and mean %.1f cycles from the last LLR to the result, target 2,000\n",
               frames, eb_n0, crc_fail, worst, static_cast<double>(sum) / frames);
+  std::printf("long_codeword: frame digest %016" PRIx64 "\n", digest);
   print_rate("long_codeword", total);
   check_counters(env);
   TB_CHECK(worst <= 2000, "long_codeword: %" PRIu64 " cycles from the last LLR to the result, target 2,000",
