@@ -433,40 +433,45 @@ TB_TEST(param_sweep) {
   env.set_backpressure(20);
   int jobs_to_run = options.frames > 0 ? options.frames : (options.large ? 1000 : 40);
 
+  // Margin is the budget less the cycles measured, negative when over
   struct Row {
-    Figures measured;
-    Figures budget;
-    int     missed     = 0;
-    int64_t worst_over = 0;
+    Figures     measured;
+    Figures     budget;
+    int         missed       = 0;
+    int64_t     worst_margin = 0;
+    int         worst_job    = -1;
+    std::string worst_point;
   };
   std::map<std::tuple<int, int, int>, Row> rows;
 
   for (int j = 0; j < jobs_to_run; ++j) {
-    SweepPoint      point = sweep_point(env.rng, j);
-    cfy::CodeParams cp    = make_code(point.choice, env.rng);
-    CandSpec        first = make_candidate(cp, point.snr, env.rng);
-    if (point.snr < 0.25) first.llr = noise_only(cp.e, env.rng);
+    // Points from the seed and job index alone, not from the harness timing
+    Rng             stimulus = frame_rng(g_seed, static_cast<uint64_t>(j));
+    SweepPoint      point    = sweep_point(stimulus, j);
+    cfy::CodeParams cp       = make_code(point.choice, stimulus);
+    CandSpec        first    = make_candidate(cp, point.snr, stimulus);
+    if (point.snr < 0.25) first.llr = noise_only(cp.e, stimulus);
     std::vector<CandSpec> cands = {first};
 
     // More candidates of other sizes under the same CRC
-    int extra = env.rng.chance(30) ? env.rng.range(1, 2) : 0;
+    int extra = stimulus.chance(30) ? stimulus.range(1, 2) : 0;
     for (int c = 0; c < extra; ++c) {
       SweepPoint other;
-      do other = sweep_point(env.rng, kSweepCorners);
+      do other = sweep_point(stimulus, kSweepCorners);
       while ((1 << other.choice.n_log2) <= 2 * point.choice.crc_len);
       other.choice.crc_len  = point.choice.crc_len;
       other.choice.crc_poly = point.choice.crc_poly;
       other.choice.crc_init = point.choice.crc_init;
       other.choice.k = std::max(other.choice.k, other.choice.crc_len + 1);
       other.choice.k = std::min(other.choice.k, 1 << other.choice.n_log2);
-      cands.push_back(make_candidate(make_code(other.choice, env.rng), other.snr, env.rng));
+      cands.push_back(make_candidate(make_code(other.choice, stimulus), other.snr, stimulus));
     }
     DecJob job = single_job(cands, point.l_log2, point.m_log2, point.q);
 
     // Early termination on some jobs, below the first candidate's final offset
-    if (env.rng.chance(15)) {
+    if (stimulus.chance(15)) {
       uint32_t offset = model_decode(first, job.params).offset;
-      job.params.et   = std::max<uint32_t>(1, offset * static_cast<uint32_t>(env.rng.range(3, 9)) / 10);
+      job.params.et   = std::max<uint32_t>(1, offset * static_cast<uint32_t>(stimulus.range(3, 9)) / 10);
     }
     cover_point(env, job.params, cp);
 
@@ -490,33 +495,51 @@ TB_TEST(param_sweep) {
     Row&     row      = rows[{cp.n_log2, point.l_log2, point.m_log2}];
     row.measured.add(measured);
     row.budget.add(static_cast<uint64_t>(budget.total()));
-    int64_t over = static_cast<int64_t>(measured) - budget.total();
-    if (over > 0) {
-      ++row.missed;
-      row.worst_over = std::max(row.worst_over, over);
+    int64_t margin = budget.total() - static_cast<int64_t>(measured);
+    if (margin < 0) ++row.missed;
+    if (row.worst_job < 0 || margin < row.worst_margin) {
+      row.worst_margin = margin;
+      row.worst_job    = j;
+      row.worst_point  = point_name(cp, done.params);
     }
     note("param sweep job %d: %s, %" PRIu64 " cycles, budget %d (pcms %d, ops %d, symbols %d)", j,
          point_name(cp, done.params).c_str(), measured, budget.total(), budget.pcms, budget.ops,
          budget.symbols);
   }
 
-  // Cycle figures against the per-unit budget, rows that miss only
-  std::printf("param sweep: last LLR to result write against the per-unit budget, missed "
-              "configurations\n");
-  std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst over\n");
-  int missed_rows = 0, measured_total = 0;
-  for (const auto& [key, row] : rows) {
-    measured_total += static_cast<int>(row.measured.count);
-    if (row.missed == 0) continue;
-    ++missed_rows;
-    std::printf("  %4d  %d  %d  %8" PRIu64 "  %6d  %11.0f  %11.0f  %10" PRId64 "\n",
-                1 << std::get<0>(key), 1 << std::get<1>(key), 1 << std::get<2>(key),
-                row.measured.count, row.missed, row.measured.mean(), row.budget.mean(),
-                row.worst_over);
+  // Every configuration against the per-unit budget
+  std::printf("param sweep: last LLR to result write against the per-unit budget, margin is the "
+              "budget less the cycles measured\n");
+  std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst margin  worst job\n");
+  int         measured_total = 0, measured_rows = 0, missed_rows = 0, configurations = 0;
+  const Row*  worst          = nullptr;
+  for (int n_log2 = 5; n_log2 <= 10; ++n_log2) {
+    for (int l_log2 = 0; l_log2 <= 3; ++l_log2) {
+      for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+        ++configurations;
+        auto found = rows.find({n_log2, l_log2, m_log2});
+        if (found == rows.end()) {
+          std::printf("  %4d  %d  %d  not measured\n", 1 << n_log2, 1 << l_log2, 1 << m_log2);
+          continue;
+        }
+        const Row& row = found->second;
+        ++measured_rows;
+        measured_total += static_cast<int>(row.measured.count);
+        if (row.missed > 0) ++missed_rows;
+        if (!worst || row.worst_margin < worst->worst_margin) worst = &row;
+        std::printf("  %4d  %d  %d  %8" PRIu64 "  %6d  %11.0f  %11.0f  %+12" PRId64 "  %9d\n",
+                    1 << n_log2, 1 << l_log2, 1 << m_log2, row.measured.count, row.missed,
+                    row.measured.mean(), row.budget.mean(), row.worst_margin, row.worst_job);
+      }
+    }
   }
-  std::printf("param sweep: %d jobs, %d first candidates measured, %d of %zu configurations miss "
-              "the budget\n",
-              jobs_to_run, measured_total, missed_rows, rows.size());
+  std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations, %d "
+              "configurations miss the budget\n",
+              jobs_to_run, measured_total, measured_rows, configurations, missed_rows);
+  TB_CHECK(worst != nullptr, "param sweep: no first candidate was measured against its budget");
+  std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
+              worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
+              worst->worst_point.c_str());
   check_counters(env);
   env.sb.require_cover(kSweepCover);
   env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
