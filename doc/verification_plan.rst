@@ -166,7 +166,8 @@ blind_search    32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
                 24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
                 noise elsewhere, own identifiers, early termination
 long_codeword   (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4, q = 4,       R9
-                BPSK over AWGN at Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB)
+                BPSK over AWGN at Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB),
+                frames drawn from the seed and frame index alone
 soft_combine    Two receptions combined, back-to-back jobs on one buffer    R1, D2
                 with slow write responses and a fast read path, buffer
                 untouched after a short packet and after an abort,
@@ -370,6 +371,18 @@ errors, framing, abort and reset tests of Section 3. A point of
 enc_loopback that the model itself cannot decode back without noise is drawn
 again, and the test prints how many were.
 
+The frames of long_codeword are drawn from a generator of their own, seeded
+from the seed and the frame index alone, and the points of param_sweep from
+the seed and the job index. The harness models draw from the test's
+generator on every cycle, and stimulus drawn from it would change whenever
+the timing of the block changed. long_codeword prints a digest of its
+frames. ``make accept-frames`` (test ``tb_long_codeword_frames``) compares
+the digest and the failed-frame count of four frames of the testbench with
+the same frames drawn and decoded by the model without the block. It also
+checks that a frame does not depend on the order of drawing or on other
+draws, and that the first 64 frames of seed 1 keep the digest recorded in
+``dv/tb/frame_check.cpp``.
+
 7.1 Cycle budget
 ----------------
 
@@ -391,9 +404,13 @@ Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first p
 Selection and result                   100
 =====================================  ==============================================
 
-The test prints the configurations (N, L, M) in which any job took longer
-than its budget, with the mean measured and budget figures and the worst
-excess. A missed budget is reported and does not fail the test.
+The test prints every configuration (N, L, M) with the number of candidates
+measured and over budget, the mean measured and budget figures, and the
+worst margin with its job. The margin is the budget less the measured
+cycles, negative when the budget is missed. A configuration without a
+measured candidate is printed as not measured, and the last line gives the
+worst margin of the run with its point. A missed budget is reported and does
+not fail the test, and a run that measures no candidate fails.
 
 7.2 Ingest of combined candidates
 ---------------------------------
@@ -412,8 +429,10 @@ of the same size without combining is printed for reference.
 7.3 Results
 -----------
 
-The results of ``make accept`` on seed 1 and the current RTL are listed in
-the table below.
+The results of ``make accept`` on seed 1 are listed in the table below. The
+long_codeword and param_sweep rows come from runs with frames and points
+drawn from the seed and index, with the current RTL. The other rows come
+from an earlier run and were not run again.
 
 ===============  =========  ======  ===================================================
 Test             Runs       Result  Figures
@@ -423,13 +442,14 @@ blind_rate       20 lists   Pass    Doorbell to status word worst 6,240 and mean
 blind_rate_full  20 lists   Pass    Worst 18,157 and mean 15,736 cycles against 36,000.
                                     620 of 620 packets taken in full before the
                                     previous candidate's record
-long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 460 frames
-                 frames             failed the CRC. Last LLR to result worst 1,735 and
-                                    mean 1,728.7 cycles against 2,000
-param_sweep      1,000      Pass    1,485 candidates exact. 16 of the 72 (N, L, M)
-                 jobs               configurations miss the cycle budget of Section 7.1,
-                                    all at M = 1, by up to 294 cycles (N = 1,024,
-                                    L = 4)
+long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 425 frames
+                 frames             failed the CRC, as in the model for the same frames
+                                    (digest 31f72f6bfee4dfbf). Last LLR to result worst
+                                    1,735 and mean 1,728.7 cycles against 2,000
+param_sweep      1,000      Pass    1,394 candidates exact. 961 first candidates measured
+                 jobs               in all 72 (N, L, M) configurations, 18 of which miss
+                                    the cycle budget of Section 7.1, all at M = 1. Worst
+                                    margin -304 cycles (N = 1,024, L = 4, M = 1)
 comb_sweep       200 pairs  Pass    400 candidates exact in 301 jobs
 enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 170.5
                  jobs               cycles per encode job from doorbell to status word
