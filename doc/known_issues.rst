@@ -141,9 +141,10 @@ in CI rebuilds every row on the current RTL.
   whose partial-sum update would meet the decision's.
 - The look-ahead registers double ``cfy_mpu`` (104,072 cells alone against
   54,756). Keeping b + a in the PU output register would save 1,024 flops.
-- ``cfy_lmem`` no longer checks, by assertion, that a read taking the
-  selected look-ahead row sees own-slot read pointers, because the selected
-  row is already arranged by new slot.
+- The assertion that the read pointers of a selected look-ahead row's
+  level name own slots allows LEVELS + 1 cycles after the read, which is
+  derived from the longest run of level writes down to a leaf and not from
+  a bound the scheduler states.
 - The look-ahead cover points counted by the coverage report come from the
   scoreboard's reading of the model's tree walk. The RTL cover properties
   of ``cfy_seq_sched`` for the same events are not counted by the report.

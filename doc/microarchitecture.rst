@@ -283,10 +283,21 @@ survivors, so the op issued with the survivors reads its row at distance 1.
 At distance 1 the row never passes the crossbar. The reading op's level was
 written by the op just before it, so every read pointer of that level names
 the own slot and the crossbar would pass the row unchanged. Only the fold
-shift is applied. After a look-ahead select the read pointers of its level
-still hold the values before the decision, but the selected row is already
-arranged by new slot, so the same holds. Two consecutive writes never hit the same row, so at most
-one source matches ahead of the crossbar.
+shift is applied. A selected row is already arranged by new slot, but in
+the read cycle the pointers of its level still hold their values from
+before the decision. They name the own slots only once the held level pulse
+of the select has landed (Section 5.5), and no op reads that level through
+the crossbar before then. ``cfy_lmem`` checks both cases with
+``a_bypass_own``. After a plain writer every active pointer of the level
+must name its own slot in the read cycle. After a select they must do so
+within LEVELS + 1 cycles of the read (12 at N = 1,024), and until then the
+level must not pass the crossbar (``a_select_crossbar``). Two
+consecutive writes never hit the same row, so at most one source matches
+ahead of the crossbar.
+
+The crossbar lane of lane j is given by the package function
+``g_xbar_lane``, and ``cfy_psum`` takes the code bits x of a decided symbol
+from ``symbol_code_bits``.
 
 5.4 Symbol combination
 ----------------------

@@ -254,8 +254,6 @@ module cfy_lmem
   // Slice crossbar and fold
   // ==========================================================================
 
-  localparam int unsigned COLUMN_W = LANE_IDX_W - MIN_SLOT_LOG2;
-
   logic [LANE_LOG2_W-1:0]             lane_shift;
   logic [ LANE_IDX_W-1:0]             lane_mask;
   logic [       LMAX-1:0][SLOT_W-1:0] level_ptr;
@@ -270,21 +268,13 @@ module cfy_lmem
     assign level_ptr[s] = rd_ptr_i[s][exec_level_q];
   end
 
-  // Every source lane of lane j has the same index modulo the column count,
-  // so each lane selects among LMAX candidates
+  // Each lane selects among LMAX candidates
   for (genvar j = 0; j < LANES; j++) begin : g_xbar
-    localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
+    logic [LANE_IDX_W-1:0] source_lane;
 
-    logic [  SLOT_W-1:0] slot;
-    logic [  SLOT_W-1:0] source;
-    logic [COLUMN_W-1:0] column;
-
-    assign slot = SLOT_W'(LANE >> lane_shift);
-    assign source = level_ptr[slot];
-    assign column     = COLUMN_W'(((LANE_IDX_W'(source) << lane_shift) | (LANE & lane_mask))
-                                  >> MIN_SLOT_LOG2);
-    assign xbar_lo[j] = lo_row[{column, MIN_SLOT_LOG2'(j%MIN_SLOT_LANES)}];
-    assign xbar_hi[j] = hi_row[{column, MIN_SLOT_LOG2'(j%MIN_SLOT_LANES)}];
+    assign source_lane = g_xbar_lane(LANE_IDX_W'(j), level_ptr, lane_shift, lane_mask);
+    assign xbar_lo[j]  = lo_row[source_lane];
+    assign xbar_hi[j]  = hi_row[source_lane];
   end
 
   // A node smaller than a slot keeps both halves in one row
@@ -452,22 +442,61 @@ module cfy_lmem
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS
-  // Active slices read their own slot on a level they just wrote. A
-  // look-ahead select writes its level before the decision reaches the read
-  // pointers, and its values are already arranged by new slot.
-  logic own_slices;
+  // A read that takes the PU output register skips the crossbar, so every
+  // active slot's pointer of the level read must name its own slot. After a
+  // plain writer this holds in the read cycle. A selected row is arranged by
+  // new slot while the pointers of its level still hold their values from
+  // before the decision, and the level pulse of the select is held behind
+  // the writes of the ops after it. The read of a selected row therefore
+  // opens a check, closed once the pointers of that level name own slots,
+  // and that level must not pass the crossbar while it is open.
+  localparam int unsigned SELECT_OWN_CYCLES = LEVELS + 1;
+  localparam int unsigned SELECT_AGE_W = $clog2(SELECT_OWN_CYCLES + 1);
+
+  logic                    bypass_read;
+  logic                    own_slices;
+  logic                    select_own;
+  logic                    select_open_q;
+  logic [     LEVEL_W-1:0] select_level_q;
+  logic [SELECT_AGE_W-1:0] select_age_q;
+  logic                    select_overdue;
+
+  assign bypass_read = exec_valid_q && !exec_l1_q && (fwd_lo_pu_q || (!exec_fold_q && fwd_hi_pu_q));
 
   always_comb begin
     own_slices = 1'b1;
+    select_own = 1'b1;
     for (int s = 0; s < LMAX; s++) begin
-      if (s < (1 << cfg_i.l_log2) && level_ptr[s] != SLOT_W'(s)) begin
-        own_slices = 1'b0;
+      if (s < (1 << cfg_i.l_log2)) begin
+        if (level_ptr[s] != SLOT_W'(s)) own_slices = 1'b0;
+        if (rd_ptr_i[s][select_level_q] != SLOT_W'(s)) select_own = 1'b0;
       end
     end
   end
 
-  `CFY_ASSERT(a_bypass_own,
-              exec_valid_q && !exec_l1_q && fwd_lo_pu_q && !fwd_select_q |-> own_slices)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_open_q  <= 1'b0;
+      select_level_q <= '0;
+      select_age_q   <= '0;
+    end else if (bypass_read && fwd_select_q) begin
+      select_open_q  <= 1'b1;
+      select_level_q <= exec_level_q;
+      select_age_q   <= '0;
+    end else if (select_open_q) begin
+      select_open_q <= !select_own;
+      if (32'(select_age_q) < SELECT_OWN_CYCLES) select_age_q <= select_age_q + 1'b1;
+    end
+  end
+
+  assign select_overdue = select_open_q && !select_own && 32'(select_age_q) >= SELECT_OWN_CYCLES;
+
+  `CFY_ASSERT_NEVER(a_bypass_own, (bypass_read && !fwd_select_q && !own_slices) || select_overdue)
+  `CFY_ASSERT_NEVER(
+      a_select_crossbar,
+      select_open_q && !select_own && exec_valid_q && !exec_l1_q && exec_level_q == select_level_q)
+  `CFY_ASSERT_NEVER(a_select_reopen, bypass_read && fwd_select_q && select_open_q && !select_own)
+  `CFY_COVER(c_select_own_late, select_open_q && !select_own)
 `endif
 `endif
 

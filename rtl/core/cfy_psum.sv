@@ -70,14 +70,7 @@ module cfy_psum
     end
 
     for (int s = 0; s < LMAX; s++) begin
-      case (cfg_i.m_log2)
-        2'd0: x_bits[s] = {3'b000, upd_hyp_i[s][0]};
-        2'd1: x_bits[s] = {2'b00, upd_hyp_i[s][1], ^upd_hyp_i[s][1:0]};
-        default:
-        x_bits[s] = {
-          upd_hyp_i[s][3], ^upd_hyp_i[s][3:2], upd_hyp_i[s][3] ^ upd_hyp_i[s][1], ^upd_hyp_i[s]
-        };
-      endcase
+      x_bits[s] = symbol_code_bits(upd_hyp_i[s], cfg_i.m_log2);
     end
   end
 
