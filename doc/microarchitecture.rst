@@ -49,7 +49,10 @@ and exactly one result record.
 ============
 
 ``cfy_llrin`` holds up to four candidates: two in its prepare stage and one
-each in its receive and finish stages (``cfy_llrin_frame``). Each candidate
+each in its receive and finish stages. The prepare and receive stages and
+the combining reads are placed in ``cfy_llrin_frame``. The finish stage, the
+write-back queue, the output queue and the comparison with pending
+write-backs are placed in ``cfy_llrin_comb``, below it. Each candidate
 owns at most one of the two banks. The prepare stage takes a token while its
 second place is free and requests the candidate's combining read as soon as
 the place ahead of it has requested its own and no overlapping write-back is

@@ -38,6 +38,7 @@ rtl/shell/cfy_jobq_enc.sv
 rtl/shell/cfy_jobq.sv
 rtl/shell/cfy_llrin_bank.sv
 rtl/shell/cfy_llrin_route.sv
+rtl/shell/cfy_llrin_comb.sv
 rtl/shell/cfy_llrin_frame.sv
 rtl/shell/cfy_llrin.sv
 rtl/shell/cfy_pcms.sv

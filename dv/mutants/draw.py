@@ -60,6 +60,7 @@ UNIT_OF = {
     "cfy_jobq_tab": ("jobq", "unit_jobq"),
     "cfy_llrin": ("llrin", "unit_llrin"),
     "cfy_llrin_bank": ("llrin", "unit_llrin"),
+    "cfy_llrin_comb": ("llrin", "unit_llrin"),
     "cfy_llrin_frame": ("llrin", "unit_llrin"),
     "cfy_llrin_route": ("llrin", "unit_llrin"),
     "cfy_pcms": ("llrin", "unit_llrin"),

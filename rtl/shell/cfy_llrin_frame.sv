@@ -1,5 +1,5 @@
 // ============================================================================
-// cfy_llrin_frame.sv : packet framing, bank ownership and combining control
+// cfy_llrin_frame.sv : packet framing, bank ownership and combining reads
 // ============================================================================
 
 `include "cfy_assert.svh"
@@ -97,20 +97,11 @@ module cfy_llrin_frame
     P_LOAD
   } prep_e;
 
-  // Receive and finish states
-
+  // Receive states
   typedef enum logic [0:0] {
     R_RECV,
     R_HAND
   } recv_e;
-
-  typedef enum logic [2:0] {
-    D_FLUSH,
-    D_WB_REQ,
-    D_WB_READ,
-    D_WB_RESP,
-    D_EMIT
-  } done_e;
 
   // ==========================================================================
   // Helpers
@@ -338,7 +329,6 @@ module cfy_llrin_frame
   end
 
   // ==========================================================================
-  // ==========================================================================
   // Receive stage
   // ==========================================================================
 
@@ -490,35 +480,11 @@ module cfy_llrin_frame
     end
   end
 
-  // ==========================================================================
-  // Finish stage
-  // ==========================================================================
+  // Hand-over and receive registers
+  logic done_valid;
 
-  logic                           done_valid_q;
-  done_e                          done_state_q;
-  cand_token_t                    done_q;
-  logic         [   AXI_ADDR_W:0] done_end_q;
-  cand_status_e                   done_status_q;
-  logic                           done_abort_q;
-  logic                           done_has_bank_q;
-  logic                           done_bank_q;
-  logic                           comb_updated_q;
-  logic         [COMB_BEAT_W-1:0] wb_beat_q;
-  logic                           wb_done_q;
-  logic                           wb_error_q;
-  logic                           done_aborted;
-  logic                           done_flushed;
-  logic         [  COMB_BEAT_W:0] wb_beats;
-  logic                           wb_last_read;
-  logic                           wb_push_ready;
-  logic                           out_ready;
-
-  assign recv_hand    = recv_valid_q && (recv_state_q == R_HAND || recv_finish) && !done_valid_q;
-  assign recv_take    = prep_ready && (!recv_valid_q || recv_hand);
-  assign done_aborted = done_abort_q || (abort_valid_i && abort_tag_i == done_q.tag);
-  assign done_flushed = !done_has_bank_q || !pipe_busy_i[done_bank_q];
-  assign wb_beats     = comb_beat_count(done_q.n_log2);
-  assign wb_last_read = wb_beat_q == COMB_BEAT_W'(wb_beats - 1'b1);
+  assign recv_hand = recv_valid_q && (recv_state_q == R_HAND || recv_finish) && !done_valid;
+  assign recv_take = prep_ready && (!recv_valid_q || recv_hand);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -572,175 +538,55 @@ module cfy_llrin_frame
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q    <= 1'b0;
-      done_state_q    <= D_FLUSH;
-      done_status_q   <= CST_CRC_PASS;
-      done_abort_q    <= 1'b0;
-      done_has_bank_q <= 1'b0;
-      done_bank_q     <= 1'b0;
-      comb_updated_q  <= 1'b0;
-      wb_beat_q       <= '0;
-      wb_done_q       <= 1'b0;
-      wb_error_q      <= 1'b0;
-    end else begin
-      if (done_aborted) done_abort_q <= 1'b1;
-      if (comb_wr_done_valid_i) begin
-        wb_done_q  <= 1'b1;
-        wb_error_q <= wb_error_q || comb_wr_done_error_i;
-      end
-
-      if (recv_hand) begin
-        done_valid_q    <= 1'b1;
-        done_state_q    <= D_FLUSH;
-        done_status_q   <= recv_status_d;
-        done_abort_q    <= recv_aborted;
-        done_has_bank_q <= recv_has_bank_q;
-        done_bank_q     <= recv_bank_q;
-        comb_updated_q  <= 1'b0;
-      end else if (done_valid_q) begin
-        case (done_state_q)
-          D_FLUSH: begin
-            if (done_flushed) begin
-              if (done_aborted) begin
-                done_status_q <= CST_ABORTED;
-                done_state_q  <= D_EMIT;
-              end else if (done_status_q == CST_CRC_PASS && done_q.comb_write) begin
-                done_state_q <= D_WB_REQ;
-              end else begin
-                done_state_q <= D_EMIT;
-              end
-            end
-          end
-
-          // Once the request is out the write-back always completes.
-          D_WB_REQ: begin
-            wb_beat_q  <= '0;
-            wb_done_q  <= 1'b0;
-            wb_error_q <= 1'b0;
-            if (comb_wr_req_ready_i) done_state_q <= D_WB_READ;
-          end
-
-          D_WB_READ: begin
-            if (wb_push_ready) begin
-              wb_beat_q <= wb_beat_q + 1'b1;
-              if (wb_last_read) done_state_q <= D_WB_RESP;
-            end
-          end
-
-          D_WB_RESP: begin
-            if (wb_done_q) begin
-              comb_updated_q <= !wb_error_q;
-              if (done_aborted) done_status_q <= CST_ABORTED;
-              else if (wb_error_q) done_status_q <= CST_BUS_ERROR;
-              done_state_q <= D_EMIT;
-            end
-          end
-
-          D_EMIT: begin
-            if (out_ready) done_valid_q <= 1'b0;
-          end
-
-          default: done_state_q <= D_EMIT;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (recv_hand) begin
-      done_q     <= recv_q;
-      done_end_q <= recv_end_q;
-    end
-  end
-
-  assign release_own = done_valid_q && done_state_q == D_EMIT && out_ready && done_has_bank_q &&
-                       done_status_q != CST_CRC_PASS;
-
   // ==========================================================================
-  // Pending write-backs
+  // Finish stage, write-back and pending ranges
   // ==========================================================================
 
-  // A write-back is pending from the cycle its candidate is prepared until
-  // its response, and only the head prepare slot and the receive and finish
-  // stages can hold one for a later candidate. Every prepared buffer is
-  // compared with the ranges ahead of it at once.
-  localparam int unsigned WB_PEND = 3;
+  logic done_held;
+  logic done_bank;
 
-  logic [   WB_PEND-1:0]               wb_pend_valid;
-  logic [   WB_PEND-1:0][AXI_ADDR_W:0] wb_pend_base;
-  logic [   WB_PEND-1:0][AXI_ADDR_W:0] wb_pend_end;
-  logic [PREP_SLOTS-1:0][ WB_PEND-1:0] wb_pend_hit;
-
-  assign wb_pend_valid[0] = done_valid_q && done_q.comb_write && done_state_q != D_EMIT;
-  assign wb_pend_base[0]  = (AXI_ADDR_W + 1)'(done_q.comb_addr);
-  assign wb_pend_end[0]   = done_end_q;
-  assign wb_pend_valid[1] = recv_valid_q && recv_q.comb_write;
-  assign wb_pend_base[1]  = (AXI_ADDR_W + 1)'(recv_q.comb_addr);
-  assign wb_pend_end[1]   = recv_end_q;
-  assign wb_pend_valid[2] = slot_q[0].valid && slot_tok_q[0].comb_write;
-  assign wb_pend_base[2]  = (AXI_ADDR_W + 1)'(slot_tok_q[0].comb_addr);
-  assign wb_pend_end[2]   = slot_end_q[0];
-
-  // Slot s is compared with the finish and receive stages and the slots
-  // ahead of it.
-  for (genvar s = 0; s < PREP_SLOTS; s++) begin : g_wb_slot
-    for (genvar i = 0; i < WB_PEND; i++) begin : g_wb_pend
-      if (i < 2 + s) begin : g_ahead
-        assign wb_pend_hit[s][i] = wb_pend_valid[i] &&
-                                   (AXI_ADDR_W + 1)'(slot_tok_q[s].comb_addr) < wb_pend_end[i] &&
-                                   wb_pend_base[i] < slot_end_q[s];
-      end else begin : g_behind
-        assign wb_pend_hit[s][i] = 1'b0;
-      end
-    end
-    assign slot_overlap[s] = |wb_pend_hit[s];
-  end
-
-  // ==========================================================================
-  // Output queue
-  // ==========================================================================
-
-  logic        [1:0] out_count;
-  bank_token_t       out_token;
-
-  // Only the fields that cfy_seq reads are queued. The map, rate-recovery and
-  // combining fields end here.
-  always_comb begin
-    out_token              = '0;
-    out_token.cand.tag     = done_q.tag;
-    out_token.cand.index   = done_q.index;
-    out_token.cand.status  = done_status_q;
-    out_token.cand.job     = done_q.job;
-    out_token.cand.n_log2  = done_q.n_log2;
-    out_token.cand.k       = done_q.k;
-    out_token.cand.id      = done_q.id;
-    out_token.bank         = (done_status_q == CST_CRC_PASS) ? done_bank_q : 1'b0;
-    out_token.comb_updated = comb_updated_q;
-  end
-
-  logic unused_done_fields;
-  assign unused_done_fields = ^{done_q.status, done_q.first, done_q.last, done_q.e, done_q.mode,
-                                done_q.llr_shift, done_q.comb_read, done_q.map};
-
-  // Fill level, for a cover point only
-  logic unused_out_count;
-  assign unused_out_count = ^out_count;
-
-  cfy_fifo #(
-      .DEPTH(2),
-      .T    (bank_token_t)
-  ) u_out_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(done_valid_q && done_state_q == D_EMIT),
-      .push_ready_o(out_ready),
-      .push_data_i (out_token),
-      .pop_valid_o (bank_valid_o),
-      .pop_ready_i (bank_ready_i),
-      .pop_data_o  (bank_o),
-      .count_o     (out_count)
+  cfy_llrin_comb #(
+      .PREP_SLOTS(PREP_SLOTS)
+  ) u_comb (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .abort_valid_i       (abort_valid_i),
+      .abort_tag_i         (abort_tag_i),
+      .head_valid_i        (slot_q[0].valid),
+      .slot_tok_i          (slot_tok_q),
+      .slot_end_i          (slot_end_q),
+      .slot_overlap_o      (slot_overlap),
+      .comb_rd_req_valid_i (comb_rd_req_valid_o),
+      .recv_valid_i        (recv_valid_q),
+      .recv_i              (recv_q),
+      .recv_end_i          (recv_end_q),
+      .recv_hand_i         (recv_hand),
+      .recv_status_i       (recv_status_d),
+      .recv_aborted_i      (recv_aborted),
+      .recv_has_bank_i     (recv_has_bank_q),
+      .recv_bank_i         (recv_bank_q),
+      .done_valid_o        (done_valid),
+      .done_held_o         (done_held),
+      .done_bank_o         (done_bank),
+      .release_o           (release_own),
+      .pipe_busy_i         (pipe_busy_i),
+      .wb_active_o         (wb_active_o),
+      .wb_bank_o           (wb_bank_o),
+      .wb_beat_o           (wb_beat_o),
+      .wb_data_i           (wb_data_i),
+      .comb_wr_req_valid_o (comb_wr_req_valid_o),
+      .comb_wr_req_ready_i (comb_wr_req_ready_i),
+      .comb_wr_req_addr_o  (comb_wr_req_addr_o),
+      .comb_wr_req_beats_o (comb_wr_req_beats_o),
+      .comb_wr_valid_o     (comb_wr_valid_o),
+      .comb_wr_ready_i     (comb_wr_ready_i),
+      .comb_wr_data_o      (comb_wr_data_o),
+      .comb_wr_last_o      (comb_wr_last_o),
+      .comb_wr_done_valid_i(comb_wr_done_valid_i),
+      .comb_wr_done_error_i(comb_wr_done_error_i),
+      .bank_valid_o        (bank_valid_o),
+      .bank_ready_i        (bank_ready_i),
+      .bank_o              (bank_o)
   );
 
   // ==========================================================================
@@ -749,7 +595,7 @@ module cfy_llrin_frame
 
   for (genvar b = 0; b < 2; b++) begin : g_freed
     assign bank_freed[b] = (bank_release_i && bank_release_id_i == 1'(b)) ||
-                           (release_own && done_bank_q == 1'(b));
+                           (release_own && done_bank == 1'(b));
   end
 
   logic [1:0][SHIFT_W-1:0] bank_shift_q;
@@ -764,7 +610,7 @@ module cfy_llrin_frame
       for (int b = 0; b < 2; b++) begin
         if (bank_release_i && bank_release_id_i == 1'(b)) bank_busy_q[b] <= 1'b0;
       end
-      if (release_own) bank_busy_q[done_bank_q] <= 1'b0;
+      if (release_own) bank_busy_q[done_bank] <= 1'b0;
       if (alloc) begin
         bank_busy_q[bank_pick]   <= 1'b1;
         next_bank_q              <= !bank_pick;
@@ -814,54 +660,6 @@ module cfy_llrin_frame
                                              !slot_q[rd_slot].need_bank || slot_q[rd_slot].aborted);
 
   // ==========================================================================
-  // Write-back
-  // ==========================================================================
-
-  // The bank rows are read into a short queue, so that the write data leaves
-  // from a register rather than from the lane arrays.
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic                  last;
-  } wb_beat_t;
-
-  wb_beat_t       wb_push;
-  wb_beat_t       wb_pop;
-  logic     [1:0] wb_count;
-  logic           wb_push_valid;
-
-  assign wb_push_valid = done_valid_q && done_state_q == D_WB_READ;
-  assign wb_push.data  = wb_data_i;
-  assign wb_push.last  = wb_last_read;
-
-  cfy_fifo #(
-      .DEPTH        (2),
-      .T            (wb_beat_t),
-      .CHECK_PUSH_HS(1'b0)
-  ) u_wb_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(wb_push_valid),
-      .push_ready_o(wb_push_ready),
-      .push_data_i (wb_push),
-      .pop_valid_o (comb_wr_valid_o),
-      .pop_ready_i (comb_wr_ready_i),
-      .pop_data_o  (wb_pop),
-      .count_o     (wb_count)
-  );
-
-  logic unused_wb_count;
-  assign unused_wb_count     = ^wb_count;
-
-  assign comb_wr_req_valid_o = done_valid_q && done_state_q == D_WB_REQ;
-  assign comb_wr_req_addr_o  = done_q.comb_addr;
-  assign comb_wr_req_beats_o = 8'(wb_beats);
-  assign comb_wr_data_o      = wb_pop.data;
-  assign comb_wr_last_o      = wb_pop.last;
-  assign wb_active_o         = wb_push_valid;
-  assign wb_bank_o           = done_bank_q;
-  assign wb_beat_o           = wb_beat_q;
-
-  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -876,9 +674,9 @@ module cfy_llrin_frame
     slot_q[1].valid && slot_q[1].has_bank,
     slot_q[0].valid && slot_q[0].has_bank,
     recv_valid_q && recv_has_bank_q,
-    done_valid_q && done_has_bank_q
+    done_held
   };
-  assign held_bank = {slot_q[1].bank, slot_q[0].bank, recv_bank_q, done_bank_q};
+  assign held_bank = {slot_q[1].bank, slot_q[0].bank, recv_bank_q, done_bank};
 
   always_comb begin
     held_shared = '0;
@@ -893,10 +691,6 @@ module cfy_llrin_frame
   `CFY_ASSERT_STABLE_HS(a_cand_hs, cand_valid_i, cand_ready_o, cand_i)
   `CFY_ASSERT_STABLE_HS(a_comb_rd_req_hs, comb_rd_req_valid_o, comb_rd_req_ready_i, {
                         comb_rd_req_addr_o, comb_rd_req_beats_o})
-  `CFY_ASSERT_STABLE_HS(a_comb_wr_req_hs, comb_wr_req_valid_o, comb_wr_req_ready_i, {
-                        comb_wr_req_addr_o, comb_wr_req_beats_o})
-  `CFY_ASSERT_STABLE_HS(a_comb_wr_hs, comb_wr_valid_o, comb_wr_ready_i, {comb_wr_data_o,
-                                                                         comb_wr_last_o})
   // Only an abort may withdraw a beat offered to rate recovery.
   `CFY_ASSERT(a_route_hold, route_valid_o && !route_ready_i |=> (route_valid_o && $stable
                             (route_k0_o)) || recv_aborted)
@@ -907,31 +701,22 @@ module cfy_llrin_frame
   `CFY_ASSERT_NEVER(
       a_comb_req_order,
       slot_q[1].valid && slot_q[1].state inside {P_REQ, P_LOAD} && slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ})
-  `CFY_ASSERT_NEVER(
-      a_wb_done_stray,
-      comb_wr_done_valid_i && !(done_valid_q && done_state_q inside {D_WB_READ, D_WB_RESP}))
   `CFY_ASSERT_NEVER(a_release_free, bank_release_i && !bank_busy_q[bank_release_id_i])
   `CFY_ASSERT_NEVER(a_release_held,
                     bank_release_i && (|(held & ~(held_bank ^{HOLDERS{bank_release_id_i}}))))
   `CFY_ASSERT_NEVER(a_bank_shared, |held_shared)
   `CFY_ASSERT_NEVER(a_bank_unowned, |held_unowned)
-  `CFY_ASSERT(
-      a_ok_has_bank,
-      done_valid_q && done_state_q == D_EMIT && done_status_q == CST_CRC_PASS |-> done_has_bank_q)
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {prep_valid_q, recv_valid_q, done_valid_q, beat_ready_o,
-                                   cand_ready_o, route_valid_o, comb_rd_req_valid_o,
-                                   comb_wr_req_valid_o, comb_wr_valid_o, bank_valid_o})
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {prep_valid_q, recv_valid_q, beat_ready_o, cand_ready_o,
+                                   route_valid_o, comb_rd_req_valid_o})
   `CFY_COVER(c_framing_later_tag, beat_framing && need_marker_q)
   `CFY_COVER(c_framing_inside, beat_framing && !need_marker_q)
   `CFY_COVER(c_earlier_tag_drop, beat_skip && marked)
   `CFY_COVER(c_length_long, recv_finish && drain_tlast_d && !drain_tlast_q)
   `CFY_COVER(c_abort_in_recv, recv_valid_q && recv_state_q == R_RECV && recv_aborted)
   `CFY_COVER(c_both_banks_busy, &bank_busy_q)
-  `CFY_COVER(c_out_queue_full, out_count == 2'd2)
   `CFY_COVER(c_load_beside_packet, load_beat && route_take)
-  `CFY_COVER(c_wb_beside_packet, wb_push_valid && route_take)
+  `CFY_COVER(c_wb_beside_packet, wb_active_o && route_take)
   `CFY_COVER(c_packet_back_to_back, recv_hand && recv_take)
   `CFY_COVER(c_two_prepared_banks, slot_q[0].has_bank && slot_q[1].has_bank)
-  `CFY_COVER(c_read_beside_wb, comb_rd_req_valid_o && (|wb_pend_valid))
 
 endmodule
