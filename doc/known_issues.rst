@@ -121,8 +121,11 @@ first two packets of each list only. It is listed in
 
 The mutation table (deliberate test bugs, applied to copies) holds 30 rows.
 The rows on ``cfy_ram_1p``, ``cfy_axi_rd`` and ``cfy_regs`` (m11, m43 and
-m05) follow their lines after the changes to those files, and the two
-waived rows are m28, proved equivalent by a Yosys ``sat`` proof, and m38,
+m05) follow their lines after the changes to those files, and m35 follows
+its line into ``cfy_llrin_comb``. The line of m28 left ``cfy_psum`` when
+the code bits moved to ``symbol_code_bits``, so m28 and its ``sat`` proof
+were retired, and a new draw added m44 (``cfy_enc_transform.sv``, an AND
+turned into an OR), which ``unit_enc`` kills. The only waived row is m38,
 equivalent by reasoning only (Mutation Testing, Section 6). ``make mutants``
 in CI rebuilds every row on the current RTL.
 
