@@ -49,7 +49,10 @@ and exactly one result record.
 ============
 
 ``cfy_llrin`` holds up to four candidates: two in its prepare stage and one
-each in its receive and finish stages (``cfy_llrin_frame``). Each candidate
+each in its receive and finish stages. The prepare and receive stages and
+the combining reads are placed in ``cfy_llrin_frame``. The finish stage, the
+write-back queue, the output queue and the comparison with pending
+write-backs are placed in ``cfy_llrin_comb``, below it. Each candidate
 owns at most one of the two banks. The prepare stage takes a token while its
 second place is free and requests the candidate's combining read as soon as
 the place ahead of it has requested its own and no overlapping write-back is
@@ -283,10 +286,21 @@ survivors, so the op issued with the survivors reads its row at distance 1.
 At distance 1 the row never passes the crossbar. The reading op's level was
 written by the op just before it, so every read pointer of that level names
 the own slot and the crossbar would pass the row unchanged. Only the fold
-shift is applied. After a look-ahead select the read pointers of its level
-still hold the values before the decision, but the selected row is already
-arranged by new slot, so the same holds. Two consecutive writes never hit the same row, so at most
-one source matches ahead of the crossbar.
+shift is applied. A selected row is already arranged by new slot, but in
+the read cycle the pointers of its level still hold their values from
+before the decision. They name the own slots only once the held level pulse
+of the select has landed (Section 5.5), and no op reads that level through
+the crossbar before then. ``cfy_lmem`` checks both cases with
+``a_bypass_own``. After a plain writer every active pointer of the level
+must name its own slot in the read cycle. After a select they must do so
+within LEVELS + 1 cycles of the read (12 at N = 1,024), and until then the
+level must not pass the crossbar (``a_select_crossbar``). Two
+consecutive writes never hit the same row, so at most one source matches
+ahead of the crossbar.
+
+The crossbar lane of lane j is given by the package function
+``g_xbar_lane``, and ``cfy_psum`` takes the code bits x of a decided symbol
+from ``symbol_code_bits``.
 
 5.4 Symbol combination
 ----------------------
