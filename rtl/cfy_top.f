@@ -31,10 +31,12 @@ rtl/shell/cfy_regs.sv
 rtl/shell/cfy_axi_rd.sv
 rtl/shell/cfy_axi_wr.sv
 rtl/shell/cfy_jobq_desc.sv
+rtl/shell/cfy_jobq_tcache.sv
 rtl/shell/cfy_jobq_tab.sv
 rtl/shell/cfy_jobq_res.sv
 rtl/shell/cfy_jobq_done.sv
 rtl/shell/cfy_jobq_enc.sv
+rtl/shell/cfy_jobq_comb.sv
 rtl/shell/cfy_jobq.sv
 rtl/shell/cfy_llrin_bank.sv
 rtl/shell/cfy_llrin_route.sv

@@ -224,143 +224,46 @@ module cfy_jobq
   // Combining buffer traffic
   // ==========================================================================
 
-  // A combining read is held while an earlier write-back to an overlapping
-  // range awaits its response, because AXI does not order a read after a
-  // write. The pending ranges are kept in request order and compared at once.
-  localparam int unsigned COMB_PEND = 4;
-  localparam int unsigned COMB_PEND_W = $clog2(COMB_PEND);
-
-  logic [  COMB_PEND-1:0]               pend_valid_q;
-  logic [  COMB_PEND-1:0][AXI_ADDR_W:0] pend_base_q;
-  logic [  COMB_PEND-1:0][AXI_ADDR_W:0] pend_end_q;
-  logic [COMB_PEND_W-1:0]               pend_head_q;
-  logic [COMB_PEND_W-1:0]               pend_tail_q;
-  logic [  COMB_PEND-1:0]               pend_hit;
-  logic [   AXI_ADDR_W:0]               comb_rd_end;
-  logic                                 comb_rd_hold;
-  logic                                 comb_wr_full;
-  logic                                 comb_wr_take;
-  logic                                 comb_wr_done;
-
-  assign comb_wr_take = comb_wr_req_valid_i && comb_wr_req_ready_o;
-  assign comb_wr_done = wr_done_valid[WR_COMB];
-  assign comb_wr_full = &pend_valid_q;
-  assign comb_rd_end  = (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) +
-                        (AXI_ADDR_W + 1)'({comb_rd_req_beats_i, 4'b0000});
-
-  for (genvar i = 0; i < COMB_PEND; i++) begin : g_comb_pend
-    assign pend_hit[i] = pend_valid_q[i] && (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) < pend_end_q[i] &&
-                         pend_base_q[i] < comb_rd_end;
-  end
-
-  assign comb_rd_hold = |pend_hit;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q <= '0;
-      pend_head_q  <= '0;
-      pend_tail_q  <= '0;
-    end else begin
-      if (comb_wr_done) begin
-        pend_valid_q[pend_head_q] <= 1'b0;
-        pend_head_q               <= pend_head_q + 1'b1;
-      end
-      if (comb_wr_take) begin
-        pend_valid_q[pend_tail_q] <= 1'b1;
-        pend_tail_q               <= pend_tail_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (comb_wr_take) begin
-      pend_base_q[pend_tail_q] <= (AXI_ADDR_W + 1)'(comb_wr_req_addr_i);
-      pend_end_q[pend_tail_q]  <= (AXI_ADDR_W + 1)'(comb_wr_req_addr_i) +
-                                  (AXI_ADDR_W + 1)'({comb_wr_req_beats_i, 4'b0000});
-    end
-  end
-
-  // A buffer read is requested from the read port in pieces of four beats.
-  // The port holds one 16-beat burst of data, so short bursts keep four in
-  // flight instead of one and the buffer streams at the memory latency.
-  localparam int unsigned COMB_PIECE = 4;
-
-  logic                  piece_busy_q;
-  logic [AXI_ADDR_W-1:0] piece_addr_q;
-  logic [           7:0] piece_left_q;
-  logic [           7:0] piece_beats;
-  logic                  piece_final;
-  logic                  piece_issue;
-  logic                  piece_flag_ready;
-  logic                  piece_flag_valid;
-  logic                  piece_flag;
-  logic                  piece_end;
-  logic [           3:0] piece_flag_count;
-
-  assign piece_final = piece_left_q <= 8'(COMB_PIECE);
-  assign piece_beats = piece_final ? piece_left_q : 8'(COMB_PIECE);
-  assign piece_issue = rd_req_valid[RD_COMB] && rd_req_ready[RD_COMB];
-  assign piece_end   = rd_valid[RD_COMB] && rd_ready[RD_COMB] && rd_last[RD_COMB];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      piece_busy_q <= 1'b0;
-      piece_left_q <= '0;
-    end else if (comb_rd_req_valid_i && comb_rd_req_ready_o) begin
-      piece_busy_q <= 1'b1;
-      piece_left_q <= comb_rd_req_beats_i;
-    end else if (piece_issue) begin
-      piece_busy_q <= !piece_final;
-      piece_left_q <= piece_left_q - piece_beats;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (comb_rd_req_valid_i && comb_rd_req_ready_o) begin
-      piece_addr_q <= comb_rd_req_addr_i;
-    end else if (piece_issue) begin
-      piece_addr_q <= piece_addr_q + AXI_ADDR_W'({piece_beats, 4'b0000});
-    end
-  end
-
-  // Which pieces end a buffer, in request order
-  cfy_fifo #(
-      .WIDTH(1),
-      .DEPTH(8)
-  ) u_comb_piece (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(piece_issue),
-      .push_ready_o(piece_flag_ready),
-      .push_data_i (piece_final),
-      .pop_valid_o (piece_flag_valid),
-      .pop_ready_i (piece_end),
-      .pop_data_o  (piece_flag),
-      .count_o     (piece_flag_count)
+  cfy_jobq_comb u_comb (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .comb_rd_req_valid_i (comb_rd_req_valid_i),
+      .comb_rd_req_ready_o (comb_rd_req_ready_o),
+      .comb_rd_req_addr_i  (comb_rd_req_addr_i),
+      .comb_rd_req_beats_i (comb_rd_req_beats_i),
+      .comb_rd_valid_o     (comb_rd_valid_o),
+      .comb_rd_ready_i     (comb_rd_ready_i),
+      .comb_rd_data_o      (comb_rd_data_o),
+      .comb_rd_last_o      (comb_rd_last_o),
+      .comb_rd_error_o     (comb_rd_error_o),
+      .comb_wr_req_valid_i (comb_wr_req_valid_i),
+      .comb_wr_req_ready_o (comb_wr_req_ready_o),
+      .comb_wr_req_addr_i  (comb_wr_req_addr_i),
+      .comb_wr_req_beats_i (comb_wr_req_beats_i),
+      .comb_wr_valid_i     (comb_wr_valid_i),
+      .comb_wr_ready_o     (comb_wr_ready_o),
+      .comb_wr_data_i      (comb_wr_data_i),
+      .comb_wr_done_valid_o(comb_wr_done_valid_o),
+      .comb_wr_done_error_o(comb_wr_done_error_o),
+      .rd_req_valid_o      (rd_req_valid[RD_COMB]),
+      .rd_req_ready_i      (rd_req_ready[RD_COMB]),
+      .rd_req_addr_o       (rd_req_addr[RD_COMB]),
+      .rd_req_beats_o      (rd_req_beats[RD_COMB]),
+      .rd_valid_i          (rd_valid[RD_COMB]),
+      .rd_ready_o          (rd_ready[RD_COMB]),
+      .rd_data_i           (rd_data[RD_COMB]),
+      .rd_last_i           (rd_last[RD_COMB]),
+      .rd_error_i          (rd_error[RD_COMB]),
+      .wr_req_valid_o      (wr_req_valid[WR_COMB]),
+      .wr_req_ready_i      (wr_req_ready[WR_COMB]),
+      .wr_req_addr_o       (wr_req_addr[WR_COMB]),
+      .wr_req_beats_o      (wr_req_beats[WR_COMB]),
+      .wr_valid_o          (wr_valid[WR_COMB]),
+      .wr_ready_i          (wr_ready[WR_COMB]),
+      .wr_data_o           (wr_data[WR_COMB]),
+      .wr_done_valid_i     (wr_done_valid[WR_COMB]),
+      .wr_done_error_i     (wr_done_error[WR_COMB])
   );
-
-  logic unused_piece_count;
-  assign unused_piece_count    = ^piece_flag_count;
-
-  assign rd_req_valid[RD_COMB] = piece_busy_q && piece_flag_ready;
-  assign rd_req_addr[RD_COMB]  = piece_addr_q;
-  assign rd_req_beats[RD_COMB] = {1'b0, piece_beats};
-  assign comb_rd_req_ready_o   = !piece_busy_q && !comb_rd_hold;
-  assign comb_rd_valid_o       = rd_valid[RD_COMB];
-  assign rd_ready[RD_COMB]     = comb_rd_ready_i;
-  assign comb_rd_data_o        = rd_data[RD_COMB];
-  assign comb_rd_last_o        = rd_last[RD_COMB] && piece_flag;
-  assign comb_rd_error_o       = rd_error[RD_COMB];
-
-  assign wr_req_valid[WR_COMB] = comb_wr_req_valid_i && !comb_wr_full;
-  assign wr_req_addr[WR_COMB]  = comb_wr_req_addr_i;
-  assign wr_req_beats[WR_COMB] = {1'b0, comb_wr_req_beats_i};
-  assign comb_wr_req_ready_o   = wr_req_ready[WR_COMB] && !comb_wr_full;
-  assign wr_valid[WR_COMB]     = comb_wr_valid_i;
-  assign comb_wr_ready_o       = wr_ready[WR_COMB];
-  assign wr_data[WR_COMB]      = comb_wr_data_i;
-  assign comb_wr_done_valid_o  = wr_done_valid[WR_COMB];
-  assign comb_wr_done_error_o  = wr_done_error[WR_COMB];
 
   // ==========================================================================
   // Decode descriptors and lists
@@ -696,14 +599,7 @@ module cfy_jobq
   logic comb_last_unused;
   assign comb_last_unused = comb_wr_last_i;
 
-  `CFY_ASSERT_STABLE_HS(a_comb_rd_hs, comb_rd_valid_o, comb_rd_ready_i, {
-                        comb_rd_data_o, comb_rd_last_o, comb_rd_error_o})
   `CFY_ASSERT_STABLE_HS(a_enc_done_hs, enc_done_valid_i, enc_done_ready_o, enc_done_i)
-  `CFY_ASSERT_NEVER(a_comb_pend_wrap, comb_wr_take && pend_valid_q[pend_tail_q])
-  `CFY_ASSERT_NEVER(a_comb_done_extra, comb_wr_done && !pend_valid_q[pend_head_q])
-  `CFY_ASSERT_NEVER(a_comb_piece_stray, piece_end && !piece_flag_valid)
-  `CFY_COVER(c_comb_read_beside_write,
-             rd_req_valid[RD_COMB] && rd_req_ready[RD_COMB] && (|pend_valid_q))
   `CFY_ASSERT_NEVER(a_error_owed, error_owed_q == 2'd3)
   `CFY_ASSERT_NEVER(a_abort_no_job, abort_valid_o && dec_head == dec_fetch && !desc_busy)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_valid_o, table_valid_o, ftab_wr_valid_o, res_ready_o,

@@ -102,11 +102,6 @@ module cfy_jobq_tab
     job_cfg_t              job;
   } cand_info_t;
 
-  typedef struct packed {
-    logic               frozen;
-    logic [ENTRY_W-1:0] entry;
-  } read_tag_t;
-
   localparam int unsigned MAP_BEATS = MAP_BYTES / BEAT_BYTES;
   localparam int unsigned ROW_W = ENTRY_W + FTAB_ROW_W;
   localparam int unsigned N_W = LOG2_NMAX + 1;
@@ -160,47 +155,19 @@ module cfy_jobq_tab
   // Table cache
   // ==========================================================================
 
-  // An entry hits from the cycle its read is requested, before its data has
-  // returned. A miss never evicts an entry that the evaluate or load stage
-  // still holds.
-  logic          [ENTRIES-1:0]                 map_found_q;
-  logic          [ENTRIES-1:0]                 map_ready_q;
-  logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
-  logic          [ENTRIES-1:0]                 map_error_q;
-  logic          [ENTRIES-1:0]                 map_perm_q;
-  subblock_map_t [ENTRIES-1:0]                 map_data_q;
-  logic          [ENTRIES-1:0]                 frz_found_q;
-  logic          [ENTRIES-1:0]                 frz_ready_q;
-  logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] frz_tag_q;
-  logic          [ENTRIES-1:0][  N_LOG2_W-1:0] frz_n_q;
-  logic          [ENTRIES-1:0]                 frz_error_q;
-  logic          [ENTRIES-1:0][       N_W-1:0] frz_ones_q;
-
-  logic          [ENTRIES-1:0]                 map_match;
-  logic          [ENTRIES-1:0]                 frz_match;
-  logic          [ENTRY_W-1:0]                 map_hit_idx;
-  logic          [ENTRY_W-1:0]                 frz_hit_idx;
-  logic          [ENTRIES-1:0]                 map_pinned;
-  logic          [ENTRIES-1:0]                 frz_pinned;
-  logic          [ENTRY_W-1:0]                 map_victim;
-  logic          [ENTRY_W-1:0]                 frz_victim;
-  logic          [ENTRY_W-1:0]                 map_next_q;
-  logic          [ENTRY_W-1:0]                 frz_next_q;
-
   // evaluate, wait and load stage pins
-  logic                                        b_valid_q;
-  logic          [ENTRY_W-1:0]                 b_map_sel_q;
-  logic          [ENTRY_W-1:0]                 b_frz_sel_q;
-  logic                                        w_valid_q;
-  logic          [ENTRY_W-1:0]                 w_map_sel_q;
-  logic          [ENTRY_W-1:0]                 w_frz_sel_q;
-  logic                                        pin_valid;
-  logic          [ENTRY_W-1:0]                 pin_idx;
+  logic                       b_valid_q;
+  logic         [ENTRY_W-1:0] b_map_sel_q;
+  logic         [ENTRY_W-1:0] b_frz_sel_q;
+  logic                       w_valid_q;
+  logic         [ENTRY_W-1:0] w_map_sel_q;
+  logic         [ENTRY_W-1:0] w_frz_sel_q;
+  logic                       pin_valid;
+  logic         [ENTRY_W-1:0] pin_idx;
+  logic         [ENTRIES-1:0] map_pinned;
+  logic         [ENTRIES-1:0] frz_pinned;
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_match
-    assign map_match[i] = map_found_q[i] && map_tag_q[i] == a_q.entry.map_addr;
-    assign frz_match[i] = frz_found_q[i] && frz_tag_q[i] == a_q.entry.frozen_addr &&
-                          frz_n_q[i] == a_q.entry.n_log2;
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_pin
     assign map_pinned[i] = (b_valid_q && b_map_sel_q == ENTRY_W'(i)) ||
                            (w_valid_q && w_map_sel_q == ENTRY_W'(i));
     assign frz_pinned[i] = (b_valid_q && b_frz_sel_q == ENTRY_W'(i)) ||
@@ -208,30 +175,67 @@ module cfy_jobq_tab
                            (pin_valid && pin_idx == ENTRY_W'(i));
   end
 
-  // Victims rotate from the next pointer past the pinned entries. At most three
-  // entries are pinned, so one of four is always free.
-  always_comb begin
-    map_hit_idx = '0;
-    frz_hit_idx = '0;
-    map_victim  = map_next_q;
-    frz_victim  = frz_next_q;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (map_match[i]) map_hit_idx = ENTRY_W'(i);
-      if (frz_match[i]) frz_hit_idx = ENTRY_W'(i);
-    end
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!map_pinned[map_next_q+ENTRY_W'(i)]) map_victim = map_next_q + ENTRY_W'(i);
-      if (!frz_pinned[frz_next_q+ENTRY_W'(i)]) frz_victim = frz_next_q + ENTRY_W'(i);
-    end
-  end
+  logic                          lk_map_hit;
+  logic          [  ENTRY_W-1:0] lk_map_idx;
+  logic                          lk_frz_hit;
+  logic          [  ENTRY_W-1:0] lk_frz_idx;
+  logic                          rd_req_take;
+  logic                          track_ready;
+  logic                          q_ready;
+  logic                          q_error;
+  logic                          q_perm;
+  logic          [      N_W-1:0] q_ones;
+  subblock_map_t                 q_map;
+  logic                          stage_re;
+  logic          [    ROW_W-1:0] stage_raddr;
+  logic          [AXI_DATA_W-1:0] stage_rdata;
+  logic                          a_first_take;
+
+  assign a_first_take = a_take && ent_first_i;
+
+  cfy_jobq_tcache #(
+      .ENTRIES(ENTRIES)
+  ) u_cache (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lk_clear_i   (a_first_take),
+      .lk_map_addr_i(a_q.entry.map_addr),
+      .lk_frz_addr_i(a_q.entry.frozen_addr),
+      .lk_n_log2_i  (a_q.entry.n_log2),
+      .lk_map_hit_o (lk_map_hit),
+      .lk_map_idx_o (lk_map_idx),
+      .lk_frz_hit_o (lk_frz_hit),
+      .lk_frz_idx_o (lk_frz_idx),
+      .map_pinned_i (map_pinned),
+      .frz_pinned_i (frz_pinned),
+      .req_take_i   (rd_req_take),
+      .req_frozen_i (a_state_q == A_FRZ_REQ),
+      .req_idx_i    ((a_state_q == A_FRZ_REQ) ? a_frz_sel_q : a_map_sel_q),
+      .req_addr_i   (rd_req_addr_o),
+      .req_n_log2_i (a_q.entry.n_log2),
+      .req_ready_o  (track_ready),
+      .rd_valid_i   (rd_valid_i),
+      .rd_ready_o   (rd_ready_o),
+      .rd_data_i    (rd_data_i),
+      .rd_last_i    (rd_last_i),
+      .rd_error_i   (rd_error_i),
+      .q_map_idx_i  (b_map_sel_q),
+      .q_frz_idx_i  (b_frz_sel_q),
+      .q_ready_o    (q_ready),
+      .q_error_o    (q_error),
+      .q_perm_o     (q_perm),
+      .q_ones_o     (q_ones),
+      .q_map_o      (q_map),
+      .stage_re_i   (stage_re),
+      .stage_raddr_i(stage_raddr),
+      .stage_rdata_o(stage_rdata)
+  );
 
   // ==========================================================================
   // Lookup sequencing
   // ==========================================================================
 
   logic aborted_lookup;
-  logic rd_req_take;
-  logic track_ready;
 
   assign aborted_lookup = aborted_i[a_q.slot];
   assign a_frz_done     = a_state_q == A_FRZ_REQ && (!a_frz_miss_q || rd_req_take);
@@ -246,18 +250,16 @@ module cfy_jobq_tab
       a_frz_sel_q  <= '0;
       a_map_miss_q <= 1'b0;
       a_frz_miss_q <= 1'b0;
-      map_next_q   <= '0;
-      frz_next_q   <= '0;
     end else begin
       case (a_state_q)
         A_IDLE: begin
           if (a_take) a_state_q <= A_CHECK;
         end
         A_CHECK: begin
-          a_map_miss_q <= !(|map_match);
-          a_frz_miss_q <= !(|frz_match);
-          a_map_sel_q  <= (|map_match) ? map_hit_idx : map_victim;
-          a_frz_sel_q  <= (|frz_match) ? frz_hit_idx : frz_victim;
+          a_map_miss_q <= !lk_map_hit;
+          a_frz_miss_q <= !lk_frz_hit;
+          a_map_sel_q  <= lk_map_idx;
+          a_frz_sel_q  <= lk_frz_idx;
           if (a_q.list_error) begin
             a_status_q <= CST_BUS_ERROR;
             a_state_q  <= A_HAND;
@@ -269,21 +271,17 @@ module cfy_jobq_tab
             a_state_q  <= A_HAND;
           end else begin
             a_status_q <= CST_CRC_PASS;
-            a_state_q  <= (|map_match) ? A_FRZ_REQ : A_MAP_REQ;
+            a_state_q  <= lk_map_hit ? A_FRZ_REQ : A_MAP_REQ;
           end
         end
         A_MAP_REQ: begin
-          if (rd_req_take) begin
-            a_state_q  <= A_FRZ_REQ;
-            map_next_q <= a_map_sel_q + 1'b1;
-          end
+          if (rd_req_take) a_state_q <= A_FRZ_REQ;
         end
         // The candidate is handed on with its last request where it can be.
         A_FRZ_REQ: begin
           if (a_take) a_state_q <= A_CHECK;
           else if (a_hand) a_state_q <= A_IDLE;
           else if (a_frz_done) a_state_q <= A_HAND;
-          if (a_frz_miss_q && rd_req_take) frz_next_q <= a_frz_sel_q + 1'b1;
         end
         A_HAND: begin
           if (a_take) a_state_q <= A_CHECK;
@@ -323,184 +321,6 @@ module cfy_jobq_tab
       rd_req_beats_o = 9'(frozen_beats(a_q.entry.n_log2));
     end
   end
-
-  read_tag_t       track_in;
-  read_tag_t       track_head;
-  logic            track_valid;
-  logic            track_pop;
-  logic      [3:0] track_count;
-
-  assign track_in.frozen = a_state_q == A_FRZ_REQ;
-  assign track_in.entry  = (a_state_q == A_FRZ_REQ) ? a_frz_sel_q : a_map_sel_q;
-
-  // Two reads for each of the three candidates in lookup, wait and evaluate
-  cfy_fifo #(
-      .DEPTH        (8),
-      .T            (read_tag_t),
-      .CHECK_PUSH_HS(1'b0)
-  ) u_track (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rd_req_take),
-      .push_ready_o(track_ready),
-      .push_data_i (track_in),
-      .pop_valid_o (track_valid),
-      .pop_ready_i (track_pop),
-      .pop_data_o  (track_head),
-      .count_o     (track_count)
-  );
-
-  logic unused_track_count;
-  assign unused_track_count = ^track_count;
-
-  // ==========================================================================
-  // Table data
-  // ==========================================================================
-
-  logic                  map_beat;
-  logic                  frz_beat;
-  logic                  map_half_q;
-  logic [FTAB_ROW_W-1:0] frz_row_q;
-  logic                  frz_err_acc_q;
-  logic                  map_err_acc_q;
-  logic [ SUBBLOCKS-1:0] seen_q;
-  logic [ SUBBLOCKS-1:0] seen_beat;
-  logic [AXI_DATA_W-1:0] frz_mask;
-  logic [  N_LOG2_W-1:0] frz_beat_n;
-
-  assign rd_ready_o = 1'b1;
-  assign map_beat   = rd_valid_i && track_valid && !track_head.frozen;
-  assign frz_beat   = rd_valid_i && track_valid && track_head.frozen;
-  assign track_pop  = rd_valid_i && rd_last_i;
-  assign frz_beat_n = frz_n_q[track_head.entry];
-
-  // sub-block values present in this beat
-  always_comb begin
-    seen_beat = '0;
-    for (int b = 0; b < BEAT_BYTES; b++) begin
-      seen_beat[rd_data_i[8*b+:SUBBLOCK_W]] = 1'b1;
-    end
-  end
-
-  // Frozen bits up to N
-  always_comb begin
-    frz_mask = '1;
-    if (frz_beat_n == 4'd5) frz_mask = AXI_DATA_W'({32{1'b1}});
-    else if (frz_beat_n == 4'd6) frz_mask = AXI_DATA_W'({64{1'b1}});
-  end
-
-  // Popcount pipeline
-  logic [        3:0][5:0] chunk_q;
-  logic                    chunk_valid_q;
-  logic                    chunk_last_q;
-  logic [ENTRY_W-1:0]      chunk_entry_q;
-  logic [    N_W-1:0]      ones_acc_q;
-  logic [    N_W-1:0]      ones_sum;
-
-  assign ones_sum = ones_acc_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) +
-                    N_W'(chunk_q[2]) + N_W'(chunk_q[3]);
-
-  logic a_first_take;
-  assign a_first_take = a_take && ent_first_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_found_q   <= '0;
-      map_ready_q   <= '0;
-      frz_found_q   <= '0;
-      frz_ready_q   <= '0;
-      map_half_q    <= 1'b0;
-      frz_row_q     <= '0;
-      frz_err_acc_q <= 1'b0;
-      map_err_acc_q <= 1'b0;
-      seen_q        <= '0;
-      chunk_valid_q <= 1'b0;
-      chunk_last_q  <= 1'b0;
-      ones_acc_q    <= '0;
-    end else begin
-      // cleared per job
-      if (a_first_take) begin
-        map_found_q <= '0;
-        frz_found_q <= '0;
-      end
-
-      // miss claims entry
-      if (a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take) begin
-        map_found_q[a_map_sel_q] <= 1'b1;
-        map_ready_q[a_map_sel_q] <= 1'b0;
-      end
-      if (a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take) begin
-        frz_found_q[a_frz_sel_q] <= 1'b1;
-        frz_ready_q[a_frz_sel_q] <= 1'b0;
-      end
-
-      if (map_beat) begin
-        map_half_q    <= !rd_last_i;
-        map_err_acc_q <= rd_last_i ? 1'b0 : map_err_acc_q || rd_error_i;
-        seen_q        <= rd_last_i ? '0 : seen_q | seen_beat;
-        if (rd_last_i) map_ready_q[track_head.entry] <= 1'b1;
-      end
-
-      chunk_valid_q <= frz_beat;
-      chunk_last_q  <= frz_beat && rd_last_i;
-      if (frz_beat) begin
-        frz_row_q     <= rd_last_i ? '0 : frz_row_q + 1'b1;
-        frz_err_acc_q <= rd_last_i ? 1'b0 : frz_err_acc_q || rd_error_i;
-      end
-      if (chunk_valid_q) begin
-        ones_acc_q <= chunk_last_q ? '0 : ones_sum;
-        if (chunk_last_q) frz_ready_q[chunk_entry_q] <= 1'b1;
-      end
-    end
-  end
-
-  // Cache contents
-  always_ff @(posedge clk_i) begin
-    if (a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take) begin
-      map_tag_q[a_map_sel_q] <= a_q.entry.map_addr;
-    end
-    if (a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take) begin
-      frz_tag_q[a_frz_sel_q] <= a_q.entry.frozen_addr;
-      frz_n_q[a_frz_sel_q]   <= a_q.entry.n_log2;
-    end
-    if (map_beat) begin
-      for (int b = 0; b < BEAT_BYTES; b++) begin
-        map_data_q[track_head.entry][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
-      end
-      if (rd_last_i) begin
-        map_error_q[track_head.entry] <= map_err_acc_q || rd_error_i;
-        map_perm_q[track_head.entry]  <= &(seen_q | seen_beat);
-      end
-    end
-    if (frz_beat) begin
-      chunk_entry_q <= track_head.entry;
-      for (int c = 0; c < 4; c++) begin
-        chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
-      end
-      if (rd_last_i) frz_error_q[track_head.entry] <= frz_err_acc_q || rd_error_i;
-    end
-    if (chunk_valid_q && chunk_last_q) frz_ones_q[chunk_entry_q] <= ones_sum;
-  end
-
-  // Staged frozen sets
-  logic                  stage_re;
-  logic [     ROW_W-1:0] stage_raddr;
-  logic [AXI_DATA_W-1:0] stage_rdata;
-
-  cfy_ram_1r1w #(
-      .WIDTH       (AXI_DATA_W),
-      .DEPTH       (ENTRIES * FROZEN_BEATS_MAX),
-      .MIN_UTIL_PCT(SIZED_RAM_MIN_UTIL_PCT)
-  ) u_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (frz_beat),
-      .waddr_i({track_head.entry, frz_row_q}),
-      .wdata_i(rd_data_i),
-      .re_i   (stage_re),
-      .raddr_i(stage_raddr),
-      .rdata_o(stage_rdata)
-  );
 
   // ==========================================================================
   // Evaluate stage
@@ -556,11 +376,10 @@ module cfy_jobq_tab
         case (b_state_q)
           // The tables are checked in the cycle both are ready.
           B_WAIT: begin
-            if (map_ready_q[b_map_sel_q] && frz_ready_q[b_frz_sel_q]) begin
-              if (map_error_q[b_map_sel_q] || frz_error_q[b_frz_sel_q]) begin
+            if (q_ready) begin
+              if (q_error) begin
                 status_q <= CST_BUS_ERROR;
-              end else if (!map_perm_q[b_map_sel_q] ||
-                           b_n_size - frz_ones_q[b_frz_sel_q] != N_W'(b_q.entry.k)) begin
+              end else if (!q_perm || b_n_size - q_ones != N_W'(b_q.entry.k)) begin
                 status_q <= CST_MALFORMED;
               end
               b_state_q <= B_OUT;
@@ -630,7 +449,7 @@ module cfy_jobq_tab
       cand_q.comb_write <= b_q.entry.comb_write;
       cand_q.comb_addr  <= b_q.entry.comb_addr;
       cand_q.id         <= b_q.entry.id;
-      cand_q.map        <= (out_status == CST_CRC_PASS) ? map_data_q[b_map_sel_q] : '0;
+      cand_q.map        <= (out_status == CST_CRC_PASS) ? q_map : '0;
     end
   end
 
@@ -752,15 +571,6 @@ module cfy_jobq_tab
   `CFY_ASSERT_STABLE_HS(a_table_hs, table_valid_o, table_ready_i, table_o)
   `CFY_ASSERT_NEVER(a_release_free, table_release_i && half_free_q[table_release_half_i])
   `CFY_ASSERT_NEVER(a_write_free, ftab_wr_valid_o && half_free_q[ftab_wr_half_o])
-  `CFY_ASSERT_NEVER(a_beat_unexpected, rd_valid_i && !track_valid)
-  `CFY_ASSERT_NEVER(
-      a_evict_pinned_frz,
-      a_state_q == A_FRZ_REQ && a_frz_miss_q && rd_req_take && frz_pinned[a_frz_sel_q])
-  `CFY_ASSERT_NEVER(
-      a_evict_pinned_map,
-      a_state_q == A_MAP_REQ && a_map_miss_q && rd_req_take && map_pinned[a_map_sel_q])
-  `CFY_ASSERT(a_hit_onehot, $onehot0(map_match) && $onehot0(frz_match))
-  `CFY_ASSERT_NEVER(a_map_beats, map_beat && !map_half_q && rd_last_i)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, load_q, cand_valid_o, table_valid_o,
                                    ftab_wr_valid_o})
   `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)

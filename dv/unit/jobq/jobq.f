@@ -9,10 +9,12 @@ rtl/common/cfy_ram_1r1w.sv
 rtl/shell/cfy_axi_rd.sv
 rtl/shell/cfy_axi_wr.sv
 rtl/shell/cfy_jobq_desc.sv
+rtl/shell/cfy_jobq_tcache.sv
 rtl/shell/cfy_jobq_tab.sv
 rtl/shell/cfy_jobq_res.sv
 rtl/shell/cfy_jobq_done.sv
 rtl/shell/cfy_jobq_enc.sv
+rtl/shell/cfy_jobq_comb.sv
 rtl/shell/cfy_jobq.sv
 +incdir+dv/formal
 dv/formal/jobq/cfy_jobq_done_chk.sv

@@ -1,0 +1,323 @@
+// ============================================================================
+// cfy_jobq_tcache.sv : table cache of the candidate checks
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_jobq_tcache
+  import cfy_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 4,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned N_W     = LOG2_NMAX + 1,
+    localparam int unsigned ROW_W   = ENTRY_W + FTAB_ROW_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // lookup of the candidate in the lookup stage; the clear empties the
+    // cache for a new job
+    input  logic                  lk_clear_i,
+    input  logic [AXI_ADDR_W-1:0] lk_map_addr_i,
+    input  logic [AXI_ADDR_W-1:0] lk_frz_addr_i,
+    input  logic [  N_LOG2_W-1:0] lk_n_log2_i,
+    output logic                  lk_map_hit_o,
+    output logic [   ENTRY_W-1:0] lk_map_idx_o,
+    output logic                  lk_frz_hit_o,
+    output logic [   ENTRY_W-1:0] lk_frz_idx_o,
+
+    // entries held by later stages, never evicted
+    input logic [ENTRIES-1:0] map_pinned_i,
+    input logic [ENTRIES-1:0] frz_pinned_i,
+
+    // a read request taken claims its entry
+    input  logic                  req_take_i,
+    input  logic                  req_frozen_i,
+    input  logic [   ENTRY_W-1:0] req_idx_i,
+    input  logic [AXI_ADDR_W-1:0] req_addr_i,
+    input  logic [  N_LOG2_W-1:0] req_n_log2_i,
+    output logic                  req_ready_o,
+
+    // table read data with ID 1
+    input  logic                  rd_valid_i,
+    output logic                  rd_ready_o,
+    input  logic [AXI_DATA_W-1:0] rd_data_i,
+    input  logic                  rd_last_i,
+    input  logic                  rd_error_i,
+
+    // tables of the candidate in the evaluate stage
+    input  logic          [ENTRY_W-1:0] q_map_idx_i,
+    input  logic          [ENTRY_W-1:0] q_frz_idx_i,
+    output logic                        q_ready_o,
+    output logic                        q_error_o,
+    output logic                        q_perm_o,
+    output logic          [    N_W-1:0] q_ones_o,
+    output subblock_map_t               q_map_o,
+
+    // staged frozen sets
+    input  logic                  stage_re_i,
+    input  logic [     ROW_W-1:0] stage_raddr_i,
+    output logic [AXI_DATA_W-1:0] stage_rdata_o
+);
+
+  typedef struct packed {
+    logic               frozen;
+    logic [ENTRY_W-1:0] entry;
+  } read_tag_t;
+
+  // ==========================================================================
+  // Tags and lookup
+  // ==========================================================================
+
+  // An entry hits from the cycle its read is requested, before its data has
+  // returned. A miss never evicts an entry that a later stage still holds.
+  logic          [ENTRIES-1:0]                 map_found_q;
+  logic          [ENTRIES-1:0]                 map_ready_q;
+  logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
+  logic          [ENTRIES-1:0]                 map_error_q;
+  logic          [ENTRIES-1:0]                 map_perm_q;
+  subblock_map_t [ENTRIES-1:0]                 map_data_q;
+  logic          [ENTRIES-1:0]                 frz_found_q;
+  logic          [ENTRIES-1:0]                 frz_ready_q;
+  logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] frz_tag_q;
+  logic          [ENTRIES-1:0][  N_LOG2_W-1:0] frz_n_q;
+  logic          [ENTRIES-1:0]                 frz_error_q;
+  logic          [ENTRIES-1:0][       N_W-1:0] frz_ones_q;
+
+  logic          [ENTRIES-1:0]                 map_match;
+  logic          [ENTRIES-1:0]                 frz_match;
+  logic          [ENTRY_W-1:0]                 map_hit_idx;
+  logic          [ENTRY_W-1:0]                 frz_hit_idx;
+  logic          [ENTRY_W-1:0]                 map_victim;
+  logic          [ENTRY_W-1:0]                 frz_victim;
+  logic          [ENTRY_W-1:0]                 map_next_q;
+  logic          [ENTRY_W-1:0]                 frz_next_q;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_match
+    assign map_match[i] = map_found_q[i] && map_tag_q[i] == lk_map_addr_i;
+    assign frz_match[i] = frz_found_q[i] && frz_tag_q[i] == lk_frz_addr_i &&
+                          frz_n_q[i] == lk_n_log2_i;
+  end
+
+  // Victims rotate from the next pointer past the pinned entries. At most three
+  // entries are pinned, so one of four is always free.
+  always_comb begin
+    map_hit_idx = '0;
+    frz_hit_idx = '0;
+    map_victim  = map_next_q;
+    frz_victim  = frz_next_q;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (map_match[i]) map_hit_idx = ENTRY_W'(i);
+      if (frz_match[i]) frz_hit_idx = ENTRY_W'(i);
+    end
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!map_pinned_i[map_next_q+ENTRY_W'(i)]) map_victim = map_next_q + ENTRY_W'(i);
+      if (!frz_pinned_i[frz_next_q+ENTRY_W'(i)]) frz_victim = frz_next_q + ENTRY_W'(i);
+    end
+  end
+
+  assign lk_map_hit_o = |map_match;
+  assign lk_frz_hit_o = |frz_match;
+  assign lk_map_idx_o = (|map_match) ? map_hit_idx : map_victim;
+  assign lk_frz_idx_o = (|frz_match) ? frz_hit_idx : frz_victim;
+
+  // ==========================================================================
+  // Reads in flight
+  // ==========================================================================
+
+  logic            map_claim;
+  logic            frz_claim;
+  read_tag_t       track_in;
+  read_tag_t       track_head;
+  logic            track_valid;
+  logic            track_pop;
+  logic      [3:0] track_count;
+
+  assign map_claim       = req_take_i && !req_frozen_i;
+  assign frz_claim       = req_take_i && req_frozen_i;
+  assign track_in.frozen = req_frozen_i;
+  assign track_in.entry  = req_idx_i;
+
+  // Two reads for each of the three candidates in lookup, wait and evaluate
+  cfy_fifo #(
+      .DEPTH        (8),
+      .T            (read_tag_t),
+      .CHECK_PUSH_HS(1'b0)
+  ) u_track (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(req_take_i),
+      .push_ready_o(req_ready_o),
+      .push_data_i (track_in),
+      .pop_valid_o (track_valid),
+      .pop_ready_i (track_pop),
+      .pop_data_o  (track_head),
+      .count_o     (track_count)
+  );
+
+  logic unused_track_count;
+  assign unused_track_count = ^track_count;
+
+  // ==========================================================================
+  // Table data
+  // ==========================================================================
+
+  logic                  map_beat;
+  logic                  frz_beat;
+  logic                  map_half_q;
+  logic [FTAB_ROW_W-1:0] frz_row_q;
+  logic                  frz_err_acc_q;
+  logic                  map_err_acc_q;
+  logic [ SUBBLOCKS-1:0] seen_q;
+  logic [ SUBBLOCKS-1:0] seen_beat;
+  logic [AXI_DATA_W-1:0] frz_mask;
+  logic [  N_LOG2_W-1:0] frz_beat_n;
+
+  assign rd_ready_o = 1'b1;
+  assign map_beat   = rd_valid_i && track_valid && !track_head.frozen;
+  assign frz_beat   = rd_valid_i && track_valid && track_head.frozen;
+  assign track_pop  = rd_valid_i && rd_last_i;
+  assign frz_beat_n = frz_n_q[track_head.entry];
+
+  // sub-block values present in this beat
+  always_comb begin
+    seen_beat = '0;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      seen_beat[rd_data_i[8*b+:SUBBLOCK_W]] = 1'b1;
+    end
+  end
+
+  // Frozen bits up to N
+  always_comb begin
+    frz_mask = '1;
+    if (frz_beat_n == 4'd5) frz_mask = AXI_DATA_W'({32{1'b1}});
+    else if (frz_beat_n == 4'd6) frz_mask = AXI_DATA_W'({64{1'b1}});
+  end
+
+  // Popcount pipeline
+  logic [        3:0][5:0] chunk_q;
+  logic                    chunk_valid_q;
+  logic                    chunk_last_q;
+  logic [ENTRY_W-1:0]      chunk_entry_q;
+  logic [    N_W-1:0]      ones_acc_q;
+  logic [    N_W-1:0]      ones_sum;
+
+  assign ones_sum = ones_acc_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) +
+                    N_W'(chunk_q[2]) + N_W'(chunk_q[3]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_found_q   <= '0;
+      map_ready_q   <= '0;
+      frz_found_q   <= '0;
+      frz_ready_q   <= '0;
+      map_next_q    <= '0;
+      frz_next_q    <= '0;
+      map_half_q    <= 1'b0;
+      frz_row_q     <= '0;
+      frz_err_acc_q <= 1'b0;
+      map_err_acc_q <= 1'b0;
+      seen_q        <= '0;
+      chunk_valid_q <= 1'b0;
+      chunk_last_q  <= 1'b0;
+      ones_acc_q    <= '0;
+    end else begin
+      // cleared per job
+      if (lk_clear_i) begin
+        map_found_q <= '0;
+        frz_found_q <= '0;
+      end
+
+      // miss claims entry
+      if (map_claim) begin
+        map_found_q[req_idx_i] <= 1'b1;
+        map_ready_q[req_idx_i] <= 1'b0;
+        map_next_q             <= req_idx_i + 1'b1;
+      end
+      if (frz_claim) begin
+        frz_found_q[req_idx_i] <= 1'b1;
+        frz_ready_q[req_idx_i] <= 1'b0;
+        frz_next_q             <= req_idx_i + 1'b1;
+      end
+
+      if (map_beat) begin
+        map_half_q    <= !rd_last_i;
+        map_err_acc_q <= rd_last_i ? 1'b0 : map_err_acc_q || rd_error_i;
+        seen_q        <= rd_last_i ? '0 : seen_q | seen_beat;
+        if (rd_last_i) map_ready_q[track_head.entry] <= 1'b1;
+      end
+
+      chunk_valid_q <= frz_beat;
+      chunk_last_q  <= frz_beat && rd_last_i;
+      if (frz_beat) begin
+        frz_row_q     <= rd_last_i ? '0 : frz_row_q + 1'b1;
+        frz_err_acc_q <= rd_last_i ? 1'b0 : frz_err_acc_q || rd_error_i;
+      end
+      if (chunk_valid_q) begin
+        ones_acc_q <= chunk_last_q ? '0 : ones_sum;
+        if (chunk_last_q) frz_ready_q[chunk_entry_q] <= 1'b1;
+      end
+    end
+  end
+
+  // Cache contents
+  always_ff @(posedge clk_i) begin
+    if (map_claim) begin
+      map_tag_q[req_idx_i] <= req_addr_i;
+    end
+    if (frz_claim) begin
+      frz_tag_q[req_idx_i] <= req_addr_i;
+      frz_n_q[req_idx_i]   <= req_n_log2_i;
+    end
+    if (map_beat) begin
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        map_data_q[track_head.entry][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
+      end
+      if (rd_last_i) begin
+        map_error_q[track_head.entry] <= map_err_acc_q || rd_error_i;
+        map_perm_q[track_head.entry]  <= &(seen_q | seen_beat);
+      end
+    end
+    if (frz_beat) begin
+      chunk_entry_q <= track_head.entry;
+      for (int c = 0; c < 4; c++) begin
+        chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
+      end
+      if (rd_last_i) frz_error_q[track_head.entry] <= frz_err_acc_q || rd_error_i;
+    end
+    if (chunk_valid_q && chunk_last_q) frz_ones_q[chunk_entry_q] <= ones_sum;
+  end
+
+  assign q_ready_o = map_ready_q[q_map_idx_i] && frz_ready_q[q_frz_idx_i];
+  assign q_error_o = map_error_q[q_map_idx_i] || frz_error_q[q_frz_idx_i];
+  assign q_perm_o  = map_perm_q[q_map_idx_i];
+  assign q_ones_o  = frz_ones_q[q_frz_idx_i];
+  assign q_map_o   = map_data_q[q_map_idx_i];
+
+  // Staged frozen sets
+  cfy_ram_1r1w #(
+      .WIDTH       (AXI_DATA_W),
+      .DEPTH       (ENTRIES * FROZEN_BEATS_MAX),
+      .MIN_UTIL_PCT(SIZED_RAM_MIN_UTIL_PCT)
+  ) u_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (frz_beat),
+      .waddr_i({track_head.entry, frz_row_q}),
+      .wdata_i(rd_data_i),
+      .re_i   (stage_re_i),
+      .raddr_i(stage_raddr_i),
+      .rdata_o(stage_rdata_o)
+  );
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `CFY_ASSERT_NEVER(a_beat_unexpected, rd_valid_i && !track_valid)
+  `CFY_ASSERT_NEVER(a_evict_pinned_frz, frz_claim && frz_pinned_i[req_idx_i])
+  `CFY_ASSERT_NEVER(a_evict_pinned_map, map_claim && map_pinned_i[req_idx_i])
+  `CFY_ASSERT(a_hit_onehot, $onehot0(map_match) && $onehot0(frz_match))
+  `CFY_ASSERT_NEVER(a_map_beats, map_beat && !map_half_q && rd_last_i)
+
+endmodule
