@@ -169,27 +169,27 @@ module cfy_jobq_comb
   );
 
   logic unused_piece_count;
-  assign unused_piece_count    = ^piece_flag_count;
+  assign unused_piece_count   = ^piece_flag_count;
 
-  assign rd_req_valid_o = piece_busy_q && piece_flag_ready;
-  assign rd_req_addr_o  = piece_addr_q;
-  assign rd_req_beats_o = {1'b0, piece_beats};
-  assign comb_rd_req_ready_o   = !piece_busy_q && !comb_rd_hold;
-  assign comb_rd_valid_o       = rd_valid_i;
-  assign rd_ready_o     = comb_rd_ready_i;
-  assign comb_rd_data_o        = rd_data_i;
-  assign comb_rd_last_o        = rd_last_i && piece_flag;
-  assign comb_rd_error_o       = rd_error_i;
+  assign rd_req_valid_o       = piece_busy_q && piece_flag_ready;
+  assign rd_req_addr_o        = piece_addr_q;
+  assign rd_req_beats_o       = {1'b0, piece_beats};
+  assign comb_rd_req_ready_o  = !piece_busy_q && !comb_rd_hold;
+  assign comb_rd_valid_o      = rd_valid_i;
+  assign rd_ready_o           = comb_rd_ready_i;
+  assign comb_rd_data_o       = rd_data_i;
+  assign comb_rd_last_o       = rd_last_i && piece_flag;
+  assign comb_rd_error_o      = rd_error_i;
 
-  assign wr_req_valid_o = comb_wr_req_valid_i && !comb_wr_full;
-  assign wr_req_addr_o  = comb_wr_req_addr_i;
-  assign wr_req_beats_o = {1'b0, comb_wr_req_beats_i};
-  assign comb_wr_req_ready_o   = wr_req_ready_i && !comb_wr_full;
-  assign wr_valid_o     = comb_wr_valid_i;
-  assign comb_wr_ready_o       = wr_ready_i;
-  assign wr_data_o      = comb_wr_data_i;
-  assign comb_wr_done_valid_o  = wr_done_valid_i;
-  assign comb_wr_done_error_o  = wr_done_error_i;
+  assign wr_req_valid_o       = comb_wr_req_valid_i && !comb_wr_full;
+  assign wr_req_addr_o        = comb_wr_req_addr_i;
+  assign wr_req_beats_o       = {1'b0, comb_wr_req_beats_i};
+  assign comb_wr_req_ready_o  = wr_req_ready_i && !comb_wr_full;
+  assign wr_valid_o           = comb_wr_valid_i;
+  assign comb_wr_ready_o      = wr_ready_i;
+  assign wr_data_o            = comb_wr_data_i;
+  assign comb_wr_done_valid_o = wr_done_valid_i;
+  assign comb_wr_done_error_o = wr_done_error_i;
 
 
   // ==========================================================================

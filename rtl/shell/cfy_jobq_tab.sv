@@ -156,16 +156,16 @@ module cfy_jobq_tab
   // ==========================================================================
 
   // evaluate, wait and load stage pins
-  logic                       b_valid_q;
-  logic         [ENTRY_W-1:0] b_map_sel_q;
-  logic         [ENTRY_W-1:0] b_frz_sel_q;
-  logic                       w_valid_q;
-  logic         [ENTRY_W-1:0] w_map_sel_q;
-  logic         [ENTRY_W-1:0] w_frz_sel_q;
-  logic                       pin_valid;
-  logic         [ENTRY_W-1:0] pin_idx;
-  logic         [ENTRIES-1:0] map_pinned;
-  logic         [ENTRIES-1:0] frz_pinned;
+  logic               b_valid_q;
+  logic [ENTRY_W-1:0] b_map_sel_q;
+  logic [ENTRY_W-1:0] b_frz_sel_q;
+  logic               w_valid_q;
+  logic [ENTRY_W-1:0] w_map_sel_q;
+  logic [ENTRY_W-1:0] w_frz_sel_q;
+  logic               pin_valid;
+  logic [ENTRY_W-1:0] pin_idx;
+  logic [ENTRIES-1:0] map_pinned;
+  logic [ENTRIES-1:0] frz_pinned;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_pin
     assign map_pinned[i] = (b_valid_q && b_map_sel_q == ENTRY_W'(i)) ||
@@ -175,21 +175,21 @@ module cfy_jobq_tab
                            (pin_valid && pin_idx == ENTRY_W'(i));
   end
 
-  logic                          lk_map_hit;
-  logic          [  ENTRY_W-1:0] lk_map_idx;
-  logic                          lk_frz_hit;
-  logic          [  ENTRY_W-1:0] lk_frz_idx;
-  logic                          rd_req_take;
-  logic                          track_ready;
-  logic                          q_ready;
-  logic                          q_error;
-  logic                          q_perm;
-  logic          [      N_W-1:0] q_ones;
-  subblock_map_t                 q_map;
-  logic                          stage_re;
-  logic          [    ROW_W-1:0] stage_raddr;
+  logic                           lk_map_hit;
+  logic          [   ENTRY_W-1:0] lk_map_idx;
+  logic                           lk_frz_hit;
+  logic          [   ENTRY_W-1:0] lk_frz_idx;
+  logic                           rd_req_take;
+  logic                           track_ready;
+  logic                           q_ready;
+  logic                           q_error;
+  logic                           q_perm;
+  logic          [       N_W-1:0] q_ones;
+  subblock_map_t                  q_map;
+  logic                           stage_re;
+  logic          [     ROW_W-1:0] stage_raddr;
   logic          [AXI_DATA_W-1:0] stage_rdata;
-  logic                          a_first_take;
+  logic                           a_first_take;
 
   assign a_first_take = a_take && ent_first_i;
 
