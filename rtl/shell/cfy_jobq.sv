@@ -289,6 +289,10 @@ module cfy_jobq
   logic        [     TAG_W-1:0] dec_seq;
   logic        [RING_IDX_W-1:0] dec_head;
   logic                         desc_busy;
+  logic                         ent_ahead;
+  logic                         tok_done;
+  logic                         drop_valid;
+  logic        [RING_IDX_W-1:0] drop_slot;
 
   cfy_jobq_desc u_desc (
       .clk_i           (clk_i),
@@ -298,6 +302,7 @@ module cfy_jobq
       .fetch_o         (dec_fetch),
       .seq_o           (dec_seq),
       .busy_o          (desc_busy),
+      .tok_done_i      (tok_done),
       .rd_req_valid_o  (rd_req_valid[RD_DESC]),
       .rd_req_ready_i  (rd_req_ready[RD_DESC]),
       .rd_req_addr_o   (rd_req_addr[RD_DESC]),
@@ -318,6 +323,7 @@ module cfy_jobq
       .ent_slot_o      (ent_slot),
       .ent_tag_o       (ent_tag),
       .ent_job_o       (ent_job),
+      .ent_ahead_o     (ent_ahead),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_slot_o      (job_slot),
@@ -354,6 +360,7 @@ module cfy_jobq
       .ent_slot_i           (ent_slot),
       .ent_tag_i            (ent_tag),
       .ent_job_i            (ent_job),
+      .ent_ahead_i          (ent_ahead),
       .aborted_i            (aborted),
       .rd_req_valid_o       (rd_req_valid[RD_TABLE]),
       .rd_req_ready_i       (rd_req_ready[RD_TABLE]),
@@ -384,6 +391,9 @@ module cfy_jobq
       .table_o              (table_o),
       .table_release_i      (table_release_i),
       .table_release_half_i (table_release_half_i),
+      .tok_done_o           (tok_done),
+      .drop_valid_o         (drop_valid),
+      .drop_slot_o          (drop_slot),
       .busy_o               (tab_busy)
   );
 
@@ -519,6 +529,8 @@ module cfy_jobq
       .sum_result_error_i(sum_result_error),
       .sum_first_fail_i  (sum_first_fail),
       .sum_completed_i   (sum_completed),
+      .drop_valid_i      (drop_valid),
+      .drop_slot_i       (drop_slot),
       .enc_valid_i       (enc_stat_valid),
       .enc_ready_o       (enc_stat_ready),
       .enc_slot_i        (enc_stat_slot),

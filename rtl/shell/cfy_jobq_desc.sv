@@ -16,6 +16,9 @@ module cfy_jobq_desc
     output logic          [     TAG_W-1:0] seq_o,
     output logic                           busy_o,
 
+    // a job has issued its last token or was dropped
+    input logic tok_done_i,
+
     // reads with ID 0
     output logic                  rd_req_valid_o,
     input  logic                  rd_req_ready_i,
@@ -39,6 +42,7 @@ module cfy_jobq_desc
     output logic        [RING_IDX_W-1:0] ent_slot_o,
     output logic        [     TAG_W-1:0] ent_tag_o,
     output job_cfg_t                     ent_job_o,
+    output logic                         ent_ahead_o,
 
     // jobs in fetch order
     output logic                         job_valid_o,
@@ -49,44 +53,70 @@ module cfy_jobq_desc
 );
 
   typedef enum logic [2:0] {
-    S_IDLE,
-    S_DESC,
-    S_CHECK,
-    S_INFO,
-    S_LREQ,
-    S_LIST
-  } state_e;
+    D_IDLE,
+    D_DESC,
+    D_CHECK,
+    D_INFO,
+    D_HOLD
+  } desc_e;
+
+  // Read issued with ID 0, in request order
+  typedef struct packed {
+    logic                  desc;
+    logic                  last;
+    logic [CAND_IDX_W-1:0] index;
+    logic                  info;
+  } read_kind_t;
 
   localparam int unsigned FLAG_LIST = 24;
   localparam int unsigned FLAG_CRC = 25;
   localparam int unsigned FLAG_ET = 26;
   localparam int unsigned ENTRY_BEATS = CAND_ENTRY_BYTES / BEAT_BYTES;
+  localparam int unsigned FLIGHT_MAX = 2;
 
-  state_e                         state_q;
+  // ==========================================================================
+  // Descriptor fetch
+  // ==========================================================================
+
+  // The descriptor of the next job is read as soon as the list of the current
+  // one is being requested, so that its entries follow the current job's
+  // entries without a gap. At most two jobs are fetched and not yet done with
+  // their tokens.
+  desc_e                          d_state_q;
   logic          [RING_IDX_W-1:0] fetch_q;
   logic          [     TAG_W-1:0] seq_q;
-  logic          [RING_IDX_W-1:0] slot_q;
-  logic          [     TAG_W-1:0] tag_q;
+  logic          [RING_IDX_W-1:0] d_slot_q;
+  logic          [     TAG_W-1:0] d_tag_q;
+  logic                           d_ahead_q;
   job_defaults_t                  def_q;
   logic          [         115:0] desc_q;
   logic          [          39:0] desc_list_q;
   logic                           desc_beat_q;
   logic                           desc_error_q;
-  job_status_e                    status_q;
-  job_cfg_t                       job_q;
-  logic          [CAND_CNT_W-1:0] count_q;
-  logic          [AXI_ADDR_W-1:0] list_addr_q;
+  job_status_e                    d_status_q;
+  job_cfg_t                       d_job_q;
+  logic          [CAND_CNT_W-1:0] d_count_q;
+  logic          [AXI_ADDR_W-1:0] d_list_addr_q;
   logic          [RING_IDX_W-1:0] size_mask;
+  logic          [           1:0] flight_q;
+  logic          [           1:0] flight_left;
+  logic                           fetch_want;
   logic                           fetch_take;
-  logic          [CAND_CNT_W-1:0] req_left_q;
-  logic                           list_req_take;
+  logic                           desc_sel;
+  logic                           list_hold_q;
+  logic                           info_take;
+  logic                           no_tokens;
+  logic                           kind_ready;
+  logic                           list_take;
 
   assign size_mask = RING_IDX_W'((1 << ring_i.size_log2) - 1);
-  // The list is read one entry per request, so that the read port's buffer
-  // credits come back a few beats at a time and the entries stream.
-  assign list_req_take = state_q inside {S_LREQ, S_LIST} && req_left_q != '0 && rd_req_ready_i;
-  assign fetch_take = state_q == S_IDLE && ring_i.enable && fetch_q != ring_i.tail &&
-                      rd_req_ready_i;
+  assign fetch_want = d_state_q == D_IDLE && ring_i.enable && fetch_q != ring_i.tail &&
+                      flight_q < 2'(FLIGHT_MAX);
+  assign desc_sel = fetch_want && !list_hold_q;
+  assign fetch_take = desc_sel && kind_ready && rd_req_ready_i;
+  assign info_take = d_state_q == D_INFO && job_ready_i;
+  assign no_tokens = info_take && d_status_q != JST_OK;
+  assign flight_left = flight_q - 2'(tok_done_i) - 2'(no_tokens);
 
   // ==========================================================================
   // Descriptor fields after defaults
@@ -149,148 +179,226 @@ module cfy_jobq_desc
   // Job sequencing
   // ==========================================================================
 
-  logic                  list_beat;
-  logic [           1:0] beat_q;
-  logic [CAND_IDX_W-1:0] index_q;
-  logic                  ended_q;
-  logic                  ent_load;
-  logic                  ent_full_q;
-
-  assign list_beat = state_q == S_LIST && rd_valid_i && rd_ready_o;
+  logic desc_beat;
+  logic list_active_q;
+  logic list_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= S_IDLE;
+      d_state_q    <= D_IDLE;
       fetch_q      <= '0;
       seq_q        <= '0;
-      slot_q       <= '0;
-      tag_q        <= '0;
+      d_slot_q     <= '0;
+      d_tag_q      <= '0;
+      d_ahead_q    <= 1'b0;
       desc_beat_q  <= 1'b0;
       desc_error_q <= 1'b0;
-      status_q     <= JST_OK;
-      count_q      <= '0;
+      d_status_q   <= JST_OK;
+      d_count_q    <= '0;
+      flight_q     <= '0;
     end else begin
-      case (state_q)
-        S_IDLE: begin
+      flight_q <= flight_left + 2'(fetch_take);
+      case (d_state_q)
+        D_IDLE: begin
           if (fetch_take) begin
             fetch_q      <= (fetch_q + 1'b1) & size_mask;
             seq_q        <= seq_q + 1'b1;
-            slot_q       <= fetch_q;
-            tag_q        <= seq_q;
+            d_slot_q     <= fetch_q;
+            d_tag_q      <= seq_q;
+            d_ahead_q    <= flight_left != '0;
             desc_beat_q  <= 1'b0;
             desc_error_q <= 1'b0;
-            state_q      <= S_DESC;
+            d_state_q    <= D_DESC;
           end
         end
-        S_DESC: begin
-          if (rd_valid_i) begin
+        D_DESC: begin
+          if (desc_beat) begin
             desc_beat_q  <= 1'b1;
             desc_error_q <= desc_error_q || rd_error_i;
-            if (rd_last_i) state_q <= S_CHECK;
+            if (rd_last_i) d_state_q <= D_CHECK;
           end
         end
-        S_CHECK: begin
-          count_q <= count;
-          if (desc_error_q) status_q <= JST_DESC_BUS;
-          else if (!format_ok) status_q <= JST_DESC_FORMAT;
-          else status_q <= JST_OK;
-          state_q <= S_INFO;
+        D_CHECK: begin
+          d_count_q <= count;
+          if (desc_error_q) d_status_q <= JST_DESC_BUS;
+          else if (!format_ok) d_status_q <= JST_DESC_FORMAT;
+          else d_status_q <= JST_OK;
+          d_state_q <= D_INFO;
         end
-        S_INFO: begin
-          if (job_ready_i) state_q <= (status_q == JST_OK) ? S_LREQ : S_IDLE;
+        D_INFO: begin
+          if (job_ready_i) d_state_q <= (d_status_q == JST_OK) ? D_HOLD : D_IDLE;
         end
-        S_LREQ: begin
-          if (rd_req_ready_i) state_q <= S_LIST;
+        D_HOLD: begin
+          if (list_start) d_state_q <= D_IDLE;
         end
-        S_LIST: begin
-          if (list_beat && beat_q == 2'(ENTRY_BEATS - 1) && {1'b0, index_q} == count_q - 1'b1) begin
-            state_q <= S_IDLE;
-          end
-        end
-        default: state_q <= S_IDLE;
+        default: d_state_q <= D_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == S_IDLE && fetch_take) def_q <= defaults_i;
-    if (state_q == S_CHECK) begin
-      job_q       <= job;
-      list_addr_q <= list_addr;
-    end else if (list_req_take) begin
-      list_addr_q <= list_addr_q + AXI_ADDR_W'(CAND_ENTRY_BYTES);
+    if (fetch_take) def_q <= defaults_i;
+    if (d_state_q == D_CHECK) begin
+      d_job_q       <= job;
+      d_list_addr_q <= list_addr;
     end
-    if (state_q == S_DESC && rd_valid_i) begin
+    if (desc_beat) begin
       if (desc_beat_q) desc_list_q <= rd_data_i[39:0];
       else desc_q <= rd_data_i[115:0];
     end
   end
 
-  // Entries still to request
+  assign job_valid_o  = d_state_q == D_INFO;
+  assign job_slot_o   = d_slot_q;
+  assign job_tag_o    = d_tag_q;
+  assign job_status_o = d_status_q;
+
+  assign fetch_o = fetch_q;
+  assign seq_o   = seq_q;
+
+  // ==========================================================================
+  // List requests
+  // ==========================================================================
+
+  // The job fields of the two jobs whose entries may be in flight are kept
+  // in two places, used in turn.
+  logic     [CAND_CNT_W-1:0]                 req_left_q;
+  logic     [CAND_IDX_W-1:0]                 req_index_q;
+  logic     [AXI_ADDR_W-1:0]                 list_addr_q;
+  logic                                      info_q;
+  logic     [           1:0][RING_IDX_W-1:0] info_slot_q;
+  logic     [           1:0][     TAG_W-1:0] info_tag_q;
+  job_cfg_t [           1:0]                 info_job_q;
+  logic     [           1:0]                 info_ahead_q;
+
+  assign list_start = d_state_q == D_HOLD &&
+                      (!list_active_q || (list_take && req_left_q == CAND_CNT_W'(1)));
+  assign list_take = list_active_q && !desc_sel && kind_ready && rd_req_ready_i;
+
+  // A descriptor read goes ahead of the list, except past a list request
+  // that is already presented.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) req_left_q <= '0;
-    else if (state_q == S_CHECK) req_left_q <= count;
-    else if (list_req_take) req_left_q <= req_left_q - 1'b1;
+    if (!rst_ni) list_hold_q <= 1'b0;
+    else list_hold_q <= list_active_q && !desc_sel && kind_ready && !rd_req_ready_i;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_active_q <= 1'b0;
+      req_left_q    <= '0;
+      req_index_q   <= '0;
+      info_q        <= 1'b0;
+    end else if (list_start) begin
+      list_active_q <= 1'b1;
+      req_left_q    <= d_count_q;
+      req_index_q   <= '0;
+      info_q        <= !info_q;
+    end else if (list_take) begin
+      list_active_q <= req_left_q != CAND_CNT_W'(1);
+      req_left_q    <= req_left_q - 1'b1;
+      req_index_q   <= req_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (list_start) begin
+      list_addr_q           <= d_list_addr_q;
+      info_slot_q[!info_q]  <= d_slot_q;
+      info_tag_q[!info_q]   <= d_tag_q;
+      info_job_q[!info_q]   <= d_job_q;
+      info_ahead_q[!info_q] <= d_ahead_q;
+    end else if (list_take) begin
+      list_addr_q <= list_addr_q + AXI_ADDR_W'(CAND_ENTRY_BYTES);
+    end
+  end
+
+  // The list is read one entry per request, so that the read port's buffer
+  // credits come back a few beats at a time and the entries stream.
   always_comb begin
     rd_req_valid_o = 1'b0;
     rd_req_addr_o  = '0;
     rd_req_beats_o = '0;
-    if (state_q == S_IDLE) begin
-      rd_req_valid_o = ring_i.enable && fetch_q != ring_i.tail;
+    if (desc_sel) begin
+      rd_req_valid_o = kind_ready;
       rd_req_addr_o  = ring_i.base + AXI_ADDR_W'({fetch_q, 6'b0});
       rd_req_beats_o = 9'(RING_SLOT_BYTES / BEAT_BYTES / 2);
-    end else if (state_q inside {S_LREQ, S_LIST}) begin
-      rd_req_valid_o = req_left_q != '0;
+    end else if (list_active_q) begin
+      rd_req_valid_o = kind_ready;
       rd_req_addr_o  = list_addr_q;
       rd_req_beats_o = 9'(ENTRY_BEATS);
     end
   end
 
-  assign job_valid_o  = state_q == S_INFO;
-  assign job_slot_o   = slot_q;
-  assign job_tag_o    = tag_q;
-  assign job_status_o = status_q;
-
-  assign fetch_o = fetch_q;
-  assign seq_o   = seq_q;
-  assign busy_o  = state_q != S_IDLE;
-
   // ==========================================================================
-  // Candidate entries
+  // Read data
   // ==========================================================================
+
+  read_kind_t       kind_in;
+  read_kind_t       kind;
+  logic             kind_valid;
+  logic             kind_pop;
+  logic       [3:0] kind_count;
+
+  assign kind_in.desc  = desc_sel;
+  assign kind_in.last  = req_left_q == CAND_CNT_W'(1);
+  assign kind_in.index = req_index_q;
+  assign kind_in.info  = info_q;
+
+  // Reads of both kinds that the read port can hold
+  cfy_fifo #(
+      .DEPTH        (8),
+      .T            (read_kind_t),
+      .CHECK_PUSH_HS(1'b0)
+  ) u_kind (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(fetch_take || list_take),
+      .push_ready_o(kind_ready),
+      .push_data_i (kind_in),
+      .pop_valid_o (kind_valid),
+      .pop_ready_i (kind_pop),
+      .pop_data_o  (kind),
+      .count_o     (kind_count)
+  );
+
+  logic unused_kind_count;
+  assign unused_kind_count = ^kind_count;
 
   // A beat with an error ends the list at its entry, which is passed on with
-  // the error flag and marked last. The remaining beats are drained.
+  // the error flag and marked last. The remaining entries of that job are
+  // drained.
+  logic              list_beat;
+  logic        [1:0] beat_q;
+  logic              ended_q;
+  logic              ended;
+  logic              ent_load;
+  logic              ent_full_q;
   logic              ent_error_q;
+  logic              entry_end;
   cand_entry_t       ent_q;
   logic        [3:0] high_q;
 
-  assign ent_load = list_beat && beat_q == 2'(ENTRY_BEATS - 1) && !ended_q;
-  assign rd_ready_o = (state_q == S_DESC) ||
-                      (state_q == S_LIST && (beat_q != 2'(ENTRY_BEATS - 1) || ended_q ||
-                                             !ent_full_q || ent_ready_i));
+  assign desc_beat = rd_valid_i && kind_valid && kind.desc;
+  assign list_beat = rd_valid_i && rd_ready_o && kind_valid && !kind.desc;
+  assign entry_end = beat_q == 2'(ENTRY_BEATS - 1);
+  assign ended = ended_q && kind.index != '0;
+  assign ent_load = list_beat && entry_end && !ended;
+  assign kind_pop = rd_valid_i && rd_ready_o && rd_last_i;
+  assign rd_ready_o = kind_valid && (kind.desc || !entry_end || ended || !ent_full_q ||
+                                     ent_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q      <= '0;
-      index_q     <= '0;
       ended_q     <= 1'b0;
       ent_error_q <= 1'b0;
       ent_full_q  <= 1'b0;
     end else begin
-      if (state_q == S_LREQ) begin
-        beat_q      <= '0;
-        index_q     <= '0;
-        ended_q     <= 1'b0;
-        ent_error_q <= 1'b0;
-      end else if (list_beat) begin
+      if (list_beat) begin
         beat_q <= beat_q + 1'b1;
-        if (beat_q == 2'(ENTRY_BEATS - 1)) begin
-          index_q     <= index_q + 1'b1;
+        if (entry_end) begin
           ent_error_q <= 1'b0;
-          if (ent_error_q || rd_error_i) ended_q <= 1'b1;
+          ended_q     <= ended || ent_error_q || rd_error_i;
         end else begin
           ent_error_q <= ent_error_q || rd_error_i;
         end
@@ -302,7 +410,7 @@ module cfy_jobq_desc
 
   // entry fields, bytes 0 to 47
   always_ff @(posedge clk_i) begin
-    if (list_beat && !ended_q) begin
+    if (list_beat && !ended) begin
       case (beat_q)
         2'd0: begin
           ent_q.n_log2      <= rd_data_i[3:0];
@@ -331,10 +439,16 @@ module cfy_jobq_desc
     end
   end
 
-  // output register
-  logic                  out_error_q;
-  logic                  out_last_q;
-  logic [CAND_IDX_W-1:0] out_index_q;
+  // Output register, with the fields of the entry's job
+  logic                         out_error_q;
+  logic                         out_last_q;
+  logic        [CAND_IDX_W-1:0] out_index_q;
+  cand_entry_t                  ent_hold_q;
+  logic        [           3:0] high_hold_q;
+  logic        [RING_IDX_W-1:0] slot_hold_q;
+  logic        [     TAG_W-1:0] tag_hold_q;
+  job_cfg_t                     job_hold_q;
+  logic                         ahead_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,26 +457,19 @@ module cfy_jobq_desc
       out_index_q <= '0;
     end else if (ent_load) begin
       out_error_q <= ent_error_q || rd_error_i;
-      out_last_q  <= ent_error_q || rd_error_i || ({1'b0, index_q} == count_q - 1'b1);
-      out_index_q <= index_q;
+      out_last_q  <= ent_error_q || rd_error_i || kind.last;
+      out_index_q <= kind.index;
     end
   end
 
-  // Job fields are held with the entry, because the next job may be fetched
-  // while the last entry still waits.
-  cand_entry_t                  ent_hold_q;
-  logic        [           3:0] high_hold_q;
-  logic        [RING_IDX_W-1:0] slot_hold_q;
-  logic        [     TAG_W-1:0] tag_hold_q;
-  job_cfg_t                     job_hold_q;
-
   always_ff @(posedge clk_i) begin
     if (ent_load) begin
-      ent_hold_q  <= ent_q;
-      high_hold_q <= high_q;
-      slot_hold_q <= slot_q;
-      tag_hold_q  <= tag_q;
-      job_hold_q  <= job_q;
+      ent_hold_q   <= ent_q;
+      high_hold_q  <= high_q;
+      slot_hold_q  <= info_slot_q[kind.info];
+      tag_hold_q   <= info_tag_q[kind.info];
+      job_hold_q   <= info_job_q[kind.info];
+      ahead_hold_q <= info_ahead_q[kind.info];
     end
   end
 
@@ -376,6 +483,9 @@ module cfy_jobq_desc
   assign ent_slot_o       = slot_hold_q;
   assign ent_tag_o        = tag_hold_q;
   assign ent_job_o        = job_hold_q;
+  assign ent_ahead_o      = ahead_hold_q;
+
+  assign busy_o           = d_state_q != D_IDLE || list_active_q || kind_valid || ent_full_q;
 
   // ==========================================================================
   // Checks
@@ -384,8 +494,13 @@ module cfy_jobq_desc
   `CFY_ASSERT_STABLE_HS(a_ent_hs, ent_valid_o, ent_ready_i, {ent_o, ent_index_o, ent_last_o,
                                                              ent_list_error_o})
   `CFY_ASSERT_STABLE_HS(a_job_hs, job_valid_o, job_ready_i, {job_slot_o, job_tag_o, job_status_o})
-  `CFY_ASSERT_NEVER(a_list_overrun, ent_load && {1'b0, index_q} >= count_q)
-  `CFY_ASSERT_NEVER(a_beat_idle, rd_valid_i && rd_ready_o && !(state_q inside {S_DESC, S_LIST}))
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {state_q, rd_req_valid_o, rd_ready_o, ent_valid_o, job_valid_o})
+  `CFY_ASSERT_NEVER(a_beat_stray, rd_valid_i && !kind_valid)
+  `CFY_ASSERT_NEVER(a_desc_beat_state, desc_beat && d_state_q != D_DESC)
+  `CFY_ASSERT_NEVER(a_flight_max, flight_q > 2'(FLIGHT_MAX))
+  `CFY_ASSERT_NEVER(a_flight_under, flight_q < 2'(tok_done_i) + 2'(no_tokens))
+  `CFY_ASSERT_NEVER(a_kind_lost, (fetch_take || list_take) && !kind_ready)
+  `CFY_COVER(c_desc_beside_list, desc_beat && list_active_q)
+  `CFY_COVER(c_fetch_ahead, fetch_take && flight_left != '0)
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {d_state_q, rd_req_valid_o, rd_ready_o, ent_valid_o, job_valid_o})
 
 endmodule

@@ -25,6 +25,7 @@ module cfy_jobq_tab
     input  logic        [RING_IDX_W-1:0] ent_slot_i,
     input  logic        [     TAG_W-1:0] ent_tag_i,
     input  job_cfg_t                     ent_job_i,
+    input  logic                         ent_ahead_i,
 
     // aborted slots, including an abort taken in this cycle
     input logic [RING_MAX-1:0] aborted_i,
@@ -66,6 +67,11 @@ module cfy_jobq_tab
     input  logic                          table_release_i,
     input  logic                          table_release_half_i,
 
+    // a job has issued its last token, or was dropped whole
+    output logic                  tok_done_o,
+    output logic                  drop_valid_o,
+    output logic [RING_IDX_W-1:0] drop_slot_o,
+
     output logic busy_o
 );
 
@@ -100,6 +106,7 @@ module cfy_jobq_tab
     logic [RING_IDX_W-1:0] slot;
     logic [TAG_W-1:0]      tag;
     job_cfg_t              job;
+    logic                  ahead;
   } cand_info_t;
 
   localparam int unsigned MAP_BEATS = MAP_BYTES / BEAT_BYTES;
@@ -202,6 +209,7 @@ module cfy_jobq_tab
       .lk_map_addr_i(a_q.entry.map_addr),
       .lk_frz_addr_i(a_q.entry.frozen_addr),
       .lk_n_log2_i  (a_q.entry.n_log2),
+      .lk_tag_i     (a_q.tag),
       .lk_map_hit_o (lk_map_hit),
       .lk_map_idx_o (lk_map_idx),
       .lk_frz_hit_o (lk_frz_hit),
@@ -213,6 +221,7 @@ module cfy_jobq_tab
       .req_idx_i    ((a_state_q == A_FRZ_REQ) ? a_frz_sel_q : a_map_sel_q),
       .req_addr_i   (rd_req_addr_o),
       .req_n_log2_i (a_q.entry.n_log2),
+      .req_tag_i    (a_q.tag),
       .req_ready_o  (track_ready),
       .rd_valid_i   (rd_valid_i),
       .rd_ready_o   (rd_ready_o),
@@ -303,6 +312,7 @@ module cfy_jobq_tab
       a_q.slot       <= ent_slot_i;
       a_q.tag        <= ent_tag_i;
       a_q.job        <= ent_job_i;
+      a_q.ahead      <= ent_ahead_i;
     end
   end
 
@@ -417,6 +427,17 @@ module cfy_jobq_tab
   assign out_status = aborted_now ? CST_ABORTED : status_q;
   logic load_free;
   logic table_valid_q;
+  logic out_drop;
+  logic out_issue;
+  logic drop_q;
+  logic tok_done_q;
+  logic drop_valid_q;
+  logic [RING_IDX_W-1:0] drop_slot_q;
+
+  // A job fetched ahead that is aborted before its first token leaves issues
+  // no token, no table and no result entry at all.
+  assign out_drop  = drop_q || (b_q.first && b_q.ahead && aborted_now);
+  assign out_issue = out_take && !out_drop;
 
   // The next candidate enters the load stage in the cycle its table token
   // leaves.
@@ -428,12 +449,32 @@ module cfy_jobq_tab
       cand_valid_q <= 1'b0;
     end else begin
       if (cand_valid_q && cand_ready_i) cand_valid_q <= 1'b0;
-      if (out_take) cand_valid_q <= 1'b1;
+      if (out_issue) cand_valid_q <= 1'b1;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q       <= 1'b0;
+      tok_done_q   <= 1'b0;
+      drop_valid_q <= 1'b0;
+      drop_slot_q  <= '0;
+    end else begin
+      tok_done_q   <= out_take && b_q.last;
+      drop_valid_q <= out_take && b_q.last && out_drop;
+      if (out_take) begin
+        drop_q      <= out_drop && !b_q.last;
+        drop_slot_q <= b_q.slot;
+      end
+    end
+  end
+
+  assign tok_done_o   = tok_done_q;
+  assign drop_valid_o = drop_valid_q;
+  assign drop_slot_o  = drop_slot_q;
+
   always_ff @(posedge clk_i) begin
-    if (out_take) begin
+    if (out_issue) begin
       cand_q.tag        <= b_q.tag;
       cand_q.index      <= b_q.index;
       cand_q.first      <= b_q.first;
@@ -457,7 +498,7 @@ module cfy_jobq_tab
   assign cand_o = cand_q;
 
   // A record is written only where its address passes the checks.
-  assign res_push_valid_o = out_take;
+  assign res_push_valid_o = out_issue;
   assign res_push_addr_o = b_q.entry.result_addr;
   assign res_push_write_o = !b_q.list_error && !b_q.high[3] && b_q.entry.result_addr[3:0] == '0;
   assign res_push_list_error_o = b_q.list_error;
@@ -541,7 +582,7 @@ module cfy_jobq_tab
         default: load_q <= L_IDLE;
       endcase
 
-      if (out_take) begin
+      if (out_issue) begin
         ld_status_q <= out_status;
         ld_entry_q  <= b_frz_sel_q;
         ld_beats_q  <= frozen_beats(b_q.entry.n_log2);
@@ -561,7 +602,7 @@ module cfy_jobq_tab
   assign table_o = table_q;
 
   assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q || load_q != L_IDLE ||
-                  cand_valid_q || table_valid_q;
+                  cand_valid_q || table_valid_q || drop_valid_q;
 
   // ==========================================================================
   // Checks
@@ -576,5 +617,31 @@ module cfy_jobq_tab
   `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)
   `CFY_COVER(c_three_in_flight, rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q)
   `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q && !b_from_w)
+  `CFY_ASSERT_NEVER(a_drop_token, out_issue && b_q.ahead && b_q.first && aborted_now)
+  `CFY_ASSERT_NEVER(a_drop_job, out_take && drop_q && (b_q.first || b_q.slot != drop_slot_q))
+  `CFY_COVER(c_drop_job, drop_valid_q)
+  `CFY_COVER(c_token_across_jobs, out_issue && b_q.first && cand_valid_q && !cand_ready_i)
+
+`ifdef CFY_ASSERT_ON
+`ifndef SYNTHESIS
+  // No token of a dropped job follows its drop
+  logic             dropped_seen_q;
+  logic [TAG_W-1:0] dropped_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_seen_q <= 1'b0;
+      dropped_tag_q  <= '0;
+    end else if (out_take && out_drop) begin
+      dropped_seen_q <= 1'b1;
+      dropped_tag_q  <= b_q.tag;
+    end else if (out_issue && b_q.tag != dropped_tag_q) begin
+      dropped_seen_q <= 1'b0;
+    end
+  end
+
+  `CFY_ASSERT_NEVER(a_no_token_dropped, out_issue && dropped_seen_q && b_q.tag == dropped_tag_q)
+`endif
+`endif
 
 endmodule

@@ -21,6 +21,7 @@ module cfy_jobq_tcache
     input  logic [AXI_ADDR_W-1:0] lk_map_addr_i,
     input  logic [AXI_ADDR_W-1:0] lk_frz_addr_i,
     input  logic [  N_LOG2_W-1:0] lk_n_log2_i,
+    input  logic [     TAG_W-1:0] lk_tag_i,
     output logic                  lk_map_hit_o,
     output logic [   ENTRY_W-1:0] lk_map_idx_o,
     output logic                  lk_frz_hit_o,
@@ -36,6 +37,7 @@ module cfy_jobq_tcache
     input  logic [   ENTRY_W-1:0] req_idx_i,
     input  logic [AXI_ADDR_W-1:0] req_addr_i,
     input  logic [  N_LOG2_W-1:0] req_n_log2_i,
+    input  logic [     TAG_W-1:0] req_tag_i,
     output logic                  req_ready_o,
 
     // table read data with ID 1
@@ -71,13 +73,18 @@ module cfy_jobq_tcache
 
   // An entry hits from the cycle its read is requested, before its data has
   // returned. A miss never evicts an entry that a later stage still holds.
+  // Entries are emptied when a job's first candidate enters the lookup, but
+  // the read of the job ahead may claim an entry in that cycle, so each entry
+  // also keeps the low tag bit of its job and serves no other job.
   logic          [ENTRIES-1:0]                 map_found_q;
+  logic          [ENTRIES-1:0]                 map_job_q;
   logic          [ENTRIES-1:0]                 map_ready_q;
   logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
   logic          [ENTRIES-1:0]                 map_error_q;
   logic          [ENTRIES-1:0]                 map_perm_q;
   subblock_map_t [ENTRIES-1:0]                 map_data_q;
   logic          [ENTRIES-1:0]                 frz_found_q;
+  logic          [ENTRIES-1:0]                 frz_job_q;
   logic          [ENTRIES-1:0]                 frz_ready_q;
   logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] frz_tag_q;
   logic          [ENTRIES-1:0][  N_LOG2_W-1:0] frz_n_q;
@@ -94,9 +101,10 @@ module cfy_jobq_tcache
   logic          [ENTRY_W-1:0]                 frz_next_q;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_match
-    assign map_match[i] = map_found_q[i] && map_tag_q[i] == lk_map_addr_i;
-    assign frz_match[i] = frz_found_q[i] && frz_tag_q[i] == lk_frz_addr_i &&
-                          frz_n_q[i] == lk_n_log2_i;
+    assign map_match[i] = map_found_q[i] && map_job_q[i] == lk_tag_i[0] &&
+                          map_tag_q[i] == lk_map_addr_i;
+    assign frz_match[i] = frz_found_q[i] && frz_job_q[i] == lk_tag_i[0] &&
+                          frz_tag_q[i] == lk_frz_addr_i && frz_n_q[i] == lk_n_log2_i;
   end
 
   // Victims rotate from the next pointer past the pinned entries. At most three
@@ -264,9 +272,11 @@ module cfy_jobq_tcache
   always_ff @(posedge clk_i) begin
     if (map_claim) begin
       map_tag_q[req_idx_i] <= req_addr_i;
+      map_job_q[req_idx_i] <= req_tag_i[0];
     end
     if (frz_claim) begin
       frz_tag_q[req_idx_i] <= req_addr_i;
+      frz_job_q[req_idx_i] <= req_tag_i[0];
       frz_n_q[req_idx_i]   <= req_n_log2_i;
     end
     if (map_beat) begin
@@ -319,5 +329,21 @@ module cfy_jobq_tcache
   `CFY_ASSERT_NEVER(a_evict_pinned_map, map_claim && map_pinned_i[req_idx_i])
   `CFY_ASSERT(a_hit_onehot, $onehot0(map_match) && $onehot0(frz_match))
   `CFY_ASSERT_NEVER(a_map_beats, map_beat && !map_half_q && rd_last_i)
+
+`ifdef CFY_ASSERT_ON
+`ifndef SYNTHESIS
+  // Whole job tag of each entry, to check that no job hits another's entry
+  logic [ENTRIES-1:0][TAG_W-1:0] map_owner_q;
+  logic [ENTRIES-1:0][TAG_W-1:0] frz_owner_q;
+
+  always_ff @(posedge clk_i) begin
+    if (map_claim) map_owner_q[req_idx_i] <= req_tag_i;
+    if (frz_claim) frz_owner_q[req_idx_i] <= req_tag_i;
+  end
+
+  `CFY_ASSERT_NEVER(a_map_hit_other_job, lk_map_hit_o && map_owner_q[lk_map_idx_o] != lk_tag_i)
+  `CFY_ASSERT_NEVER(a_frz_hit_other_job, lk_frz_hit_o && frz_owner_q[lk_frz_idx_o] != lk_tag_i)
+`endif
+`endif
 
 endmodule

@@ -2,6 +2,7 @@
 // tb_jobq.cpp : cfy_jobq unit testbench
 // ============================================================================
 
+#include <cstring>
 #include <deque>
 #include <map>
 #include <set>
@@ -81,8 +82,8 @@ struct Table {
 };
 
 struct Cand {
-  unsigned n_log2, k, e, mode, shift, comb_read, comb_write, id;
-  u64 frozen_addr, map_addr, comb_addr, result_addr;
+  unsigned n_log2 = 0, k = 0, e = 0, mode = 0, shift = 0, comb_read = 0, comb_write = 0, id = 0;
+  u64 frozen_addr = 0, map_addr = 0, comb_addr = 0, result_addr = 0;
   uint64_t frozen_hi = 0, map_hi = 0, comb_hi = 0, result_hi = 0;
   bool list_error = false;
   int status = CRC_PASS;   // expected token status
@@ -107,6 +108,15 @@ struct Job {
   unsigned first_fail = 0, completed = 0;
   bool aborted = false;
   bool done = false;
+  // fetch-ahead and abort timing, from the ports
+  bool fetched = false;
+  bool ahead = false;            // fetched while the job ahead had two or more tokens to go
+  u64 abort_cycle = ~0ULL;
+  u64 first_presented = ~0ULL;   // first cycle a token of the job was offered
+  unsigned tokens = 0;
+  unsigned presented = 0;        // tokens offered so far
+  u64 queue_cycle = 0, fetch_cycle = 0, last_presented = 0;
+  bool dropped = false;
   bool status_write_fails = false;
 };
 
@@ -120,6 +130,11 @@ std::vector<Table> tables;
 std::vector<std::vector<uint8_t>> maps;  // index by map number
 std::vector<u64> map_addr_of;
 std::vector<Job> jobs;
+
+// Jobs whose candidates reach the token port
+bool has_tokens(const Job& j) {
+  return j.status == J_OK || j.status == J_RESULT_BUS || j.status == J_LIST_BUS;
+}
 
 unsigned q_limit(unsigned m_log2) { return m_log2 == 0 ? 2 : m_log2 == 1 ? 4 : 16; }
 
@@ -149,6 +164,15 @@ int make_table(unsigned n_log2, unsigned k, bool error) {
   return (int)tables.size() - 1;
 }
 
+// A table rewritten in place: a new entry at an existing address
+int make_table_at(u64 addr, unsigned n_log2, unsigned k) {
+  int t = make_table(n_log2, k, false);
+  Table& x = tables[t];
+  x.addr = addr;
+  for (unsigned i = 0; i < x.bytes.size(); i++) mem.wr8(addr + i, x.bytes[i]);
+  return t;
+}
+
 int make_map(int kind) {  // 0 valid, 1 not a permutation, 2 read error
   std::vector<uint8_t> m(32);
   for (int i = 0; i < 32; i++) m[i] = i;
@@ -164,11 +188,26 @@ int make_map(int kind) {  // 0 valid, 1 not a permutation, 2 read error
   return (int)maps.size() - 1;
 }
 
+int make_map_at(u64 addr) {
+  int m = make_map(0);
+  map_addr_of[m] = addr;
+  for (int i = 0; i < 32; i++) mem.wr8(addr + i, maps[m][i]);
+  return m;
+}
+
 std::vector<int> good_maps;
 int bad_perm_map, err_map;
 unsigned result_counter = 0;
 unsigned max_cands = 24;
 unsigned fixed_n_log2 = 0;  // every candidate at this N when set
+std::vector<unsigned> job_sizes;  // candidate counts in turn, when given
+bool own_tables = false;          // no table or map shared by two candidates
+
+// Directed scenarios
+enum ForceError { FE_NONE, FE_DESC_BUS, FE_FORMAT, FE_LIST_BUS };
+int force_error = FE_NONE;    // error of the job being built
+int shared_table_pick = -1;   // every candidate of the job uses this table and map
+int shared_map_pick = -1;
 
 void build_job(Job& j, bool allow_errors) {
   j.l_log2 = rng->below(4);
@@ -180,6 +219,7 @@ void build_job(Job& j, bool allow_errors) {
   j.et = (u32)rng->bits(20);
   j.flags = rng->chance(25) ? (unsigned)rng->bits(3) : 0;
   j.count = 1 + rng->below(rng->chance(20) ? max_cands : 5);
+  if (!job_sizes.empty()) j.count = job_sizes[j.number % job_sizes.size()];
   j.list_addr = LIST_BASE + (u64)j.number * 0x4000 + (rng->chance(30) ? 0xF00 : 0);
 
   // effective values after defaults
@@ -204,6 +244,11 @@ void build_job(Job& j, bool allow_errors) {
     j.format_bad = true;
   }
   if (allow_errors && rng->chance(5)) j.desc_error = true;
+  if (force_error == FE_DESC_BUS) j.desc_error = true;
+  if (force_error == FE_FORMAT) {
+    count_field = 0;
+    j.format_bad = true;
+  }
 
   // descriptor
   u64 slot_addr = DEC_BASE + (u64)j.slot * 64;
@@ -230,6 +275,7 @@ void build_job(Job& j, bool allow_errors) {
 
   // candidates
   int list_error_at = (allow_errors && rng->chance(6)) ? (int)rng->below(j.count) : -1;
+  if (force_error == FE_LIST_BUS) list_error_at = (int)rng->below(j.count);
   bool first_table = true;
   int shared_table = -1;
   for (unsigned i = 0; i < j.count; i++) {
@@ -251,7 +297,7 @@ void build_job(Job& j, bool allow_errors) {
 
     // table choice, often shared inside the job
     int t;
-    if (!first_table && shared_table >= 0 && rng->chance(50) &&
+    if (!own_tables && !first_table && shared_table >= 0 && rng->chance(50) &&
         tables[shared_table].n_log2 == c.n_log2 && tables[shared_table].nonfrozen == c.k) {
       t = shared_table;
     } else {
@@ -260,6 +306,16 @@ void build_job(Job& j, bool allow_errors) {
     first_table = false;
     shared_table = t;
     int m = good_maps[rng->below(good_maps.size())];
+    if (own_tables) m = make_map(0);
+    if (shared_table_pick >= 0) {
+      t = shared_table_pick;
+      m = shared_map_pick;
+      c.n_log2 = tables[t].n_log2;
+      c.k = tables[t].nonfrozen;
+      unsigned nn = 1u << c.n_log2;
+      c.mode = 1;
+      c.e = 1 + rng->below(nn);
+    }
     c.status = CRC_PASS;
 
     if (allow_errors && rng->chance(15)) {
@@ -376,6 +432,26 @@ int main(int argc, char** argv) {
   // latency, as the top-level harness memory does.
   unsigned rd_latency_min = (unsigned)tb::plusarg_u64(*ctx, "latency_min", rd_latency);
   if (token_rate) stall = 0, errors = false, aborts = false, comb = false;
+  // Directed scenarios of jobs fetched ahead. Rewrite: every job reads one
+  // table and one map, rewritten in place before the next job is queued.
+  // Ahead abort and ahead error: pairs of a long job and a short one behind
+  // it, which is aborted once fetched or carries a descriptor or list error.
+  bool rewrite = tb::plusarg_u64(*ctx, "rewrite", 0) != 0;
+  bool ahead_abort = tb::plusarg_u64(*ctx, "ahead_abort", 0) != 0;
+  bool ahead_error = tb::plusarg_u64(*ctx, "ahead_error", 0) != 0;
+  bool directed = rewrite || ahead_abort || ahead_error;
+  if (directed) errors = false, aborts = false;
+  // Job sizes in turn (+sizes=1,2,32), each candidate with its own tables,
+  // and every job queued as soon as a slot is free
+  if (const char* arg = ctx->commandArgsPlusMatch("sizes=")) {
+    const char* p = std::strchr(arg, '=');
+    while (p && *p) {
+      job_sizes.push_back((unsigned)std::strtoul(p + 1, nullptr, 10));
+      p = std::strchr(p + 1, ',');
+    }
+    own_tables = true;
+  }
+  std::vector<unsigned> plus_sizes = job_sizes;
   tb::Rng r(seed);
   bool dbg = getenv("TBDBG") != nullptr;
   rng = &r;
@@ -488,7 +564,7 @@ int main(int argc, char** argv) {
   std::map<u64, Rec> recs;
 
   // dec ring bookkeeping
-  unsigned next_job = 0, tail = 0, head_seen = 0, jobs_done = 0;
+  unsigned next_job = 0, tail = 0, head_seen = 0, jobs_done = 0, fetch_seen = 0;
   std::vector<int> slot_job(RING_SLOTS, -1);
   unsigned expect_token_job = 0, expect_token_cand = 0;
   unsigned tokens_seen = 0;
@@ -531,6 +607,27 @@ int main(int argc, char** argv) {
   };
 
   std::vector<u64> token_cycles;
+
+  // The status word of a job, read when HEAD passes its slot
+  auto check_word = [&](const Job& j) {
+    u64 sa = DEC_BASE + 64ULL * j.slot + 48;
+    if (mem.wr_error.count(sa)) return;
+    u32 w0 = mem.rd32(sa), w1 = mem.rd32(sa + 4);
+    unsigned status = j.aborted ? J_ABORTED : j.status;
+    // a job that issued no token wrote no record
+    bool silent = j.aborted && j.tokens == 0;
+    unsigned first_fail = silent ? 0 : j.first_fail;
+    unsigned completed = silent ? 0 : j.completed;
+    u32 e0 = status | 1u << 4 | first_fail << 8 | (j.number & 0xFF) << 16;
+    TB_CHECK(w0 == e0, "job %u status word %08x expected %08x", j.number, w0, e0);
+    TB_CHECK(w1 == completed, "job %u completed %u expected %u", j.number, w1, completed);
+    TB_CHECK(mem.rd32(sa + 8) == 0 && mem.rd32(sa + 12) == 0, "status word reserved");
+  };
+  const u64 REWRITE_FROZEN = TABLE_BASE + 0x200000;
+  const u64 REWRITE_MAP = TABLE_BASE + 0x210000;
+  unsigned frozen_reads = 0, map_reads = 0, ahead_aborts = 0, late_aborts = 0;
+  std::deque<int> abort_targets;
+  unsigned status_next = 0;  // ring slot of the next decode status word
   u64 limit = 400000 + 20000ULL * njobs;
   u64 finish_at = 0;
   auto stall_ok = [&]() { return !r.chance(stall); };
@@ -567,7 +664,15 @@ int main(int argc, char** argv) {
     // ------------------------------------------------------------------------
     unsigned head = top->dec_head_o;
     unsigned outstanding = (tail - head) & (RING_SLOTS - 1);
-    if (next_job < njobs && outstanding < RING_SLOTS - 1 && r.chance(10)) {
+    // A rewrite waits until the job ahead has read the table and the map,
+    // and the short job of a pair is queued with the long one.
+    bool queue_now = false;
+    if (next_job < njobs && outstanding < RING_SLOTS - 1) {
+      if (rewrite) queue_now = frozen_reads >= next_job && map_reads >= next_job;
+      else if (ahead_abort || ahead_error) queue_now = next_job % 2 == 1 || r.chance(10);
+      else queue_now = !plus_sizes.empty() || r.chance(10);
+    }
+    if (queue_now) {
       unsigned slot = tail;
       if (slot_job[slot] >= 0 && !jobs[slot_job[slot]].done) {
         // slot still owned, wait
@@ -576,9 +681,25 @@ int main(int argc, char** argv) {
         j.number = next_job;
         j.slot = slot;
         jobs.push_back(j);
+        force_error = FE_NONE;
+        shared_table_pick = shared_map_pick = -1;
+        job_sizes = plus_sizes;
+        if (rewrite) {
+          fixed_n_log2 = 7;
+          shared_table_pick = make_table_at(REWRITE_FROZEN, 7, 33 + r.below(96));
+          shared_map_pick = make_map_at(REWRITE_MAP);
+          job_sizes = {8};
+        }
+        if (ahead_abort || ahead_error) {
+          own_tables = true;
+          job_sizes = {24, 4};
+          if (ahead_error && next_job % 2 == 1) force_error = 1 + (next_job / 2) % 3;
+        }
+        jobs.back().queue_cycle = cycle;
         build_job(jobs.back(), errors);
         if (dbg) std::printf("tb job %u slot %u status %d count %u cands %zu\n", next_job, slot, jobs.back().status, jobs.back().count, jobs.back().cands.size());
         slot_job[slot] = next_job;
+        if (ahead_abort && next_job % 2 == 1) abort_targets.push_back(next_job);
         next_job++;
         tail = (tail + 1) & (RING_SLOTS - 1);
       }
@@ -610,6 +731,29 @@ int main(int argc, char** argv) {
     // Abort requests
     // ------------------------------------------------------------------------
     top->abort_req_valid_i = 0;
+    // The short job of a pair is aborted once fetched: before its first
+    // token in three pairs of four, after it in the fourth.
+    if (ahead_abort && !pend_abort && !abort_targets.empty()) {
+      int abort_target = abort_targets.front();
+      Job& x = jobs[abort_target];
+      bool late = (x.number / 2) % 4 == 3;
+      bool go = late ? x.first_presented != ~0ULL : x.fetched;
+      if (go) {
+        top->abort_req_valid_i = 1;
+        top->abort_req_index_i = x.slot;
+        pend_abort = true;
+        pend_abort_slot = x.slot;
+        pend_abort_cycle = cycle;
+        pend_abort_job = abort_target;
+        if (late) late_aborts++;
+        else {
+          TB_CHECK(x.ahead && x.first_presented == ~0ULL,
+                   "job %u not fetched ahead, or a token offered, when aborted", x.number);
+          ahead_aborts++;
+        }
+        abort_targets.pop_front();
+      }
+    }
     if (aborts && !pend_abort && r.below(1000) < 3 && cycle > 200) {
       unsigned slot = r.below(RING_SLOTS);
       top->abort_req_valid_i = 1;
@@ -617,8 +761,10 @@ int main(int argc, char** argv) {
       pend_abort = true;
       pend_abort_slot = slot;
       pend_abort_cycle = cycle;
+      // against the tail as written in this cycle
       unsigned rel = (slot - head) & (RING_SLOTS - 1);
-      pend_abort_job = rel < outstanding ? slot_job[slot] : -1;
+      unsigned queued = (tail - head) & (RING_SLOTS - 1);
+      pend_abort_job = rel < queued ? slot_job[slot] : -1;
     }
 
     // ------------------------------------------------------------------------
@@ -825,7 +971,10 @@ int main(int argc, char** argv) {
       bool missed = (top->events_o >> 5) & 1;
       if (pend_abort_job < 0)
         TB_CHECK(missed, "abort of an empty slot %u not reported", pend_abort_slot);
-      if (!missed && pend_abort_job >= 0) jobs[pend_abort_job].aborted = true;
+      if (!missed && pend_abort_job >= 0) {
+        jobs[pend_abort_job].aborted = true;
+        jobs[pend_abort_job].abort_cycle = pend_abort_cycle;
+      }
       pend_abort = false;
     }
 
@@ -835,12 +984,22 @@ int main(int argc, char** argv) {
     bool w_fire = top->m_axi_wvalid_o && top->m_axi_wready_i;
     bool b_fire = top->m_axi_bvalid_i && top->m_axi_bready_o;
     bool cand_fire = top->cand_valid_o && top->cand_ready_i;
+    if (top->cand_valid_o) {
+      for (unsigned n = expect_token_job; n < jobs.size(); n++) {
+        if ((jobs[n].number & 0xFF) != top->cand_tag_o || !has_tokens(jobs[n])) continue;
+        jobs[n].first_presented = std::min(jobs[n].first_presented, cycle);
+        jobs[n].presented = std::max(jobs[n].presented, (unsigned)top->cand_index_o + 1);
+        jobs[n].last_presented = cycle;
+        break;
+      }
+    }
     bool table_fire = top->table_valid_o && top->table_ready_i;
     bool res_fire = top->res_valid_i && top->res_ready_o;
     bool ej_fire = top->enc_job_valid_o && top->enc_job_ready_i;
     bool ed_fire = top->enc_done_valid_i && top->enc_done_ready_o;
 
     if (ar_fire) {
+      if (dbg) std::printf("%llu AR id %u addr %llx len %u\n", (unsigned long long)cycle, top->m_axi_arid_o, (unsigned long long)top->m_axi_araddr_o, top->m_axi_arlen_o);
       Burst b;
       b.id = top->m_axi_arid_o;
       b.addr = top->m_axi_araddr_o;
@@ -855,6 +1014,8 @@ int main(int argc, char** argv) {
       rq[b.id].push_back(b);
     }
     if (r_fire) {
+      if (r_cur.beat == r_cur.len && r_cur.id == 1 && r_cur.addr == REWRITE_FROZEN) frozen_reads++;
+      if (r_cur.beat == r_cur.len && r_cur.id == 1 && r_cur.addr == REWRITE_MAP) map_reads++;
       if (r_cur.beat == r_cur.len) r_active = false;
       else r_cur.beat++;
     }
@@ -867,6 +1028,12 @@ int main(int argc, char** argv) {
       TB_CHECK(b.len < 16, "AW len %u", b.len);
       TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AW crosses 4 KB");
       TB_CHECK(b.id == 2 || b.id == 4 || b.id == 5, "AW id %u", b.id);
+      if (b.id == 5 && b.addr >= DEC_BASE && b.addr < DEC_BASE + 64ULL * RING_SLOTS) {
+        TB_CHECK(b.addr == DEC_BASE + 64ULL * status_next + 48,
+                 "status word written at %llx, expected slot %u", (unsigned long long)b.addr,
+                 status_next);
+        status_next = (status_next + 1) & (RING_SLOTS - 1);
+      }
       awq.push_back(b);
     }
     if (w_fire) {
@@ -893,6 +1060,7 @@ int main(int argc, char** argv) {
 
     if (cand_fire) {
       token_cycles.push_back(cycle);
+      if (dbg) std::printf("%llu TOKEN tag %u index %u\n", (unsigned long long)cycle, top->cand_tag_o, top->cand_index_o);
       Token t;
       t.tag = top->cand_tag_o;
       t.index = top->cand_index_o;
@@ -903,22 +1071,40 @@ int main(int argc, char** argv) {
       t.k = top->cand_k_o;
       t.e = top->cand_e_o;
       t.crc_len = top->cand_crc_len_o;
-      // skip jobs that carry no candidates
-      while (expect_token_job < jobs.size() && jobs[expect_token_job].status != J_OK &&
-             jobs[expect_token_job].status != J_RESULT_BUS &&
-             jobs[expect_token_job].status != J_LIST_BUS)
-        expect_token_job++;
+      // Skip jobs that carry no candidates, and jobs fetched ahead that were
+      // aborted before their first token was offered, which issue none.
+      while (expect_token_job < jobs.size()) {
+        Job& x = jobs[expect_token_job];
+        if (!has_tokens(x)) {
+          expect_token_job++;
+          continue;
+        }
+        if (expect_token_cand == 0 && x.aborted && t.tag != (x.number & 0xFF)) {
+          TB_CHECK(x.first_presented > x.abort_cycle,
+                   "job %u issued no token after a token was offered before its abort", x.number);
+          x.dropped = true;
+          expect_token_job++;
+          continue;
+        }
+        break;
+      }
       TB_CHECK(expect_token_job < jobs.size(), "token with no job");
       Job& j = jobs[expect_token_job];
       Cand& c = j.cands[expect_token_cand];
       t.job = expect_token_job;
       TB_CHECK(t.tag == (j.number & 0xFF), "token tag %u job %u", t.tag, j.number);
+      TB_CHECK(!(expect_token_cand == 0 && j.ahead && j.aborted &&
+                 j.first_presented > j.abort_cycle),
+               "job %u fetched ahead and aborted before its first token issued a token",
+               j.number);
+      j.tokens++;
       TB_CHECK(t.index == expect_token_cand, "token index %u expected %u", t.index,
                expect_token_cand);
       TB_CHECK(t.first == (expect_token_cand == 0), "token first");
       TB_CHECK(t.last == (expect_token_cand + 1 == j.cands.size()),
                "token last job %u cand %u of %zu status %u", j.number, t.index, j.cands.size(),
                t.status);
+      if (dbg) std::printf("tok job %u cand %u: n %u/%u k %u/%u e %u/%u mode %u/%u crc %u/%u\n", j.number, t.index, t.n_log2, c.n_log2, t.k, c.k, t.e, c.e, (unsigned)top->cand_mode_o, c.mode, t.crc_len, j.eff_crc);
       bool ok_status = t.status == (unsigned)c.status ||
                        (j.aborted && t.status == ABORTED);
       TB_CHECK(ok_status, "job %u cand %u status %u expected %u", j.number, t.index, t.status,
@@ -1061,11 +1247,36 @@ int main(int argc, char** argv) {
     top->clk_i = 1;
     top->eval();
 
+    // A job is fetched ahead for certain when the job ahead of it still has
+    // two tokens to issue.
+    while (fetch_seen != top->dec_fetch_o) {
+      int jn = slot_job[fetch_seen];
+      TB_CHECK(jn >= 0, "fetch passed an empty slot");
+      Job& f = jobs[jn];
+      f.fetched = true;
+      f.fetch_cycle = cycle;
+      // at most two jobs fetched and not done with their tokens
+      unsigned busy = 0;
+      for (int k = 0; k < jn; k++) {
+        const Job& x = jobs[k];
+        if (has_tokens(x) && !x.aborted && x.presented < x.cands.size()) busy++;
+      }
+      TB_CHECK(busy <= 1, "job %u fetched while %u jobs ahead have tokens to offer", f.number,
+               busy);
+      for (int k = jn - 1; k >= 0; k--) {
+        if (!has_tokens(jobs[k])) continue;
+        f.ahead = !jobs[k].aborted && jobs[k].tokens + 2 <= jobs[k].cands.size();
+        break;
+      }
+      fetch_seen = (fetch_seen + 1) & (RING_SLOTS - 1);
+    }
+
     // head advance completes a job
     unsigned new_head = top->dec_head_o;
     while (head_seen != new_head) {
       int jn = slot_job[head_seen];
       TB_CHECK(jn >= 0, "head passed an empty slot");
+      check_word(jobs[jn]);
       jobs[jn].done = true;
       jobs_done++;
       head_seen = (head_seen + 1) & (RING_SLOTS - 1);
@@ -1090,20 +1301,8 @@ int main(int argc, char** argv) {
   for (auto& j : jobs) {
     status_fails += j.status_write_fails;
     error_jobs += j.aborted || j.status != J_OK;
-    for (auto& c : j.cands) result_fails += c.writes && c.write_fails;
-    // the last job in a slot left its status word there
-    if (slot_job[j.slot] == (int)j.number) {
-      u64 sa = DEC_BASE + 64ULL * j.slot + 48;
-      if (!mem.wr_error.count(sa)) {
-        u32 w0 = mem.rd32(sa), w1 = mem.rd32(sa + 4);
-        unsigned status = j.aborted ? J_ABORTED : j.status;
-        u32 e0 = status | 1u << 4 | j.first_fail << 8 | (j.number & 0xFF) << 16;
-        TB_CHECK(w0 == e0, "job %u status word %08x expected %08x", j.number, w0, e0);
-        TB_CHECK(w1 == j.completed, "job %u completed %u expected %u", j.number, w1,
-                 j.completed);
-        TB_CHECK(mem.rd32(sa + 8) == 0 && mem.rd32(sa + 12) == 0, "status word reserved");
-      }
-    }
+    bool wrote = !(j.aborted && j.tokens == 0);
+    for (auto& c : j.cands) result_fails += wrote && c.writes && c.write_fails;
     if (j.aborted) aborted_jobs++;
     if (j.status == J_DESC_FORMAT || j.status == J_DESC_BUS || j.status == J_LIST_BUS)
       job_errors_expected++;
@@ -1114,6 +1313,10 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 16; i++) got[i] = mem.rd8(kv.first + i);
     bool normal = got == kv.second.normal;
     bool aborted = jobs[kv.second.job].aborted && got == kv.second.aborted;
+    if (dbg && !(normal || aborted)) {
+      for (int i = 0; i < 16; i++) std::printf("%02x/%02x ", got[i], kv.second.normal[i]);
+      std::printf("\n");
+    }
     TB_CHECK(normal || aborted, "record at %llx of job %u", (unsigned long long)kv.first,
              kv.second.job);
     if (normal)
@@ -1121,6 +1324,34 @@ int main(int argc, char** argv) {
         TB_CHECK(mem.rd8(kv.first + 16 + i) == kv.second.payload[i], "payload byte %u at %llx",
                  i, (unsigned long long)kv.first);
   }
+  // Directed scenarios
+  if (rewrite) {
+    // each job reads the rewritten table and map once, and only its own copy
+    TB_CHECK(frozen_reads == njobs && map_reads == njobs,
+             "rewritten table read %u times and map %u times for %u jobs", frozen_reads,
+             map_reads, njobs);
+  }
+  if (ahead_abort) {
+    TB_CHECK(ahead_aborts > 0 && late_aborts > 0, "aborts of fetched-ahead jobs: %u early, %u late",
+             ahead_aborts, late_aborts);
+    for (auto& j : jobs) {
+      if (j.number % 2 == 0) {
+        TB_CHECK(!j.aborted && j.tokens == j.cands.size(), "long job %u affected", j.number);
+      } else if (j.aborted) {
+        bool early = j.first_presented > j.abort_cycle;
+        TB_CHECK(early ? j.tokens == 0 : j.tokens == j.cands.size(),
+                 "aborted job %u issued %u of %zu tokens", j.number, j.tokens, j.cands.size());
+      }
+    }
+  }
+  if (ahead_error) {
+    for (auto& j : jobs) {
+      if (j.number % 2 == 0) TB_CHECK(j.status == J_OK, "long job %u status %d", j.number, j.status);
+      else TB_CHECK(j.status != J_OK && j.ahead, "short job %u status %d, ahead %d", j.number,
+                    j.status, j.ahead);
+    }
+  }
+
   for (unsigned i = 0; i < nenc; i++) {
     EncJob& ej = enc_jobs[i];
     if ((int)i + (int)RING_SLOTS < (int)nenc) continue;  // overwritten later
@@ -1176,9 +1407,63 @@ int main(int argc, char** argv) {
       double mean = double(gap_sum[0]) / double(gap_n[0]);
       TB_CHECK(mean < limit, "mean token gap %.1f cycles, not below %.0f", mean, limit);
     }
+
+    // Gaps across job boundaries, by the size of the job ahead
+    std::map<size_t, std::vector<u64>> cross;
+    t = 0;
+    size_t ahead_size = 0;
+    for (auto& j : jobs) {
+      if (!has_tokens(j) || j.dropped) continue;
+      if (t > 0 && ahead_size > 0 && t < token_cycles.size())
+        cross[ahead_size].push_back(token_cycles[t] - token_cycles[t - 1]);
+      t += j.cands.size();
+      ahead_size = j.cands.size();
+    }
+    for (auto& kv : cross) {
+      u64 sum = 0, max = 0;
+      for (u64 g : kv.second) sum += g, max = std::max(max, g);
+      std::printf("token gap across a job boundary, %zu candidates ahead: %zu boundaries, "
+                  "mean %.1f cycles, max %llu\n", kv.first, kv.second.size(),
+                  double(sum) / double(kv.second.size()), (unsigned long long)max);
+    }
+    // A job queued before the job ahead of it offered its first token is
+    // fetched before that job's last token, and a boundary behind a long
+    // job costs no more than a gap inside a list.
+    if (tb::plusarg_u64(*ctx, "boundary", 0)) {
+      const Job* prev = nullptr;
+      for (auto& j : jobs) {
+        if (!has_tokens(j)) continue;
+        if (prev && j.queue_cycle < prev->first_presented)
+          TB_CHECK(j.fetch_cycle < prev->last_presented,
+                   "job %u fetched at %llu, after the last token of job %u at %llu", j.number,
+                   (unsigned long long)j.fetch_cycle, prev->number,
+                   (unsigned long long)prev->last_presented);
+        prev = &j;
+      }
+      double within = gap_n[0] ? double(gap_sum[0]) / double(gap_n[0]) : 0.0;
+      bool long_seen = false;
+      for (auto& kv : cross) {
+        if (kv.first < 8) continue;
+        long_seen = true;
+        u64 sum = 0, max = 0;
+        for (u64 g : kv.second) sum += g, max = std::max(max, g);
+        double mean = double(sum) / double(kv.second.size());
+        TB_CHECK(mean <= within + 2.0 && max <= gap_max[0],
+                 "gap across a boundary behind %zu candidates, mean %.1f max %llu, inside a "
+                 "list mean %.1f max %llu", kv.first, mean, (unsigned long long)max, within,
+                 (unsigned long long)gap_max[0]);
+      }
+      TB_CHECK(long_seen, "no boundary behind a job of 8 or more candidates");
+    }
+    std::printf("tokens: %zu in %llu cycles from the first to the last\n", token_cycles.size(),
+                token_cycles.empty() ? 0ULL
+                                     : (unsigned long long)(token_cycles.back() - token_cycles.front() + 1));
   }
 
   if (comb) std::printf("combining reads taken beside a write-back: %u\n", cr_beside_cw);
+  unsigned silent_jobs = 0;
+  for (auto& j : jobs) silent_jobs += j.aborted && j.tokens == 0 && has_tokens(j);
+  std::printf("jobs fetched ahead and aborted before their first token: %u\n", silent_jobs);
   std::printf("PASS tb_jobq: %u decode jobs, %u tokens, %u records, %u encode jobs, %u aborted, "
               "%u write-backs, %u combining reads, %llu cycles (SEED=%llu)\n",
               njobs, tokens_seen, (unsigned)recs.size(), nenc, aborted_jobs, cw_ops, cr_ops,
