@@ -192,7 +192,7 @@ below.
 =====  ==============================  ===============================================
 Id     Line                            Follow-up
 =====  ==============================  ===============================================
-m04    ``cfy_jobq_tab.sv`` 561,        The load waits for both table halves to be busy,
+m04    ``cfy_jobq_tab.sv`` 559,        The load waits for both table halves to be busy,
        ``|half_free_q`` inverted       so no table is ever loaded. ``unit_jobq`` passes
                                        because its random aborts end every stuck job.
                                        ``dv/mutants/tests/jobq_no_abort.sh`` runs the

@@ -291,8 +291,6 @@ module cfy_jobq
   logic                         desc_busy;
   logic                         ent_ahead;
   logic                         tok_done;
-  logic                         drop_valid;
-  logic        [RING_IDX_W-1:0] drop_slot;
 
   cfy_jobq_desc u_desc (
       .clk_i           (clk_i),
@@ -342,6 +340,8 @@ module cfy_jobq
   logic                  res_push_write;
   logic                  res_push_list_error;
   logic                  res_push_last;
+  logic                  res_push_self;
+  logic [     TAG_W-1:0] res_push_tag;
   logic [RING_IDX_W-1:0] res_push_slot;
   logic [CAND_IDX_W-1:0] res_push_index;
   logic                  tab_busy;
@@ -380,6 +380,8 @@ module cfy_jobq
       .res_push_write_o     (res_push_write),
       .res_push_list_error_o(res_push_list_error),
       .res_push_last_o      (res_push_last),
+      .res_push_self_o      (res_push_self),
+      .res_push_tag_o       (res_push_tag),
       .res_push_slot_o      (res_push_slot),
       .res_push_index_o     (res_push_index),
       .ftab_wr_valid_o      (ftab_wr_valid_o),
@@ -392,8 +394,6 @@ module cfy_jobq
       .table_release_i      (table_release_i),
       .table_release_half_i (table_release_half_i),
       .tok_done_o           (tok_done),
-      .drop_valid_o         (drop_valid),
-      .drop_slot_o          (drop_slot),
       .busy_o               (tab_busy)
   );
 
@@ -424,6 +424,8 @@ module cfy_jobq
       .push_write_i      (res_push_write),
       .push_list_error_i (res_push_list_error),
       .push_last_i       (res_push_last),
+      .push_self_i       (res_push_self),
+      .push_tag_i        (res_push_tag),
       .push_slot_i       (res_push_slot),
       .push_index_i      (res_push_index),
       .aborted_i         (aborted),
@@ -529,8 +531,6 @@ module cfy_jobq
       .sum_result_error_i(sum_result_error),
       .sum_first_fail_i  (sum_first_fail),
       .sum_completed_i   (sum_completed),
-      .drop_valid_i      (drop_valid),
-      .drop_slot_i       (drop_slot),
       .enc_valid_i       (enc_stat_valid),
       .enc_ready_o       (enc_stat_ready),
       .enc_slot_i        (enc_stat_slot),

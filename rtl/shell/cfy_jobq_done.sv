@@ -34,10 +34,6 @@ module cfy_jobq_done
     input  logic [CAND_IDX_W-1:0] sum_first_fail_i,
     input  logic [CAND_CNT_W-1:0] sum_completed_i,
 
-    // decode jobs fetched ahead and dropped whole, in job order
-    input logic                  drop_valid_i,
-    input logic [RING_IDX_W-1:0] drop_slot_i,
-
     // encode status words
     input  logic                         enc_valid_i,
     output logic                         enc_ready_o,
@@ -109,18 +105,13 @@ module cfy_jobq_done
   assign head_tag    = head_data[4+:TAG_W];
   assign head_status = job_status_e'(head_data[3:0]);
 
-  // Result summary wait. A dropped job has no candidate, so no summary.
+  // Result summary wait
   logic                       dec_ready;
   job_status_e                dec_status;
   logic                       abort_take;
   logic        [RING_MAX-1:0] aborted_q;
-  logic        [RING_MAX-1:0] dropped_q;
-  logic                       head_dropped;
-  logic                       head_sum;
 
-  assign head_dropped = dropped_q[head_slot];
-  assign head_sum     = head_status == JST_OK && !head_dropped;
-  assign dec_ready    = head_valid && (!head_sum || sum_valid_i);
+  assign dec_ready = head_valid && (head_status != JST_OK || sum_valid_i);
 
   always_comb begin
     if (aborted_o[head_slot]) dec_status = JST_ABORTED;
@@ -153,7 +144,7 @@ module cfy_jobq_done
   assign dec_send    = arb_gnt[0];
   assign enc_send    = arb_gnt[1];
   assign head_pop    = dec_send;
-  assign sum_ready_o = dec_send && head_sum;
+  assign sum_ready_o = dec_send && head_status == JST_OK;
   assign enc_ready_o = enc_send;
 
   cfy_rr_arb #(
@@ -189,10 +180,10 @@ module cfy_jobq_done
       send_base = dec_ring_i.base;
       send_status = dec_status;
       send_tag = head_tag;
-      send_first_fail = head_sum ? sum_first_fail_i : '0;
-      send_completed = head_sum ? sum_completed_i : '0;
+      send_first_fail = (head_status == JST_OK) ? sum_first_fail_i : '0;
+      send_completed = (head_status == JST_OK) ? sum_completed_i : '0;
       send_fetch_error = head_status inside {JST_DESC_FORMAT, JST_DESC_BUS} ||
-                         (head_sum && sum_list_error_i);
+                         (head_status == JST_OK && sum_list_error_i);
     end
   end
 
@@ -307,17 +298,12 @@ module cfy_jobq_done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aborted_q   <= '0;
-      dropped_q   <= '0;
       final_q     <= '0;
       abort_q     <= 1'b0;
       abort_tag_q <= '0;
       missed_q    <= 1'b0;
     end else begin
-      if (dec_send) begin
-        final_q[head_slot]   <= 1'b1;
-        dropped_q[head_slot] <= 1'b0;
-      end
-      if (drop_valid_i) dropped_q[drop_slot_i] <= 1'b1;
+      if (dec_send) final_q[head_slot] <= 1'b1;
       if (dec_complete) begin
         final_q[fl_slot]   <= 1'b0;
         aborted_q[fl_slot] <= 1'b0;
@@ -389,9 +375,6 @@ module cfy_jobq_done
   `CFY_ASSERT_NEVER(a_done_unexpected, wr_done_valid_i && !flight_valid)
   `CFY_ASSERT_NEVER(a_complete_order, dec_complete && fl_slot != head_q)
   `CFY_ASSERT_NEVER(a_final_aborted, abort_take && final_q[abort_req_index_i])
-  `CFY_ASSERT_NEVER(a_drop_not_aborted, drop_valid_i && !aborted_o[drop_slot_i])
-  `CFY_ASSERT_NEVER(a_drop_twice, drop_valid_i && dropped_q[drop_slot_i])
-  `CFY_ASSERT_NEVER(a_drop_summary, dec_send && head_dropped && sum_ready_o)
   `CFY_ASSERT_STABLE_HS(a_req_hs, wr_req_valid_o, wr_req_ready_i, wr_req_addr_o)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {job_ready_o, wr_req_valid_o, wr_valid_o, abort_valid_o,
                                    ev_dec_done_o, ev_enc_done_o})

@@ -20,6 +20,8 @@ module cfy_jobq_res
     input  logic                  push_write_i,
     input  logic                  push_list_error_i,
     input  logic                  push_last_i,
+    input  logic                  push_self_i,
+    input  logic [     TAG_W-1:0] push_tag_i,
     input  logic [RING_IDX_W-1:0] push_slot_i,
     input  logic [CAND_IDX_W-1:0] push_index_i,
 
@@ -62,7 +64,7 @@ module cfy_jobq_res
 );
 
   localparam int unsigned REC_W = $bits(result_rec_t);
-  localparam int unsigned ADDR_EW = AXI_ADDR_W + 3 + RING_IDX_W + CAND_IDX_W;
+  localparam int unsigned ADDR_EW = AXI_ADDR_W + 4 + TAG_W + RING_IDX_W + CAND_IDX_W;
   localparam int unsigned TRACK_W = 3 + CAND_IDX_W;
   localparam int unsigned REQ_W = AXI_ADDR_W + 4;
 
@@ -77,6 +79,8 @@ module cfy_jobq_res
   logic                       head_write;
   logic                       head_list_error;
   logic                       head_last;
+  logic                       head_self;
+  logic [          TAG_W-1:0] head_tag;
   logic [     RING_IDX_W-1:0] head_slot;
   logic [     CAND_IDX_W-1:0] head_index;
   logic [$clog2(CANDS+1)-1:0] addr_count_unused;
@@ -95,7 +99,14 @@ module cfy_jobq_res
       .push_valid_i(push_valid_i),
       .push_ready_o(push_ready_o),
       .push_data_i({
-        push_addr_i, push_write_i, push_list_error_i, push_last_i, push_slot_i, push_index_i
+        push_addr_i,
+        push_write_i,
+        push_list_error_i,
+        push_last_i,
+        push_self_i,
+        push_tag_i,
+        push_slot_i,
+        push_index_i
       }),
       .pop_valid_o(addr_valid),
       .pop_ready_i(addr_pop),
@@ -103,19 +114,46 @@ module cfy_jobq_res
       .count_o(addr_count_unused)
   );
 
-  assign {head_addr, head_write, head_list_error, head_last, head_slot, head_index} = addr_head;
+  assign {head_addr, head_write, head_list_error, head_last, head_self, head_tag, head_slot,
+          head_index} = addr_head;
 
   // ==========================================================================
   // Record repacking
   // ==========================================================================
 
+  // A candidate of a job dropped before its first token never reaches the
+  // decode core. Its record is made here when it reaches the head, between
+  // the beat streams of the core's candidates.
+  result_beat_t                  beat;
+  logic                          beat_valid;
+  logic                          self_beat;
+  logic                          in_cand_q;
   result_rec_t                   rec;
   logic                          aborted;
   logic                          has_payload;
   logic         [AXI_DATA_W-1:0] rec_beat;
   cand_status_e                  rec_status;
 
-  assign rec         = res_i.data[REC_W-1:0];
+  assign self_beat = addr_valid && head_self && !in_cand_q;
+
+  result_rec_t self_rec;
+
+  always_comb begin
+    self_rec        = '0;
+    self_rec.status = CST_ABORTED;
+    self_rec.tag    = head_tag;
+    self_rec.index  = head_index;
+    beat            = res_i;
+    if (self_beat) begin
+      beat                 = '0;
+      beat.record          = 1'b1;
+      beat.last            = 1'b1;
+      beat.data[REC_W-1:0] = self_rec;
+    end
+  end
+
+  assign beat_valid  = self_beat || res_valid_i;
+  assign rec         = beat.data[REC_W-1:0];
   assign aborted     = aborted_i[head_slot];
   assign rec_status  = aborted ? CST_ABORTED : rec.status;
   assign has_payload = !aborted && rec.status inside {CST_CRC_PASS, CST_CRC_FAIL};
@@ -146,6 +184,7 @@ module cfy_jobq_res
   logic [AXI_DATA_W-1:0] data_in;
   logic                  req_ready;
   logic                  track_ready;
+  logic                  beat_ready;
   logic                  beat_take;
   logic                  record_take;
   logic                  cand_end;
@@ -163,24 +202,32 @@ module cfy_jobq_res
   logic                  end_last;
   logic [CAND_IDX_W-1:0] end_index;
 
-  assign res_ready_o = data_ready && (!res_i.record || addr_valid) &&
-                       (!res_i.last || (req_ready && track_ready));
-  assign beat_take = res_valid_i && res_ready_o;
-  assign record_take = beat_take && res_i.record;
-  assign cand_end = beat_take && res_i.last;
+  assign beat_ready = data_ready && (!beat.record || addr_valid) &&
+                      (!beat.last || (req_ready && track_ready));
+  assign res_ready_o = beat_ready && !self_beat;
+  assign beat_take = beat_valid && beat_ready;
+  assign record_take = beat_take && beat.record;
+  assign cand_end = beat_take && beat.last;
   assign addr_pop = record_take;
 
   assign data_push = record_take ? head_write : (beat_take && cur_keep_q);
-  assign data_in = res_i.record ? rec_beat : res_i.data;
+  assign data_in = beat.record ? rec_beat : beat.data;
 
   // A record and its payload are one request, so the record beat takes the
   // candidate state from the address entry rather than from the registers.
-  assign end_write = res_i.record ? head_write : cur_write_q;
-  assign end_addr = res_i.record ? head_addr : cur_addr_q;
-  assign end_beats = res_i.record ? 4'd1 : cur_beats_q + {3'b0, cur_keep_q};
-  assign end_list_error = res_i.record ? head_list_error : cur_list_error_q;
-  assign end_last = res_i.record ? head_last : cur_last_q;
-  assign end_index = res_i.record ? head_index : cur_index_q;
+  assign end_write = beat.record ? head_write : cur_write_q;
+  assign end_addr = beat.record ? head_addr : cur_addr_q;
+  assign end_beats = beat.record ? 4'd1 : cur_beats_q + {3'b0, cur_keep_q};
+  assign end_list_error = beat.record ? head_list_error : cur_list_error_q;
+  assign end_last = beat.record ? head_last : cur_last_q;
+  assign end_index = beat.record ? head_index : cur_index_q;
+
+  // A core candidate whose record is taken and whose last beat is not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_cand_q <= 1'b0;
+    else if (cand_end) in_cand_q <= 1'b0;
+    else if (record_take) in_cand_q <= 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,6 +441,9 @@ module cfy_jobq_res
   `CFY_ASSERT_STABLE_HS(a_sum_hs, sum_valid_o, sum_ready_i, {sum_list_error_o, sum_result_error_o,
                                                              sum_first_fail_o, sum_completed_o})
   `CFY_ASSERT_NEVER(a_record_order, record_take && rec.index != head_index)
+  `CFY_ASSERT_NEVER(a_self_in_cand, self_beat && res_valid_i && !res_i.record)
+  `CFY_ASSERT_NEVER(a_self_not_aborted, self_beat && !aborted)
+  `CFY_COVER(c_self_record, self_beat && beat_take)
   `CFY_ASSERT_NEVER(a_record_no_addr, res_valid_i && res_i.record && !addr_valid)
   `CFY_ASSERT_NEVER(a_payload_len, cand_end && end_write && end_beats > 4'(1 + PAYLOAD_BEATS_MAX))
   `CFY_ASSERT_NEVER(a_done_overflow, wr_done_valid_i && done_valid && !track_valid)

@@ -53,6 +53,8 @@ module cfy_jobq_tab
     output logic                  res_push_write_o,
     output logic                  res_push_list_error_o,
     output logic                  res_push_last_o,
+    output logic                  res_push_self_o,
+    output logic [     TAG_W-1:0] res_push_tag_o,
     output logic [RING_IDX_W-1:0] res_push_slot_o,
     output logic [CAND_IDX_W-1:0] res_push_index_o,
 
@@ -68,9 +70,7 @@ module cfy_jobq_tab
     input  logic                          table_release_half_i,
 
     // a job has issued its last token, or was dropped whole
-    output logic                  tok_done_o,
-    output logic                  drop_valid_o,
-    output logic [RING_IDX_W-1:0] drop_slot_o,
+    output logic tok_done_o,
 
     output logic busy_o
 );
@@ -431,11 +431,11 @@ module cfy_jobq_tab
   logic out_issue;
   logic drop_q;
   logic tok_done_q;
-  logic drop_valid_q;
   logic [RING_IDX_W-1:0] drop_slot_q;
 
   // A job fetched ahead that is aborted before its first token leaves issues
-  // no token, no table and no result entry at all.
+  // no token and no table. Its candidates still pass to the result unit,
+  // which writes their aborted records itself.
   assign out_drop  = drop_q || (b_q.first && b_q.ahead && aborted_now);
   assign out_issue = out_take && !out_drop;
 
@@ -455,13 +455,11 @@ module cfy_jobq_tab
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_q       <= 1'b0;
-      tok_done_q   <= 1'b0;
-      drop_valid_q <= 1'b0;
-      drop_slot_q  <= '0;
+      drop_q      <= 1'b0;
+      tok_done_q  <= 1'b0;
+      drop_slot_q <= '0;
     end else begin
-      tok_done_q   <= out_take && b_q.last;
-      drop_valid_q <= out_take && b_q.last && out_drop;
+      tok_done_q <= out_take && b_q.last;
       if (out_take) begin
         drop_q      <= out_drop && !b_q.last;
         drop_slot_q <= b_q.slot;
@@ -469,9 +467,7 @@ module cfy_jobq_tab
     end
   end
 
-  assign tok_done_o   = tok_done_q;
-  assign drop_valid_o = drop_valid_q;
-  assign drop_slot_o  = drop_slot_q;
+  assign tok_done_o = tok_done_q;
 
   always_ff @(posedge clk_i) begin
     if (out_issue) begin
@@ -498,7 +494,9 @@ module cfy_jobq_tab
   assign cand_o = cand_q;
 
   // A record is written only where its address passes the checks.
-  assign res_push_valid_o = out_issue;
+  assign res_push_valid_o = out_take;
+  assign res_push_self_o = out_drop;
+  assign res_push_tag_o = b_q.tag;
   assign res_push_addr_o = b_q.entry.result_addr;
   assign res_push_write_o = !b_q.list_error && !b_q.high[3] && b_q.entry.result_addr[3:0] == '0;
   assign res_push_list_error_o = b_q.list_error;
@@ -602,7 +600,7 @@ module cfy_jobq_tab
   assign table_o = table_q;
 
   assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q || load_q != L_IDLE ||
-                  cand_valid_q || table_valid_q || drop_valid_q;
+                  cand_valid_q || table_valid_q;
 
   // ==========================================================================
   // Checks
@@ -619,7 +617,7 @@ module cfy_jobq_tab
   `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q && !b_from_w)
   `CFY_ASSERT_NEVER(a_drop_token, out_issue && b_q.ahead && b_q.first && aborted_now)
   `CFY_ASSERT_NEVER(a_drop_job, out_take && drop_q && (b_q.first || b_q.slot != drop_slot_q))
-  `CFY_COVER(c_drop_job, drop_valid_q)
+  `CFY_COVER(c_drop_job, out_take && out_drop && b_q.last)
   `CFY_COVER(c_token_across_jobs, out_issue && b_q.first && cand_valid_q && !cand_ready_i)
 
 `ifdef CFY_ASSERT_ON

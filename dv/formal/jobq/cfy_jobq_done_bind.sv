@@ -16,8 +16,6 @@ bind cfy_jobq_done cfy_jobq_done_chk u_done_chk (
     .job_status_i   (job_status_i),
     .sum_valid_i    (sum_valid_i),
     .sum_ready_o    (sum_ready_o),
-    .drop_valid_i   (drop_valid_i),
-    .drop_slot_i    (drop_slot_i),
     .enc_valid_i    (enc_valid_i),
     .enc_ready_o    (enc_ready_o),
     .enc_slot_i     (enc_slot_i),

@@ -20,8 +20,6 @@ module cfy_jobq_done_chk
     input job_status_e                   job_status_i,
     input logic                          sum_valid_i,
     input logic                          sum_ready_o,
-    input logic                          drop_valid_i,
-    input logic        [ RING_IDX_W-1:0] drop_slot_i,
     input logic                          enc_valid_i,
     input logic                          enc_ready_o,
     input logic        [ RING_IDX_W-1:0] enc_slot_i,
@@ -49,7 +47,6 @@ module cfy_jobq_done_chk
     logic [RING_IDX_W-1:0] slot;
     logic [TAG_W-1:0]      tag;
     job_status_e           status;
-    logic                  dropped;
   } word_t;
 
   // ==========================================================================
@@ -73,12 +70,8 @@ module cfy_jobq_done_chk
   assign enc_next = enc_jobs_q[enc_out_q[INDEX_W-1:0]];
 
   always_ff @(posedge clk_i) begin
-    if (job_take) begin
-      dec_jobs_q[dec_in_q[INDEX_W-1:0]] <= '{1'b0, job_slot_i, job_tag_i, job_status_i, 1'b0};
-    end
-    if (enc_take) begin
-      enc_jobs_q[enc_in_q[INDEX_W-1:0]] <= '{1'b1, enc_slot_i, enc_tag_i, enc_status_i, 1'b0};
-    end
+    if (job_take) dec_jobs_q[dec_in_q[INDEX_W-1:0]] <= '{1'b0, job_slot_i, job_tag_i, job_status_i};
+    if (enc_take) enc_jobs_q[enc_in_q[INDEX_W-1:0]] <= '{1'b1, enc_slot_i, enc_tag_i, enc_status_i};
   end
 
   // ==========================================================================
@@ -98,8 +91,6 @@ module cfy_jobq_done_chk
   count_t                  dec_done_q;
   count_t                  ok_words_q;
   count_t                  sums_q;
-  count_t                  drops_q;
-  logic   [  RING_MAX-1:0] dropped_q;
   count_t                  ok_jobs_q;
   logic                    beat_take;
   logic                    beat_early_q;
@@ -118,11 +109,7 @@ module cfy_jobq_done_chk
   assign req_take  = wr_req_valid_o && wr_req_ready_i;
   assign req_dec   = dec_out_q != dec_in_q && wr_req_addr_o == dec_addr;
   assign req_enc   = !req_dec && enc_out_q != enc_in_q && wr_req_addr_o == enc_addr;
-  always_comb begin
-    req_word = req_dec ? dec_next : enc_next;
-    if (req_dec) req_word.dropped = dropped_q[dec_next.slot];
-  end
-
+  assign req_word  = req_dec ? dec_next : enc_next;
   assign beat_take = wr_valid_o && wr_ready_i;
   assign resp_word = words_q[resp_count_q[INDEX_W-1:0]];
   assign dec_mask  = RING_IDX_W'((1 << dec_size_log2_i) - 1);
@@ -154,8 +141,6 @@ module cfy_jobq_done_chk
       dec_done_q        <= '0;
       ok_words_q        <= '0;
       sums_q            <= '0;
-      drops_q           <= '0;
-      dropped_q         <= '0;
       ok_jobs_q         <= '0;
       beat_early_q      <= 1'b0;
       beat_early_data_q <= '0;
@@ -164,11 +149,6 @@ module cfy_jobq_done_chk
       if (enc_take) enc_in_q <= enc_in_q + 1'b1;
       if (job_take && job_status_i == JST_OK) ok_jobs_q <= ok_jobs_q + 1'b1;
       if (sum_valid_i && sum_ready_o) sums_q <= sums_q + 1'b1;
-      if (req_take && req_dec) dropped_q[dec_next.slot] <= 1'b0;
-      if (drop_valid_i) begin
-        drops_q                <= drops_q + 1'b1;
-        dropped_q[drop_slot_i] <= 1'b1;
-      end
 
       if (req_take) begin
         req_count_q <= req_count_q + 1'b1;
@@ -213,9 +193,7 @@ module cfy_jobq_done_chk
   assign beat_status = job_status_e'(beat_data[3:0]);
 
   always_comb begin
-    if (beat_word.dropped) begin
-      beat_status_ok = beat_status == JST_ABORTED && beat_data[38:32] == '0;
-    end else if (beat_word.enc) begin
+    if (beat_word.enc) begin
       beat_status_ok = beat_status == beat_word.status;
     end else if (beat_status == JST_ABORTED) begin
       beat_status_ok = 1'b1;
@@ -232,11 +210,8 @@ module cfy_jobq_done_chk
   `CFY_ASSERT(a_word_tag, beat_check |-> beat_done && beat_tag == beat_word.tag)
   `CFY_ASSERT(a_word_status, beat_check |-> beat_status_ok)
 
-  // a job with candidates is finished only after its summary, or after it
-  // was dropped whole
-  `CFY_ASSERT(a_word_sum,
-              req_take && req_dec && dec_next.status == JST_OK |-> sums_q + drops_q > ok_words_q)
-  `CFY_ASSERT(a_sum_dropped, sum_valid_i && sum_ready_o |-> !dropped_q[dec_next.slot])
+  // a job with candidates is finished only after its summary
+  `CFY_ASSERT(a_word_sum, req_take && req_dec && dec_next.status == JST_OK |-> sums_q > ok_words_q)
   `CFY_ASSERT(a_sum_after_job, sum_valid_i && sum_ready_o |-> ok_jobs_q > sums_q)
 
   // HEAD moves exactly once per decode status word response

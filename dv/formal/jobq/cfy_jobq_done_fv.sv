@@ -116,8 +116,6 @@ module cfy_jobq_done_fv
       .sum_result_error_i(sum_result_error_i),
       .sum_first_fail_i  (sum_first_fail_i),
       .sum_completed_i   (sum_completed_i),
-      .drop_valid_i      (1'b0),
-      .drop_slot_i       ('0),
       .enc_valid_i       (enc_valid_i),
       .enc_ready_o       (enc_ready),
       .enc_slot_i        (enc_slot),

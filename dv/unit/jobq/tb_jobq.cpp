@@ -608,19 +608,34 @@ int main(int argc, char** argv) {
 
   std::vector<u64> token_cycles;
 
+  // A job dropped before its first token gets aborted records from the job
+  // queue itself, with the combining flag clear.
+  auto expect_dropped = [&](const Job& j) {
+    for (unsigned i = 0; i < j.cands.size(); i++) {
+      const Cand& c = j.cands[i];
+      if (!c.writes) continue;
+      Rec rec;
+      rec.job = j.number;
+      rec.normal.assign(16, 0);
+      u32 a0 = ABORTED | i << 24;
+      for (int b = 0; b < 4; b++) {
+        rec.normal[b] = (a0 >> (8 * b)) & 0xFF;
+        rec.normal[4 + b] = ((j.number & 0xFF) >> (8 * b)) & 0xFF;
+      }
+      rec.aborted = rec.normal;
+      recs[c.result_addr] = rec;
+    }
+  };
+
   // The status word of a job, read when HEAD passes its slot
   auto check_word = [&](const Job& j) {
     u64 sa = DEC_BASE + 64ULL * j.slot + 48;
     if (mem.wr_error.count(sa)) return;
     u32 w0 = mem.rd32(sa), w1 = mem.rd32(sa + 4);
     unsigned status = j.aborted ? J_ABORTED : j.status;
-    // a job that issued no token wrote no record
-    bool silent = j.aborted && j.tokens == 0;
-    unsigned first_fail = silent ? 0 : j.first_fail;
-    unsigned completed = silent ? 0 : j.completed;
-    u32 e0 = status | 1u << 4 | first_fail << 8 | (j.number & 0xFF) << 16;
+    u32 e0 = status | 1u << 4 | j.first_fail << 8 | (j.number & 0xFF) << 16;
     TB_CHECK(w0 == e0, "job %u status word %08x expected %08x", j.number, w0, e0);
-    TB_CHECK(w1 == completed, "job %u completed %u expected %u", j.number, w1, completed);
+    TB_CHECK(w1 == j.completed, "job %u completed %u expected %u", j.number, w1, j.completed);
     TB_CHECK(mem.rd32(sa + 8) == 0 && mem.rd32(sa + 12) == 0, "status word reserved");
   };
   const u64 REWRITE_FROZEN = TABLE_BASE + 0x200000;
@@ -1083,6 +1098,7 @@ int main(int argc, char** argv) {
           TB_CHECK(x.first_presented > x.abort_cycle,
                    "job %u issued no token after a token was offered before its abort", x.number);
           x.dropped = true;
+          expect_dropped(x);
           expect_token_job++;
           continue;
         }
@@ -1301,12 +1317,13 @@ int main(int argc, char** argv) {
   for (auto& j : jobs) {
     status_fails += j.status_write_fails;
     error_jobs += j.aborted || j.status != J_OK;
-    bool wrote = !(j.aborted && j.tokens == 0);
-    for (auto& c : j.cands) result_fails += wrote && c.writes && c.write_fails;
+    for (auto& c : j.cands) result_fails += c.writes && c.write_fails;
     if (j.aborted) aborted_jobs++;
     if (j.status == J_DESC_FORMAT || j.status == J_DESC_BUS || j.status == J_LIST_BUS)
       job_errors_expected++;
   }
+  for (auto& j : jobs)
+    if (j.aborted && has_tokens(j) && j.tokens == 0 && !j.dropped) expect_dropped(j);
   for (auto& kv : recs) {
     if (mem.wr_error.count(kv.first)) continue;
     std::vector<uint8_t> got(16);
