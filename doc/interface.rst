@@ -162,11 +162,18 @@ past it in that cycle. The block fetches the next queued job while the job
 ahead of it is still being fetched, loaded or decoded, so that the next
 job's descriptor, first list entries and tables are read before the current
 job's last token is taken. At most two decode jobs are fetched and not yet
-done with their candidate tokens. A job fetched ahead takes no bank and
-issues no token before every token of the job ahead of it has been issued.
-A TAIL write while a job is fetched ahead adds jobs behind it and changes
-nothing for it. Disabling the ring while a job is fetched ahead stops
-fetching after that job, which completes.
+done with their candidate tokens. A job is done with its tokens when its
+last token is issued, or when its descriptor check or read fails. A job
+fetched before the job ahead of it is done with its tokens is fetched ahead.
+A job fetched ahead takes no bank and issues no token before every token of
+the job ahead of it has been issued. A TAIL write while a job is fetched
+ahead adds jobs behind it and changes nothing for it. Disabling the ring
+while a job is fetched ahead stops fetching after that job, which completes.
+
+Because of the limit of two jobs, a job is fetched only once the job two
+ahead of it is done with its tokens. Its descriptor, list entry and table
+reads then follow one another, so they are read in time only when the tokens
+of the one job ahead of it take longer than those three reads (Section 7.4).
 
 Tables are cached by address within one job only. Each job reads its tables
 anew, even while the job ahead of it still holds entries of the same
@@ -213,7 +220,13 @@ completion wins and the abort is reported as missed.
 A job that is fetched ahead is aborted the same way. If none of its tokens
 has been issued, it issues none, takes no bank and no combining read, and
 its status word is written with the ABORTED status after the job ahead of it
-completes. The job behind it is fetched and decoded as usual.
+completes. The block writes the record of each of its candidates itself,
+with the aborted status and the combining flag clear, and the status word
+counts these records. An abort written in the cycle in which the job's first
+token would be issued stops that token. The job behind it is fetched and
+decoded as usual. A job that was not fetched ahead, or whose first token has
+been issued, issues its remaining tokens with the aborted status as
+described above.
 
 4.5 Interrupt
 -------------
@@ -287,9 +300,10 @@ frozen. It is read in whole 16-byte beats. The sub-block map is 32 bytes,
 byte j holding order[j] in bits [4:0], and must be a permutation of 0 to 31.
 
 Tables are cached by address within one job, so candidates that name the
-same address read it once. The cache is emptied at every job start, so
-firmware may rewrite a table between jobs. A table must not be written while
-a job that names it is outstanding.
+same address read it once. No job is served from the entries of another, so
+a table rewritten before the TAIL write that queues a job is read anew by
+that job (Section 4.2). A table must not be written while a job that names
+it is outstanding.
 
 5.4 Combining buffer
 --------------------
@@ -516,6 +530,12 @@ beat per cycle.
 - The job was queued (its TAIL write) after the last token of the job ahead
   of it had been issued. Nothing of the job could be fetched ahead, so its
   first packet waits for its descriptor, list and table reads.
+- The job ahead of it is short. The job is fetched only when the job two
+  ahead of it is done with its tokens (Section 4.2), and its three reads in
+  series take about three read latencies and 35 cycles. When the tokens of
+  the job ahead take less time, as for a job of one or two candidates, the
+  first packet waits for the rest (``unit_jobq_boundary_l1`` and
+  ``unit_jobq_boundary_l12`` report the intervals).
 
 The conditions hold across job boundaries as they do within a list. The
 first packet of a job that was queued in time, and the second packet of

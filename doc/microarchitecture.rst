@@ -77,17 +77,42 @@ is still being written back, and the bank is free again only after PCMS has
 read it. A load runs to its last beat even when the candidate is aborted, so
 that no read data is left in the job queue.
 
-The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``). The
-lookup stage checks a candidate and requests its missing map and frozen set,
-and hands it on with its last request to a wait register or to the evaluate
-stage, which checks the tables in the cycle both are ready. Three
+The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
+its cache in ``cfy_jobq_tcache``). The lookup stage checks a candidate and
+requests its missing map and frozen set, and hands it on with its last
+request to a wait register or to the evaluate stage, which checks the tables in the cycle both are ready. Three
 candidates, one in each of lookup, wait and evaluate, can have their reads
 outstanding together, and the next frozen-set load starts as the previous
 table token leaves. The candidate list is read one entry per request, so the
 entries stream through the descriptor port. Each table cache holds four entries, an
 entry can be found from the cycle its read is requested, and a miss never
 evicts an entry that the wait or evaluate stage or the frozen-set load still
-holds. At most three are held, so a victim always exists.
+holds. At most three are held, so a victim always exists. The cache is
+emptied when the first candidate of a job enters the lookup stage. The last
+read of the job ahead can claim an entry in that cycle, so every entry also
+keeps the low bit of its job's tag and hits only for the same job.
+
+The descriptor unit (``cfy_jobq_desc``) reads the next job's descriptor as
+soon as the current job's list requests have started, and checks it and hands
+it to the completion unit while the current list is still read. The next
+job's list requests follow the last list request of the current job, so its
+entries reach the table stage right behind the current job's last entry and
+the tokens run across the boundary at the interval of a list. Descriptor and
+list reads share ID 0, and a small queue records the kind, list index and job
+of every read in request order. The job fields are kept in two places, used
+by alternate jobs, because the entries of at most two jobs are in flight. A
+count of jobs fetched and not done with their tokens, raised at the
+descriptor read and lowered at a job's last token (or at the check of a
+descriptor that fails), holds the descriptor reads at two such jobs.
+
+A job fetched while that count was not zero is marked as fetched ahead, and
+the mark travels with its entries. If such a job is aborted before its first
+candidate leaves the evaluate stage, the table stage passes all its
+candidates to the result unit (``cfy_jobq_res``) without a token or a table
+load, and marks them. When a marked candidate reaches the head of the result
+queue between two candidates of the core, the result unit makes its aborted
+record itself, so the job's summary and status word follow in ring order as
+for any other job.
 
 The table port of the read engine allows four bursts in flight, two
 candidates' worth, which sets the 12-cycle latency limit of the token rate

@@ -115,6 +115,8 @@ module cfy_jobq_res_fv
       .push_write_i      (push_write_i),
       .push_list_error_i (push_list_error_i),
       .push_last_i       (push_last_i),
+      .push_self_i       (1'b0),
+      .push_tag_i        (TAG_W'(push_job_q)),
       .push_slot_i       (push_slot),
       .push_index_i      (push_index),
       .aborted_i         (aborted_i),
