@@ -116,7 +116,7 @@ module cfy_jobq_res_fv
       .push_list_error_i (push_list_error_i),
       .push_last_i       (push_last_i),
       .push_self_i       (1'b0),
-      .push_tag_i        (TAG_W'(push_job_q)),
+      .push_tag_i        (TAG_W'(push_slot)),
       .push_slot_i       (push_slot),
       .push_index_i      (push_index),
       .aborted_i         (aborted_i),
