@@ -26,6 +26,7 @@ module cfy_jobq_res_fv
     input logic                  push_write_i,
     input logic                  push_list_error_i,
     input logic                  push_last_i,
+    input logic                  push_self_i,
     input logic [           1:0] push_payload_i,
     input cand_status_e          push_status_i,
     input logic [AXI_ADDR_W-1:0] push_addr_i,
@@ -88,6 +89,7 @@ module cfy_jobq_res_fv
   logic [AXI_ADDR_W-1:0] push_addr;
   logic [RING_IDX_W-1:0] push_slot;
   logic [CAND_IDX_W-1:0] push_index;
+  logic [     TAG_W-1:0] push_tag;
   logic                  res_ready;
   result_beat_t          res;
   logic                  wr_req_valid;
@@ -115,8 +117,8 @@ module cfy_jobq_res_fv
       .push_write_i      (push_write_i),
       .push_list_error_i (push_list_error_i),
       .push_last_i       (push_last_i),
-      .push_self_i       (1'b0),
-      .push_tag_i        (TAG_W'(push_slot)),
+      .push_self_i       (push_self_i),
+      .push_tag_i        (push_tag),
       .push_slot_i       (push_slot),
       .push_index_i      (push_index),
       .aborted_i         (aborted_i),
@@ -180,6 +182,7 @@ module cfy_jobq_res_fv
 
   assign push_slot  = RING_IDX_W'(push_job_q);
   assign push_index = CAND_IDX_W'(push_index_q);
+  assign push_tag   = {first_pick, second_pick, (TAG_W - 2)'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,11 +204,16 @@ module cfy_jobq_res_fv
   `CFY_FV_ASSUME(m_payload_list, !push_list_error_i || push_payload_i == '0)
   `CFY_FV_ASSUME(m_payload_beats, 32'(push_payload_i) < BEATS)
 
+  // A candidate of a dropped job never reaches the core, and the result unit
+  // writes its aborted record without a payload.
+  `CFY_FV_ASSUME(m_self_aborted, !push_self_i || (push_status_i == CST_ABORTED &&
+                                                  push_payload_i == '0))
+
   // ==========================================================================
   // Decode core result stream
   // ==========================================================================
 
-  // The core sends each pushed candidate once, in list order, as a record
+  // The core sends each pushed candidate but a dropped one once, in list order, as a record
   // beat and then its payload beats. Beats come from harness state, so a
   // beat is held until it is taken.
   env_cand_t [(1 << ENV_W)-1:0] env_q;
@@ -245,7 +253,7 @@ module cfy_jobq_res_fv
       res_hold_q <= 1'b0;
     end else begin
       res_hold_q <= res_valid_i && !res_ready;
-      if (push_take) env_wr_q <= env_wr_q + 1'b1;
+      if (push_take && !push_self_i) env_wr_q <= env_wr_q + 1'b1;
       if (res_take) begin
         env_beat_q <= res.last ? '0 : env_beat_q + 1'b1;
         if (res.last) env_rd_q <= env_rd_q + 1'b1;
@@ -254,7 +262,7 @@ module cfy_jobq_res_fv
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_take) begin
+    if (push_take && !push_self_i) begin
       env_q[env_wr_q[ENV_W-1:0]] <= '{
           first: first_pick,
           second: second_pick,
@@ -309,6 +317,7 @@ module cfy_jobq_res_fv
   // ==========================================================================
 
   logic first_write_q;
+  logic first_self_q;
   logic first_sent_q;
   pay_t first_pay_q;
   logic second_write_q;
@@ -318,6 +327,7 @@ module cfy_jobq_res_fv
     if (!rst_ni) begin
       first_set_q    <= 1'b0;
       first_write_q  <= 1'b0;
+      first_self_q   <= 1'b0;
       first_sent_q   <= 1'b0;
       first_pay_q    <= '0;
       second_set_q   <= 1'b0;
@@ -327,6 +337,7 @@ module cfy_jobq_res_fv
       if (first_pick) begin
         first_set_q   <= 1'b1;
         first_write_q <= push_write_i;
+        first_self_q  <= push_self_i;
         first_pay_q   <= push_payload_i;
       end
       if (second_pick) begin
@@ -456,6 +467,7 @@ module cfy_jobq_res_fv
 
   `CFY_FV_COVER(c_second_sent, req_take && req_mark.second && first_write_q && first_pay_q != '0)
   `CFY_FV_COVER(c_rec_aborted, beat_take && beat_index == '0 && wr_data[3:0] == CST_ABORTED)
+  `CFY_FV_COVER(c_rec_self, beat_take && beat_index == '0 && beat_addr.first && first_self_q)
   `CFY_FV_COVER(c_sum_error, sum_take && job_due && job_error_q && job_writes_q == count_t'(2))
 
 endmodule
