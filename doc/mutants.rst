@@ -212,9 +212,9 @@ m14    ``cfy_llrin_frame.sv`` 478,     Equivalent. Only the reset value of
                                        reset. Waived.
 m28    ``cfy_psum.sv`` 64, upper bits  Equivalent. With ``m_log2`` = 1 the ``x_bit``
        of the M = 2 arm set            select reads ``x_bits[s][b%2]`` only, so the
-                                       changed bits are never read. The Yosys ``sat``
-                                       proof ``dv/mutants/tests/psum_xbit_equiv.sh``
-                                       of the select confirms it. Waived.
+                                       changed bits are never read. A Yosys ``sat``
+                                       proof of the select confirmed it. Waived
+                                       until its line was removed (below).
 =====  ==============================  ===============================================
 
 A full ``make mutants`` took about 17 minutes with three copies in
@@ -274,6 +274,15 @@ an OR in the drain condition) and m43 (``cfy_axi_rd.sv``, a page-boundary
 subtraction turned into an addition). ``unit_llrin`` kills m42 and
 ``unit_jobq`` kills m43. The table holds 28 killed rows and the two waived
 rows m28 and m38. The run times below were taken before that draw.
+
+The code bits of a decided symbol then moved into the package function
+``symbol_code_bits``, shared by ``cfy_psum`` and ``cfy_mpu``, which removed
+the line of m28 together with its waiver and its proof. m28 moved to the
+removed rows, and a seventh draw added m44 (``cfy_enc_transform.sv``, an AND
+turned into an OR), which ``unit_enc`` kills. The split of the front-end
+frame control and of the job queue moved the lines of m04, m35, m37 and m42,
+and their rows follow them. The table holds 29 killed rows and the one
+waived row m38.
 
 Once each mutant started from the build of its unmutated copy (Section 5),
 ``make mutants MUTANTS_JOBS=2`` took 1,150 s at a machine load of 16 to 20
