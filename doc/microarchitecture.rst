@@ -170,12 +170,19 @@ Normalization runs in the release cycle, beside the survivors, and its
 result is registered for the next input. The latency from ``cost_valid`` to
 ``surv_valid`` is given in the table below.
 
-=========================================  ================
-Input                                      Cycles
-=========================================  ================
-All-frozen symbol                          1
-Information bit, L = 1 / 2 / 4 / 8         2 / 3 / 5 / 8
-=========================================  ================
+=========================================  ================  ================
+Input                                      M = 2 or 4        M = 1
+=========================================  ================  ================
+All-frozen symbol                          1                 1
+Information bit, L = 1 / 2 / 4 / 8         2 / 3 / 5 / 8     1 / 2 / 4 / 7
+=========================================  ================  ================
+
+At M = 1 the two hypotheses of a position are ordered by one compare, and
+the keys are formed in the cycle of the costs with the PMs of an all-frozen
+update released in that cycle. A symbol of one bit that arrives in the
+release cycle of the symbol before it takes the latency of a wider symbol,
+because those PMs are registered only at the end of that cycle. The decode
+core never sends a symbol that early.
 
 4.7 Decisions
 -------------
@@ -299,8 +306,7 @@ at the leaf op. The lanes used are listed in the table below.
 ==========  ==============  =====================================================
 Lanes       Cycle           Work
 ==========  ==============  =====================================================
-4           Leaf op         Pair costs of messages 0 and 1, or the two bit costs
-                            of message 0 at M = 1
+4           Leaf op         Pair costs of messages 0 and 1
 5           Leaf op         Pair costs of messages 2 and 3
 6           Next cycle      All-zero cost of an all-frozen symbol at M = 4, on
                             the adder that the current f or g leaves free
@@ -309,10 +315,14 @@ Lanes       Cycle           Work
 
 A leaf op computed ahead (Section 5.5) takes its bit costs from the selected
 messages, and its first stage runs in the select cycle. The pair costs are
-registered after the leaf op. At M = 1 and 2 they are the symbol costs. At
-M = 4 the second stage is registered in ``cfy_mpu`` as well, so that the
-shared adders and the slot select of ``cfy_mask`` do not share a cycle with
-the first ranking stage of ``cfy_lpn``. This costs one cycle per decided
+registered after the leaf op. At M = 2 they are the symbol costs. At M = 1
+no stage runs, because a cost is the message magnitude or zero. The costs
+are then taken from the sign in the PU output register of the leaf lane and
+from a magnitude register beside it, so that no negate lies between the
+register and the ranking. At M = 4 the second stage is registered in
+``cfy_mpu`` as well, so that the shared adders and the slot select of
+``cfy_mask`` do not share a cycle with the first ranking stage of
+``cfy_lpn``. This costs one cycle per decided
 symbol at M = 4. No op is in the PUs in the second-stage cycle after a
 decided symbol, because the next op waits for the decision and the
 look-ahead op of the next symbol issues two cycles after the leaf at the
@@ -365,6 +375,11 @@ The g's ``level_written`` pulse shares its cycle with that of the op after
 it, so it is held until the first cycle without one, at the latest the cycle
 after the leaf op. No op reads that level through the crossbar before then,
 and no decision comes between.
+
+After a leaf computed ahead at L = 1 and M = 1, the survivors come three
+cycles after the select, so the next look-ahead op issues one cycle after
+the select instead of two. The decision before the select reaches the read
+pointers and the partial sums in time for it.
 
 The look-ahead is skipped in the cases listed in the table below, where the
 g issues after the decision as before.

@@ -287,9 +287,10 @@ Operand register ahead of the PUs              0, hidden by the g           0 wi
                                                look-ahead                   where it is skipped
 S-COMBS, M = 4 / 2 / 1                         2 / 1 / 0                    2 / 1 / 1, stage one folded
                                                                             into the leaf op or the
-                                                                            look-ahead select
+                                                                            look-ahead select, the
+                                                                            output register at M = 1
 Screening                                      folded into pruning          0, in the first ranking cycle
-Pruning, first stage                           2                            2
+Pruning, first stage                           2                            2, 1 at M = 1
 Pruning, second stage, L = 8 / 4 / 2 / 1       6 / 3 / 1 / 0                6 / 3 / 1 / 0
 Normalization and survivor update              0 to 1                       0, next op in the survivor
                                                                             cycle with the look-ahead,
@@ -298,6 +299,11 @@ All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
 Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
 =============================================  ===========================  ==========================
+
+At M = 1 the costs are the leaf messages' magnitudes, registered once in the
+leaf lanes' output register, and each position ranks its two hypotheses and
+forms their keys in one cycle. S-COMBS and the first pruning stage together
+take the two cycles of their budget.
 
 The budget workloads of ``make -f dv/unit/core/core_int.mk perf`` (seed 1,
 noiseless LLRs, no stalls from the result port) take the cycles listed in the
@@ -309,5 +315,5 @@ Workload                              Decode          To the result
 N = 1,024, K = 480, L = 4, M = 4      1,642           1,689
 N = 512, K = 140, L = 8, M = 4        847             868
 N = 256, K = 80, L = 8, M = 4         443             459
-N = 1,024, K = 512, L = 1, M = 1      3,735           3,874
+N = 1,024, K = 512, L = 1, M = 1      3,223           3,362
 ====================================  ==============  ==============

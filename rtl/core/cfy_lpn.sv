@@ -36,6 +36,7 @@ module cfy_lpn
   logic      [   LMAX-1:0][HYP_MAX-1:0] hyp_valid;
   logic      [   LMAX-1:0]              pos_active;
   pm_t       [   LMAX-1:0]              pm;
+  pm_t       [   LMAX-1:0]              pm_now;
   cost_t     [   LMAX-1:0]              frozen_cost;
   sym_info_t                            info_q;
   logic                                 busy_q;
@@ -62,15 +63,18 @@ module cfy_lpn
   // the network takes from them is registered at candidate start.
   logic [L_LOG2_W-1:0] list_log2_q;
   logic [     Q_W-1:0] q_q;
+  logic                bit_symbol_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_log2_q  <= '0;
       q_q          <= Q_W'(1);
+      bit_symbol_q <= 1'b0;
       hyp_in_range <= HYP_MAX'(3);
     end else if (cand_start_i) begin
-      list_log2_q <= cfg_i.l_log2;
-      q_q         <= cfg_i.q;
+      list_log2_q  <= cfg_i.l_log2;
+      q_q          <= cfg_i.q;
+      bit_symbol_q <= (cfg_i.m_log2 == '0);
       for (int h = 0; h < HYP_MAX; h++) begin
         case (cfg_i.m_log2)
           2'd0:    hyp_in_range[h] <= h < 2;
@@ -107,6 +111,13 @@ module cfy_lpn
     end
   end
 
+  // At M = 1 a symbol is ranked in the cycle of its costs, except when it
+  // arrives in the release cycle of the one before, whose PMs are not yet
+  // registered. The decode core never sends it that early.
+  logic bit_fast;
+
+  assign bit_fast = bit_symbol_q && !busy_q;
+
   // ==========================================================================
   // First stage: rank within each position
   // ==========================================================================
@@ -116,16 +127,18 @@ module cfy_lpn
         .POSITION(p),
         .KEY_W   (KEY_W)
     ) u_rank (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (cand_start_i),
-        .valid_i    (info_valid),
-        .cost_i     (scr_cost_i[p]),
-        .hyp_valid_i(hyp_valid[p]),
-        .q_i        (q_q),
-        .pm_i       (pm[p]),
-        .valid_o    (rank_valid[p]),
-        .keys_o     (rank_keys[p])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (cand_start_i),
+        .valid_i     (info_valid),
+        .cost_i      (scr_cost_i[p]),
+        .hyp_valid_i (hyp_valid[p]),
+        .q_i         (q_q),
+        .pm_i        (pm[p]),
+        .bit_symbol_i(bit_fast),
+        .pm_now_i    (pm_now[p]),
+        .valid_o     (rank_valid[p]),
+        .keys_o      (rank_keys[p])
     );
   end
 
@@ -241,6 +254,7 @@ module cfy_lpn
       .surv_info_o   (surv_info_o),
       .pm_o          (pm_o),
       .pm_state_o    (pm),
+      .pm_now_o      (pm_now),
       .offset_o      (offset_o),
       .pos_active_o  (pos_active)
   );
@@ -256,6 +270,7 @@ module cfy_lpn
   `CFY_ASSERT(a_cfg_q, scr_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
   `CFY_ASSERT(a_cfg_m, scr_valid_i |-> cfg_i.m_log2 <= 2'd2)
   `CFY_ASSERT(a_one_network, $onehot0(list_valid))
+  `CFY_ASSERT_NEVER(a_bit_at_merge, info_valid && bit_fast && merge_valid)
   `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
   `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
 

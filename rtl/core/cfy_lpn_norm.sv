@@ -30,6 +30,7 @@ module cfy_lpn_norm
     output sym_info_t                           surv_info_o,
     output pm_t       [    LMAX-1:0]            pm_o,
     output pm_t       [    LMAX-1:0]            pm_state_o,
+    output pm_t       [    LMAX-1:0]            pm_now_o,
     output logic      [OFFSET_W-1:0]            offset_o,
     output logic      [    LMAX-1:0]            pos_active_o
 );
@@ -238,6 +239,10 @@ module cfy_lpn_norm
   end
 
   assign pm_state_o = pm_q;
+
+  // PMs with the all-frozen update of this cycle, for a symbol of one bit
+  // ranked in the cycle after an all-frozen one
+  assign pm_now_o   = frozen_valid_q ? frozen_pm : pm_q;
 
   always_comb begin
     if (merge_valid_i) begin

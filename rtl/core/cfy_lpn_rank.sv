@@ -18,6 +18,8 @@ module cfy_lpn_rank
     input  logic  [HYP_MAX-1:0]            hyp_valid_i,
     input  logic  [    Q_W-1:0]            q_i,
     input  pm_t                            pm_i,
+    input  logic                           bit_symbol_i,
+    input  pm_t                            pm_now_i,
     output logic                           valid_o,
     output logic  [   LMAX-1:0][KEY_W-1:0] keys_o
 );
@@ -43,8 +45,15 @@ module cfy_lpn_rank
   logic     [HYP_MAX-1:0]                 hyp_valid_q;
   logic                                   rank_valid_q;
   lpn_key_t [   LMAX-1:0]                 key_d;
+  lpn_key_t [   LMAX-1:0]                 bit_key;
   lpn_key_t [   LMAX-1:0]                 key_q;
   logic                                   key_valid_q;
+  logic                                   bit_valid;
+  logic                                   slow_valid;
+
+  // A symbol of one bit is ranked and placed in the cycle of its costs
+  assign bit_valid  = valid_i && bit_symbol_i;
+  assign slow_valid = valid_i && !bit_symbol_i;
 
   // ==========================================================================
   // Cycle 1: all-pairs ranking on (invalid, cost, h)
@@ -81,12 +90,12 @@ module cfy_lpn_rank
     if (!rst_ni) begin
       rank_valid_q <= 1'b0;
     end else begin
-      rank_valid_q <= valid_i && !flush_i;
+      rank_valid_q <= slow_valid && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+    if (slow_valid) begin
       rank_q      <= rank_d;
       cost_q      <= cost_i;
       hyp_valid_q <= hyp_valid_i;
@@ -133,16 +142,46 @@ module cfy_lpn_rank
     end
   end
 
+  // ==========================================================================
+  // Symbol of one bit
+  // ==========================================================================
+
+  // Two hypotheses, ordered by one compare. The PM is taken with an
+  // all-frozen update of the same cycle, because the costs of the previous
+  // symbol may have arrived only one cycle earlier.
+  always_comb begin
+    logic             second_first;
+    logic [HYP_W-1:0] pick_hyp;
+    second_first = !(cost_key[0] <= cost_key[1]);
+    for (int r = 0; r < LMAX; r++) begin
+      pick_hyp = HYP_W'((r == 0) ? second_first : !second_first);
+      if (r < 2 && hyp_valid_i[pick_hyp] && (Q_W'(r) < q_i)) begin
+        bit_key[r].invalid = 1'b0;
+        bit_key[r].sum     = pm_sum_t'(pm_now_i) + pm_sum_t'(cost_i[pick_hyp]);
+        bit_key[r].source  = SLOT_W'(POSITION);
+        bit_key[r].hyp     = pick_hyp;
+      end else begin
+        bit_key[r] = '1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Key register
+  // ==========================================================================
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_valid_q <= 1'b0;
     end else begin
-      key_valid_q <= rank_valid_q && !flush_i;
+      key_valid_q <= (rank_valid_q || bit_valid) && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rank_valid_q) begin
+    if (bit_valid) begin
+      key_q <= bit_key;
+    end else if (rank_valid_q) begin
       key_q <= key_d;
     end
   end
@@ -160,5 +199,8 @@ module cfy_lpn_rank
   for (genvar r = 0; r < HYP_MAX; r++) begin : g_chk_rank
     `CFY_ASSERT(a_rank_unique, rank_valid_q |-> $onehot(rank_hit[r]))
   end
+
+  `CFY_ASSERT_NEVER(a_bit_overlap, bit_valid && rank_valid_q)
+  `CFY_ASSERT(a_bit_range, bit_valid |-> hyp_valid_i[HYP_MAX-1:2] == '0)
 
 endmodule

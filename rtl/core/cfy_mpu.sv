@@ -137,28 +137,42 @@ module cfy_mpu
   // on separate lanes leaves no path from the leaf messages to cost_o. An
   // all-frozen symbol needs the all-zero cost only, and the next symbol's
   // ops may already be in the PUs, so that one sum goes to the adder that an
-  // f or a g leaves free, on a lane that stage one never takes.
-  logic      stage_one;
-  logic      stage_two;
-  logic      stage_two_zero;
-  logic      stage_two_any;
-  logic      pair_valid_q;
-  sym_info_t pair_info_q;
-  logic      quad_mode_q;
+  // f or a g leaves free, on a lane that stage one never takes. At M = 1 a
+  // cost is a magnitude or zero, so no stage runs and the costs come from
+  // the leaf lanes' output register.
+  logic                     leaf_done;
+  logic                     stage_one;
+  logic                     stage_two;
+  logic                     stage_two_zero;
+  logic                     stage_two_any;
+  logic                     leaf_valid_q;
+  sym_info_t                leaf_info_q;
+  logic                     quad_mode_q;
+  logic                     bit_mode_q;
+  logic      [L_LOG2_W-1:0] list_log2_q;
+  logic      [M_LOG2_W-1:0] symbol_log2_q;
 
-  // The configuration is fixed from candidate start, and the first leaf op
-  // comes many cycles later, so a registered decode is safe
+  // The configuration is fixed from candidate start, and the first op comes
+  // many cycles later, so a registered decode is safe. It keeps the port
+  // out of the lane selects ahead of the shared adders.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quad_mode_q <= 1'b0;
+      quad_mode_q   <= 1'b0;
+      bit_mode_q    <= 1'b0;
+      list_log2_q   <= '0;
+      symbol_log2_q <= '0;
     end else begin
-      quad_mode_q <= (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX));
+      quad_mode_q   <= (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX));
+      bit_mode_q    <= (cfg_i.m_log2 == '0);
+      list_log2_q   <= cfg_i.l_log2;
+      symbol_log2_q <= cfg_i.m_log2;
     end
   end
 
-  assign stage_one      = pu_valid_q && pu_ctl_q.leaf && !pu_ctl_q.pre;
-  assign stage_two      = pair_valid_q && quad_mode_q && !pair_info_q.all_frozen;
-  assign stage_two_zero = pair_valid_q && quad_mode_q && pair_info_q.all_frozen;
+  assign leaf_done      = pu_valid_q && pu_ctl_q.leaf && !pu_ctl_q.pre;
+  assign stage_one      = leaf_done && !bit_mode_q;
+  assign stage_two      = leaf_valid_q && quad_mode_q && !leaf_info_q.all_frozen;
+  assign stage_two_zero = leaf_valid_q && quad_mode_q && leaf_info_q.all_frozen;
   assign stage_two_any  = stage_two || stage_two_zero;
 
   // ==========================================================================
@@ -178,13 +192,14 @@ module cfy_mpu
   cost_t    [      LANES-1:0][PU_ADDERS-1:0]                         pu_comb;
   logic     [      LANES-1:0]                                        lane_en;
   msg_t     [      LANES-1:0]                                        out_q;
+  logic     [       LMAX-1:0][    MAG_W-1:0]                         out_mag_q;
 
   // Leaf bit costs and stage-one results per path
   logic     [       LMAX-1:0][     MMAX-1:0][BIT_HYP-1:0][MAG_W-1:0] bit_cost;
   cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]                         pair_lo_q;
   cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]                         pair_hi_q;
 
-  assign lane_shift = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(cfg_i.l_log2);
+  assign lane_shift = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(list_log2_q);
   assign lane_mask  = LANE_IDX_W'(((LANE_IDX_W + 1)'(1) << lane_shift) - (LANE_IDX_W + 1)'(1));
   assign op_mode    = pu_ctl_q.func ? PU_G : PU_F;
   assign zero_adder = (op_mode == PU_G) ? ADDER_W'(G_FREE_ADDER) : ADDER_W'(F_FREE_ADDER);
@@ -215,12 +230,8 @@ module cfy_mpu
         if (stage_one && (PAIR_LO || PAIR_HI)) begin
           mode = PU_COMB;
           for (int v = 0; v < PAIR_HYP; v++) begin
-            if (PAIR_LO && cfg_i.m_log2 == '0) begin
-              comb_a[v] = (v < BIT_HYP) ? COST_W'(bit_cost[PATH][FIRST][v%BIT_HYP]) : '0;
-            end else begin
-              comb_a[v] = COST_W'(bit_cost[PATH][FIRST][(v%BIT_HYP)^(v/BIT_HYP)]);
-              comb_b[v] = COST_W'(bit_cost[PATH][FIRST+1][v/BIT_HYP]);
-            end
+            comb_a[v] = COST_W'(bit_cost[PATH][FIRST][(v%BIT_HYP)^(v/BIT_HYP)]);
+            comb_b[v] = COST_W'(bit_cost[PATH][FIRST+1][v/BIT_HYP]);
           end
         end else if (stage_two && QUAD) begin
           mode = PU_COMB;
@@ -268,6 +279,16 @@ module cfy_mpu
         out_q[j] <= pu_ctl_q.select ? select_y[j] : pu_y[j];
       end
     end
+
+    // Leaf magnitude beside the message, so that no negate follows the
+    // register on the way to the ranking
+    if (OFFSET == 0) begin : g_out_mag
+      always_ff @(posedge clk_i) begin
+        if (leaf_done && bit_mode_q) begin
+          out_mag_q[PATH] <= leaf_mag[j];
+        end
+      end
+    end
   end
 
   assign pu_out_o = out_q;
@@ -295,19 +316,11 @@ module cfy_mpu
   // cycle. Every new slot takes its source slot's values, and each element
   // its new partial sum: the source's, cleared at the leaf level, plus the
   // decided symbol's x = v F^m repeated across the node.
-  localparam int unsigned COLUMN_W = LANE_IDX_W - MIN_SLOT_LOG2;
-
   logic [LMAX-1:0][MMAX-1:0] x_bits;
 
   always_comb begin
     for (int s = 0; s < LMAX; s++) begin
-      logic [HYP_W-1:0] hyp;
-      hyp = apply_active_i[s] ? apply_hyp_i[s] : '0;
-      case (cfg_i.m_log2)
-        2'd0: x_bits[s] = {3'b000, hyp[0]};
-        2'd1: x_bits[s] = {2'b00, hyp[1], ^hyp[1:0]};
-        default: x_bits[s] = {hyp[3], ^hyp[3:2], hyp[3] ^ hyp[1], ^hyp};
-      endcase
+      x_bits[s] = symbol_code_bits(apply_active_i[s] ? apply_hyp_i[s] : '0, symbol_log2_q);
     end
   end
 
@@ -315,8 +328,6 @@ module cfy_mpu
     localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
 
     logic [    SLOT_W-1:0] slot;
-    logic [    SLOT_W-1:0] source;
-    logic [  COLUMN_W-1:0] column;
     logic [LANE_IDX_W-1:0] source_lane;
     logic [LANE_IDX_W-1:0] element;
     logic [ LOG2_MMAX-1:0] x_index;
@@ -324,11 +335,9 @@ module cfy_mpu
     logic                  beta;
 
     assign slot = SLOT_W'(LANE >> lane_shift);
-    assign source = apply_source_i[slot];
     assign element = LANE & lane_mask;
-    assign column = COLUMN_W'(((LANE_IDX_W'(source) << lane_shift) | element) >> MIN_SLOT_LOG2);
-    assign source_lane = {column, MIN_SLOT_LOG2'(j % MIN_SLOT_LANES)};
-    assign x_index = LOG2_MMAX'(element) & LOG2_MMAX'((1 << cfg_i.m_log2) - 1);
+    assign source_lane = g_xbar_lane(LANE, apply_source_i, lane_shift, lane_mask);
+    assign x_index = LOG2_MMAX'(element) & LOG2_MMAX'((1 << symbol_log2_q) - 1);
     assign in_node = (32'(element) >> sel_size_log2_q) == '0;
     assign beta        = (ahead_beta_q[source_lane] && !pu_ctl_q.leaf) ^
                          (in_node && x_bits[slot][x_index]);
@@ -357,7 +366,7 @@ module cfy_mpu
         hard = leaf_y[leaf_lane(s, 0, k)][MSG_W-1];
         mag  = leaf_mag[leaf_lane(s, 0, k)];
         for (int l = 1; l <= LOG2_LMAX; l++) begin
-          if (cfg_i.l_log2 == L_LOG2_W'(l)) begin
+          if (list_log2_q == L_LOG2_W'(l)) begin
             hard = leaf_y[leaf_lane(s, l, k)][MSG_W-1];
             mag  = leaf_mag[leaf_lane(s, l, k)];
           end
@@ -386,16 +395,36 @@ module cfy_mpu
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_one) begin
-      pair_info_q <= pu_ctl_q.info;
+    if (leaf_done) begin
+      leaf_info_q <= pu_ctl_q.info;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_valid_q <= 1'b0;
+      leaf_valid_q <= 1'b0;
     end else begin
-      pair_valid_q <= stage_one;
+      leaf_valid_q <= leaf_done;
+    end
+  end
+
+  // ==========================================================================
+  // Bit costs at M = 1
+  // ==========================================================================
+
+  logic [LMAX-1:0]            bit_hard;
+  logic [LMAX-1:0][MAG_W-1:0] bit_mag;
+
+  for (genvar s = 0; s < LMAX; s++) begin : g_bit
+    always_comb begin
+      bit_hard[s] = out_q[leaf_lane(s, 0, 0)][MSG_W-1];
+      bit_mag[s]  = out_mag_q[leaf_lane(s, 0, 0)/MIN_SLOT_LANES];
+      for (int l = 1; l <= LOG2_LMAX; l++) begin
+        if (list_log2_q == L_LOG2_W'(l)) begin
+          bit_hard[s] = out_q[leaf_lane(s, l, 0)][MSG_W-1];
+          bit_mag[s]  = out_mag_q[leaf_lane(s, l, 0)/MIN_SLOT_LANES];
+        end
+      end
     end
   end
 
@@ -405,7 +434,8 @@ module cfy_mpu
 
   // At M = 4 the stage-two sums are registered, so that neither the shared
   // adders nor the slot select of cfy_mask share a cycle with the ranking in
-  // cfy_lpn. At M = 1 and 2 the stage-one register is the output.
+  // cfy_lpn. At M = 2 the stage-one register is the output, and at M = 1
+  // the leaf lanes' output register.
   cost_t     [LMAX-1:0][HYP_MAX-1:0] quad_cost;
   cost_t     [LMAX-1:0][HYP_MAX-1:0] quad_cost_q;
   logic                              quad_valid_q;
@@ -416,7 +446,7 @@ module cfy_mpu
       for (int h = 0; h < HYP_MAX; h++) begin
         quad_cost[s][h] = pu_comb[s*MIN_SLOT_LANES+QUAD_LANE+h/PU_ADDERS][h%PU_ADDERS];
       end
-      if (pair_info_q.all_frozen) begin
+      if (leaf_info_q.all_frozen) begin
         quad_cost[s][0] = pu_comb[s*MIN_SLOT_LANES+ZERO_LANE][zero_adder];
       end
     end
@@ -425,7 +455,7 @@ module cfy_mpu
   always_ff @(posedge clk_i) begin
     if (stage_two_any) begin
       quad_cost_q <= quad_cost;
-      quad_info_q <= pair_info_q;
+      quad_info_q <= leaf_info_q;
     end
   end
 
@@ -439,11 +469,14 @@ module cfy_mpu
 
   always_comb begin
     cost_o       = '0;
-    cost_valid_o = quad_mode_q ? quad_valid_q : pair_valid_q;
-    cost_info_o  = quad_mode_q ? quad_info_q : pair_info_q;
+    cost_valid_o = quad_mode_q ? quad_valid_q : leaf_valid_q;
+    cost_info_o  = quad_mode_q ? quad_info_q : leaf_info_q;
     for (int s = 0; s < LMAX; s++) begin
       if (quad_mode_q) begin
         cost_o[s] = quad_cost_q[s];
+      end else if (bit_mode_q) begin
+        cost_o[s][0] = bit_hard[s] ? COST_W'(bit_mag[s]) : '0;
+        cost_o[s][1] = bit_hard[s] ? '0 : COST_W'(bit_mag[s]);
       end else begin
         for (int h = 0; h < PAIR_HYP; h++) begin
           cost_o[s][h] = pair_lo_q[s][h];
@@ -475,6 +508,10 @@ module cfy_mpu
   `CFY_ASSERT_NEVER(a_pre_group, op_valid_i && op_pre_i && (op_group_en_i || !op_func_i))
   `CFY_ASSERT(a_quad_mode_current,
               pu_valid_q |-> quad_mode_q == (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)))
+  `CFY_ASSERT(a_bit_mode_current, pu_valid_q |-> bit_mode_q == (cfg_i.m_log2 == '0))
+  `CFY_ASSERT(
+      a_cfg_current,
+      op_valid_i || pu_valid_q |-> list_log2_q == cfg_i.l_log2 && symbol_log2_q == cfg_i.m_log2)
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,

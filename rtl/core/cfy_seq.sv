@@ -228,6 +228,7 @@ module cfy_seq
   // ==========================================================================
 
   logic                  stop;
+  logic                  stop_early;
   logic                  abort_hit;
   logic                  run;
   logic                  leaf_issue;
@@ -238,7 +239,8 @@ module cfy_seq
 
   assign abort_hit = abort_valid_i && (abort_tag_i == tag_q) && !skip_q &&
                      (job_q inside {JOB_START, JOB_PCMS, JOB_RUN, JOB_DRAIN});
-  assign stop = abort_q || early_q || abort_hit || (early_term_i && job_q == JOB_RUN);
+  assign stop_early = early_term_i && (job_q == JOB_RUN);
+  assign stop = abort_q || early_q || abort_hit || stop_early;
   assign run = (job_q == JOB_RUN);
 
   cfy_seq_sched u_sched (
@@ -247,6 +249,7 @@ module cfy_seq
       .cand_start_i         (cand_start_o),
       .run_i                (run),
       .stop_i               (stop),
+      .early_term_i         (stop_early),
       .n_log2_i             (n_log2_q),
       .l_log2_i             (job_cfg_q.l_log2),
       .m_log2_i             (job_cfg_q.m_log2),
@@ -270,6 +273,7 @@ module cfy_seq
       .surv_symbol_i        (surv_info_i.symbol),
       .surv_all_frozen_i    (surv_info_i.all_frozen),
       .surv_last_i          (surv_info_i.last),
+      .surv_i               (surv_i),
       .op_valid_o           (op_valid_o),
       .op_func_o            (op_func_o),
       .op_leaf_o            (op_leaf_o),

@@ -14,6 +14,7 @@ module cfy_seq_sched
     input  logic                cand_start_i,
     input  logic                run_i,
     input  logic                stop_i,
+    input  logic                early_term_i,
     input  logic [N_LOG2_W-1:0] n_log2_i,
     input  logic [L_LOG2_W-1:0] l_log2_i,
     input  logic [M_LOG2_W-1:0] m_log2_i,
@@ -39,10 +40,11 @@ module cfy_seq_sched
     output logic [  SYM_W-1:0] frozen_symbol_o,
 
     // survivors
-    input logic             surv_valid_i,
-    input logic [SYM_W-1:0] surv_symbol_i,
-    input logic             surv_all_frozen_i,
-    input logic             surv_last_i,
+    input logic                  surv_valid_i,
+    input logic      [SYM_W-1:0] surv_symbol_i,
+    input logic                  surv_all_frozen_i,
+    input logic                  surv_last_i,
+    input survivor_t [ LMAX-1:0] surv_i,
 
     // op issue to cfy_lmem and cfy_mpu
     output logic                        op_valid_o,
@@ -138,7 +140,9 @@ module cfy_seq_sched
   logic                           next_single;
 
   // g computed ahead of the decision
+  logic                           ahead_state;
   logic                           ahead_leaf_q;
+  logic                           pre_early_q;
   logic         [    LEVEL_W-1:0] ahead_level_q;
   logic                           ahead_wr_bank_q;
   logic         [   LL_ROW_W-1:0] ahead_wr_row_q;
@@ -251,7 +255,6 @@ module cfy_seq_sched
   logic load_ahead;
   logic surv_mine;
   logic surv_prev;
-  logic ahead_state;
   logic pre_issue;
   logic sel_issue;
 
@@ -263,7 +266,7 @@ module cfy_seq_sched
   assign issue_state  = (run_i && (sched_q == SCH_ISSUE)) || ahead_state;
   assign issue_slot   = issue_state && !stop_i;
   assign do_issue     = issue_slot;
-  assign pre_issue    = run_i && (sched_q == SCH_PRE) && !first_cycle_q && !stop_i;
+  assign pre_issue    = run_i && (sched_q == SCH_PRE) && (!first_cycle_q || pre_early_q) && !stop_i;
   assign sel_issue    = ahead_state && !stop_i;
   assign leaf_issue_o = do_issue && is_leaf;
   assign done_o       = run_i && (sched_q == SCH_DONE) && surv_valid_i && surv_last_i;
@@ -441,6 +444,24 @@ module cfy_seq_sched
     end
   end
 
+  // At L = 1 and M = 1 the survivors of a leaf computed ahead come three
+  // cycles after its select, so the next pre-decision op issues in the first
+  // cycle of SCH_PRE instead of the second. The decision before the select
+  // reaches the read pointers and the partial sums in time for it.
+  logic ahead_short;
+
+  assign ahead_short = ahead_state && ahead_leaf_q && (l_log2_i == '0) && (m_log2_i == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_early_q <= 1'b0;
+    end else if (!run_i) begin
+      pre_early_q <= 1'b0;
+    end else if (load_ahead || load_next) begin
+      pre_early_q <= load_ahead && ahead_short;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pre_issue) begin
       ahead_level_q     <= level_q;
@@ -601,6 +622,8 @@ module cfy_seq_sched
   `CFY_ASSERT_NEVER(a_ahead_early, run_i && sched_q == SCH_PRE && surv_prev)
   `CFY_ASSERT(a_ahead_computed, ahead_state |-> $past(sched_q) == SCH_AHEAD)
   `CFY_ASSERT(a_pre_one_chunk, pre_issue |-> last_chunk && g_op_q && !is_l1)
+  `CFY_ASSERT(a_pre_early_shape,
+              sched_q == SCH_PRE && pre_early_q |-> l_log2_i == '0 && m_log2_i == '0)
   `CFY_ASSERT_NEVER(a_pending_fork, written_pending_q && surv_valid_i && !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
   `CFY_ASSERT_NEVER(a_frozen_ahead_twice, frozen_ahead && (frozen_now || frozen_early))
@@ -616,9 +639,40 @@ module cfy_seq_sched
   // A decided symbol whose next g runs ahead, or falls back to issue after
   // the decision, by symbol size and list size
   logic ahead_fallback;
+  logic ahead_chunks;
 
   assign ahead_fallback = do_issue && last_chunk && is_leaf && !last_symbol && !current_all_q &&
                           !ahead_ok;
+  assign ahead_chunks = ahead_fallback && (start_size_log2 > LEVEL_W'(lane_log2));
+
+  // Positions active before each decision, and those that a survivor takes
+  // as its source
+  logic [LMAX-1:0] prior_active_q;
+  logic [LMAX-1:0] source_taken;
+  logic            source_dies;
+
+  always_comb begin
+    source_taken = '0;
+    for (int i = 0; i < LMAX; i++) begin
+      if (surv_i[i].active) begin
+        source_taken[surv_i[i].source] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_active_q <= LMAX'(1);
+    end else if (cand_start_i) begin
+      prior_active_q <= LMAX'(1);
+    end else if (surv_valid_i) begin
+      for (int i = 0; i < LMAX; i++) begin
+        prior_active_q[i] <= surv_i[i].active;
+      end
+    end
+  end
+
+  assign source_dies = (prior_active_q & ~source_taken) != '0;
 
   for (genvar m = 0; m <= LOG2_MMAX; m++) begin : g_cover_m
     `CFY_COVER(c_ahead_taken, sel_issue && m_log2_i == M_LOG2_W'(m))
@@ -632,6 +686,10 @@ module cfy_seq_sched
   end
 
   `CFY_COVER(c_ahead_stopped, run_i && stop_i && (sched_q == SCH_PRE || sched_q == SCH_AHEAD))
+  `CFY_COVER(c_ahead_chunks, ahead_chunks)
+  `CFY_COVER(c_ahead_source_dies, sel_issue && source_dies)
+  `CFY_COVER(c_ahead_early_term,
+             run_i && early_term_i && (sched_q == SCH_PRE || sched_q == SCH_AHEAD))
 `endif
 
 `ifdef CFY_ASSERT_ON
@@ -663,6 +721,6 @@ module cfy_seq_sched
 `endif
 
   logic unused_surv;
-  assign unused_surv = ^{surv_all_frozen_i, cand_start_i};
+  assign unused_surv = ^{surv_all_frozen_i, cand_start_i, surv_i, early_term_i};
 
 endmodule

@@ -49,6 +49,7 @@ constexpr uint64_t kWatchdog = 64;
 // Cycles from cost_valid to surv_valid (Microarchitecture, Section 4.6)
 constexpr uint64_t kFrozenLatency = 1;
 constexpr std::array<uint64_t, 4> kInfoLatency = {2, 3, 5, 8};  // by log2 L
+constexpr std::array<uint64_t, 4> kBitLatency  = {1, 2, 4, 7};  // by log2 L, at M = 1
 constexpr uint64_t kCycleLimit = 2000000;
 
 using CostTable = std::array<std::array<int, kHypMax>, kLmax>;
@@ -221,6 +222,7 @@ struct Expected {
   bool all_frozen;
   bool last;
   uint64_t start_cycle;
+  bool in_release;
   bool check_exact;
   std::vector<std::pair<int, int>> exact;
   int l;
@@ -286,6 +288,7 @@ class Bench {
   int lookup_symbol_ = 0;
   std::deque<Expected> expected_;
   uint64_t last_surv_cycle_ = 0;
+  uint64_t last_info_release_ = UINT64_MAX;
   bool surv_seen_ = false;
   ListState state_;
   Stats stats_;
@@ -389,7 +392,13 @@ void Bench::check_survivors() {
   expected_.pop_front();
   const uint64_t latency = cycle_ - exp.start_cycle;
   last_surv_cycle_ = cycle_;
-  const uint64_t want = exp.all_frozen ? kFrozenLatency : kInfoLatency[exp.l];
+  if (!exp.all_frozen) last_info_release_ = cycle_;
+  // A symbol of one bit arriving in the release cycle of the one before is
+  // ranked in two cycles, like a wider symbol
+  const bool bit_fast = exp.m == 0 && !exp.in_release;
+  const uint64_t want = exp.all_frozen ? kFrozenLatency
+                        : bit_fast     ? kBitLatency[exp.l]
+                                       : kInfoLatency[exp.l];
   if (latency != want) {
     char text[96];
     std::snprintf(text, sizeof text, "latency %" PRIu64 " at L %d, expected %" PRIu64, latency,
@@ -569,6 +578,7 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
     exp.all_frozen = all_frozen;
     exp.last = last;
     exp.start_cycle = cycle_;
+    exp.in_release = cycle_ == last_info_release_;
     exp.l = l_log2;
     exp.m = m_log2;
     if (all_frozen) {
