@@ -15,8 +15,11 @@ plan, recomputed its budgets, and reported only faults they could show with
 a failing case. A second reading of the plan and the requirements added the
 cases D1 to D5. The g look-ahead, the combining reads ordered by address and
 the shared read buffer of the AXI read engine were reviewed in the same way
-when they changed the architecture, which gave the cases A1 to A5. Each
-finding below states the fix adopted and the test or run that covers it.
+when they changed the architecture, which gave the cases A1 to A5. The
+fetch-ahead of decode jobs across a job boundary was reviewed the same way
+from the interface alone, which gave the cases J1 to J10, and the cases
+J11 to J14 are the changes it was made for. Each finding below
+states the fix adopted and the test or run that covers it.
 
 2. Findings
 ===========
@@ -204,3 +207,124 @@ another target is named.
      - As planned for a g of more than one chunk. The known issues list the
        budget rows this leaves.
      - lookahead (fallback cover points), make accept (long_codeword)
+   * - J1
+     - Job A has 32 candidates and job B is fetched ahead. A's list read
+       fails at entry 10, so A issues no further token, and B, which waits
+       for every token of A, never starts. An abort of A before its entries
+       are read ends the same way.
+     - High
+     - A job is done with its tokens when its last token is issued, or when
+       its descriptor or list read fails, and B waits only for that
+       (Interface, Section 4.2).
+     - errors (list read SLVERR with the next job queued; whether that job
+       was fetched ahead at the failure is not checked), unit_jobq
+       (ahead_error)
+   * - J2
+     - A later tag ends job A after 20 of its 32 packets. A's entry 25 then
+       fails its checks, and a failed candidate consumes its packet, which
+       is B's first.
+     - High
+     - After a framing end every later candidate of the job takes no packet
+       and gets the framing status unless it is aborted. The front end
+       already did so. The interface now says it (Section 7.2).
+     - framing (marker inside a job); a failed entry after the end point is
+       not tested
+   * - J3
+     - An abort names a job two behind the decoding one, before its fetch. If
+       an aborted job were not fetched, the next job would take its tag and
+       every later job would bind the packets of the job before it.
+     - High
+     - Every queued job is fetched in ring order and takes the next tag,
+       aborted or not (Interface, Section 4.2).
+     - abort, abort_sweep, jobs_abort_ahead
+   * - J4
+     - An abort of job B meets the failure of B's descriptor check or read
+       in one cycle, and the interface gave no outcome.
+     - Medium
+     - The status is ABORTED or the error status, and which one is free. The
+       job issues no token either way (Interface, Section 4.4).
+     - jobs_abort_ahead (abort swept across the first record); the exact
+       cycle of a descriptor error is not aimed at
+   * - J5
+     - While the LLR source stalls, 129 jobs end without packets (aborted or
+       failed). The expected tag then runs 129 ahead of the source, the
+       source's next marked beat compares as a later tag, and jobs are bound
+       to the wrong packets.
+     - Medium
+     - The LLR source must never lag the block by 128 jobs or more, counting
+       such jobs (Interface, Section 7.4).
+     - Not tested. A rule on the source
+   * - J6
+     - A job queued one cycle before the first packet could start still
+       waits for its descriptor, list entry and tables, about three read
+       latencies and 35 cycles, although the stall list called it queued in
+       time. With at most two jobs in flight a job behind a job of one or two
+       candidates waits the same way.
+     - Medium
+     - The stall list states the wait of a job queued late and of a job behind
+       a short job, with the three reads (Interface, Section 7.4).
+     - unit_jobq_boundary_l1, unit_jobq_boundary_l12, jobs_back_to_back
+   * - J7
+     - The interface still emptied the table cache at every job start, so
+       fetching job B would drop the entries that job A still needs. The
+       first design also let A's last table read claim an entry in the cycle
+       that B cleared the cache, which B could then hit.
+     - Medium
+     - Every cache entry carries the low bit of its job's tag, so no job is
+       served from another job's entries (Interface, Section 5.3).
+     - jobs_table_rewrite, table_share, unit_jobq (rewrite)
+   * - J8
+     - A descriptor error of job B, found while job A still decodes, could
+       be counted in CNT_ERRORS before A's done interrupt.
+     - Low
+     - A decode job error counts when its status word write is sent, so in
+       ring order (Interface, Section 4.1).
+     - Reasoning only. regs_rules checks the count, not its cycle
+   * - J9
+     - A DEF write lands in the cycle in which job B's descriptor read is
+       issued, and the interface did not say whether B takes it.
+     - Low
+     - A write in that cycle does not apply to the job (Interface, Section
+       4.3).
+     - Reasoning only. defaults does not aim at that cycle
+   * - J10
+     - Job B is aborted after it is fetched ahead and before its first token.
+       Without tokens the front end writes no record for its candidates, so
+       the status word would count none.
+     - Medium
+     - The result unit writes the aborted records of such a job itself, in
+       ring order (Interface, Section 4.4).
+     - jobs_abort_ahead, unit_jobq (ahead_abort), the result-order proof
+   * - J11
+     - In a slot the demapper streams several jobs back to back, and the
+       first two packets of every job waited 7 to 14 cycles for the job's
+       descriptor, list and table reads, because a job was read only when
+       the job ahead was done with its reads.
+     - High
+     - The next job's descriptor, first entries and tables are read while
+       the job ahead still issues tokens, at most two jobs in flight
+       (Interface, Section 4.2).
+     - stream_rate, jobs_back_to_back, unit_jobq_boundary_l1 and _l12
+   * - J12
+     - Job B, fetched ahead, has a malformed descriptor, or an SLVERR on its
+       descriptor or list read, while job A decodes.
+     - Medium
+     - B gets its error status only, written in ring order after A, and A
+       and the job after B are exact (Interface, Section 9).
+     - jobs_error_ahead
+   * - J13
+     - The ring is disabled, or TAIL is written, while a job is fetched ahead.
+     - Low
+     - The job fetched ahead completes, fetching stops after it, and a TAIL
+       write only adds jobs behind it (Interface, Section 4.2).
+     - jobs_ring_ahead
+   * - J14
+     - At M = 1 the stage-one costs were registered after the leaf messages,
+       so S-COMBS took one cycle against a budget of 0 and 16 of 72 sweep
+       configurations were over their per-unit budget.
+     - Medium
+     - At M = 1 the costs come from the leaf output register and a magnitude
+       register beside it, and the first pruning stage ranks the two
+       hypotheses in the cycle the costs arrive (Microarchitecture, Section
+       4.6).
+     - make accept (param_sweep), m1_sweep, unit_lpn
