@@ -45,7 +45,8 @@ another target is named.
        write-back whose byte range overlaps its buffer, including one not yet
        sent. A candidate's result waits for its own write-back.
      - soft_combine (back-to-back jobs on one buffer, slow write responses,
-       write-back SLVERR)
+       write-back SLVERR), jobs_back_to_back (buffers shared across queued
+       jobs)
    * - R2
      - In a blind search with candidates of different N, the traceback of
        candidate k reads the frozen set that candidate k+2 has already
@@ -67,7 +68,8 @@ another target is named.
        table cache serves the old contents.
      - Medium
      - The table cache is emptied at every job start.
-     - table_share
+     - table_share, jobs_table_rewrite (rewrite while the job ahead holds
+       the address)
    * - R5
      - Reset in the middle of a burst leaves stale responses that would be
        taken for new ones.
@@ -89,7 +91,7 @@ another target is named.
      - Medium
      - The abort names a ring index, an abort of a completed job is reported
        as missed, and completion wins a tie.
-     - abort
+     - abort, jobs_abort_ahead (job fetched ahead)
    * - R8
      - A descriptor read error leaves no place for the error status, and a
        result write error leaves a stale record that firmware takes for the
@@ -98,7 +100,7 @@ another target is named.
      - A job status word is written into the ring slot after every other
        write of the job, and HEAD advances after it. A failing status word
        write is captured with its ring index.
-     - errors
+     - errors, jobs_error_ahead (job fetched ahead)
    * - R9
      - A bitonic first pruning stage takes eight cycles at M = 4, which puts
        the (1024, 480) decode above 2,000 cycles.

@@ -123,92 +123,128 @@ summary and exits non-zero on the first mismatch with the test name, seed,
 cycle and the values compared. The tests are listed in the table below with
 the design review findings they cover.
 
-==============  ==========================================================  ==========
-Test            Stimulus and checks                                         Findings
-==============  ==========================================================  ==========
-m1_sweep        M = 1 at N = 32 to 1,024, L = 1 to 8, q = 1 and 2, CRC      R3
-                lengths 0, 6, 11, 16, 24 and 32 with identifiers, noisy
-                and noiseless frames in every rate-recovery mode, stream
-                backpressure and AXI latency up to 20 cycles, N = 32 at
-                K = 16 with L = 1
-multi_cand      Jobs of eight candidates whose consecutive N and frozen     R2
-                sets differ, results in list order
-rate_recovery   Repetition up to 8x (N = 128, E = 1,024 and N = 1,024,       R10, R11
-                E = 8,192), unaligned puncture offsets, shortening, every
-                shift, random sub-block maps, ingest rate measured at
-                N = 128, 256, 512 and 1,024 in every mode
-table_share     Two jobs on one table address with different contents,      R4
-                three candidates each sharing it within the job
-errors          Malformed descriptors (six kinds), nine malformed           R8
-                candidate kinds, SLVERR and DECERR on a descriptor, a
-                frozen set, a map, a combining read, a result record and a
-                status word, a candidate list read error on entry 1 of 3
-                (the whole entry, then its last beat only) with every
-                packet sent, each followed by an exact job, interrupt
-                causes and ERR_CAPTURE checked
-framing         Missing marker, stale tag, marker inside a packet, short    R6, D1
-                and long packets, abort at the ring wrap with the aborted
-                job's packets sent, reset in the middle of a packet
-encoder         Encoder sweep over N, K, E, modes and CRC lengths, every    D3
-                third job decoded back without noise to its payload, table
-                read error and malformed table, payload one byte short and
-                one byte long (ENC_LENGTH), a final byte with set bits
-                past K - c (encoded normally), each followed by an exact
-                job
-reset           Reset under traffic on every interface, an APB read, a      R5
-                doorbell and a marked LLR beat in the first cycle after
-                reset, then exact decode and encode jobs
-symbol_sweep    M = 2 and 4, q = 1 to 2^M, L = 1 to 8, early termination    None
-                on the last symbol (noise frames with u_{N-1} frozen, as
-                the best path's cost is zero on a symbol without frozen
-                bits)
-blind_search    32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
-                24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
-                noise elsewhere, own identifiers, early termination
-long_codeword   (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4, q = 4,       R9
-                BPSK over AWGN at Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB)
-soft_combine    Two receptions combined, back-to-back jobs on one buffer    R1, D2
-                with slow write responses and a fast read path, buffer
-                untouched after a short packet and after an abort,
-                write-back SLVERR
-abort           Abort while the next bank loads, abort of a queued job,     R7
-                abort of an empty slot, abort swept across the completion
-                of a job with the next job checked exact
-defaults        DEF registers written while a job waits behind a long one,  D5
-                the job checked against the defaults it captured, and a
-                job queued after the write checked against the new ones
-corner_pm       Frames found by a seeded search of the model that drive a   None
-                survivor's and the selected path's metric to 4,095 at
-                N = 1,024, M = 4, L = 2, 4 and 8, at M = 1 with L = 2 and
-                8 and at M = 2 with L = 2 and 4, metric ties at the cut,
-                at selection and at the first-stage cut, early
-                termination on the last symbol and at the threshold
-corner_symbols  Single-bit symbols, all-frozen first and last symbols,      None
-                list growth, at every M and L
-symbol_loop     Frozen sets that put a g op right after a decided symbol,   None
-                one chunk wide (level 1 included) and wider than one
-                chunk, every M and L, L = 1 with M = 1, N = 32 to 1,024
-lookahead       Every M and L, a next g that is the leaf, a next g wider    None
-                than one chunk (N = 1,024 at L = 2, 4 and 8), noisy frames
-                in which two survivors share a source and in which a
-                source dies, early termination right after a decided
-                symbol whose next g is computed ahead, each case confirmed
-                in the model before the job runs
-stream_rate     Lists of 32 candidates at N = E = 128, L = 8 and 1, each    None
-                candidate with its own frozen set, map and combining
-                buffer (read and write-back), and the same lists with
-                tables only, no source gaps. Beats taken per cycle while a
-                bank is free, a bank counted free for packet c from the
-                result record of candidate c - 2
-regs_rules      DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with        None
-                byte strobes, in the first cycle after reset, then jobs on
-                the rings, and encode jobs with every error status, alone
-                and beside a decode job error, with CNT_ERRORS and the
-                causes checked
-reduced_smoke   The reduced capacity (``CFY_REDUCED``, build with           None
-                ``TB_REDUCED=1``) at its largest N and L, capacity taken
-                from the package of the build
-==============  ==========================================================  ==========
+====================  ==========================================================  ==========
+Test                  Stimulus and checks                                         Findings
+====================  ==========================================================  ==========
+m1_sweep              M = 1 at N = 32 to 1,024, L = 1 to 8, q = 1 and 2, CRC      R3
+                      lengths 0, 6, 11, 16, 24 and 32 with identifiers, noisy
+                      and noiseless frames in every rate-recovery mode, stream
+                      backpressure and AXI latency up to 20 cycles, N = 32 at
+                      K = 16 with L = 1
+multi_cand            Jobs of eight candidates whose consecutive N and frozen     R2
+                      sets differ, results in list order
+rate_recovery         Repetition up to 8x (N = 128, E = 1,024 and N = 1,024,       R10, R11
+                      E = 8,192), unaligned puncture offsets, shortening, every
+                      shift, random sub-block maps, ingest rate measured at
+                      N = 128, 256, 512 and 1,024 in every mode
+table_share           Two jobs on one table address with different contents,      R4
+                      three candidates each sharing it within the job
+errors                Malformed descriptors (six kinds), nine malformed           R8
+                      candidate kinds, SLVERR and DECERR on a descriptor, a
+                      frozen set, a map, a combining read, a result record and a
+                      status word, a candidate list read error on entry 1 of 3
+                      (the whole entry, then its last beat only) with every
+                      packet sent, each followed by an exact job, interrupt
+                      causes and ERR_CAPTURE checked
+framing               Missing marker, stale tag, marker inside a packet, short    R6, D1
+                      and long packets, abort at the ring wrap with the aborted
+                      job's packets sent, reset in the middle of a packet
+encoder               Encoder sweep over N, K, E, modes and CRC lengths, every    D3
+                      third job decoded back without noise to its payload, table
+                      read error and malformed table, payload one byte short and
+                      one byte long (ENC_LENGTH), a final byte with set bits
+                      past K - c (encoded normally), each followed by an exact
+                      job
+reset                 Reset under traffic on every interface, an APB read, a      R5
+                      doorbell and a marked LLR beat in the first cycle after
+                      reset, then exact decode and encode jobs
+symbol_sweep          M = 2 and 4, q = 1 to 2^M, L = 1 to 8, early termination    None
+                      on the last symbol (noise frames with u_{N-1} frozen, as
+                      the best path's cost is zero on a symbol without frozen
+                      bits)
+blind_search          32 candidates, N = 128 to 512, K = 25 to 140 with a          R2
+                      24-bit CRC, L = 8, M = 4, q = 4, three valid frames and
+                      noise elsewhere, own identifiers, early termination
+long_codeword         (1024, 480) with CRC32 0x1EDC6F41, L = 4, M = 4, q = 4,       R9
+                      BPSK over AWGN at Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB)
+soft_combine          Two receptions combined, back-to-back jobs on one buffer    R1, D2
+                      with slow write responses and a fast read path, buffer
+                      untouched after a short packet and after an abort,
+                      write-back SLVERR
+abort                 Abort while the next bank loads, abort of a queued job,     R7
+                      abort of an empty slot, abort swept across the completion
+                      of a job with the next job checked exact
+defaults              DEF registers written while a job waits behind a long one,  D5
+                      the job checked against the defaults it captured, and a
+                      job queued after the write checked against the new ones
+corner_pm             Frames found by a seeded search of the model that drive a   None
+                      survivor's and the selected path's metric to 4,095 at
+                      N = 1,024, M = 4, L = 2, 4 and 8, at M = 1 with L = 2 and
+                      8 and at M = 2 with L = 2 and 4, metric ties at the cut,
+                      at selection and at the first-stage cut, early
+                      termination on the last symbol and at the threshold
+corner_symbols        Single-bit symbols, all-frozen first and last symbols,      None
+                      list growth, at every M and L
+symbol_loop           Frozen sets that put a g op right after a decided symbol,   None
+                      one chunk wide (level 1 included) and wider than one
+                      chunk, every M and L, L = 1 with M = 1, N = 32 to 1,024
+lookahead             Every M and L, a next g that is the leaf, a next g wider    None
+                      than one chunk (N = 1,024 at L = 2, 4 and 8), noisy frames
+                      in which two survivors share a source and in which a
+                      source dies, early termination right after a decided
+                      symbol whose next g is computed ahead, each case confirmed
+                      in the model before the job runs
+stream_rate           Two lists of 32 candidates queued with one TAIL write, at   None
+                      N = E = 128, L = 8 and 1, each candidate with its own
+                      frozen set, map and combining buffer (read and
+                      write-back), and the same lists with tables only, no
+                      source gaps. Beats taken per cycle while a bank is free,
+                      a bank counted free for packet c from the result record
+                      of candidate c - 2 across the list boundary, status
+                      words in ring order
+regs_rules            DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with        None
+                      byte strobes, in the first cycle after reset, then jobs on
+                      the rings, and encode jobs with every error status, alone
+                      and beside a decode job error, with CNT_ERRORS and the
+                      causes checked
+jobs_back_to_back     Eleven jobs of 1, 2 and 32 candidates queued with one TAIL  R1
+                      write at read latencies of 1, 12 and 30 cycles, no bus
+                      stalls or source gaps, N = 32 to 1,024, repetition and
+                      puncturing, own tables per candidate, fresh combining
+                      buffers and buffers written back by the candidate ahead,
+                      across job boundaries too. Beats per cycle while a bank is
+                      free as in stream_rate, not counting waits until the end
+                      of the candidate's own buffer load, nor below N = 512 one
+                      cycle per N/32 LLRs of the packet and of the packet ahead.
+                      No wait past the third beat of a packet of N = 512 and
+                      above at any latency
+jobs_table_rewrite    Job A of three candidates on one frozen set and map         R4
+                      address, the tables rewritten once A's reads of them have
+                      returned, and job B queued on the same address while A
+                      decodes, at N = 512 and 128. Each job exact with its own
+                      contents, B's tables read anew
+jobs_abort_ahead      Abort of job B once its descriptor has returned while job   R7
+                      A decodes and holds back its last tokens: B ABORTED after
+                      A with no combining read, the job behind exact. Aborts of
+                      B swept from 48 cycles before the first beat of A's last
+                      packet to 16 cycles after A's completion, each taken, B
+                      exact up to its first aborted candidate
+jobs_error_ahead      A job behind a long one with a malformed descriptor         R8
+                      (q = 0), with SLVERR on its descriptor read, on its
+                      first list entry and on its second entry. The error
+                      status for that job only, its descriptor read before the
+                      status word of the job ahead, status words in ring
+                      order, the jobs ahead and behind exact
+jobs_ring_ahead       Decode ring disabled with job B fetched ahead of job A and  None
+                      job C queued behind: A and B complete, C is not fetched
+                      for 3,000 cycles and completes exact once the ring is
+                      enabled. A TAIL write queuing two jobs while B is fetched
+                      ahead: B's descriptor not read again, every job exact in
+                      ring order
+reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
+                      ``TB_REDUCED=1``) at its largest N and L, capacity taken
+                      from the package of the build
+====================  ==========================================================  ==========
 
 Every test has a larger variant (``+size=large``) with more jobs or the full
 parameter cross, run outside CI. Finding D4 is covered by the pruning unit
@@ -270,23 +306,25 @@ taken, a level-2 or wider g is skipped), not from the design.
 The targets each test measures are listed in the table below. A missed target
 fails the test.
 
-================  ==================================================  ================
-Test              Measurement                                         Target
-================  ==================================================  ================
-blind_search      Doorbell to the status word's write response        36,000 cycles
-long_codeword     Last LLR beat to the result record's write          2,000 cycles
-                  response, worst frame
-rate_recovery     LLRs accepted per cycle over the second half of      16 for N of 512
-                  each measured packet (8x repetition at N = 128       and above, N/32
-                  and 1,024, unaligned puncture at N = 256 and         below
-                  512, shortening at N = 1,024), with no source
-                  gaps
-stream_rate       Beats taken per cycle while a bank is free, first   1
-                  two packets of each list
-comb_ingest       Beats taken per cycle over the second and third     1
-                  packets of combined candidates
-All decode tests  Cycles per candidate, printed                       None
-================  ==================================================  ================
+==================  ==================================================  ================
+Test                Measurement                                         Target
+==================  ==================================================  ================
+blind_search        Doorbell to the status word's write response        36,000 cycles
+long_codeword       Last LLR beat to the result record's write          2,000 cycles
+                    response, worst frame
+rate_recovery       LLRs accepted per cycle over the second half of      16 for N of 512
+                    each measured packet (8x repetition at N = 128       and above, N/32
+                    and 1,024, unaligned puncture at N = 256 and         below
+                    512, shortening at N = 1,024), with no source
+                    gaps
+stream_rate         Beats taken per cycle while a bank is free, every   1
+                    packet but the first list's first
+jobs_back_to_back   Beats taken per cycle while a bank is free, every   1 up to 12 cycles
+                    packet but the first job's first                    of read latency
+comb_ingest         Beats taken per cycle over the second and third     1
+                    packets of combined candidates
+All decode tests    Cycles per candidate, printed                       None
+==================  ==================================================  ================
 
 6. Running
 ==========

@@ -25,6 +25,7 @@ TB_TOP_SRC := $(addprefix $(TB_DIR)/,tb_main.cpp tests_common.cpp tests_decode.c
 TB_TOP_SRC += $(TB_DIR)/tests_reduced.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_corner.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_stream.cpp
+TB_TOP_SRC += $(TB_DIR)/tests_jobs.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_regs.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
@@ -61,6 +62,7 @@ TB_TESTS   := m1_sweep multi_cand rate_recovery table_share errors framing encod
 TB_TESTS   += reduced_smoke
 TB_TESTS   += corner_pm corner_symbols symbol_loop
 TB_TESTS   += stream_rate
+TB_TESTS   += jobs_back_to_back jobs_table_rewrite jobs_abort_ahead jobs_error_ahead jobs_ring_ahead
 TB_TESTS   += regs_rules
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \

@@ -57,6 +57,7 @@ void Env::tick() {
     llr.sample();
     enc_in.sample();
     enc_out.sample();
+    if (on_sample) on_sample();
   }
 
   dut->clk_i = 1;

@@ -39,6 +39,9 @@ class Env {
   // A test fails when it runs past this cycle
   uint64_t cycle_limit = 20'000'000;
 
+  // Called every cycle out of reset where the models sample the ports
+  std::function<void()> on_sample;
+
   void tick();
   void ticks(uint64_t count);
   void wait_until(const std::function<bool()>& ready, uint64_t limit, const char* what);

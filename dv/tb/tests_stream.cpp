@@ -30,22 +30,25 @@ void fill_buffer(Env& env, uint64_t address, int entries, int low, int high) {
 // LLR handshakes and the last read beat of every burst, sampled at the ports
 // in the cycle the models sample them
 struct PortMonitor {
-  std::vector<uint64_t>              accepts;  // cycle of every beat taken
-  std::vector<std::pair<uint64_t, size_t>> stalls;  // cycle and beat index
-  std::map<int, std::vector<uint64_t>> read_done;  // last beat per ID, in order
-  std::map<int, size_t>                read_base;  // AR log entries before the start
+  std::vector<uint64_t>                    accepts;    // cycle of every beat taken
+  std::vector<std::pair<uint64_t, size_t>> stalls;     // cycle and beat index
+  std::map<int, std::vector<uint64_t>>     read_done;  // last beat per ID, in order
+  std::map<int, size_t>                    read_base;  // AR log entries before the start
 
-  void start(const Env& env) {
+  void start(Env& env) {
     TB_CHECK(env.mem.outstanding_reads() == 0, "stream rate: reads in flight at the start");
+    accepts.clear();
+    stalls.clear();
+    read_done.clear();
     read_base.clear();
     for (const auto& event : env.mem.read_log) ++read_base[event.id];
+    env.on_sample = [this, &env] { sample(env); };
   }
 
+  void stop(Env& env) { env.on_sample = nullptr; }
+
   void sample(Env& env) {
-    // The models drive after the clock edge, so the block is evaluated
-    // again before its outputs are read
     Vdut* dut = env.dut;
-    dut->eval();
     if (dut->s_llr_tvalid_i) {
       if (dut->s_llr_tready_o) {
         accepts.push_back(g_cycle);
@@ -55,6 +58,50 @@ struct PortMonitor {
     }
     if (dut->m_axi_rvalid_i && dut->m_axi_rready_o && dut->m_axi_rlast_i) {
       read_done[dut->m_axi_rid_i].push_back(g_cycle);
+    }
+  }
+
+  // Combining reads of each candidate in stream order. Candidates on one
+  // buffer read it in list order, each taking the bursts that cover its 2N
+  // bytes, so the first and last cycles of candidate c's own read are
+  // first[c] and done[c].
+  void buffer_reads(const Env& env, const std::vector<const CandSpec*>& cands, std::vector<uint64_t>& first,
+                    std::vector<uint64_t>& done) const {
+    struct Burst {
+      uint64_t address;
+      uint64_t bytes;
+      uint64_t issue;
+      uint64_t done;
+    };
+    std::vector<Burst> bursts;
+    size_t             index = 0;
+    auto               base  = read_base.find(AxiMem::kIdComb);
+    size_t             skip  = base == read_base.end() ? 0 : base->second;
+    auto               ended = read_done.find(AxiMem::kIdComb);
+    for (const auto& event : env.mem.read_log) {
+      if (event.id != AxiMem::kIdComb) continue;
+      if (index++ < skip) continue;
+      size_t order = index - 1 - skip;
+      TB_CHECK(ended != read_done.end() && order < ended->second.size(),
+               "stream rate: combining read at 0x%" PRIx64 " never completed", event.address);
+      bursts.push_back({event.address, 16ULL * event.beats, event.cycle_accept, ended->second[order]});
+    }
+    std::vector<bool> used(bursts.size(), false);
+    first.assign(cands.size(), 0);
+    done.assign(cands.size(), 0);
+    for (size_t c = 0; c < cands.size(); ++c) {
+      const CandSpec& cand = *cands[c];
+      if (!cand.comb_read) continue;
+      uint64_t low = cand.comb_addr, high = low + (2ULL << cand.cp.n_log2), covered = 0;
+      for (size_t b = 0; b < bursts.size() && covered < high - low; ++b) {
+        if (used[b] || bursts[b].address >= high || bursts[b].address + bursts[b].bytes <= low) continue;
+        used[b] = true;
+        covered += bursts[b].bytes;
+        if (first[c] == 0) first[c] = bursts[b].issue;
+        done[c] = std::max(done[c], bursts[b].done);
+      }
+      TB_CHECK(covered == high - low, "stream rate: combining read of 0x%" PRIx64 " covers %" PRIu64 " of %" PRIu64
+               " bytes", low, covered, high - low);
     }
   }
 
@@ -75,7 +122,7 @@ struct PortMonitor {
       if (event.id != id) continue;
       if (index++ < skip) continue;
       if (event.address >= high || event.address + 16ULL * event.beats <= low) continue;
-      auto done = read_done.find(id);
+      auto   done  = read_done.find(id);
       size_t order = index - 1 - skip;
       TB_CHECK(done != read_done.end() && order < done->second.size(),
                "stream rate: read of ID %d at 0x%" PRIx64 " never completed", id, event.address);
@@ -108,35 +155,84 @@ uint64_t write_accept(const Env& env, int id, uint64_t low, uint64_t high, uint6
 // ============================================================================
 
 struct StreamRate {
-  uint64_t accepted   = 0;  // beats taken while a bank was free
-  uint64_t missed     = 0;  // cycles a beat waited while a bank was free
-  uint64_t start_wait = 0;  // first packet, waiting for the job's first reads
-  uint64_t held       = 0;  // cycles a beat waited with no bank certainly free
-  uint64_t before_data = 0;  // misses before the candidate's own reads returned
+  uint64_t accepted       = 0;  // beats taken while a bank was free
+  uint64_t missed         = 0;  // cycles a beat waited while a bank was free
+  uint64_t start_wait     = 0;  // first packet, waiting for the first job's reads
+  uint64_t held           = 0;  // cycles a beat waited with no bank certainly free
+  uint64_t before_data    = 0;  // misses before the candidate's own reads returned
+  uint64_t own_load       = 0;  // waits while the candidate's own buffer loaded
+  uint64_t recovery       = 0;  // waits within the rate-recovery limit below N 512
+  uint64_t inside         = 0;  // waits past the third beat of a packet, N 512 and above
   int      packets_missed = 0;
-  int      first_miss = -1;
+  int      first_miss     = -1;
   double   rate() const {
     uint64_t counted = accepted + missed;
     return counted ? static_cast<double>(accepted) / static_cast<double>(counted) : 0.0;
   }
 };
 
-// A bank is certainly free for packet c from the cycle after the record of
-// candidate c - 2 has its AW accepted, and for packets 0 and 1 from the
-// start. The start of packet 0 is the cycle after the descriptor, its list
-// entry and its own tables and buffer have been read, as nothing can be
-// fetched ahead of the first candidate of a job.
-StreamRate measure(const Env& env, const DecJob& job, const PortMonitor& monitor, const char* what) {
+// The last beat of a combining read crosses the port this many cycles
+// before the front end can take the packet's first beat. The interface
+// gives no figure for it, so the value is the latency seen on the RTL.
+constexpr uint64_t kLoadLatency = 3;
+
+struct RateRules {
+  // Waits up to the end of the candidate's own combining read are not
+  // counted, as the bank is then held by the candidate itself
+  bool own_load = false;
+  // Below N 512 a packet may take one cycle per LLR of a bank lane
+  bool recovery_limit = false;
+};
+
+struct StreamCand {
+  const DecJob*   job   = nullptr;
+  const CandSpec* cand  = nullptr;
+  int             index = 0;
+};
+
+// Cycles a packet below N 512 may wait at the floor of N/32 LLRs per cycle,
+// one cycle per beat being the target
+uint64_t recovery_budget(const CandSpec& cand) {
+  int n = 1 << cand.cp.n_log2;
+  if (n >= 512) return 0;
+  int      floor  = n / 32;
+  uint64_t budget = 0;
+  for (int first = 0; first < cand.cp.e; first += 16) {
+    int lanes = std::min(16, cand.cp.e - first);
+    budget += static_cast<uint64_t>((lanes + floor - 1) / floor - 1);
+  }
+  return budget;
+}
+
+// Candidates of every job in stream order, packet c being candidate c. A bank
+// is certainly free for packet c from the cycle after the record of
+// candidate c - 2 has its AW accepted, as the record follows the decode
+// that read the bank. This holds across job boundaries. Packet 1 is counted
+// from the start. Packet 0 is not counted, as the first job is queued with
+// nothing ahead of it and its first packet waits for its own reads and
+// checks.
+StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortMonitor& monitor,
+                   const char* what, const RateRules& rules) {
   StreamRate rate;
+
+  std::vector<StreamCand> cands;
+  for (const DecJob* job : jobs) {
+    TB_CHECK(job->packet_ids.size() == job->cands.size(), "stream rate: job %u sent %zu of %zu packets",
+             job->number, job->packet_ids.size(), job->cands.size());
+    for (size_t c = 0; c < job->cands.size(); ++c) {
+      cands.push_back({job, &job->cands[c], static_cast<int>(c)});
+    }
+  }
 
   // The monitor against the LLR source's own record
   std::vector<uint64_t> taken;
   std::vector<size_t>   first_beat;
-  for (size_t c = 0; c < job.packet_ids.size(); ++c) {
-    const auto& packet = env.llr.packets[job.packet_ids[c]];
-    int         beats  = (job.cands[c].cp.e + 15) / 16;
+  for (const auto& entry : cands) {
+    const auto& packet = env.llr.packets[entry.job->packet_ids[entry.index]];
+    int         beats  = (entry.cand->cp.e + 15) / 16;
     TB_CHECK(packet.done && static_cast<int>(packet.accepts.size()) == beats,
-             "stream rate: packet %zu has %zu of %d beats taken", c, packet.accepts.size(), beats);
+             "stream rate: job %u packet %d has %zu of %d beats taken", entry.job->number, entry.index,
+             packet.accepts.size(), beats);
     first_beat.push_back(taken.size());
     taken.insert(taken.end(), packet.accepts.begin(), packet.accepts.end());
   }
@@ -144,31 +240,58 @@ StreamRate measure(const Env& env, const DecJob& job, const PortMonitor& monitor
            monitor.accepts.size(), taken.size());
   first_beat.push_back(taken.size());
 
-  std::vector<uint64_t> counted_from(job.cands.size(), 0);
-  std::vector<uint64_t> data_at(job.cands.size(), 0);
-  for (size_t c = 0; c < job.cands.size(); ++c) {
-    const CandSpec& cand = job.cands[c];
-    auto            frozen = monitor.reads(env, 1, cand.frozen_addr, cand.frozen_addr + 16);
+  size_t                       count = cands.size();
+  std::vector<uint64_t>        counted_from(count, 0);
+  std::vector<uint64_t>        data_at(count, 0);
+  std::vector<uint64_t>        load_issue, load_done;
+  std::vector<const CandSpec*> specs;
+  for (const auto& entry : cands) specs.push_back(entry.cand);
+  monitor.buffer_reads(env, specs, load_issue, load_done);
+  for (size_t c = 0; c < count; ++c) {
+    const CandSpec& cand   = *cands[c].cand;
+    uint64_t        table  = std::max(16, (1 << cand.cp.n_log2) / 8);
+    auto            frozen = monitor.reads(env, 1, cand.frozen_addr, cand.frozen_addr + table);
     auto            map    = monitor.reads(env, 1, cand.map_addr, cand.map_addr + 32);
-    data_at[c]             = std::max(frozen.done, map.done);
-    if (cand.comb_read) data_at[c] = std::max(data_at[c], monitor.reads(env, 2, cand.comb_addr, cand.comb_addr + 256).done);
+    data_at[c]             = std::max({frozen.done, map.done, load_done[c]});
     if (c >= 2) {
-      uint64_t accept = write_accept(env, AxiMem::kIdResult, job.cands[c - 2].result_addr,
-                                     job.cands[c - 2].result_addr + 16, job.submit_cycle);
-      TB_CHECK(accept > 0, "stream rate: no record write of candidate %zu", c - 2);
+      const StreamCand& ahead  = cands[c - 2];
+      uint64_t          accept = write_accept(env, AxiMem::kIdResult, ahead.cand->result_addr,
+                                              ahead.cand->result_addr + 16, ahead.job->submit_cycle);
+      TB_CHECK(accept > 0, "stream rate: no record write of job %u candidate %d", ahead.job->number,
+               ahead.index);
       counted_from[c] = accept + 1;
     }
   }
-  uint64_t slot = dec_slot_addr(env, job);
-  auto     descriptor = monitor.reads(env, 0, slot, slot + 32);
-  auto     entry      = monitor.reads(env, 0, job.list_addr, job.list_addr + 64);
-  counted_from[0] = std::max({descriptor.done, entry.done, data_at[0]}) + 1;
+  counted_from[0] = UINT64_MAX;
 
-  // Misses by packet
-  std::vector<uint64_t> missed(job.cands.size(), 0);
+  // Waits by packet
+  std::vector<uint64_t> missed(count, 0);
+  std::vector<uint64_t> limited(count, 0);
+  std::vector<uint64_t> budget(count, 0);
+  for (size_t c = 0; c < count; ++c) {
+    // The two-beat buffer carries the lag of the packet ahead into this one
+    budget[c] = recovery_budget(*cands[c].cand) + (c ? recovery_budget(*cands[c - 1].cand) : 0);
+  }
   for (const auto& [cycle, beat] : monitor.stalls) {
     size_t c = std::upper_bound(first_beat.begin(), first_beat.end(), beat) - first_beat.begin() - 1;
-    TB_CHECK(c < job.cands.size(), "stream rate: beat %zu offered past the list", beat);
+    TB_CHECK(c < count, "stream rate: beat %zu offered past the list", beat);
+    if (cands[c].cand->cp.n_log2 >= 9 && beat - first_beat[c] >= 3) {
+      ++rate.inside;
+      if (rate.inside == 1) {
+        const CandSpec& cand = *cands[c].cand;
+        std::string     waits;
+        for (const auto& [other, index] : monitor.stalls) {
+          if (index >= first_beat[c] && index < first_beat[c + 1] && waits.size() < 240) {
+            waits += " " + std::to_string(other) + ":" + std::to_string(index - first_beat[c]);
+          }
+        }
+        std::printf("stream_rate: %s, job %u packet %d (N %d E %d mode %d, buffer read %d write %d) waited at "
+                    "beat %zu in cycle %" PRIu64 ", first beat taken %" PRIu64 ", waits (cycle:beat)%s\n",
+                    what, cands[c].job->number, cands[c].index, 1 << cand.cp.n_log2, cand.cp.e,
+                    static_cast<int>(cand.cp.mode), cand.comb_read, cand.comb_write, beat - first_beat[c], cycle,
+                    taken[first_beat[c]], waits.c_str());
+      }
+    }
     if (cycle < counted_from[c]) {
       if (c == 0) {
         ++rate.start_wait;
@@ -177,12 +300,23 @@ StreamRate measure(const Env& env, const DecJob& job, const PortMonitor& monitor
       }
       continue;
     }
+    if (rules.own_load && cands[c].cand->comb_read && cycle <= load_done[c] + kLoadLatency) {
+      ++rate.own_load;
+      continue;
+    }
+    if (rules.recovery_limit && limited[c] < budget[c]) {
+      ++limited[c];
+      ++rate.recovery;
+      continue;
+    }
     ++missed[c];
     if (cycle <= data_at[c]) ++rate.before_data;
   }
-  for (size_t c = 0; c < job.cands.size(); ++c) {
+  for (size_t c = 0; c < count; ++c) {
+    uint64_t from = counted_from[c];
+    if (rules.own_load && cands[c].cand->comb_read) from = std::max(from, load_done[c] + kLoadLatency + 1);
     for (size_t beat = first_beat[c]; beat < first_beat[c + 1]; ++beat) {
-      if (taken[beat] >= counted_from[c]) ++rate.accepted;
+      if (taken[beat] >= from) ++rate.accepted;
     }
     rate.missed += missed[c];
     if (missed[c] == 0) continue;
@@ -190,34 +324,71 @@ StreamRate measure(const Env& env, const DecJob& job, const PortMonitor& monitor
     if (rate.first_miss < 0) rate.first_miss = static_cast<int>(c);
   }
 
-  // Misses by packet, then the short case of the first packet that waited
+  // Waits by packet, then the short case of the first packets that waited
   if (rate.first_miss >= 0) {
     std::string list;
-    for (size_t c = 0; c < job.cands.size(); ++c) {
+    for (size_t c = 0; c < count; ++c) {
       if (missed[c]) list += " " + std::to_string(c) + ":" + std::to_string(missed[c]);
     }
     std::printf("stream_rate: %s, cycles missed by packet:%s\n", what, list.c_str());
   }
   int shown = 0;
-  for (size_t c = 0; c < job.cands.size() && shown < 4; ++c) {
+  for (size_t c = 0; c < count && shown < 4; ++c) {
     if (missed[c] == 0) continue;
     ++shown;
-    const CandSpec& cand              = job.cands[c];
+    const CandSpec& cand              = *cands[c].cand;
     uint64_t        previous_response = 0;
-    if (c >= 1 && job.cands[c - 1].comb_write) {
-      const CandSpec& ahead = job.cands[c - 1];
-      write_accept(env, AxiMem::kIdComb, ahead.comb_addr, ahead.comb_addr + 256, job.submit_cycle,
-                   &previous_response);
+    if (c >= 1 && cands[c - 1].cand->comb_write) {
+      const CandSpec& ahead = *cands[c - 1].cand;
+      write_accept(env, AxiMem::kIdComb, ahead.comb_addr, ahead.comb_addr + (2ULL << ahead.cp.n_log2),
+                   cands[c - 1].job->submit_cycle, &previous_response);
     }
-    auto comb = cand.comb_read ? monitor.reads(env, 2, cand.comb_addr, cand.comb_addr + 256)
-                               : PortMonitor::Reads();
-    std::printf("stream_rate: %s, packet %zu waited %" PRIu64 " cycles: counted from cycle %" PRIu64
-                ", first beat taken %" PRIu64 ", last beat %" PRIu64 ", own tables and buffer read by %" PRIu64
-                ", buffer read issued %" PRIu64 ", write-back response of packet %zu %" PRIu64 "\n",
-                what, c, missed[c], counted_from[c], taken[first_beat[c]], taken[first_beat[c + 1] - 1],
-                data_at[c], comb.first_issue, c ? c - 1 : 0, previous_response);
+    std::printf("stream_rate: %s, packet %zu (job %u candidate %d, N %d E %d) waited %" PRIu64
+                " cycles: counted from cycle %" PRIu64 ", first beat taken %" PRIu64
+                ", last beat %" PRIu64 ", own tables and buffer read by %" PRIu64
+                ", buffer read issued %" PRIu64 " and returned %" PRIu64 ", write-back response of packet %zu %" PRIu64
+                "\n",
+                what, c, cands[c].job->number, cands[c].index, 1 << cand.cp.n_log2, cand.cp.e, missed[c],
+                counted_from[c], taken[first_beat[c]], taken[first_beat[c + 1] - 1], data_at[c],
+                load_issue[c], load_done[c], c ? c - 1 : 0, previous_response);
+    std::string waits;
+    for (const auto& [cycle, beat] : monitor.stalls) {
+      if (beat >= first_beat[c] && beat < first_beat[c + 1] && cycle >= counted_from[c] && waits.size() < 200) {
+        waits += " " + std::to_string(cycle) + ":" + std::to_string(beat - first_beat[c]);
+      }
+    }
+    std::printf("stream_rate: %s, packet %zu counted waits (cycle:beat)%s\n", what, c, waits.c_str());
   }
   return rate;
+}
+
+// Queue every job with one TAIL write before the first packet is sent, so
+// every job after the first is queued in time, then watch the ports until
+// the last job's status word
+StreamRate run_jobs(Env& env, std::vector<DecJob>& jobs, const char* what, const RateRules& rules) {
+  PortMonitor monitor;
+  monitor.start(env);
+  for (auto& job : jobs) env.fw.submit(job, false);
+  env.fw.doorbell_decode();
+  for (auto& job : jobs) env.fw.send_packets(job);
+  for (auto& job : jobs) finish_decode(env, job);
+  monitor.stop(env);
+
+  // Job status words in ring order
+  uint64_t previous = 0;
+  for (const auto& job : jobs) {
+    uint64_t response = 0;
+    uint64_t address  = dec_slot_addr(env, job) + CFY_JOB_STATUS_OFS;
+    TB_CHECK(write_accept(env, AxiMem::kIdStatus, address, address + 16, job.submit_cycle, &response) > 0,
+             "stream rate: no status word of job %u", job.number);
+    TB_CHECK(response > previous, "stream rate: status word of job %u answered in cycle %" PRIu64
+             ", before that of the job ahead (%" PRIu64 ")", job.number, response, previous);
+    previous = response;
+  }
+
+  std::vector<DecJob*> order;
+  for (auto& job : jobs) order.push_back(&job);
+  return measure(env, order, monitor, what, rules);
 }
 
 // ============================================================================
@@ -275,49 +446,114 @@ DecJob stream_list(Env& env, const JobParams& params, bool combine) {
   return job;
 }
 
-StreamRate run_list(Env& env, const JobParams& params, bool combine) {
-  DecJob job = stream_list(env, params, combine);
-  char   what[64];
+// Two lists queued back to back, so the second list's first packet and
+// the second packet of each list are counted
+StreamRate run_lists(Env& env, const JobParams& params, bool combine) {
+  std::vector<DecJob> jobs = {stream_list(env, params, combine), stream_list(env, params, combine)};
+  char                what[64];
   std::snprintf(what, sizeof what, "L %d M %d %s", 1 << params.l_log2, 1 << params.m_log2,
                 combine ? "combined" : "tables only");
 
   std::set<uint64_t> addresses;
-  for (const auto& cand : job.cands) {
-    TB_CHECK(addresses.insert(cand.frozen_addr).second && addresses.insert(cand.map_addr).second,
-             "stream rate: table address shared");
-    if (combine) TB_CHECK(addresses.insert(cand.comb_addr).second, "stream rate: buffer shared");
+  for (const auto& job : jobs) {
+    for (const auto& cand : job.cands) {
+      TB_CHECK(addresses.insert(cand.frozen_addr).second && addresses.insert(cand.map_addr).second,
+               "stream rate: table address shared");
+      if (combine) TB_CHECK(addresses.insert(cand.comb_addr).second, "stream rate: buffer shared");
+    }
   }
 
-  // Watch the ports every cycle until the job's done cause
-  uint64_t    pass_before = env.sb.crc_pass_seen;
-  PortMonitor monitor;
-  monitor.start(env);
-  env.fw.submit(job);
-  env.fw.send_packets(job);
-  uint64_t deadline = g_cycle + kJobLimit;
-  while (!env.dut->irq_o) {
-    TB_CHECK(g_cycle < deadline, "stream rate: %s list not done after %" PRIu64 " cycles", what,
-             kJobLimit);
-    env.tick();
-    monitor.sample(env);
-  }
-  finish_decode(env, job);
-  StreamRate rate = measure(env, job, monitor, what);
+  uint64_t   pass_before = env.sb.crc_pass_seen;
+  StreamRate rate        = run_jobs(env, jobs, what, RateRules());
+  uint64_t   first       = env.llr.packets[jobs.front().packet_ids.front()].first_accept;
+  uint64_t   last        = env.llr.packets[jobs.back().packet_ids.back()].last_accept;
 
-  std::printf("stream_rate: %s, %d candidates N 128 E 128, %" PRIu64 " beats taken in %" PRIu64
+  std::printf("stream_rate: %s, 2 lists of %d candidates N 128 E 128, %" PRIu64 " beats taken in %" PRIu64
               " cycles with a bank free, %.3f beats per cycle, target 1\n",
               what, kListSize, rate.accepted, rate.accepted + rate.missed, rate.rate());
-  uint64_t span = monitor.accepts.back() - monitor.accepts.front() + 1;
-  std::printf("stream_rate: %s, all waits included, %zu beats in %" PRIu64 " cycles from the first "
+  std::printf("stream_rate: %s, all waits included, %d beats in %" PRIu64 " cycles from the first "
               "beat to the last\n",
-              what, monitor.accepts.size(), span);
+              what, 2 * kListSize * 8, last - first + 1);
   std::printf("stream_rate: %s, %" PRIu64 " cycles missed on %d packets (%" PRIu64 " before the "
               "packet's own tables and buffer were read), %" PRIu64 " cycles held with no bank "
-              "certainly free, %" PRIu64 " cycles of job start not counted, %" PRIu64
+              "certainly free, %" PRIu64 " cycles of the first job's start not counted, %" PRIu64
               " CRC passes\n",
               what, rate.missed, rate.packets_missed, rate.before_data, rate.held, rate.start_wait,
               env.sb.crc_pass_seen - pass_before);
   return rate;
+}
+
+// ============================================================================
+// Jobs of 1, 2 and 32 candidates back to back
+// ============================================================================
+
+struct Mix {
+  int  n_log2;
+  bool puncture;
+  int  comb;         // 0 none, 1 fresh buffer, 2 buffer of the candidate ahead
+  int  long_chance;  // percent of repetitions of 2 to 8 times N
+};
+
+CandSpec mixed_candidate(Env& env, const JobParams& params, const Mix& mix, const CandSpec* ahead) {
+  int        n = 1 << mix.n_log2;
+  CodeChoice choice;
+  choice.n_log2     = mix.n_log2;
+  choice.mode       = mix.puncture ? cfy::RrMode::Puncture : cfy::RrMode::Repeat;
+  choice.e          = mix.puncture ? n - env.rng.range(1, n / 8) : n + env.rng.range(0, n / 2);
+
+  // Some long repetitions, whose packets outlast a decode and so leave a
+  // bank free
+  if (!mix.puncture && env.rng.chance(mix.long_chance)) choice.e = std::min(8192, n * env.rng.range(2, 8));
+  choice.llr_shift  = env.rng.range(0, 1);
+  choice.crc_len    = params.crc_len;
+  choice.crc_poly   = params.crc_poly;
+  choice.crc_init   = params.crc_init;
+  choice.id         = static_cast<uint16_t>(env.rng.bits(16));
+  choice.k          = env.rng.range(params.crc_len + 1, n / 2);
+  choice.random_map = true;
+  CandSpec cand     = make_candidate(make_code(choice, env.rng), 6.0, env.rng);
+
+  // Own tables at fresh addresses, and a buffer of its own or the one the
+  // candidate ahead writes back
+  cand.frozen_addr = env.fw.alloc(128, 16);
+  cand.map_addr    = env.fw.alloc(32, 16);
+  if (mix.comb == 2 && ahead && ahead->comb_write) {
+    cand.comb_addr  = ahead->comb_addr;
+    cand.comb_read  = true;
+    cand.comb_write = true;
+  } else if (mix.comb != 0) {
+    cand.comb_addr  = env.fw.alloc(2ULL * n, 16);
+    cand.comb_read  = true;
+    cand.comb_write = env.rng.chance(50);
+    fill_buffer(env, cand.comb_addr, n, -60, 60);
+  }
+  return cand;
+}
+
+DecJob mixed_job(Env& env, int candidates, int l_log2, const CandSpec* ahead) {
+  DecJob job;
+  job.params.l_log2   = l_log2;
+  job.params.m_log2   = 2;
+  job.params.q        = 4;
+  job.params.crc_len  = 11;
+  job.params.crc_poly = crc_poly_for(11, env.rng);
+  job.params.crc_init = static_cast<uint32_t>(env.rng.bits(11));
+  for (int c = 0; c < candidates; ++c) {
+    Mix mix;
+    // Mostly short codes in long lists. Short jobs mostly carry long
+    // packets at N 512 and above, so the stream rather than the decoder
+    // sets the pace across their boundaries.
+    bool short_job  = candidates <= 2;
+    mix.n_log2      = short_job ? (env.rng.chance(60) ? env.rng.range(9, 10) : env.rng.range(5, 8))
+                                : env.rng.pick(std::vector<int>{5, 6, 7, 7, 8, 8, 9, 10});
+    mix.puncture    = env.rng.chance(short_job ? 20 : 40);
+    mix.long_chance = short_job ? 70 : 30;
+    mix.comb     = env.rng.chance(50) ? 0 : (env.rng.chance(50) ? 1 : 2);
+    const CandSpec* before = job.cands.empty() ? ahead : &job.cands.back();
+    if (mix.comb == 2 && before && before->comb_write) mix.n_log2 = before->cp.n_log2;
+    job.cands.push_back(mixed_candidate(env, job.params, mix, before));
+  }
+  return job;
 }
 
 }  // namespace
@@ -327,7 +563,7 @@ StreamRate run_list(Env& env, const JobParams& params, bool combine) {
 // ============================================================================
 
 // The blind-search list at L 8 and M 4, and again at L 1, whose shorter
-// decode frees the banks sooner
+// decode frees the banks sooner, each as two lists queued back to back
 TB_TEST(stream_rate) {
   bring_up(env);
   env.llr.gap_percent = 0;
@@ -347,7 +583,7 @@ TB_TEST(stream_rate) {
   for (int l_log2 : {3, 0}) {
     params.l_log2 = l_log2;
     for (bool combine : {true, false}) {
-      StreamRate rate = run_list(env, params, combine);
+      StreamRate rate = run_lists(env, params, combine);
       rows.push_back({"L " + std::to_string(1 << l_log2) + (combine ? " combined" : " tables only"), rate});
     }
   }
@@ -355,7 +591,7 @@ TB_TEST(stream_rate) {
   env.sb.require_cover({"combining read", "combining write-back", "N 128"});
 
   std::printf("stream_rate: beats per cycle while a bank is free, target 1\n");
-  std::printf("  list               beats  cycles  missed  packets  rate\n");
+  std::printf("  lists              beats  cycles  missed  packets  rate\n");
   uint64_t missed = 0;
   for (const auto& row : rows) {
     std::printf("  %-17s  %5" PRIu64 "  %6" PRIu64 "  %6" PRIu64 "  %7d  %.3f\n", row.name.c_str(),
@@ -365,6 +601,78 @@ TB_TEST(stream_rate) {
   }
   TB_CHECK(missed == 0, "stream_rate: the LLR stream waited %" PRIu64 " cycles with a bank free, "
            "target 1 beat per cycle", missed);
+}
+
+// Jobs of 1, 2 and 32 candidates queued back to back at read latencies of
+// 1, 12 and 30 cycles. N runs from 32 to 1,024 with repetition, puncturing,
+// fresh and shared combining buffers and own tables per candidate. The rate
+// is checked at 1 and 12 cycles. At 30 cycles it is printed, and only the
+// waits inside packets of N 512 and above are checked.
+TB_TEST(jobs_back_to_back) {
+  bring_up(env);
+  env.set_backpressure(0);
+
+  const std::vector<int> sizes = {1, 2, 1, 32, 1, 1, 2, 2, 1, 1, 32, 2, 1, 1};
+  RateRules              rules;
+  rules.own_load       = true;
+  rules.recovery_limit = true;
+
+  struct Row {
+    int        latency;
+    int        candidates;
+    StreamRate rate;
+  };
+  std::vector<Row> rows;
+  for (int latency : {1, 12, 30}) {
+    env.mem.config.read_latency_min = latency;
+    env.mem.config.read_latency_max = latency;
+
+    std::vector<DecJob> jobs;
+    int                 candidates = 0;
+    for (size_t j = 0; j < sizes.size(); ++j) {
+      const CandSpec* ahead = jobs.empty() ? nullptr : &jobs.back().cands.back();
+      jobs.push_back(mixed_job(env, sizes[j], sizes[j] <= 2 ? 0 : static_cast<int>(j % 2), ahead));
+      candidates += sizes[j];
+    }
+    char what[48];
+    std::snprintf(what, sizeof what, "read latency %d", latency);
+    StreamRate rate = run_jobs(env, jobs, what, rules);
+    rows.push_back({latency, candidates, rate});
+
+    uint64_t first = env.llr.packets[jobs.front().packet_ids.front()].first_accept;
+    uint64_t last  = env.llr.packets[jobs.back().packet_ids.back()].last_accept;
+    uint64_t beats = 0;
+    for (const auto& job : jobs) {
+      for (const auto& cand : job.cands) beats += (cand.cp.e + 15) / 16;
+    }
+    std::printf("jobs_back_to_back: %s, %zu jobs, %d candidates, %" PRIu64 " beats in %" PRIu64
+                " cycles from the first beat to the last\n",
+                what, jobs.size(), candidates, beats, last - first + 1);
+    std::printf("jobs_back_to_back: %s, %" PRIu64 " cycles missed on %d packets (%" PRIu64
+                " before the packet's own tables and buffer were read), %" PRIu64
+                " held with no bank certainly free, %" PRIu64 " while the own buffer loaded, %" PRIu64
+                " within the rate-recovery limit, %" PRIu64 " of the first job's start\n",
+                what, rate.missed, rate.packets_missed, rate.before_data, rate.held, rate.own_load,
+                rate.recovery, rate.start_wait);
+  }
+  check_counters(env);
+  env.sb.require_cover({"combining read", "combining write-back", "mode 0", "mode 1", "N 32", "N 1024"});
+
+  std::printf("jobs_back_to_back: beats per cycle while a bank is free, target 1 up to 12 cycles\n");
+  std::printf("  latency  candidates  beats  cycles  missed  packets  rate   inside\n");
+  for (const auto& row : rows) {
+    std::printf("  %7d  %10d  %5" PRIu64 "  %6" PRIu64 "  %6" PRIu64 "  %7d  %.3f  %6" PRIu64 "\n",
+                row.latency, row.candidates, row.rate.accepted, row.rate.accepted + row.rate.missed,
+                row.rate.missed, row.rate.packets_missed, row.rate.rate(), row.rate.inside);
+  }
+  for (const auto& row : rows) {
+    TB_CHECK(row.rate.inside == 0, "jobs_back_to_back: at read latency %d the LLR stream waited %" PRIu64
+             " cycles inside packets of N 512 and above", row.latency, row.rate.inside);
+    if (row.latency > 12) continue;
+    TB_CHECK(row.rate.missed == 0, "jobs_back_to_back: at read latency %d the LLR stream waited %" PRIu64
+             " cycles with a bank free, first in packet %d, target 1 beat per cycle", row.latency,
+             row.rate.missed, row.rate.first_miss);
+  }
 }
 
 }  // namespace tb
