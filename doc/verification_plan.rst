@@ -207,17 +207,18 @@ regs_rules            DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with      
                       the rings, and encode jobs with every error status, alone
                       and beside a decode job error, with CNT_ERRORS and the
                       causes checked
-jobs_back_to_back     Eleven jobs of 1, 2 and 32 candidates queued with one TAIL  R1
-                      write at read latencies of 1, 12 and 30 cycles, no bus
-                      stalls or source gaps, N = 32 to 1,024, repetition and
-                      puncturing, own tables per candidate, fresh combining
-                      buffers and buffers written back by the candidate ahead,
-                      across job boundaries too. Beats per cycle while a bank is
-                      free as in stream_rate, not counting waits until the end
-                      of the candidate's own buffer load, nor below N = 512 one
-                      cycle per N/32 LLRs of the packet and of the packet ahead.
-                      No wait past the third beat of a packet of N = 512 and
-                      above at any latency
+jobs_back_to_back     Fourteen jobs of 1, 2 and 32 candidates queued with one     R1
+                      TAIL write at read latencies of 1, 12 and 30 cycles, no
+                      bus stalls or source gaps, N = 32 to 1,024, repetition up
+                      to 8x and puncturing, own tables per candidate, fresh
+                      combining buffers and buffers written back by the
+                      candidate ahead, across job boundaries too. Beats per
+                      cycle while a bank is free as in stream_rate, not counting
+                      the first job's first packet, waits until three cycles
+                      after the candidate's own buffer load, nor below N = 512
+                      one cycle per N/32 LLRs of the packet and of the packet
+                      ahead. No wait past the third beat of a packet of N = 512
+                      and above at any latency
 jobs_table_rewrite    Job A of three candidates on one frozen set and map         R4
                       address, the tables rewritten once A's reads of them have
                       returned, and job B queued on the same address while A
@@ -227,8 +228,9 @@ jobs_abort_ahead      Abort of job B once its descriptor has returned while job 
                       A decodes and holds back its last tokens: B ABORTED after
                       A with no combining read, the job behind exact. Aborts of
                       B swept from 48 cycles before the first beat of A's last
-                      packet to 16 cycles after A's completion, each taken, B
-                      exact up to its first aborted candidate
+                      packet to 16 cycles after A's completion and around the
+                      record of B's first candidate, each taken, B exact up to
+                      its first aborted candidate
 jobs_error_ahead      A job behind a long one with a malformed descriptor         R8
                       (q = 0), with SLVERR on its descriptor read, on its
                       first list entry and on its second entry. The error

@@ -262,10 +262,15 @@ void abort_race(Env& env, int step) {
   for (auto& job : dry) finish_decode(env, job);
   int64_t last_packet = static_cast<int64_t>(env.llr.packets[dry[0].packet_ids.back()].first_accept - doorbell);
   int64_t ahead_done  = static_cast<int64_t>(dry[0].done_cycle - doorbell);
+  int64_t first_done  = static_cast<int64_t>(
+      write_response_cycle(env, dry[1].cands[0].result_addr, dry[1].submit_cycle) - doorbell);
 
+  // Around A's last packet and completion, then around the record of B's
+  // first candidate, which an abort after it leaves exact
   std::vector<int64_t> offsets;
   for (int64_t offset = last_packet - 48; offset <= last_packet + 160; offset += step) offsets.push_back(offset);
   for (int64_t offset : {ahead_done - 16, ahead_done, ahead_done + 16}) offsets.push_back(offset);
+  for (int64_t offset : {first_done - 16, first_done, first_done + 16}) offsets.push_back(offset);
 
   int partial = 0;
   for (int64_t offset : offsets) {
