@@ -85,6 +85,13 @@ StatusWrite status_write(const Env& env, const DecJob& job) {
   return found;
 }
 
+// Every packet of a job taken at the port
+void check_drained(const Env& env, const DecJob& job, const char* what) {
+  for (size_t c = 0; c < job.packet_ids.size(); ++c) {
+    TB_CHECK(env.llr.packets[job.packet_ids[c]].done, "%s: packet %zu of job %u not taken", what, c, job.number);
+  }
+}
+
 // Status words issued and answered in ring order
 void check_ring_order(const Env& env, const std::vector<DecJob*>& jobs, const char* what) {
   StatusWrite previous;
@@ -230,6 +237,7 @@ void abort_held(Env& env, ReadWatch& watch) {
              aborted.number, issued.front());
   }
   TB_CHECK(!(env.fw.causes_seen & kCauseAbortMissed), "abort_ahead: abort of a job fetched ahead reported missed");
+  check_drained(env, aborted, "abort_ahead");
   check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2]}, "abort_ahead");
 }
 
@@ -366,6 +374,7 @@ void fault_ahead(Env& env, Fault fault) {
            "in cycle %" PRIu64, fault_name(fault), faulty.number, descriptor.empty() ? 0 : descriptor.front(),
            jobs[0].number, ahead_done);
   TB_CHECK(env.fw.causes_seen & kCauseJobError, "error_ahead (%s): no job error cause", fault_name(fault));
+  check_drained(env, faulty, fault_name(fault));
   check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2]}, fault_name(fault));
 }
 

@@ -165,6 +165,9 @@ struct StreamRate {
   uint64_t inside         = 0;  // waits past the third beat of a packet, N 512 and above
   int      packets_missed = 0;
   int      first_miss     = -1;
+  uint64_t boundary_wait  = 0;  // waits of the first packets of later jobs, counted or not
+  uint64_t boundary_max   = 0;
+  int      boundary_count = 0;
   double   rate() const {
     uint64_t counted = accepted + missed;
     return counted ? static_cast<double>(accepted) / static_cast<double>(counted) : 0.0;
@@ -172,8 +175,8 @@ struct StreamRate {
 };
 
 // The last beat of a combining read crosses the port this many cycles
-// before the front end can take the packet's first beat. The interface
-// gives no figure for it, so the value is the latency seen on the RTL.
+// before the front end can take the packet's first beat. No figure is
+// promised for this path, so the value is the latency seen on the RTL.
 constexpr uint64_t kLoadLatency = 3;
 
 struct RateRules {
@@ -312,6 +315,15 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
     ++missed[c];
     if (cycle <= data_at[c]) ++rate.before_data;
   }
+  // Waits of every later job's first packet, from the packet ahead's last beat
+  for (size_t c = 1; c < count; ++c) {
+    if (cands[c].index != 0) continue;
+    uint64_t wait = taken[first_beat[c]] - taken[first_beat[c] - 1] - 1;
+    rate.boundary_wait += wait;
+    rate.boundary_max = std::max(rate.boundary_max, wait);
+    ++rate.boundary_count;
+  }
+
   for (size_t c = 0; c < count; ++c) {
     uint64_t from = counted_from[c];
     if (rules.own_load && cands[c].cand->comb_read) from = std::max(from, load_done[c] + kLoadLatency + 1);
@@ -654,6 +666,9 @@ TB_TEST(jobs_back_to_back) {
                 " within the rate-recovery limit, %" PRIu64 " of the first job's start\n",
                 what, rate.missed, rate.packets_missed, rate.before_data, rate.held, rate.own_load,
                 rate.recovery, rate.start_wait);
+    std::printf("jobs_back_to_back: %s, first packets of %d later jobs waited %" PRIu64
+                " cycles after the packet ahead, at most %" PRIu64 ", counted or not\n",
+                what, rate.boundary_count, rate.boundary_wait, rate.boundary_max);
   }
   check_counters(env);
   env.sb.require_cover({"combining read", "combining write-back", "mode 0", "mode 1", "N 32", "N 1024"});
