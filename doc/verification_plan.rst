@@ -218,7 +218,8 @@ jobs_back_to_back     Fourteen jobs of 1, 2 and 32 candidates queued with one   
                       after the candidate's own buffer load, nor below N = 512
                       one cycle per N/32 LLRs of the packet and of the packet
                       ahead. No wait past the third beat of a packet of N = 512
-                      and above at any latency
+                      and above at any latency, beyond the lag that a packet
+                      below N = 512 ahead of it may leave
 jobs_table_rewrite    Job A of three candidates on one frozen set and map         R4
                       address, the tables rewritten once A's reads of them have
                       returned, and job B queued on the same address while A

@@ -271,6 +271,7 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
   std::vector<uint64_t> missed(count, 0);
   std::vector<uint64_t> limited(count, 0);
   std::vector<uint64_t> budget(count, 0);
+  std::vector<uint64_t> carried(count, 0);
   for (size_t c = 0; c < count; ++c) {
     // The two-beat buffer carries the lag of the packet ahead into this one
     budget[c] = recovery_budget(*cands[c].cand) + (c ? recovery_budget(*cands[c - 1].cand) : 0);
@@ -278,7 +279,14 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
   for (const auto& [cycle, beat] : monitor.stalls) {
     size_t c = std::upper_bound(first_beat.begin(), first_beat.end(), beat) - first_beat.begin() - 1;
     TB_CHECK(c < count, "stream rate: beat %zu offered past the list", beat);
-    if (cands[c].cand->cp.n_log2 >= 9 && beat - first_beat[c] >= 3) {
+    // Inside a packet of N 512 and above, past the two buffered beats and
+    // the lag a slower packet ahead leaves in the front end
+    bool inside = cands[c].cand->cp.n_log2 >= 9 && beat - first_beat[c] >= 3;
+    if (inside && c > 0 && carried[c] < recovery_budget(*cands[c - 1].cand)) {
+      ++carried[c];
+      inside = false;
+    }
+    if (inside) {
       ++rate.inside;
       if (rate.inside == 1) {
         const CandSpec& cand = *cands[c].cand;
@@ -289,10 +297,12 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
           }
         }
         std::printf("stream_rate: %s, job %u packet %d (N %d E %d mode %d, buffer read %d write %d) waited at "
-                    "beat %zu in cycle %" PRIu64 ", first beat taken %" PRIu64 ", waits (cycle:beat)%s\n",
+                    "beat %zu in cycle %" PRIu64 ", first beat taken %" PRIu64 ", waits (cycle:beat)%s, packet "
+                    "ahead N %d E %d ended in cycle %" PRIu64 "\n",
                     what, cands[c].job->number, cands[c].index, 1 << cand.cp.n_log2, cand.cp.e,
                     static_cast<int>(cand.cp.mode), cand.comb_read, cand.comb_write, beat - first_beat[c], cycle,
-                    taken[first_beat[c]], waits.c_str());
+                    taken[first_beat[c]], waits.c_str(), c ? 1 << cands[c - 1].cand->cp.n_log2 : 0,
+                    c ? cands[c - 1].cand->cp.e : 0, c ? taken[first_beat[c] - 1] : 0);
       }
     }
     if (cycle < counted_from[c]) {
