@@ -121,8 +121,11 @@ first two packets of each list only. It is listed in
 
 The mutation table (deliberate test bugs, applied to copies) holds 30 rows.
 The rows on ``cfy_ram_1p``, ``cfy_axi_rd`` and ``cfy_regs`` (m11, m43 and
-m05) follow their lines after the changes to those files, and the two
-waived rows are m28, proved equivalent by a Yosys ``sat`` proof, and m38,
+m05) follow their lines after the changes to those files, and m35 follows
+its line into ``cfy_llrin_comb``. The line of m28 left ``cfy_psum`` when
+the code bits moved to ``symbol_code_bits``, so m28 and its ``sat`` proof
+were retired, and a new draw added m44 (``cfy_enc_transform.sv``, an AND
+turned into an OR), which ``unit_enc`` kills. The only waived row is m38,
 equivalent by reasoning only (Mutation Testing, Section 6). ``make mutants``
 in CI rebuilds every row on the current RTL.
 
@@ -141,9 +144,10 @@ in CI rebuilds every row on the current RTL.
   whose partial-sum update would meet the decision's.
 - The look-ahead registers double ``cfy_mpu`` (104,072 cells alone against
   54,756). Keeping b + a in the PU output register would save 1,024 flops.
-- ``cfy_lmem`` no longer checks, by assertion, that a read taking the
-  selected look-ahead row sees own-slot read pointers, because the selected
-  row is already arranged by new slot.
+- The assertion that the read pointers of a selected look-ahead row's
+  level name own slots allows LEVELS + 1 cycles after the read, which is
+  derived from the longest run of level writes down to a leaf and not from
+  a bound the scheduler states.
 - The look-ahead cover points counted by the coverage report come from the
   scoreboard's reading of the model's tree walk. The RTL cover properties
   of ``cfy_seq_sched`` for the same events are not counted by the report.
