@@ -164,14 +164,21 @@ past it in that cycle. The block fetches the next queued job while the job
 ahead of it is still being fetched, loaded or decoded, so that the next
 job's descriptor, first list entries and tables are read before the current
 job's last token is taken. At most two decode jobs are fetched and not yet
-done with their candidate tokens. A job fetched ahead takes no bank and
-issues no token while the job ahead of it still has a token to issue. A job
-whose list read failed, or which was aborted, has no further token once
-the failure or the abort is taken. Every queued job is fetched in ring
-order and takes the next job tag, whether or not it is aborted before its
-fetch. A TAIL write while a job is fetched ahead adds jobs behind it and
-changes nothing for it. Disabling the ring while a job is fetched ahead
-stops fetching after that job, which completes.
+done with their candidate tokens. A job is done with its tokens when its
+last token is issued. A job whose descriptor check or read fails issues no
+token, and a job whose list read fails issues none after the candidate of
+the failing entry. A job fetched before the job ahead of it is done with its
+tokens is fetched ahead. A job fetched ahead takes no bank and issues no
+token before the job ahead of it is done with its tokens. Every queued job
+is fetched in ring order and takes the next job tag, whether or not it is
+aborted before its fetch. A TAIL write while a job is fetched ahead adds
+jobs behind it and changes nothing for it. Disabling the ring while a job is
+fetched ahead stops fetching after that job, which completes.
+
+Because of the limit of two jobs, a job is fetched only once the job two
+ahead of it is done with its tokens. Its descriptor, list entry and table
+reads then follow one another, so they are read in time only when the tokens
+of the one job ahead of it take longer than those three reads (Section 7.4).
 
 Tables are cached by address within one job only. Each job reads its tables
 anew, even while the job ahead of it still holds entries of the same
@@ -221,10 +228,15 @@ completion wins and the abort is reported as missed.
 A job that is fetched ahead is aborted the same way. If none of its tokens
 has been issued, it issues none, takes no bank and no combining read, and
 its status word is written with the ABORTED status after the job ahead of it
-completes. The job behind it is fetched and decoded as usual. An abort that
-meets the failure of the same job's descriptor or list read, or its
-descriptor check, in one cycle gives either the ABORTED status or the error
-status, and which one is free. Either way the job issues no token.
+completes. The block writes the record of each of its candidates itself,
+with the aborted status and the combining flag clear, and the status word
+counts these records. An abort written in the cycle in which the job's first
+token would be issued stops that token. The job behind it is fetched and
+decoded as usual. A job that was not fetched ahead, or whose first token has
+been issued, issues its remaining tokens with the aborted status as
+described above. An abort that meets the failure of the same job's
+descriptor or list read, or its descriptor check, in one cycle gives either
+the ABORTED status or the error status, and which one is free.
 
 4.5 Interrupt
 -------------
@@ -298,9 +310,10 @@ frozen. It is read in whole 16-byte beats. The sub-block map is 32 bytes,
 byte j holding order[j] in bits [4:0], and must be a permutation of 0 to 31.
 
 Tables are cached by address within one job, so candidates that name the
-same address read it once. No job uses an entry that another job read, even
-while two jobs are in flight (Section 4.2). A table must not be written
-while a job that names it is outstanding.
+same address read it once. No job is served from the entries of another, so
+a table rewritten before the TAIL write that queues a job is read anew by
+that job (Section 4.2). A table must not be written while a job that names
+it is outstanding.
 
 5.4 Combining buffer
 --------------------
@@ -527,10 +540,14 @@ beat per cycle.
   (``unit_jobq_token_rate``). Above that latency, packets shorter than the
   token interval wait for their tokens.
 - The job was queued late. Its first token needs its descriptor, one list
-  entry and its tables, which take about three read latencies and ten
-  cycles after its TAIL write (46 cycles at 12 cycles of latency). When the
-  TAIL write comes later than that before the first packet could start, the
-  first packet waits for the remainder.
+  entry and its tables, read one after another, which take about three read
+  latencies and 35 cycles from its fetch. A job is fetched at its TAIL write
+  at the earliest, and only once the job two ahead of it is done with its
+  tokens (Section 4.2). When the fetch comes later than those reads before
+  the first packet could start, as for a job queued after the last token of
+  the job ahead or a job behind a job of one or two candidates, the first
+  packet waits for the rest (``unit_jobq_boundary_l1`` and
+  ``unit_jobq_boundary_l12`` report the intervals).
 
 The conditions hold across job boundaries as they do within a list. The
 first packet of a job that was queued in time, and the second packet of
