@@ -215,7 +215,8 @@ jobs_back_to_back     Fourteen jobs of 1, 2 and 32 candidates queued with one   
                       combining buffers and buffers written back by the
                       candidate ahead, across job boundaries too. Beats per
                       cycle while a bank is free as in stream_rate, not counting
-                      the first job's first packet, waits until three cycles
+                      the first packet of the first job and of every job behind
+                      a job of one or two candidates, waits until three cycles
                       after the candidate's own buffer load, nor below N = 512
                       one cycle per N/32 LLRs of the packet and of the packet
                       ahead. No wait past the third beat of a packet of N = 512
@@ -228,11 +229,13 @@ jobs_table_rewrite    Job A of three candidates on one frozen set and map       
                       contents, B's tables read anew
 jobs_abort_ahead      Abort of job B once its descriptor has returned while job   R7
                       A decodes and holds back its last tokens: B ABORTED after
-                      A with no combining read, the job behind exact. Aborts of
-                      B swept from 48 cycles before the first beat of A's last
-                      packet to 16 cycles after A's completion and around the
-                      record of B's first candidate, each taken, B exact up to
-                      its first aborted candidate
+                      A with a record of the aborted status for each candidate,
+                      counted in its status word, no combining read and its
+                      packets drained, the job behind exact. Aborts of B swept
+                      from 48 cycles before the first beat of A's last packet to
+                      16 cycles after A's completion and around the record of
+                      B's first candidate, each taken, B exact up to its first
+                      aborted candidate
 jobs_error_ahead      A job behind a long one with a malformed descriptor         R8
                       (q = 0), with SLVERR on its descriptor read, on its
                       first list entry and on its second entry. The error

@@ -225,6 +225,7 @@ void abort_held(Env& env, ReadWatch& watch) {
 
   env.fw.write(CFY_REG_ABORT, aborted.slot);
   aborted.expect_job_status = kJobAborted;
+  aborted.expect_completed  = static_cast<int>(aborted.cands.size());
   for (auto& cand : aborted.cands) cand.expect_status = kCandAborted;
   send_some(env, ahead, 2, ahead.cands.size());
   env.fw.send_packets(aborted);
