@@ -7,7 +7,8 @@ GATE_TOP    ?= cfy_top
 NETLIST     ?=
 GATE_MODELS := $(GATE_DIR)/asap7_macro_models.v
 
-.PHONY: gate-reset gate-check-netlist gate-flat gate-decode gate-local gate-units gate-core gate-path
+.PHONY: gate-reset gate-check-netlist gate-flat gate-decode gate-local gate-units gate-core gate-path \
+        gate-top
 
 gate-check-netlist:
 	@[[ -n "$(NETLIST)" ]] || { echo "gate: set NETLIST=path of the synthesized netlist" >&2; exit 1; }
@@ -170,6 +171,47 @@ gate-path:
 	  || { tail -n 30 $(GATE_PATH_DIR)/build.log; exit 1; }
 	@$(call gate_warnings,$(GATE_PATH_DIR)/build.log)
 	/usr/bin/time -f "gate-path: run %e s, %M KB" $(GATE_PATH_DIR)/Vpath_tb_top +seed=$(GATE_SEED)
+
+# ----------------------------------------------------------------------------
+# Unit netlists in the reduced top
+# ----------------------------------------------------------------------------
+
+# make gate-top REDUCED=1 NETLIST_UNITS="cfy_crc cfy_enc" builds the top-level
+# harness around the reduced cfy_top with those units taken from their
+# reduced netlists and every other module from the RTL, then runs
+# GATE_TOP_TESTS at GATE_SEED. With NETLIST_UNITS empty it builds the RTL
+# alone, as the reference for the same tests and seeds. cfy_top itself stays
+# RTL, so that the package parameters of dv/tb/tb_public.vlt stay readable.
+GATE_TOP_UNITS = cfy_regs cfy_jobq cfy_llrin cfy_pcms cfy_seq cfy_lmem cfy_mpu cfy_mask cfy_lpn \
+                 cfy_path cfy_crc cfy_enc
+GATE_TOP_TESTS ?= gate_top
+GATE_TOP_NAME   = $(or $(subst $(gate_space),-,$(sort $(NETLIST_UNITS))),rtl)
+GATE_TOP_DIR    = $(GATE_DIR)/top/$(FLOW_VARIANT)-$(GATE_TOP_NAME)-$(GATE_STAGE)
+GATE_TOP_RTL    = $(call gate_rtl,$(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' rtl/cfy_top.f))
+
+# tb.mk drops the words that start with - or + from its prerequisites, so
+# the Verilator options can travel with the sources.
+GATE_TOP_VFLAGS = --assert +define+CFY_ASSERT_ON +define+CFY_REDUCED +incdir+rtl/include \
+  -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC -Wwarn-PINMISSING -Wwarn-PINCONNECTEMPTY
+GATE_TOP_TB = $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_REDUCED=1 TB_GATE_BUILD=$(GATE_TOP_DIR) \
+  TB_JOBS=$(GATE_JOBS) TB_SEED=$(GATE_SEED) \
+  TB_GATE_SOURCES="$(GATE_TOP_VFLAGS) dv/tb/tb_public.vlt $(GATE_TOP_RTL) $(GATE_UNIT_FLAT) $(GATE_MODELS)"
+
+gate-top: $(GATE_MODELS)
+	@$(call gate_units_in,gate-top,$(GATE_TOP_UNITS))
+	@[[ "$(REDUCED)" == 1 ]] || { echo "gate-top: FAIL the top-level netlist runs are of the reduced top (REDUCED=1)" >&2; exit 1; }
+	@[[ -z "$(strip $(NETLIST_UNITS))" ]] || $(MAKE) --no-print-directory gate-units
+	@mkdir -p $(GATE_TOP_DIR)
+	@echo "gate-top: netlists $(or $(strip $(NETLIST_UNITS)),none), build in $(GATE_TOP_DIR)"
+	/usr/bin/time -f "gate-top: build %e s, %M KB" $(GATE_TOP_TB) tb-gate-build >$(GATE_TOP_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(GATE_TOP_DIR)/build.log; exit 1; }
+	@tail -n 1 $(GATE_TOP_DIR)/build.log
+	@$(call gate_warnings,$(GATE_TOP_DIR)/build.log)
+	@for test in $(GATE_TOP_TESTS); do \
+	  /usr/bin/time -f "gate-top: $$test seed $(GATE_SEED) run %e s, %M KB" $(GATE_TOP_TB) tb-gate-$$test \
+	    2>&1 | tee $(GATE_TOP_DIR)/$$test-$(GATE_SEED).log \
+	    || { echo "gate-top: FAIL $$test seed $(GATE_SEED)" >&2; exit 1; }; \
+	done
 
 # ----------------------------------------------------------------------------
 # Both checks of one netlist

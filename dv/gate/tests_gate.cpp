@@ -1,8 +1,18 @@
 // ============================================================================
-// tests_gate.cpp : short decode for gate-level netlists
+// tests_gate.cpp : short decodes for gate-level netlists
 // ============================================================================
 
+#include <cfy_regs.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <string>
+
 #include "tests.h"
+
+#if __has_include("Vdut_cfy_pkg.h")
+#include "Vdut_cfy_pkg.h"
+#endif
 
 namespace tb {
 
@@ -38,6 +48,144 @@ TB_TEST(gate_decode) {
   RunStats stats = run_decode(env, jobs, 1);
   check_counters(env);
   print_rate("gate_decode", stats);
+}
+
+// ============================================================================
+// Reduced top with unit netlists
+// ============================================================================
+
+namespace {
+
+// The reduced build is recognized by its package, which stays RTL because
+// cfy_top is never taken from a netlist.
+#if __has_include("Vdut_cfy_pkg.h")
+constexpr int kGateNmax = static_cast<int>(Vdut_cfy_pkg::NMAX);
+constexpr int kGateLmax = static_cast<int>(Vdut_cfy_pkg::LMAX);
+#else
+constexpr int kGateNmax = 0;
+constexpr int kGateLmax = 0;
+#endif
+
+constexpr int kGateNmaxLog2 = 8;
+constexpr int kGateLmaxLog2 = 2;
+
+CodeChoice gate_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init, cfy::RrMode mode) {
+  int        n      = 1 << n_log2;
+  CodeChoice choice = code_choice(rng, n_log2, crc_len, crc_init, n / 2);
+  choice.mode       = mode;
+  switch (mode) {
+    case cfy::RrMode::Repeat:
+      choice.e = n + static_cast<int>(rng.below(n + 1));
+      break;
+    case cfy::RrMode::Puncture:
+      choice.e = rng.range(n * 3 / 4, n);
+      break;
+    default:
+      choice.e = rng.range(n * 7 / 8, n);
+      break;
+  }
+  // Rate at or below one half, so that noiseless candidates pass their CRC
+  choice.k = std::max(crc_len + 1, std::min(choice.k, choice.e / 2));
+  return choice;
+}
+
+EncJob gate_enc_job(Rng& rng, int n_log2, int crc_len, cfy::RrMode mode) {
+  uint32_t   init   = static_cast<uint32_t>(rng.bits(32));
+  CodeChoice choice = gate_choice(rng, n_log2, crc_len, init, mode);
+  choice.random_map = true;
+  EncJob job;
+  job.cp        = make_code(choice, rng);
+  job.payload   = random_bits(rng, job.cp.k - job.cp.crc_len);
+  job.sent_bits = job.payload;
+  return job;
+}
+
+std::vector<uint8_t> gate_encode(Env& env, EncJob& job) {
+  env.fw.submit(job);
+  env.fw.wait_encode(job, kJobLimit);
+  env.wait_until([&] { return !env.enc_out.packets.empty(); }, 200000, "encoder output packet");
+  job.done_cycle = write_response_cycle(env, enc_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
+  const std::vector<EncBeat>& packet = env.enc_out.packets.front();
+  env.sb.check_encode(job, enc_slot_addr(env, job), &packet);
+  std::vector<uint8_t> bits;
+  for (int e = 0; e < job.cp.e; ++e) bits.push_back((packet[e / 64].data >> (e % 64)) & 1);
+  env.enc_out.packets.pop_front();
+  return bits;
+}
+
+}  // namespace
+
+// Three candidates per job at every L up to 4 and M of 1, 2 and 4, with N
+// from 32 to 256. The middle candidate is noisy, at an Es/N0 of 2 dB or, in
+// every second job, noise alone so that some CRCs fail. Three encode jobs, one per
+// rate-recovery mode, are then decoded back noiselessly at L = 4.
+TB_TEST(gate_top) {
+  TB_CHECK(kGateNmax == 1 << kGateNmaxLog2 && kGateLmax == 1 << kGateLmaxLog2,
+           "gate_top: needs the reduced package (NMAX %d LMAX %d read)", kGateNmax, kGateLmax);
+  bring_up(env);
+  env.set_backpressure(20);
+
+  // Decode sweep
+  std::vector<DecJob>      jobs;
+  std::vector<std::string> points;
+  const int                crc_lengths[] = {6, 11, 16};
+  int                      count         = 0;
+  for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+    for (int l_log2 = 0; l_log2 <= kGateLmaxLog2; ++l_log2) {
+      int      crc_len = crc_lengths[count % 3];
+      uint32_t init    = static_cast<uint32_t>(env.rng.bits(32));
+      int      sizes[] = {kGateNmaxLog2, 5 + count % 3, 6 + (count + 1) % 3};
+      DecJob   job;
+      for (int c = 0; c < 3; ++c) {
+        auto            mode = static_cast<cfy::RrMode>((count + c) % 3);
+        cfy::CodeParams cp   = make_code(gate_choice(env.rng, sizes[c], crc_len, init, mode), env.rng);
+        CandSpec        cand = make_candidate(cp, c == 1 ? 2.0 : 100.0, env.rng);
+        if (c == 1 && count % 2 == 1) cand.llr = noise_only(cp.e, env.rng);
+        job.cands.push_back(cand);
+      }
+      int q      = std::min(1 << (1 << m_log2), 1 + count % 4);
+      job.params = job_params(l_log2, m_log2, q, job.cands.front().cp);
+      jobs.push_back(job);
+      points.push_back("L" + std::to_string(1 << l_log2) + " M" + std::to_string(1 << m_log2) + " q" +
+                       std::to_string(q));
+      ++count;
+    }
+  }
+  RunStats stats = run_decode(env, jobs, 2);
+  print_rate("gate_top", stats);
+
+  // Encode and decode back
+  const cfy::RrMode modes[] = {cfy::RrMode::Repeat, cfy::RrMode::Puncture, cfy::RrMode::Shorten};
+  for (int j = 0; j < 3; ++j) {
+    EncJob               enc  = gate_enc_job(env.rng, 6 + j, crc_lengths[j], modes[j]);
+    std::vector<uint8_t> bits = gate_encode(env, enc);
+
+    CandSpec cand;
+    cand.cp      = enc.cp;
+    cand.payload = enc.payload;
+    for (uint8_t bit : bits) cand.llr.push_back((bit ? -1 : 1) * env.rng.range(20, 100));
+    DecJob dec;
+    dec.cands                = {cand};
+    dec.params               = job_params(kGateLmaxLog2, j % 3, 1, enc.cp);
+    std::vector<DecJob> list = {dec};
+    run_decode(env, list, 1);
+    auto got = env.sb.read_payload(list[0].cands[0].result_addr, static_cast<int>(enc.payload.size()));
+    TB_CHECK(got == enc.payload, "gate_top: encode job %d decoded back to a different payload", j);
+  }
+  check_counters(env);
+
+  for (int n_log2 = 5; n_log2 <= kGateNmaxLog2; ++n_log2) {
+    points.push_back("N " + std::to_string(1 << n_log2));
+  }
+  for (const char* point : {"status 0", "status 1", "mode 0", "mode 1", "mode 2", "encode mode 0", "encode mode 1",
+                            "encode mode 2"}) {
+    points.push_back(point);
+  }
+  env.sb.require_cover(points);
+
+  std::printf("gate_top: %zu decode jobs and 3 encode jobs, %" PRIu64 " CRC passes, %" PRIu64
+              " CRC failures, %" PRIu64 " early terminations\n",
+              jobs.size(), env.sb.cover["status 0"], env.sb.cover["status 1"], env.sb.cover["status 2"]);
 }
 
 }  // namespace tb
