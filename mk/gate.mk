@@ -197,6 +197,8 @@ GATE_TOP_TB = $(MAKE) --no-print-directory -f dv/tb/tb.mk TB_REDUCED=1 TB_GATE_B
   TB_JOBS=$(GATE_JOBS) TB_SEED=$(GATE_SEED) \
   TB_GATE_SOURCES="$(GATE_TOP_VFLAGS) dv/tb/tb_public.vlt $(GATE_TOP_RTL) $(GATE_UNIT_FLAT) $(GATE_MODELS)"
 
+# A rerun finds the model up to date and writes a new log, so the model of a
+# build with port warnings is removed to make the rerun build it again.
 gate-top: $(GATE_MODELS)
 	@$(call gate_units_in,gate-top,$(GATE_TOP_UNITS))
 	@[[ "$(REDUCED)" == 1 ]] || { echo "gate-top: FAIL the top-level netlist runs are of the reduced top (REDUCED=1)" >&2; exit 1; }
@@ -206,7 +208,9 @@ gate-top: $(GATE_MODELS)
 	/usr/bin/time -f "gate-top: build %e s, %M KB" $(GATE_TOP_TB) tb-gate-build >$(GATE_TOP_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(GATE_TOP_DIR)/build.log; exit 1; }
 	@tail -n 1 $(GATE_TOP_DIR)/build.log
-	@$(call gate_warnings,$(GATE_TOP_DIR)/build.log)
+	@if grep -E "^%Warning-(WIDTH|PIN)" $(GATE_TOP_DIR)/build.log; then \
+	  rm -f $(GATE_TOP_DIR)/top/Vtb; echo "gate: FAIL port warnings in $(GATE_TOP_DIR)/build.log" >&2; exit 1; \
+	fi
 	@for test in $(GATE_TOP_TESTS); do \
 	  /usr/bin/time -f "gate-top: $$test seed $(GATE_SEED) run %e s, %M KB" $(GATE_TOP_TB) tb-gate-$$test \
 	    2>&1 | tee $(GATE_TOP_DIR)/$$test-$(GATE_SEED).log \
