@@ -371,12 +371,78 @@ and worst paths of a reduced layout are optimistic for the full unit.
 6.3 Gate-level simulation
 -------------------------
 
-Two benches are run with unit netlists in place of their RTL. The cell logic
-is taken from the TT liberty views for Verilator, and
-``dv/gate/cell_check.py`` first compares it, cell by cell, with the ASAP7
-Verilog models over 400 random cycles. A netlist is used only with the RTL it
-was synthesized from, and a port that does not match its connection fails
-the build.
+Unit netlists are run in place of their RTL in three benches: the top-level
+harness around the reduced top, the decode-core integration bench and the
+path and CRC bench. The cell logic is taken from the TT liberty views for
+Verilator, and ``dv/gate/cell_check.py`` first compares it, cell by cell,
+with the ASAP7 Verilog models over 400 random cycles. A netlist is used only
+with the RTL it was synthesized from, and a port that does not match its
+connection fails the build. Cells have no delay, so these runs check the
+logic of the netlists and their reset, not their timing.
+
+``make gate-top REDUCED=1 NETLIST_UNITS="..."`` builds the top-level harness
+around the reduced ``cfy_top`` with the named units taken from their reduced
+netlists (``make synth-unit UNIT=name REDUCED=1``) and every other module
+from the RTL, then runs the test ``gate_top`` of ``dv/gate/tests_gate.cpp``.
+The test decodes nine jobs of three candidates, one job at each L of 1, 2
+and 4 for each M of 1, 2 and 4, with N from 32 to 256 in every rate-recovery
+mode and CRC lengths of 6, 11 and 16. The first and last candidates of a job
+are noiseless, and the middle one is noisy at an Es/N0 of 2 dB or, in every
+second job, noise alone. Three encode jobs follow, one per rate-recovery
+mode, and each is decoded back at L = 4. The scoreboard compares every
+result record, status word, encoded packet and counter with the model, as
+in the RTL runs. With ``NETLIST_UNITS`` empty the same build is made of the
+RTL alone, as the reference.
+
+The builds are listed in the table below. All netlists are of the RTL of
+commit 181207e, synthesized before placement, and every build ran the test
+at seeds 1 to 10. Build time and memory were measured on a machine shared
+with other runs, with the number of compiler jobs given, and the memory is
+the peak of the whole build. Every one of the twelve units runs as a
+netlist in exactly one build.
+
+==========  ========================  ================  ====  ==========  ======  ======
+Build       Netlists                  Cells (flops)     Jobs  Build time  Memory  Result
+==========  ========================  ================  ====  ==========  ======  ======
+Reference   none                      0                 1     8.4 min     n/r     pass
+1           ``cfy_crc``,              66,600 (4,512)    1     24.4 min    2.2 GB  pass
+            ``cfy_mask``,
+            ``cfy_regs``,
+            ``cfy_seq``,
+            ``cfy_pcms``,
+            ``cfy_mpu``
+2           ``cfy_enc``,              90,718 (7,321)    1     21.1 min    2.5 GB  pass
+            ``cfy_path``,
+            ``cfy_lpn``
+3           ``cfy_lmem``,             129,408 (17,510)  2     13.7 min    3.1 GB  pass
+            ``cfy_jobq``
+4           ``cfy_llrin``             90,399 (10,296)   2     11.2 min    2.6 GB  pass
+==========  ========================  ================  ====  ==========  ======  ======
+
+At each seed every build gives the same result as the RTL: 30 candidates
+decoded (27 in the sweep and 3 decoded back) with 26 CRC passes and 4 CRC
+failures, all bit-exact, in the same number of cycles as the RTL run
+(10,795 to 12,037 cycles over the ten seeds). A run takes 2 to 6 seconds.
+
+The reference build was measured by its largest process only (0.6 GB).
+Verilator groups the C++ of the model into one file per compiler job, so a
+build with one job compiles most of the model in a single process. Builds 1
+and 2 ran with one job beside the unit syntheses. ``tb_reduced_smoke``,
+which also refuses a job above LMAX and a candidate above NMAX, passes at
+seed 1 on every build in 8,732 cycles, as on the RTL.
+
+Only ``NMAX`` and ``LMAX`` of ``cfy_pkg`` are read by name
+(``dv/tb/tb_public.vlt``), and the package stays RTL beside ``cfy_top``, so
+no probe of the harness is skipped in these runs. The assertions of a unit
+taken from its netlist are lost with its RTL, while those of ``cfy_top`` and
+of the RTL units stay on. The netlists keep the RAM macros of synthesis
+(24 fakeregfile_32x46 in ``cfy_lmem``, 5 fakeregfile_64x64 in ``cfy_path``
+and 3 fakeregfile_128x64 in ``cfy_jobq``), and these are simulated from the
+behavioral models of ``syn/gen_macro_stubs.py``. Verilator is two-state,
+and flops without reset start from random values (``+verilator+rand+reset+2``),
+so X propagation is not checked by these runs. No early termination, soft
+combining, abort or bus error is driven by ``gate_top``, and no placed or
+routed netlist has been run.
 
 ``make gate-core NETLIST_UNITS="cfy_crc cfy_mask"`` builds the decode-core
 integration bench (``dv/unit/core``) with those units taken from their

@@ -115,10 +115,8 @@ std::vector<uint8_t> gate_encode(Env& env, EncJob& job) {
 
 }  // namespace
 
-// Three candidates per job at every L up to 4 and M of 1, 2 and 4, with N
-// from 32 to 256. The middle candidate is noisy, at an Es/N0 of 2 dB or, in
-// every second job, noise alone so that some CRCs fail. Three encode jobs, one per
-// rate-recovery mode, are then decoded back noiselessly at L = 4.
+// The middle candidate of a job is noisy, and in every second job it is
+// noise alone, so that some CRCs fail.
 TB_TEST(gate_top) {
   TB_CHECK(kGateNmax == 1 << kGateNmaxLog2 && kGateLmax == 1 << kGateLmaxLog2,
            "gate_top: needs the reduced package (NMAX %d LMAX %d read)", kGateNmax, kGateLmax);
