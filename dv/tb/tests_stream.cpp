@@ -186,6 +186,8 @@ struct RateRules {
   bool own_load = false;
   // Below N 512 a packet may take one cycle per LLR of a bank lane
   bool recovery_limit = false;
+  // The same limit counted beat by beat from the candidate's map
+  bool lane_limit = false;
 };
 
 struct StreamCand {
@@ -204,6 +206,30 @@ uint64_t recovery_budget(const CandSpec& cand) {
   for (int first = 0; first < cand.cp.e; first += 16) {
     int lanes = std::min(16, cand.cp.e - first);
     budget += static_cast<uint64_t>((lanes + floor - 1) / floor - 1);
+  }
+  return budget;
+}
+
+// Cycles a packet below N 512 takes beyond one per beat, from its own map. A
+// beat that places several LLRs in one bank lane (position modulo 16) takes
+// one cycle per LLR of that lane.
+uint64_t lane_budget(const CandSpec& cand) {
+  int n = 1 << cand.cp.n_log2;
+  if (n >= 512) return 0;
+  int      sub    = n / 32;
+  int      length = cand.cp.e;
+  uint64_t budget = 0;
+  for (int first = 0; first < length; first += 16) {
+    std::array<int, 16> per_lane{};
+    int                 worst = 0;
+    for (int e = first; e < std::min(length, first + 16); ++e) {
+      int k = e;
+      if (cand.cp.mode == cfy::RrMode::Repeat) k = e % n;
+      if (cand.cp.mode == cfy::RrMode::Puncture) k = e + n - length;
+      int position = cand.cp.map[k / sub] * sub + k % sub;
+      worst        = std::max(worst, ++per_lane[position % 16]);
+    }
+    budget += static_cast<uint64_t>(worst - 1);
   }
   return budget;
 }
@@ -284,7 +310,11 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
   std::vector<uint64_t> carried(count, 0);
   for (size_t c = 0; c < count; ++c) {
     // The two-beat buffer carries the lag of the packet ahead into this one
-    budget[c] = recovery_budget(*cands[c].cand) + (c ? recovery_budget(*cands[c - 1].cand) : 0);
+    if (rules.lane_limit) {
+      budget[c] = lane_budget(*cands[c].cand) + (c ? lane_budget(*cands[c - 1].cand) : 0);
+    } else {
+      budget[c] = recovery_budget(*cands[c].cand) + (c ? recovery_budget(*cands[c - 1].cand) : 0);
+    }
   }
   for (const auto& [cycle, beat] : monitor.stalls) {
     size_t c = std::upper_bound(first_beat.begin(), first_beat.end(), beat) - first_beat.begin() - 1;
@@ -327,7 +357,7 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
       ++rate.own_load;
       continue;
     }
-    if (rules.recovery_limit && limited[c] < budget[c]) {
+    if ((rules.recovery_limit || rules.lane_limit) && limited[c] < budget[c]) {
       ++limited[c];
       ++rate.recovery;
       continue;
@@ -496,7 +526,9 @@ StreamRate run_lists(Env& env, const JobParams& params, bool combine) {
   }
 
   uint64_t   pass_before = env.sb.crc_pass_seen;
-  StreamRate rate        = run_jobs(env, jobs, what, RateRules());
+  RateRules  rules;
+  rules.lane_limit       = true;
+  StreamRate rate        = run_jobs(env, jobs, what, rules);
   uint64_t   first       = env.llr.packets[jobs.front().packet_ids.front()].first_accept;
   uint64_t   last        = env.llr.packets[jobs.back().packet_ids.back()].last_accept;
 
