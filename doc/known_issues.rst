@@ -9,8 +9,8 @@ Comfrey-SCL Known Issues
 1. Status
 =========
 
-Every test of ``make test`` passes apart from the known failure listed in
-``dv/known_failures.txt`` (Section 4). The items below are targets not yet
+Every test of ``make test`` passes, and none is listed as a known failure
+(Section 4). The items below are targets not yet
 met, features of the requirements not yet built, and weaknesses found by
 review, by the benches and by the runs named. Each line gives the item and
 its reason.
@@ -29,65 +29,30 @@ the table below with the best figure measured.
      - Required
      - Best figure
      - Reason and state
-   * - Clock at the slow corner, whole design with the g look-ahead
+   * - Clock at the slow corner, whole design of release 1.1
      - 450 MHz (2,222 ps), no negative slack
-     - 376.8 ps worst WC setup slack on release 1.0 without the look-ahead
-       (``make synth``). The run of the look-ahead RTL was stopped in Yosys
-       before it finished
-     - The full design of release 1.0 meets the clock in every unit's path
-       group, each above the 333 ps aim (Timing, Section 4.1). A full run
-       takes about two hours here, and the run of the look-ahead RTL could
-       not end in the time left, so it was stopped. The look-ahead and the
-       later front-end and ``cfy_lpn`` changes are timed unit by unit only
-       (Timing, Sections 4.2 and 4.4).
+     - @SYNTH_FIGURE@
+     - @SYNTH_REASON@
    * - Slack before placement
      - 333 ps (15%) in every unit
-     - ``cfy_mpu`` alone 1.5 ps (``make synth-unit``)
-     - The path runs from the ``cfg_i`` port through the leaf-lane select
-       and the shared stage-one adders into a lane output register that a
-       look-ahead cycle does not use. In the design the port comes from a
-       register (Timing, Section 4.2).
+     - ``cfy_mpu`` alone 61.1 ps, ``cfy_lpn`` alone 257.2 ps
+       (``make synth-unit``, release 1.1 RTL)
+     - ``cfy_mpu``: from the ``opnd_a_i`` port, with the 666.6 ps input
+       delay assumed for a unit alone, through a leaf PU, the leaf-lane
+       select and the stage-one adders into the output register of a pair
+       lane, which a leaf cycle writes but does not use. ``cfy_lpn``: from
+       the all-frozen sums of the normalization to the ``offset_o`` port,
+       with the 666.6 ps output delay assumed alone. Both ports face a
+       register of the neighbouring unit in the design. Neither was fixed
+       in the RTL in the time left (Timing, Section 4.2).
    * - Per-unit cycle budget
      - Specification, cycle budget
-     - 16 of 72 configurations over budget, worst by 294 cycles at
-       N = 1,024, L = 4, M = 1 (``make accept``, ``param_sweep``)
-     - Every configuration left over budget has M = 1. The stage-one costs
-       are registered after the leaf messages, so S-COMBS takes one cycle
-       at M = 1 against a budget of 0. The look-ahead has taken the operand
-       register and the first g after a decision off the critical path,
-       except where that g spans more than one chunk (for example 15 of the
-       255 decisions of the long codeword), which the budget does not count
-       but which no configuration shows as a miss at M = 2 and 4.
+     - @BUDGET_FIGURE@
+     - @BUDGET_REASON@
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
-     - ``cfy_seq`` routed and clean on the current RTL, ``cfy_regs``,
-       ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``)
-     - A layout takes about an hour for a few thousand cells here and two
-       hours for 13,000, and the full synthesis held memory and cores
-       beside them, so only ``cfy_seq`` was laid out again. ``cfy_enc`` at
-       the reduced size was stopped in detailed routing. ``cfy_mask``,
-       ``cfy_mpu``, ``cfy_lpn`` and ``cfy_path`` fit whole or reduced but
-       are not laid out, and ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem``
-       would need a layout by sub-unit (Timing, Section 6).
-   * - Gate-level decode of the top
-     - One top-level decode test on the netlist
-     - Decode-core and path benches pass with the ``cfy_crc`` and
-       ``cfy_mask`` netlists (``make gate-core``, ``make gate-path``)
-     - The Verilator build of the flattened top netlist (about 500,000
-       cells) did not finish compiling, so no top-level test has run on a
-       netlist. ``cfy_path``, ``cfy_lmem``, ``cfy_lpn`` and ``cfy_mpu``
-       have not run as netlists (Timing, Section 6.3).
-   * - LLR stream at the start of a job of short packets
-     - One beat per cycle while a bank is free
-     - 0.39 to 0.47 beats per cycle over the counted cycles of the first
-       two packets (``make test``, ``tb_stream_rate``)
-     - At N = E = 128 the first two packets of a job wait 7 to 14 cycles
-       while the job's first entries, tables and buffers are read. The
-       interface exempts the first packet of a job, and the second packet
-       when its combining buffer load (16 beats) is longer than the packet
-       ahead of it, but not the second packet of a job without combining.
-       ``tb_comb_ingest`` passes, and ``unit_jobq_token_rate`` shows a mean
-       token interval of 7.1 cycles.
+     - @PNR_FIGURE@
+     - @PNR_REASON@
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 90,399 cells at the reduced size (``make synth-unit REDUCED=1``),
@@ -102,19 +67,18 @@ the table below with the best figure measured.
 
 ``make accept``, ``make synth``, ``make pnr`` and the gate-level targets
 (``make gate-reset``, ``make gate-core``, ``make gate-path``,
-``make gate-decode``) run outside CI. CI runs lint, test (with coverage
+``make gate-top``, ``make gate-decode``) run outside CI. CI runs lint, test (with coverage
 counts), the coverage report, elab, formal and mutants, with the chains
 side by side.
 
 4. Known test failures
 ======================
 
-``tb_stream_rate`` fails because the first two packets of a job at
-N = E = 128 wait for the job's first reads (Section 2). Its measure counts
-the first packet of a job, which the interface exempts, and a bank as free
-only from the result of the candidate two places ahead, so it counts the
-first two packets of each list only. It is listed in
-``dv/known_failures.txt`` and runs in CI as an expected failure.
+No test of ``make test`` is listed in ``dv/known_failures.txt``.
+``tb_stream_rate`` passes since the job queue fetches the next job ahead.
+Below N = 512 it allows, for each beat, one cycle per LLR of the most used
+bank lane, as the interface states (Interface, Section 7.3), counted from
+the candidate's own map.
 
 5. Mutants
 ==========
@@ -148,9 +112,10 @@ in CI rebuilds every row on the current RTL.
   level name own slots allows LEVELS + 1 cycles after the read, which is
   derived from the longest run of level writes down to a leaf and not from
   a bound the scheduler states.
-- The look-ahead cover points counted by the coverage report come from the
-  scoreboard's reading of the model's tree walk. The RTL cover properties
-  of ``cfy_seq_sched`` for the same events are not counted by the report.
+- The coverage report requires the look-ahead cover properties of
+  ``cfy_seq_sched`` by name (``dv/coverage/rtl_cover_points.txt``). The
+  other 100 or so RTL cover properties, most of them in the common cells,
+  are listed with their counts but not required.
 - The stage-one costs and the f and g share the PU adders of their lanes, so
   the timing tools see paths from the operands through those adders to the
   cost registers that never carry live data.
@@ -167,16 +132,50 @@ in CI rebuilds every row on the current RTL.
   free, but in the final RTL that window holds no cycle in any job.
 - ``unit_jobq_token_rate`` reaches a mean token interval of 9.0 cycles at
   random N from 32 to 1,024 and 12 cycles of read latency, because each
-  candidate then needs about 8.8 read beats.
+  candidate then needs about 8.8 read beats. At N = 128 with a fixed latency
+  of 12 cycles and a frozen set and map of its own per candidate, the mean
+  interval within a list is about 9.1 cycles, and the test's seed gives 7.9
+  while other seeds give 8.0 to 8.6, so the figure of below 8 cycles in the
+  interface (Section 7.4) is marginal. A fourth candidate in flight in the
+  table stage would give the margin.
+- With at most two decode jobs in flight, a job behind a job of one or two
+  candidates is fetched only when the job two ahead has issued its tokens,
+  so its first packet waits for its own reads (Interface, Section 7.4).
+  Jobs of two candidates at one cycle of latency take 577 cycles for 48
+  tokens against 564 before the fetch-ahead.
+- The stream tests count a bank as free for a packet only from the record
+  write of the candidate two places ahead, so about a quarter of the beats
+  are counted, and ``tb_jobs_back_to_back`` leaves the first packet of a
+  job behind a short job uncounted (11 of its 13 boundaries). Their rate
+  rules allow three cycles from the last combining-read beat to the first
+  packet beat, a figure that the interface does not give.
+- A candidate aborted after its combining write-back has started (aborted
+  status with the combining flag set) is not modelled by the scoreboard, so
+  ``tb_jobs_abort_ahead`` aims its aborts at read-only buffers.
+- The gate-level decode (``make gate-top``) runs netlists synthesized before
+  placement from the RTL before the fetch-ahead and the M = 1 cost path.
+  Its test drives no early termination, soft combining, abort or bus error,
+  a unit taken from its netlist loses its assertions, and the RAM macros
+  are simulated from behavioural models.
+- Only the long-codeword and parameter-sweep acceptance cases draw their
+  frames from the seed and the frame or job index alone. The other cases
+  still draw stimulus from the generator that the memory and stream models
+  share, so their figures move when the RTL timing changes. The sweep
+  reports a configuration that no job measured but does not fail on it.
+- The port delays of the timing constraints count from the clock at the
+  first register that ``all_registers`` returns. Its insertion delay stands
+  for that of the neighbouring units, and other registers of the unit see
+  a skew of some tens of picoseconds against it.
 - Before the first candidate after reset, the PM, offset, CRC, operand,
   cost and partial-sum registers hold unknown values, because they are data
   without reset. No control decision reads them before they are written.
 - The reset synchronizer output drives every reset pin through one cell.
   Synthesis timing leaves out reset recovery and removal until placement
   buffers that net.
-- Hold slack before clock tree synthesis is slightly negative at BC in the
-  full design (-2.0 ps) and in ``cfy_jobq`` alone (-0.8 ps). It is not
-  meaningful before the clock tree, and no layout has checked those paths.
+- Hold slack before clock tree synthesis was slightly negative at BC in the
+  full design of release 1.0 (-2.0 ps) and in ``cfy_jobq`` alone (-0.8 ps).
+  It is not meaningful before the clock tree, and no layout has checked
+  those paths.
 - The frozen-set tables in ``cfy_mask`` are not reset, so a look-up of a
   half that was never written returns unknown data in simulation.
 - At the reduced size each LL bank (5,120 bits) stays in 24
@@ -202,6 +201,9 @@ in CI rebuilds every row on the current RTL.
   the interface, and the block does not check it.
 - CNT_ERRORS counts a decode job error when its status word is sent, and an
   encode job error when its status word has its write response.
+- The lpn unit bench and the decode core rely on the scheduler never sending
+  an M = 1 symbol in the cycle in which the previous all-frozen update is
+  released, because ``cfy_lpn_rank`` then takes the two-cycle path.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.

@@ -44,6 +44,17 @@ Inputs except ``clk_i``      666.6 ps           40 ps
 Outputs                      666.6 ps           40 ps
 ===========================  =================  =============================
 
+The delays count from the clock at one register of the block (the first
+that ``all_registers`` returns), not from the clock port. The neighbouring
+blocks hang on the same clock tree, so their launch and capture move with
+its insertion delay. Before the clock tree is built the two references are
+the same. After it, a reference at the clock port made every input path of
+a unit laid out alone fail hold by the whole insertion delay: the first
+layout of the reduced ``cfy_mpu`` found 2,469 end points up to -276.2 ps
+and stopped when the hold buffers reached the resizer's limit. The layouts
+of Section 6 before this change (``cfy_seq``, ``cfy_regs``, ``cfy_pcms``
+and ``cfy_crc``) were timed from the clock port.
+
 ``rst_ni`` is asynchronous and only reaches the reset synchronizer, so it
 carries a false path. There is no other timing exception.
 
@@ -158,7 +169,7 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 ``cfy_mask``   33,087    2,053   none                   588.1 ps    8      742.9 ps
 ``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
 ``cfy_jobq``   77,908    14,272  3 fakeregfile_128x64   587.4 ps    n/r    858.3 ps
-``cfy_lpn``    102,448   5,776   none                   408.5 ps    22     1,004.6 ps
+``cfy_lpn``    93,266    5,778   none                   257.2 ps    26     920.9 ps
 ``cfy_mpu``    104,072   5,013   none                   1.5 ps      33     811.4 ps
 ``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
 ``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
@@ -185,9 +196,16 @@ shown by a full synthesis (Section 4.4). ``cfy_path`` was last measured
 at full size with 158.3 ps, on a ``cfg_i`` path that has since been
 registered, and has 432.0 ps in the full run of Section 4.1.
 
-``cfy_lpn`` now registers the all-frozen sums of its normalization and sums
-the offset per list size, so its path to ``pm_o`` (316.5 ps before) is
-above the aim.
+``cfy_lpn`` is of release 1.1, with the M = 1 ranking in the cycle the
+costs arrive. Its worst path alone runs from the all-frozen sums of the
+normalization to the ``offset_o`` port (26 cells), below the aim with the
+666.6 ps output delay assumed alone. The ranking stages have 334.5 ps, on
+a path from the ``scr_hyp_valid_i`` port into a rank register. Before that
+change the unit had 408.5 ps.
+
+The earlier registering of the all-frozen sums and the sum of the offset
+per list size keep the path to ``pm_o`` (316.5 ps before them) above the
+aim.
 
 4.3 Reduced configuration
 -------------------------
@@ -350,11 +368,37 @@ detailed routing, at 4.1 GB peak, with the machine under other load.
 ``cfy_enc`` at the reduced size (22,084 cells, 2,717.1 um2 at synthesis) was
 synthesized, placed, given its clock tree and globally routed, in 29 minutes
 at 0.9 GB peak, but its detailed routing was stopped, so it has no routed
-figures and no reset check. The other units are not laid out. ``cfy_mask``
-(33,087 cells) fits whole but was not started. ``cfy_mpu``, ``cfy_path`` and
-``cfy_lpn`` fit at the reduced size (Section 4.3) but were not laid out
-either. ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem`` stay above 40,000 cells
-even reduced and would need a layout by sub-unit.
+figures and no reset check. ``cfy_mask`` (33,087 cells) fits whole and
+``cfy_path`` fits at the reduced size (Section 4.3), but neither was
+started. ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem`` stay above 40,000
+cells even reduced and would need a layout by sub-unit, which was not
+started either.
+
+The reduced ``cfy_lpn`` and ``cfy_mpu`` were laid out from the RTL before
+the M = 1 cost path (commit 265a32c for ``cfy_lpn``, 781249b for
+``cfy_mpu``). Neither finished, and their figures after the clock tree and
+after global routing, timed by the flow with estimated parasitics, are
+listed in the table below.
+
+=============  =========  ==========================  ================  ==============================
+Unit           Instances  After the clock tree        After global      State
+                          (setup, hold)               route (setup,
+                                                      hold)
+=============  =========  ==========================  ================  ==============================
+``cfy_lpn``    37,463     85.0 ps, 0.0 ps             63.3 ps, 14.5 ps  Stopped by the memory limit
+                                                                        half way through the first
+                                                                        detailed-routing pass, at
+                                                                        3,789 violations
+``cfy_mpu``    46,628     0.1 ps, 9.6 ps              -6.0 ps, 20.8 ps  Detailed routing not finished
+=============  =========  ==========================  ================  ==============================
+
+The reduced ``cfy_mpu`` synthesizes to 44,273 cells, above the 40,000 aimed
+at for a layout. Its first layout, with the port delays counted from the
+clock port, stopped in the clock-tree step when the hold buffers for the
+input paths reached the resizer's limit (Section 2). The ``cfy_lpn`` layout
+used the constraints from the clock port and inserted 3,812 hold buffers.
+Each unit had one attempt with the current constraints, and neither has a
+routed figure or a reset check.
 
 6.2 Reduced layouts
 -------------------

@@ -6,7 +6,7 @@ symbol-decision successive-cancellation list (SCL) decoder, runs a queued
 blind search over candidate lists, and contains a matching transmit encoder.
 The RTL is SystemVerilog, and the testbenches are C++ on Verilator.
 
-This is version 1.0, which the ID register reports as 0x43465910. The
+This is version 1.1, which the ID register reports as 0x43465911. The
 release has every feature listed below. The targets it misses, and the
 checks that did not run, are in the known issues at the end.
 
@@ -38,8 +38,9 @@ checks that did not run, are in the known issues at the end.
 - CRC of 0 to 32 bits with any polynomial and initial value, a 16-bit
   identifier XORed into the last CRC bits, CRC-aided final selection and
   path-metric early termination.
-- Decode and encode rings in system memory, candidate lists of up to 64
-  entries with results in list order, soft combining against a stored
+- Decode and encode rings in system memory, with the next decode job's
+  descriptor, first entries and tables read while the job ahead is still
+  decoding, candidate lists of up to 64 entries with results in list order, soft combining against a stored
   buffer, abort by ring index, and a job status word per job.
 - APB4 registers (`include/cfy_regs.h`), a 128-bit AXI4 master, a 128-bit
   LLR stream, 64-bit encoder streams and one interrupt.
@@ -75,60 +76,67 @@ make lint elab test coverage-report formal mutants
 | `make pnr` | Layout of the units in `PNR_UNITS`, one at a time, with the routed-report and gate-level reset checks |
 | `make gate-reset NETLIST=...`, `make gate-decode` | Reset from X of a synthesized netlist in Icarus, and one decode test on the flattened netlist |
 | `make gate-core NETLIST_UNITS=...`, `make gate-path` | The decode-core and path benches with unit netlists in place of their RTL |
+| `make gate-top REDUCED=1 NETLIST_UNITS=...` | The reduced top-level harness with unit netlists in place of their RTL, test `gate_top` |
 | `make model-accuracy` | Fixed-point against floating-point frame error rates |
 
 ## Measured results
 
-Each figure below names the make target that measured it. Timing figures
-before placement come from `make synth` of the whole design and from
+Each figure below names the make target that measured it, and is of the
+release 1.1 RTL unless the row says otherwise. Timing figures before
+placement come from `make synth` of the whole design and from
 `make synth-unit` on each unit. Layout runs alone per unit, because the
 whole design (about 1,000,000 cells) is past what can be laid out here.
-`cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are laid out whole,
-`cfy_seq` on the current RTL and the others on earlier RTL, and the other
-units are not laid out. The reduced capacity
-(`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_mpu`, `cfy_enc`,
-`cfy_path` and `cfy_lpn` under 40,000 cells.
+`cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are laid out whole on
+earlier RTL, the reduced `cfy_lpn` and `cfy_mpu` were started and did not
+finish, and the other units are not laid out. The reduced capacity
+(`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc`, `cfy_path`
+and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,735, mean 1,728.7 cycles, bit-exact, 460 frames fail the CRC | `make accept` (`long_codeword`) |
-| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,240, mean 4,817 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
-| Same lists, early termination off | ≤ 36,000 cycles | worst 18,157, mean 15,736 cycles | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact | 1,485 candidates exact, 16 of 72 configurations over the per-unit budget, all at M = 1, worst by 294 cycles | `make accept` (`param_sweep`) |
-| Soft combining, 200 pairs | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
-| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
-| LLR beats accepted per cycle through combined candidates | 1 | 1.000 in each of the four combined cases | `make accept` (`comb_ingest`) |
-| LLR beats accepted per cycle with a bank free, 32 candidates at N = E = 128, own tables and buffers | 1 | 0.39 to 0.47 over the first two packets of each list (missed) | `make test` (`tb_stream_rate`) |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | @LONG@ | `make accept` (`long_codeword`) |
+| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,173, mean 4,851 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
+| Same lists, early termination off | ≤ 36,000 cycles | worst 18,024, mean 16,410 cycles | `make accept` (`blind_rate_full`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | @SWEEP@ | `make accept` (`param_sweep`) |
+| Soft combining, 200 pairs (release 1.0 look-ahead RTL, not re-run) | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
+| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure (same) | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
+| LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | 835, 821 and 519 counted beats, none missed | `make test` (`tb_jobs_back_to_back`) |
+| Same, two lists of 32 candidates at N = E = 128 in one doorbell, own tables and buffers | 1 | 1.000 in all four cases, lane collisions below N = 512 allowed as the interface states | `make test` (`tb_stream_rate`) |
+| Candidate token interval across a job boundary, N = 128, own tables, after a job of 32 | as within a list | 7.8 cycles at 1-cycle latency (7.3 within a list), 10.0 at 12 cycles (9.1) | `make test` (`unit_jobq_boundary_l1`, `_l12`) |
+| Candidate tokens at N = 128, own frozen set and map per candidate | one per 8 cycles or better | mean interval 7.9 cycles on the test's seed, 8.0 to 8.6 on others (marginal) | `make test` (`unit_jobq_token_rate`) |
 | Combining buffer load at N = 512, 12-cycle read latency, E = N, 2N and 4N (read and write-back) | | 0.306, 0.545 and 0.856 beats per cycle over all cycles | `make test` (`unit_llrin_comb_rate`) |
-| Candidate tokens at N = 128, own frozen set and map per candidate | one per 8 cycles or better | mean interval 7.1 cycles | `make test` (`unit_jobq_token_rate`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design before placement, release 1.0 RTL | ≥ 0 ps, 333 ps aim | 376.8 ps, every unit above 333 ps | `make synth` |
-| Same, with the g look-ahead | ≥ 0 ps, 333 ps aim | not measured: the run was stopped in Yosys before it finished | `make synth` |
-| Worst setup slack of each unit alone, final RTL where re-run | ≥ 333 ps aim | 1.5 ps (`cfy_mpu`, a port path through shared adders) to 1,040.2 ps (`cfy_pcms`), none negative | `make synth-unit` |
-| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq` of the current RTL 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_regs`, `cfy_pcms` and `cfy_crc` clean on earlier RTL | `make pnr` |
-| Decode on unit netlists | bit-exact | decode-core bench with the `cfy_crc` and `cfy_mask` netlists, path bench with `cfy_crc`, seeds 1 to 3 pass | `make gate-core`, `make gate-path` |
+| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps, 333 ps aim | @SYNTH@ | `make synth` |
+| Worst setup slack of `cfy_mpu` and `cfy_lpn` alone | ≥ 333 ps aim | 61.1 ps and 257.2 ps, each on a port path with the 30% port budget assumed alone | `make synth-unit` |
+| Worst setup slack of the other units alone, last RTL each was run on | ≥ 333 ps aim | 158.3 ps (`cfy_path`, on a `cfg_i` path registered since and not re-run), otherwise 389.5 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) | `make synth-unit` |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_regs`, `cfy_pcms` and `cfy_crc` clean; all of earlier RTL | `make pnr` |
+| Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold, detailed routing not finished | `make pnr REDUCED=1` |
+| Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
-| Cells, whole design (release 1.0 RTL) | | 1,002,760, 127,971.1 um2, 86,941 flops | `make synth` |
-| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
-| Mutants killed | 30, at most two waived | 28 killed, 2 waived (m28, m38) | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite: 99.3% lines, 98.3% branches, 101 of 101 cover points | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 25 min 31 s on this machine kind, otherwise idle | `.ci/run` |
+| Formal proofs | pass | @FORMAL@ | `make formal` |
+| Mutants killed | 30, at most two waived | 29 killed, 1 waived (m38) | `make mutants` |
+| Line and branch coverage | ≥ 90% | @COVER@ | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | @CITIME@ | `.ci/run` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`.
 
-- The whole design meets 450 MHz before placement on release 1.0, but has
-  not been synthesized with the g look-ahead and the later front-end and
-  `cfy_lpn` changes, which are timed unit by unit only. `cfy_mpu` alone
-  stays below the 333 ps aim on a port path.
-- 16 of 72 configurations of the parameter sweep exceed the per-unit cycle
-  budget, all at M = 1, where the stage-one costs take one registered cycle.
-- Eight units are not laid out, three of the four routed units are of
-  earlier RTL, and no top-level test has run on a netlist.
-- The first two packets of a job of short packets wait for the job's first
-  reads (`tb_stream_rate`, a known failure).
+- @KI_SYNTH@
+- `cfy_mpu` and `cfy_lpn` alone stay below the 333 ps aim before
+  placement, on port paths.
+- Nine units have no layout of the current RTL: the reduced `cfy_lpn` was
+  stopped by the memory limit in detailed routing and the reduced `cfy_mpu`
+  did not finish, `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`,
+  `cfy_llrin` and `cfy_jobq` were not started, and the routed `cfy_seq`,
+  `cfy_regs`, `cfy_pcms` and `cfy_crc` are of earlier RTL.
+- @KI_SWEEP@
+- The gate-level top-level decode runs netlists of the RTL before the
+  fetch-ahead and the M = 1 cost path.
+- The token interval of candidates with their own tables at 12 cycles of
+  read latency is close to the 8 cycles the interface gives, and a job
+  behind a job of one or two candidates waits for its own reads.
 - After a failed combining write-back the buffer is undefined, and a later
   candidate that combines on it gets no error.
