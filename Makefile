@@ -84,6 +84,7 @@ help:
 	@echo "make coverage-report  RTL coverage and cover points of the last test run"
 	@echo "make pnr          layouts of the units (mk/pnr.mk)"
 	@echo "make gate-core     decode-core bench with unit netlists (NETLIST_UNITS=..., mk/gate.mk)"
+	@echo "make gate-top      reduced top-level harness with unit netlists (REDUCED=1 NETLIST_UNITS=..., mk/gate.mk)"
 	@echo "make gate-path     path and CRC bench with unit netlists (mk/gate.mk)"
 
 lint: lint-top lint-common

@@ -70,7 +70,8 @@ another target is named.
      - Firmware rewrites a frozen set at one address between jobs, and the
        table cache serves the old contents.
      - Medium
-     - The table cache is emptied at every job start.
+     - The table cache is emptied at every job start. With the fetch-ahead
+       of jobs each entry also carries the low bit of its job's tag (J7).
      - table_share, jobs_table_rewrite (rewrite while the job ahead holds
        the address)
    * - R5

@@ -170,7 +170,7 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 ``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
 ``cfy_jobq``   77,908    14,272  3 fakeregfile_128x64   587.4 ps    n/r    858.3 ps
 ``cfy_lpn``    93,266    5,778   none                   257.2 ps    26     920.9 ps
-``cfy_mpu``    104,072   5,013   none                   1.5 ps      33     811.4 ps
+``cfy_mpu``    105,268   5,074   none                   61.1 ps     32     835.7 ps
 ``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
 ``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
 ``cfy_llrin``  246,099   27,468  none                   632.3 ps    20     1,107.1 ps
@@ -184,15 +184,19 @@ buffer, before the table fetch changes of the front end. ``cfy_crc`` and
 synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
 were not synthesized again at full size (``cfy_llrin`` is in Section 4.3).
 
-``cfy_mpu`` has grown by the look-ahead registers (both g values and the
-partial sums of every lane, 2,176 flops) and the select by source slot. Its
-worst path alone runs from the ``cfg_i`` port through the leaf-lane select
-and the stage-one adders into the output register of lane 4, whose value is
-never used in a look-ahead cycle but shares the adders. From the
-``apply_source_i`` port the worst path has 33.1 ps, and into the pair-cost
-register 173.2 ps. In the design both ports come from registers, so the
-666.6 ps input budget assumed alone overstates them, but that has not been
-shown by a full synthesis (Section 4.4). ``cfy_path`` was last measured
+``cfy_mpu`` is of release 1.1. It registers the list and symbol size,
+which removed the path from the ``cfg_i`` port that had 1.5 ps, and at
+M = 1 takes its costs from the leaf output register and a magnitude
+register beside it. Its worst path alone now runs from the ``opnd_a_i``
+port through a leaf PU, the leaf-lane select and the stage-one adders into
+the output register of a pair lane, which a leaf cycle writes but does not
+use (32 cells, 61.1 ps). It was not fixed in the time left. Before these
+changes ``cfy_mpu`` had grown by the look-ahead registers (both g values
+and the partial sums of every lane, 2,176 flops) and the select by source
+slot. In the design the operand ports come from the operand registers of
+``cfy_lmem`` or the PU output register through one select, so the 666.6 ps
+input budget assumed alone overstates them, but that has not been shown by
+a full synthesis of this RTL. ``cfy_path`` was last measured
 at full size with 158.3 ps, on a ``cfg_i`` path that has since been
 registered, and has 432.0 ps in the full run of Section 4.1.
 
@@ -319,11 +323,12 @@ queue now keep only the token fields that ``cfy_seq`` reads.
 5. Open timing items
 ====================
 
-``cfy_mpu`` alone is below the 333 ps aim (1.5 ps) on a port-to-register
-path through shared adders that carries no live data in that cycle, and the
-whole design has not been timed with the look-ahead (Section 4.4). The
-front-end changes to ``cfy_llrin``, ``cfy_jobq_tab`` and ``cfy_jobq_desc``
-and the merge tree of ``cfy_lpn`` are timed alone only.
+``cfy_mpu`` alone is below the 333 ps aim (61.1 ps) on a port-to-register
+path through shared adders that carries no live data in that cycle, and
+``cfy_lpn`` alone (257.2 ps) on a path to its ``offset_o`` port. The job
+fetch-ahead of ``cfy_jobq``, the split of ``cfy_llrin_frame`` and the
+shared functions of ``cfy_lmem`` and ``cfy_psum`` have not been
+synthesized. @SYNTH_OPEN@
 
 6. Layout
 =========
