@@ -31,8 +31,16 @@ the table below with the best figure measured.
      - Reason and state
    * - Clock at the slow corner, whole design of release 1.1
      - 450 MHz (2,222 ps), no negative slack
-     - @SYNTH_FIGURE@
-     - @SYNTH_REASON@
+     - 376.8 ps worst WC setup slack on release 1.0, before the
+       look-ahead (``make synth``). No figure of later RTL
+     - A full run takes about two hours here. The run of this release, on
+       the RTL at the start of its work (with the look-ahead, the shared read
+       buffer and the front-end changes), was still in abc after two hours,
+       with layouts, tests and acceptance runs beside it, and did not write
+       a netlist. The fetch-ahead of ``cfy_jobq``, the split of
+       ``cfy_llrin_frame`` and the shared functions of ``cfy_lmem`` and
+       ``cfy_psum`` have no synthesis figure, and ``cfy_mpu`` and
+       ``cfy_lpn`` are timed alone only (Timing, Section 4.2).
    * - Slack before placement
      - 333 ps (15%) in every unit
      - ``cfy_mpu`` alone 61.1 ps, ``cfy_lpn`` alone 257.2 ps
@@ -47,12 +55,26 @@ the table below with the best figure measured.
        in the RTL in the time left (Timing, Section 4.2).
    * - Per-unit cycle budget
      - Specification, cycle budget
-     - @BUDGET_FIGURE@
-     - @BUDGET_REASON@
+     - 1 of 72 configurations over budget, N = 64, L = 2, M = 2, by 1
+       cycle (``make accept``, ``param_sweep``)
+     - Every M = 1 configuration is within budget since the costs come from
+       the leaf output register (worst margin 4 cycles). The one miss is a
+       punctured N = 64 code (K = 27, E = 27, q = 1, job 47) whose cause was
+       not analysed. The sweep's jobs are now drawn from the seed and the job
+       index alone, so they differ from the earlier runs.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
-     - @PNR_FIGURE@
-     - @PNR_REASON@
+     - ``cfy_seq``, ``cfy_regs``, ``cfy_pcms`` and ``cfy_crc`` routed and
+       clean on earlier RTL (``make pnr``). Reduced ``cfy_lpn`` 63.3 ps setup
+       and 14.5 ps hold, reduced ``cfy_mpu`` -6.0 ps setup and 20.8 ps hold,
+       both after global routing
+     - The reduced ``cfy_lpn`` layout was stopped by the memory limit in
+       detailed routing, and the reduced ``cfy_mpu`` layout had not finished
+       detailed routing when the work stopped, each on its first attempt with
+       the current constraints (Timing, Section 6.1). ``cfy_mask``,
+       ``cfy_path``, ``cfy_enc`` and the sub-units of ``cfy_lmem``,
+       ``cfy_llrin`` and ``cfy_jobq`` were not started, because a layout here
+       takes one to three hours and at most two ran beside the synthesis.
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 90,399 cells at the reduced size (``make synth-unit REDUCED=1``),

@@ -263,6 +263,15 @@ the full design with the look-ahead has no timing figures. Its new paths
 are timed in ``cfy_mpu`` and ``cfy_lmem`` alone (Section 4.2) and in the
 layout of ``cfy_seq`` (Section 6.1).
 
+A third run, of commit 265a32c, which also holds the front-end and
+``cfy_lpn`` changes, was started alone among the large runs, with two
+layouts, the continuous-integration checks, acceptance runs and unit
+builds beside it. After two hours it was still in abc and had written no
+netlist, so release 1.1 has no figure of the full design either. The
+changes of release 1.1 after that commit (the job fetch-ahead, the M = 1
+cost path, the shared functions and the split of ``cfy_llrin_frame``) were
+not part of it.
+
 4.5 Arrays of the front end and the job queue
 ---------------------------------------------
 
@@ -328,7 +337,8 @@ path through shared adders that carries no live data in that cycle, and
 ``cfy_lpn`` alone (257.2 ps) on a path to its ``offset_o`` port. The job
 fetch-ahead of ``cfy_jobq``, the split of ``cfy_llrin_frame`` and the
 shared functions of ``cfy_lmem`` and ``cfy_psum`` have not been
-synthesized. @SYNTH_OPEN@
+synthesized. The whole design has not been synthesized since
+release 1.0 (Section 4.4).
 
 6. Layout
 =========

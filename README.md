@@ -94,10 +94,10 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | @LONG@ | `make accept` (`long_codeword`) |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,735, mean 1,728.7 cycles, bit-exact, 425 frames fail the CRC; two runs from the same seed gave the same frames (digest 31f72f6bfee4dfbf), count and cycles | `make accept` (`long_codeword`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,173, mean 4,851 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
 | Same lists, early termination off | ≤ 36,000 cycles | worst 18,024, mean 16,410 cycles | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | @SWEEP@ | `make accept` (`param_sweep`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,394 candidates exact, 72 of 72 configurations measured, every M = 1 configuration within budget (worst margin 4 cycles), one miss at N = 64, L = 2, M = 2 by 1 cycle | `make accept` (`param_sweep`) |
 | Soft combining, 200 pairs (release 1.0 look-ahead RTL, not re-run) | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
 | Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure (same) | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
 | LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | 835, 821 and 519 counted beats, none missed | `make test` (`tb_jobs_back_to_back`) |
@@ -108,23 +108,23 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps, 333 ps aim | @SYNTH@ | `make synth` |
+| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps, 333 ps aim | not measured on the RTL of release 1.1 or 1.0 with the look-ahead: the run of the RTL at the start of the 1.1 work was still in abc after 2 hours. Release 1.0: 376.8 ps, every unit above 333 ps | `make synth` |
 | Worst setup slack of `cfy_mpu` and `cfy_lpn` alone | ≥ 333 ps aim | 61.1 ps and 257.2 ps, each on a port path with the 30% port budget assumed alone | `make synth-unit` |
 | Worst setup slack of the other units alone, last RTL each was run on | ≥ 333 ps aim | 158.3 ps (`cfy_path`, on a `cfg_i` path registered since and not re-run), otherwise 389.5 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) | `make synth-unit` |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_regs`, `cfy_pcms` and `cfy_crc` clean; all of earlier RTL | `make pnr` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold, detailed routing not finished | `make pnr REDUCED=1` |
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
-| Formal proofs | pass | @FORMAL@ | `make formal` |
+| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived (m38) | `make mutants` |
-| Line and branch coverage | ≥ 90% | @COVER@ | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | @CITIME@ | `.ci/run` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.3% lines, 98.2% branches, 101 of 101 cover points, 20 of 20 required RTL cover properties of the look-ahead | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 33 min 16 s on this machine kind, with the whole-design synthesis, a layout and two acceptance runs beside it | `.ci/run` |
 
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`.
 
-- @KI_SYNTH@
+- The whole design has not been synthesized since release 1.0 (376.8 ps then). The run of this release was still in abc after 2 hours, so the look-ahead, the fetch-ahead and the M = 1 cost path are timed unit by unit only, and `cfy_jobq`, `cfy_llrin`, `cfy_lmem` and `cfy_path` not even alone on their current RTL.
 - `cfy_mpu` and `cfy_lpn` alone stay below the 333 ps aim before
   placement, on port paths.
 - Nine units have no layout of the current RTL: the reduced `cfy_lpn` was
@@ -132,7 +132,7 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   did not finish, `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`,
   `cfy_llrin` and `cfy_jobq` were not started, and the routed `cfy_seq`,
   `cfy_regs`, `cfy_pcms` and `cfy_crc` are of earlier RTL.
-- @KI_SWEEP@
+- One of 72 parameter-sweep configurations (N = 64, L = 2, M = 2) exceeds its per-unit cycle budget by 1 cycle.
 - The gate-level top-level decode runs netlists of the RTL before the
   fetch-ahead and the M = 1 cost path.
 - The token interval of candidates with their own tables at 12 cycles of
