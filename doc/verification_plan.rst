@@ -484,26 +484,31 @@ of the same size without combining is printed for reference.
 -----------
 
 The results of ``make accept`` on seed 1 are listed in the table below. The
-long_codeword and param_sweep rows come from runs with frames and points
-drawn from the seed and index, with the current RTL. The other rows come
-from an earlier run and were not run again.
+long_codeword, param_sweep, blind_rate and blind_rate_full rows are of the
+release 1.1 RTL, the first two with frames and points drawn from the seed
+and index. The other rows come from an earlier run and were not run again.
 
 ===============  =========  ======  ===================================================
 Test             Runs       Result  Figures
 ===============  =========  ======  ===================================================
-blind_rate       20 lists   Pass    Doorbell to status word worst 6,240 and mean 4,817
-                                    cycles against 36,000, 540 candidates stopped early
-blind_rate_full  20 lists   Pass    Worst 18,157 and mean 15,736 cycles against 36,000.
+blind_rate       20 lists   Pass    Doorbell to status word worst 6,173 and mean 4,851
+                                    cycles against 36,000, 539 candidates stopped early
+blind_rate_full  20 lists   Pass    Worst 18,024 and mean 16,410 cycles against 36,000.
                                     620 of 620 packets taken in full before the
                                     previous candidate's record
 long_codeword    2,000      Pass    Eb/N0 = 1.35 dB (Es/N0 = -2.24 dB), 425 frames
                  frames             failed the CRC, as in the model for the same frames
                                     (digest 31f72f6bfee4dfbf). Last LLR to result worst
-                                    1,735 and mean 1,728.7 cycles against 2,000
+                                    1,735 and mean 1,728.7 cycles against 2,000. A run
+                                    of the RTL before the M = 1 cost path gave the
+                                    same frames, count and cycles
 param_sweep      1,000      Pass    1,394 candidates exact. 961 first candidates measured
-                 jobs               in all 72 (N, L, M) configurations, 18 of which miss
-                                    the cycle budget of Section 7.1, all at M = 1. Worst
-                                    margin -304 cycles (N = 1,024, L = 4, M = 1)
+                 jobs               in all 72 (N, L, M) configurations. One misses
+                                    the cycle budget of Section 7.1 (N = 64, L = 2,
+                                    M = 2, job 47) by 1 cycle. Worst margin at M = 1
+                                    4 cycles (N = 32, L = 8). Before the M = 1 cost
+                                    path 18 configurations missed, all at M = 1, worst
+                                    by 304 cycles
 comb_sweep       200 pairs  Pass    400 candidates exact in 301 jobs
 enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 170.5
                  jobs               cycles per encode job from doorbell to status word
@@ -513,8 +518,7 @@ comb_ingest      5 jobs     Pass    1.000 beats per cycle at (N, E) = (512, 2,04
                                     without combining at (1,024, 4,096)
 ===============  =========  ======  ===================================================
 
-The budget misses are all at M = 1, where the stage-one costs take one
-registered cycle that the budget does not count.
+The cause of the one miss at M = 2 was not analysed.
 
 8. Coverage
 ===========
