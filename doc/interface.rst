@@ -510,6 +510,9 @@ The finish stage is free                        The write-back of candidate k - 
                                                 response and its bank has been handed on
 ==============================================  ============================================
 
+Once the other conditions hold, the first beat of a combined candidate's
+packet is taken no later than the fourth cycle after the last beat of its
+combining read.
 Combining reads are requested in list order, one at a time, and a read whose
 bank is not yet free waits in the job queue's read buffer. A bank is held
 from the cycle it is taken until PCMS has read it, which is after the load,

@@ -175,9 +175,8 @@ struct StreamRate {
   }
 };
 
-// The last beat of a combining read crosses the port this many cycles
-// before the front end can take the packet's first beat. No figure is
-// promised for this path, so the value is the latency seen on the RTL.
+// Cycles from the last beat of a combining read to the first packet beat
+// that the front end can take (Interface, Section 7.3)
 constexpr uint64_t kLoadLatency = 3;
 
 struct RateRules {
@@ -527,6 +526,7 @@ StreamRate run_lists(Env& env, const JobParams& params, bool combine) {
 
   uint64_t   pass_before = env.sb.crc_pass_seen;
   RateRules  rules;
+  rules.own_load         = true;
   rules.lane_limit       = true;
   StreamRate rate        = run_jobs(env, jobs, what, rules);
   uint64_t   first       = env.llr.packets[jobs.front().packet_ids.front()].first_accept;
