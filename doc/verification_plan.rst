@@ -483,10 +483,9 @@ of the same size without combining is printed for reference.
 7.3 Results
 -----------
 
-The results of ``make accept`` on seed 1 are listed in the table below. The
-long_codeword, param_sweep, blind_rate and blind_rate_full rows are of the
-release 1.1 RTL, the first two with frames and points drawn from the seed
-and index. The other rows come from an earlier run and were not run again.
+The results of ``make accept`` on seed 1, all of the release 1.1 RTL, are
+listed in the table below. The long_codeword and param_sweep cases draw
+their frames and points from the seed and index.
 
 ===============  =========  ======  ===================================================
 Test             Runs       Result  Figures
@@ -509,10 +508,10 @@ param_sweep      1,000      Pass    1,394 candidates exact. 961 first candidates
                                     4 cycles (N = 32, L = 8). Before the M = 1 cost
                                     path 18 configurations missed, all at M = 1, worst
                                     by 304 cycles
-comb_sweep       200 pairs  Pass    400 candidates exact in 301 jobs
-enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 170.5
+comb_sweep       200 pairs  Pass    400 candidates exact in 307 jobs
+enc_loopback     1,000      Pass    Every payload decoded back, none drawn again, 171.3
                  jobs               cycles per encode job from doorbell to status word
-                                    (worst 494)
+                                    (worst 487)
 comb_ingest      5 jobs     Pass    1.000 beats per cycle at (N, E) = (512, 2,048),
                                     (512, 4,096), (1,024, 4,096) and (1,024, 8,192), and
                                     without combining at (1,024, 4,096)

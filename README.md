@@ -98,10 +98,11 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,173, mean 4,851 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
 | Same lists, early termination off | ≤ 36,000 cycles | worst 18,024, mean 16,410 cycles | `make accept` (`blind_rate_full`) |
 | Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,394 candidates exact, 72 of 72 configurations measured, every M = 1 configuration within budget (worst margin 4 cycles), one miss at N = 64, L = 2, M = 2 by 1 cycle | `make accept` (`param_sweep`) |
-| Soft combining, 200 pairs (release 1.0 look-ahead RTL, not re-run) | bit-exact | 400 candidates exact | `make accept` (`comb_sweep`) |
-| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure (same) | bit-exact, payload back | every payload decoded back | `make accept` (`enc_loopback`) |
+| Soft combining, 200 pairs | bit-exact | 400 candidates exact in 307 jobs | `make accept` (`comb_sweep`) |
+| Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back, 171.3 cycles per encode job (worst 487) | `make accept` (`enc_loopback`) |
 | LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | 835, 821 and 519 counted beats, none missed | `make test` (`tb_jobs_back_to_back`) |
 | Same, two lists of 32 candidates at N = E = 128 in one doorbell, own tables and buffers | 1 | 1.000 in all four cases, lane collisions below N = 512 allowed as the interface states | `make test` (`tb_stream_rate`) |
+| LLR beats accepted per cycle through combined candidates, four (N, E) pairs from (512, 2,048) to (1,024, 8,192) | 1 | 1.000 in every case | `make accept` (`comb_ingest`) |
 | Candidate token interval across a job boundary, N = 128, own tables, after a job of 32 | as within a list | 7.8 cycles at 1-cycle latency (7.3 within a list), 10.0 at 12 cycles (9.1) | `make test` (`unit_jobq_boundary_l1`, `_l12`) |
 | Candidate tokens at N = 128, own frozen set and map per candidate | one per 8 cycles or better | mean interval 7.9 cycles on the test's seed, 8.0 to 8.6 on others (marginal) | `make test` (`unit_jobq_token_rate`) |
 | Combining buffer load at N = 512, 12-cycle read latency, E = N, 2N and 4N (read and write-back) | | 0.306, 0.545 and 0.856 beats per cycle over all cycles | `make test` (`unit_llrin_comb_rate`) |
