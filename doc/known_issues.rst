@@ -64,8 +64,8 @@ the table below with the best figure measured.
        index alone, so they differ from the earlier runs.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
-     - ``cfy_seq``, ``cfy_regs``, ``cfy_pcms`` and ``cfy_crc`` routed and
-       clean on earlier RTL (``make pnr``). Reduced ``cfy_lpn`` 63.3 ps setup
+     - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
+       ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced ``cfy_lpn`` 63.3 ps setup
        and 14.5 ps hold, reduced ``cfy_mpu`` -6.0 ps setup and 20.8 ps hold,
        both after global routing
      - The reduced ``cfy_lpn`` layout was stopped by the memory limit in

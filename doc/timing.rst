@@ -366,7 +366,7 @@ slacks as WC and BC.
 Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC  Run time
 =============  =========================  ==========  ===========  ================  ============  ===  ==========
 ``cfy_seq``    2,492 and 4,101            448.4       52.3%        238.1, 589.7      8.3, 18.2     0    59 min
-``cfy_regs``   2,663 and 3,711            420.9       47.3%        198.9, 577.9      5.1, 15.2     0    47 min
+``cfy_regs``   2,643 and 3,554            412.2       45.7%        215.0, 580.1      57.5, 40.7    0    13 min
 ``cfy_pcms``   3,145 and 4,005            482.8       45.8%        1,103.5, 1,354.8  11.2, 20.3    0    27 min
 ``cfy_crc``    12,240 and 12,994          1,421.8     41.6%        608.0, 1,220.1    25.6, 22.0    0    2 h 07 min
 =============  =========================  ==========  ===========  ================  ============  ===  ==========
@@ -374,10 +374,12 @@ Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)   
 Each has every net routed and passes the reset check. The routed counts
 include tap, tie and port buffer cells. ``cfy_seq`` is of the current RTL
 (commit 7526387, with the look-ahead), and its reset check finds all 12
-control outputs known. The ``cfy_regs`` layout is of an RTL before the
-register rules, and ``cfy_crc`` of an RTL before release 1.0 with the same
-logic as the current one. A layout of the current ``cfy_regs`` was started
-and stopped in placement. The ``cfy_crc`` layout took 1 h 47 min in
+control outputs known. The ``cfy_regs`` layout is of release 1.1 (commit 098661d), with the port
+delays counted from a register's clock (Section 2), and its reset check
+finds all 4 control outputs known. An earlier layout of an RTL before the
+register rules had 198.9 and 577.9 ps setup and 5.1 and 15.2 ps hold.
+``cfy_crc`` is of an RTL before release 1.0 with the same logic as the
+current one. The ``cfy_crc`` layout took 1 h 47 min in
 detailed routing, at 4.1 GB peak, with the machine under other load.
 
 ``cfy_enc`` at the reduced size (22,084 cells, 2,717.1 um2 at synthesis) was

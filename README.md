@@ -86,8 +86,8 @@ release 1.1 RTL unless the row says otherwise. Timing figures before
 placement come from `make synth` of the whole design and from
 `make synth-unit` on each unit. Layout runs alone per unit, because the
 whole design (about 1,000,000 cells) is past what can be laid out here.
-`cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are laid out whole on
-earlier RTL, the reduced `cfy_lpn` and `cfy_mpu` were started and did not
+`cfy_regs` is laid out whole on the release 1.1 RTL, `cfy_seq`,
+`cfy_pcms` and `cfy_crc` whole on earlier RTL, the reduced `cfy_lpn` and `cfy_mpu` were started and did not
 finish, and the other units are not laid out. The reduced capacity
 (`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc`, `cfy_path`
 and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
@@ -112,7 +112,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps, 333 ps aim | not measured on the RTL of release 1.1 or 1.0 with the look-ahead: the run of the RTL at the start of the 1.1 work was still in abc after 2 hours. Release 1.0: 376.8 ps, every unit above 333 ps | `make synth` |
 | Worst setup slack of `cfy_mpu` and `cfy_lpn` alone | ≥ 333 ps aim | 61.1 ps and 257.2 ps, each on a port path with the 30% port budget assumed alone | `make synth-unit` |
 | Worst setup slack of the other units alone, last RTL each was run on | ≥ 333 ps aim | 158.3 ps (`cfy_path`, on a `cfg_i` path registered since and not re-run), otherwise 389.5 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) | `make synth-unit` |
-| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_regs`, `cfy_pcms` and `cfy_crc` clean; all of earlier RTL | `make pnr` |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL | `make pnr` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold, detailed routing not finished | `make pnr REDUCED=1` |
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
@@ -128,11 +128,11 @@ The full list, with reasons, is in `doc/known_issues.rst`.
 - The whole design has not been synthesized since release 1.0 (376.8 ps then). The run of this release was still in abc after 2 hours, so the look-ahead, the fetch-ahead and the M = 1 cost path are timed unit by unit only, and `cfy_jobq`, `cfy_llrin`, `cfy_lmem` and `cfy_path` not even alone on their current RTL.
 - `cfy_mpu` and `cfy_lpn` alone stay below the 333 ps aim before
   placement, on port paths.
-- Nine units have no layout of the current RTL: the reduced `cfy_lpn` was
-  stopped by the memory limit in detailed routing and the reduced `cfy_mpu`
-  did not finish, `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`,
+- Only `cfy_regs` is laid out on the current RTL. The reduced `cfy_lpn`
+  was stopped by the memory limit in detailed routing and the reduced
+  `cfy_mpu` did not finish, `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`,
   `cfy_llrin` and `cfy_jobq` were not started, and the routed `cfy_seq`,
-  `cfy_regs`, `cfy_pcms` and `cfy_crc` are of earlier RTL.
+  `cfy_pcms` and `cfy_crc` are of earlier RTL.
 - One of 72 parameter-sweep configurations (N = 64, L = 2, M = 2) exceeds its per-unit cycle budget by 1 cycle.
 - The gate-level top-level decode runs netlists of the RTL before the
   fetch-ahead and the M = 1 cost path.
