@@ -201,8 +201,10 @@ stream_rate           Two lists of 32 candidates queued with one TAIL write, at 
                       write-back), and the same lists with tables only, no
                       source gaps. Beats taken per cycle while a bank is free,
                       a bank counted free for packet c from the result record
-                      of candidate c - 2 across the list boundary, status
-                      words in ring order
+                      of candidate c - 2 across the list boundary, waits for
+                      the candidate's own combining read and the lane
+                      collisions of each beat below N = 512 allowed as
+                      Interface 7.3 states, status words in ring order
 regs_rules            DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with        None
                       byte strobes, in the first cycle after reset, then jobs on
                       the rings, and encode jobs with every error status, alone
