@@ -119,7 +119,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
 | Mutants killed | 30, at most two waived | 29 killed, 1 waived (m38) | `make mutants` |
 | Line and branch coverage | ≥ 90% | whole suite: 99.3% lines, 98.2% branches, 101 of 101 cover points, 20 of 20 required RTL cover properties of the look-ahead | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 33 min 16 s on this machine kind, with the whole-design synthesis, a layout and two acceptance runs beside it | `.ci/run` |
+| CI wall time, all steps | ≤ 30 min aim | 33 min 16 s on this machine kind, with the whole-design synthesis, two layouts, a unit synthesis and two acceptance runs beside it | `.ci/run` |
 
 ## Known issues
 
