@@ -226,6 +226,13 @@ in CI rebuilds every row on the current RTL.
 - The lpn unit bench and the decode core rely on the scheduler never sending
   an M = 1 symbol in the cycle in which the previous all-frozen update is
   released, because ``cfy_lpn_rank`` then takes the two-cycle path.
+- ``.ci/run`` took 33 min 16 s for release 1.1, above the 30-minute aim,
+  with the whole-design synthesis, two layouts and acceptance runs beside it
+  on the same machine. It has not been timed on an idle machine since
+  release 1.0 (25 min 31 s).
+- The cover property ``c_token_across_jobs`` of ``cfy_jobq_tab`` (a job's
+  first token offered while the token ahead waits) is reached by the job
+  queue bench but by no top-level test.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
