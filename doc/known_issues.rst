@@ -231,8 +231,10 @@ in CI rebuilds every row on the current RTL.
   on the same machine. It has not been timed on an idle machine since
   release 1.0 (25 min 31 s).
 - The cover property ``c_token_across_jobs`` of ``cfy_jobq_tab`` (a job's
-  first token offered while the token ahead waits) is reached by the job
-  queue bench but by no top-level test.
+  first token issued while the token ahead still waits at the output) is
+  reached by no test, neither the job queue bench nor the top level. Whether
+  the output register allows it at all was not analysed, and the coverage
+  report does not require it.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
