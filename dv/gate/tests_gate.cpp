@@ -100,19 +100,6 @@ EncJob gate_enc_job(Rng& rng, int n_log2, int crc_len, cfy::RrMode mode) {
   return job;
 }
 
-std::vector<uint8_t> gate_encode(Env& env, EncJob& job) {
-  env.fw.submit(job);
-  env.fw.wait_encode(job, kJobLimit);
-  env.wait_until([&] { return !env.enc_out.packets.empty(); }, 200000, "encoder output packet");
-  job.done_cycle = write_response_cycle(env, enc_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
-  const std::vector<EncBeat>& packet = env.enc_out.packets.front();
-  env.sb.check_encode(job, enc_slot_addr(env, job), &packet);
-  std::vector<uint8_t> bits;
-  for (int e = 0; e < job.cp.e; ++e) bits.push_back((packet[e / 64].data >> (e % 64)) & 1);
-  env.enc_out.packets.pop_front();
-  return bits;
-}
-
 }  // namespace
 
 // The middle candidate of a job is noisy, and in every second job it is
@@ -156,7 +143,7 @@ TB_TEST(gate_top) {
   const cfy::RrMode modes[] = {cfy::RrMode::Repeat, cfy::RrMode::Puncture, cfy::RrMode::Shorten};
   for (int j = 0; j < 3; ++j) {
     EncJob               enc  = gate_enc_job(env.rng, 6 + j, crc_lengths[j], modes[j]);
-    std::vector<uint8_t> bits = gate_encode(env, enc);
+    std::vector<uint8_t> bits = encode_and_check(env, enc);
 
     CandSpec cand;
     cand.cp      = enc.cp;

@@ -608,23 +608,6 @@ TB_TEST(comb_sweep) {
 // Encoder over the sweep, decoded back
 // ============================================================================
 
-namespace {
-
-std::vector<uint8_t> encode_and_check(Env& env, EncJob& job) {
-  env.fw.submit(job);
-  env.fw.wait_encode(job, kJobLimit);
-  env.wait_until([&] { return !env.enc_out.packets.empty(); }, 200000, "encoder output packet");
-  job.done_cycle = write_response_cycle(env, enc_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
-  const std::vector<EncBeat>& packet = env.enc_out.packets.front();
-  env.sb.check_encode(job, enc_slot_addr(env, job), &packet);
-  std::vector<uint8_t> bits;
-  for (int e = 0; e < job.cp.e; ++e) bits.push_back((packet[e / 64].data >> (e % 64)) & 1);
-  env.enc_out.packets.pop_front();
-  return bits;
-}
-
-}  // namespace
-
 TB_TEST(enc_loopback) {
   bring_up(env);
   env.set_backpressure(30);
