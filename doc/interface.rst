@@ -98,8 +98,8 @@ W1C (write one to clear) and WC (any write clears).
 ==========  ===================  ======  ============  ==============================================
 Offset      Name                 Access  Reset         Fields
 ==========  ===================  ======  ============  ==============================================
-0x000       ID                   RO      0x43465911    [31:8] identifier 0x434659, [7:4] major and
-                                                       [3:0] minor version (1.1)
+0x000       ID                   RO      0x43465912    [31:8] identifier 0x434659, [7:4] major and
+                                                       [3:0] minor version (1.2)
 0x004       CTRL                 RW      0x0           [0] decode ring enable, [1] encode ring enable
 0x008       STATUS               RO      0x0           [0] decode busy, [1] encode busy
 0x00C       ABORT                WO      n/a           [5:0] decode ring index to abort
@@ -128,6 +128,8 @@ Offset      Name                 Access  Reset         Fields
 0x068       DEF_CRC_INIT         RW      0x0           CRC initial value
 0x06C       DEF_CRC_LEN          RW      0x0           [5:0] CRC length, 0 to 32
 0x070       DEF_ET               RW      0x0           [19:0] early-termination threshold, 0 = off
+0x074       DEF_FAST             RW      0x0           Fast-node kinds: [0] rate-0, [1] rate-1,
+                                                       [2] REP, [3] SPC
 0x080       CNT_DECODED          WC      0x0           Candidates decoded (CRC pass, fail or early
                                                        termination)
 0x084       CNT_CRC_PASS         WC      0x0           Candidates with the CRC-pass status
@@ -270,6 +272,8 @@ Word  Bits     Field
 0     [24]     Take L, M and q from DEF_LIST
 0     [25]     Take CRC polynomial, initial value and length from the defaults
 0     [26]     Take the early-termination threshold from DEF_ET
+0     [30:27]  Fast-node kinds: [27] rate-0, [28] rate-1, [29] REP, [30] SPC
+0     [31]     Take the fast-node kinds from DEF_FAST
 1     [31:0]   CRC polynomial
 2     [31:0]   CRC initial value
 3     [19:0]   Early-termination threshold, 0 = off

@@ -217,6 +217,124 @@ no path passes, the active position with the lowest PM is returned with the
 CRC-fail status, with the same tie rule. The result carries the selected
 position, its PM and the offset.
 
+4.9 Fast nodes
+--------------
+
+A job can decode four kinds of subtree as a whole instead of walking down to
+their symbols. Each kind is enabled by its own descriptor flag or default
+(interface, Sections 4.1 and 5.1). A job with every kind off decodes exactly
+as described above, and the invariant that M = 1 decisions equal bit-decision
+SCL is stated for that case only.
+
+A node of the decoding tree with Nv = 2^ν positions u_a to u_{a+Nv-1} is
+classed from its frozen bits when 2M ≤ Nv ≤ N/2, as listed in the table
+below. Every other node is mixed.
+
+==========  ================================================  ===============
+Class       Frozen bits of the node                            Information bits
+==========  ================================================  ===============
+Rate-0      every position frozen                              0
+Rate-1      no position frozen                                 Nv
+REP         every position frozen except the last              1
+SPC         only the first position frozen, Nv ≥ 4             Nv - 1
+==========  ================================================  ===============
+
+At Nv = 2 a node whose first position alone is frozen is REP.
+
+The tree is walked from the root as in Sections 4.1 to 4.5, with one change.
+Before the messages of a node with 2M ≤ Nv ≤ N/2 are used, its class is
+looked up. When the class is enabled for the job and the node fits, the node
+is decoded as a fast node and the walk continues after it. Otherwise the node
+is walked as before and its children are classed in turn.
+
+Rate-0 and REP nodes always fit. A rate-1 or SPC node fits when the op that
+computes its messages produces all of them at once and the node is faster
+than the walk:
+
+- Nv ≤ W, where W = 128/L is the lane count of one list position (64/L in the
+  reduced configuration),
+- Nv ≤ 32 when its messages are computed from the level-1 store, which is
+  the case for nodes of N/4 positions, and for nodes of N/2 positions, which
+  are the level-1 messages themselves,
+- Nv ≥ max(2, L)·M, as listed in the table below.
+
+=====  ===========================================================
+L      Least Nv of a fast rate-1 or SPC node (M = 1 / 2 / 4)
+=====  ===========================================================
+1, 2   2 / 4 / 8, every size that fits
+4      4 / 8 / 16
+8      8 / 16 / none, because W = 16
+=====  ===========================================================
+
+The last rule follows the cycle budget of Section 7. A split costs a one-bit
+pruning, so with many list positions a small node is decoded faster by the
+walk.
+
+4.9.1 Node decoding
+~~~~~~~~~~~~~~~~~~~
+
+Let α_0 to α_{Nv-1} be the node's messages on one list position, with hard
+decision h_i = [α_i < 0] and magnitude m_i = abs(α_i). The sums below saturate at
+4,095, the PM maximum, and every split cost saturates at 511, the symbol cost
+maximum.
+
+- Rate-0. The node is an all-frozen update (Section 4.5) with cost
+  C0 = Σ h_i·m_i per position. The codeword is zero.
+- REP. With C0 = Σ h_i·m_i and C1 = Σ (1 - h_i)·m_i, each saturated, the node
+  is first an all-frozen update with cost min(C0, C1) per position. It is
+  then pruned as a one-bit decision with hypotheses v = 0 and v = 1 of costs
+  C0 - min(C0, C1) and C1 - min(C0, C1), each saturated at 511. The codeword
+  is v on every position, and u_{a+Nv-1} = v is the node's information bit.
+- Rate-1. The codeword starts at x = h. The least reliable positions
+  i_1, i_2, ... of the node are its indices in ascending order of (m_i, i).
+  T = min(L - 1, Nv) splits follow. Split t is a one-bit decision with
+  hypotheses keep (0, cost 0) and flip (1, cost m_{i_t}), and flip inverts
+  x_{i_t}.
+- SPC. The codeword starts at x = h, with x_{i_1} inverted when h has odd
+  parity γ. The node is first an all-frozen update with cost γ·m_{i_1} per
+  position. T = min(L, Nv) - 1 splits follow on i_2 to i_{T+1}. Split t offers
+  keep (0, cost 0) and flip (1), which inverts both x_{i_t} and x_{i_1}, at cost
+  m_{i_t} + m_{i_1} when x_{i_1} = h_{i_1} on that position before the split,
+  and m_{i_t} - m_{i_1} otherwise.
+
+At L = 1 rate-1 and SPC nodes take no split. The values h, m and the least
+reliable positions are those of the position at node start. A position made
+by a split keeps using those of the position it descends from, together with
+its own codeword.
+
+A one-bit decision is pruned as a symbol (Section 4.4) whose hypotheses are
+the values 0 and 1, with the first stage keeping min(q, 2) of them. Its
+hypothesis value h in both keys is the decision bit, and normalization
+follows it as it follows a symbol. Each all-frozen update is followed by
+normalization as in Section 4.5.
+
+4.9.2 Node end
+~~~~~~~~~~~~~~
+
+At node end the codeword x of every list position becomes the partial sums of
+the node, as the decisions of a walked subtree would, and u = x·F^{⊗ν} gives
+its u bits. The frozen u bits of every class are zero by construction, which
+includes u_a = parity of x for SPC.
+
+A node's information bits enter the CRC of Section 4.7 in increasing index
+order, as walked decisions do. In the survivor record and the traceback the
+node stands for the symbols that hold its information bits. The first of them names, as its source, the list
+position at node start from which the path descends, through all of the
+node's splits, and each later one names the path's own position.
+
+Early termination (Section 4.6) is checked after each symbol and at the end of
+each node, not between the steps of a node. The offset recorded by an early
+stop at node end is the offset after the node's last step.
+
+4.9.3 Model checks
+~~~~~~~~~~~~~~~~~~
+
+When no message inside the node saturates, a rate-0 or REP node gives the same
+decisions and PMs as the walk of its symbols, because the walk's leaf costs
+add up to the same sums. Every SPC codeword has even parity. At L = 1 a
+rate-1 node decides h, and an SPC node decides h with the least reliable bit
+inverted on odd parity.
+
 5. Encoder
 ==========
 
@@ -241,12 +359,15 @@ Level-1 store entry       7        [-62, 62]
 Message, level ≥ 2        8        [-127, 127]
 Symbol cost               9        [0, 508]
 Path metric               12       [0, 4,095]
-Pruning sum               13       [0, 4,603]
+Pruning sum               13       [0, 8,190]
+Fast-node sum             12       [0, 4,095], saturating
+Split cost                9        [0, 511], saturating
 Normalization offset      20       [0, 1,048,575]
 ========================  =======  =====================================
 
 The pruning sum is wide enough that PM_p + cost never saturates, so the
-order of the merge inputs is always the order of their true sums.
+order of the merge inputs is always the order of their true sums. Its
+largest value, 8,190, is a PM plus a saturated fast-node sum.
 
 7. Throughput
 =============
@@ -298,6 +419,22 @@ Normalization and survivor update              0 to 1                       0, n
 All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
 Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
+Fast rate-0 node                               the chunks of the op that    not measured
+                                               computes its messages, its
+                                               update beside the next ops
+Fast REP node                                  those chunks, at most 2 for  not measured
+                                               the sums, one one-bit
+                                               pruning
+Fast rate-1 or SPC node                        that chunk, at most 4 to     not measured
+                                               the first split, T one-bit
+                                               prunings
+One-bit pruning, L = 8 / 4 / 2 / 1             1 + 6 / 3 / 1 / 0, then the  not measured
+                                               survivor update as above
+Node end (partial sums, survivors, CRC)        beside the next ops, a       not measured
+                                               survivor update waits only
+                                               while the CRC or the
+                                               survivor memory still takes
+                                               the node's bits
 =============================================  ===========================  ==========================
 
 At M = 1 the costs are the leaf messages' magnitudes, registered once in the

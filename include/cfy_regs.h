@@ -9,7 +9,7 @@
  * Identifier
  * ========================================================================== */
 
-#define CFY_ID_VALUE                             0x43465911u
+#define CFY_ID_VALUE                             0x43465912u
 
 /* ==========================================================================
  * Register offsets
@@ -41,6 +41,7 @@
 #define CFY_REG_DEF_CRC_INIT                     0x068u
 #define CFY_REG_DEF_CRC_LEN                      0x06Cu
 #define CFY_REG_DEF_ET                           0x070u
+#define CFY_REG_DEF_FAST                         0x074u
 #define CFY_REG_CNT_DECODED                      0x080u
 #define CFY_REG_CNT_CRC_PASS                     0x084u
 #define CFY_REG_CNT_CRC_FAIL                     0x088u
@@ -155,7 +156,7 @@
 #define CFY_RING_SIZE_LOG2_MIN                   1u
 #define CFY_RING_SIZE_LOG2_MAX                   6u
 
-/* DEF_LIST, DEF_CRC_LEN, DEF_ET */
+/* DEF_LIST, DEF_CRC_LEN, DEF_ET, DEF_FAST */
 #define CFY_DEF_LIST_L_LOG2_LSB                  0u
 #define CFY_DEF_LIST_L_LOG2_WIDTH                2u
 #define CFY_DEF_LIST_L_LOG2_MASK                 0x00000003u
@@ -172,6 +173,11 @@
 #define CFY_DEF_ET_THRESHOLD_LSB                 0u
 #define CFY_DEF_ET_THRESHOLD_WIDTH               20u
 #define CFY_DEF_ET_THRESHOLD_MASK                0x000FFFFFu
+#define CFY_DEF_FAST_RATE0                       0x00000001u
+#define CFY_DEF_FAST_RATE1                       0x00000002u
+#define CFY_DEF_FAST_REP                         0x00000004u
+#define CFY_DEF_FAST_SPC                         0x00000008u
+#define CFY_DEF_FAST_MASK                        0x0000000Fu
 
 /* ==========================================================================
  * Status codes
@@ -266,6 +272,20 @@ enum cfy_rr_mode {
 #define CFY_DDESC_USE_DEF_ET_LSB                 26u
 #define CFY_DDESC_USE_DEF_ET_WIDTH               1u
 #define CFY_DDESC_USE_DEF_ET_MASK                0x04000000u
+
+#define CFY_DDESC_FAST_WORD                      0u
+#define CFY_DDESC_FAST_LSB                       27u
+#define CFY_DDESC_FAST_WIDTH                     4u
+#define CFY_DDESC_FAST_MASK                      0x78000000u
+#define CFY_DDESC_FAST_RATE0                     0x08000000u
+#define CFY_DDESC_FAST_RATE1                     0x10000000u
+#define CFY_DDESC_FAST_REP                       0x20000000u
+#define CFY_DDESC_FAST_SPC                       0x40000000u
+
+#define CFY_DDESC_USE_DEF_FAST_WORD              0u
+#define CFY_DDESC_USE_DEF_FAST_LSB               31u
+#define CFY_DDESC_USE_DEF_FAST_WIDTH             1u
+#define CFY_DDESC_USE_DEF_FAST_MASK              0x80000000u
 
 #define CFY_DDESC_CRC_POLY_WORD                  1u
 #define CFY_DDESC_CRC_POLY_LSB                   0u

@@ -516,6 +516,6 @@ module cfy_mpu
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.n_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,
                         cfg_i.crc_init, cfg_i.id, cfg_i.et_threshold, cfg_i.table_half,
-                        cfg_i.tag, cfg_i.index, cfg_i.comb_updated};
+                        cfg_i.tag, cfg_i.index, cfg_i.comb_updated, cfg_i.fast};
 
 endmodule

@@ -248,7 +248,7 @@ module cfy_psum
 
   assign unused_cfg = ^{cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly, cfg_i.crc_init, cfg_i.id,
                         cfg_i.et_threshold, cfg_i.table_half, cfg_i.tag, cfg_i.index,
-                        cfg_i.comb_updated};
+                        cfg_i.comb_updated, cfg_i.fast};
 
   // ==========================================================================
   // Assertions

@@ -208,6 +208,7 @@ module cfy_seq
     cfg_new.tag          = tag_q;
     cfg_new.index        = index_q;
     cfg_new.comb_updated = comb_updated_q;
+    cfg_new.fast         = job_cfg_q.fast;
   end
 
   // Every candidate, skipped ones included, gets a start so that the units

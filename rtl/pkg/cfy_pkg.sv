@@ -170,11 +170,29 @@ package cfy_pkg;
     JST_ENC_TABLE   = 4'd7
   } job_status_e;
 
+  // Fast-node kinds, as in descriptor word 0 [30:27] and DEF_FAST [3:0]
+  typedef struct packed {
+    logic spc;
+    logic rep;
+    logic rate1;
+    logic rate0;
+  } fast_kinds_t;
+
+  // Class of a node of 2M to N/2 positions, kept with its frozen-set half
+  typedef enum logic [2:0] {
+    NODE_MIXED = 3'd0,
+    NODE_RATE0 = 3'd1,
+    NODE_RATE1 = 3'd2,
+    NODE_REP   = 3'd3,
+    NODE_SPC   = 3'd4
+  } node_class_e;
+
   // ==========================================================================
   // Job and candidate configuration
   // ==========================================================================
 
   typedef struct packed {
+    fast_kinds_t          fast;
     logic [L_LOG2_W-1:0]  l_log2;
     logic [M_LOG2_W-1:0]  m_log2;
     logic [Q_W-1:0]       q;
@@ -299,6 +317,7 @@ package cfy_pkg;
     logic [TAG_W-1:0]     tag;
     logic [CAND_IDX_W-1:0] index;
     logic                 comb_updated;
+    fast_kinds_t          fast;
   } core_cfg_t;
 
   // How cfy_seq ends a candidate at cfy_path
@@ -407,6 +426,7 @@ package cfy_pkg;
   } ring_state_t;
 
   typedef struct packed {
+    fast_kinds_t          fast;
     logic [L_LOG2_W-1:0]  l_log2;
     logic [M_LOG2_W-1:0]  m_log2;
     logic [Q_W-1:0]       q;

@@ -4,7 +4,7 @@
 
 package cfy_regs_pkg;
 
-  localparam logic [31:0] CFY_ID_VALUE = 32'h4346_5911;
+  localparam logic [31:0] CFY_ID_VALUE = 32'h4346_5912;
 
   // ==========================================================================
   // Offsets
@@ -39,6 +39,7 @@ package cfy_regs_pkg;
   localparam logic [11:0] REG_DEF_CRC_INIT   = 12'h068;
   localparam logic [11:0] REG_DEF_CRC_LEN    = 12'h06C;
   localparam logic [11:0] REG_DEF_ET         = 12'h070;
+  localparam logic [11:0] REG_DEF_FAST       = 12'h074;
 
   localparam logic [11:0] REG_CNT_DECODED    = 12'h080;
   localparam logic [11:0] REG_CNT_CRC_PASS   = 12'h084;
@@ -91,5 +92,8 @@ package cfy_regs_pkg;
   localparam int unsigned DEF_Q_LSB          = 4;
   localparam int unsigned DEF_LIST_W         = 9;
   localparam int unsigned DEF_LIST_RESET     = 'h10;
+
+  // DEF_FAST: [0] rate-0, [1] rate-1, [2] REP, [3] SPC
+  localparam int unsigned DEF_FAST_W         = 4;
 
 endpackage

@@ -71,6 +71,8 @@ module cfy_jobq_desc
   localparam int unsigned FLAG_LIST = 24;
   localparam int unsigned FLAG_CRC = 25;
   localparam int unsigned FLAG_ET = 26;
+  localparam int unsigned FAST_LSB = 27;
+  localparam int unsigned FLAG_FAST = 31;
   localparam int unsigned ENTRY_BEATS = CAND_ENTRY_BYTES / BEAT_BYTES;
   localparam int unsigned FLIGHT_MAX = 2;
 
@@ -142,6 +144,7 @@ module cfy_jobq_desc
     job.crc_poly     = desc_q[63:32];
     job.crc_init     = desc_q[95:64];
     job.et_threshold = desc_q[115:96];
+    job.fast         = word0[FAST_LSB+:4];
     if (word0[FLAG_LIST]) begin
       job.l_log2 = def_q.l_log2;
       job.m_log2 = def_q.m_log2;
@@ -153,6 +156,7 @@ module cfy_jobq_desc
       job.crc_init = def_q.crc_init;
     end
     if (word0[FLAG_ET]) job.et_threshold = def_q.et_threshold;
+    if (word0[FLAG_FAST]) job.fast = def_q.fast;
   end
 
   // Limit of q

@@ -82,6 +82,7 @@ module cfy_regs
       REG_DEC_TAIL, REG_DEC_FETCH, REG_DEC_SEQ, REG_ENC_BASE_LO, REG_ENC_BASE_HI,
       REG_ENC_SIZE, REG_ENC_HEAD, REG_ENC_TAIL, REG_ENC_FETCH, REG_ENC_SEQ,
       REG_DEF_LIST, REG_DEF_CRC_POLY, REG_DEF_CRC_INIT, REG_DEF_CRC_LEN, REG_DEF_ET,
+      REG_DEF_FAST,
       REG_CNT_DECODED, REG_CNT_CRC_PASS, REG_CNT_CRC_FAIL, REG_CNT_EARLY_TERM,
       REG_CNT_ABORTED, REG_CNT_ERRORS:
       mapped = 1'b1;
@@ -176,6 +177,7 @@ module cfy_regs
   logic [     CRC_W-1:0] default_init_q;
   logic [ CRC_LEN_W-1:0] default_crc_len_q;
   logic [  OFFSET_W-1:0] default_et_q;
+  logic [DEF_FAST_W-1:0] default_fast_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,6 +186,7 @@ module cfy_regs
       default_init_q    <= '0;
       default_crc_len_q <= '0;
       default_et_q      <= '0;
+      default_fast_q    <= '0;
     end else if (wr) begin
       case (paddr_i)
         REG_DEF_LIST:     default_list_q <= write_merged[DEF_LIST_W-1:0];
@@ -191,6 +194,7 @@ module cfy_regs
         REG_DEF_CRC_INIT: default_init_q <= write_merged;
         REG_DEF_CRC_LEN:  default_crc_len_q <= write_merged[CRC_LEN_W-1:0];
         REG_DEF_ET:       default_et_q <= write_merged[OFFSET_W-1:0];
+        REG_DEF_FAST:     default_fast_q <= write_merged[DEF_FAST_W-1:0];
         default:          ;
       endcase
     end
@@ -203,6 +207,7 @@ module cfy_regs
   assign defaults_o.crc_poly     = default_poly_q;
   assign defaults_o.crc_init     = default_init_q;
   assign defaults_o.et_threshold = default_et_q;
+  assign defaults_o.fast         = default_fast_q;
 
   // ==========================================================================
   // Interrupt causes
@@ -354,6 +359,7 @@ module cfy_regs
       REG_DEF_CRC_INIT:   rdata = default_init_q;
       REG_DEF_CRC_LEN:    rdata = APB_DATA_W'(default_crc_len_q);
       REG_DEF_ET:         rdata = APB_DATA_W'(default_et_q);
+      REG_DEF_FAST:       rdata = APB_DATA_W'(default_fast_q);
       REG_CNT_DECODED:    rdata = cnt_q[CNT_DECODED];
       REG_CNT_CRC_PASS:   rdata = cnt_q[CNT_PASS];
       REG_CNT_CRC_FAIL:   rdata = cnt_q[CNT_FAIL];

@@ -177,6 +177,7 @@ module tb_jobq_top
           tail: enc_tail_i
       };
   assign defaults = '{
+          fast: '0,
           l_log2: def_l_log2_i,
           m_log2: def_m_log2_i,
           q: def_q_i,

@@ -149,7 +149,7 @@ int main(int argc, char** argv) {
   // ==========================================================================
 
   const std::vector<Reg> regs = {
-      {0x000, 0x43465911, 0},          {0x004, 0, 0x3},
+      {0x000, 0x43465912, 0},          {0x004, 0, 0x3},
       {0x008, 0, 0},                   {0x00C, 0, 0},
       {0x010, 0, 0x3F},                {0x014, 0, 0},
       {0x018, 0, 0},                   {0x020, 0, 0xFFFFFFC0},
@@ -162,6 +162,7 @@ int main(int argc, char** argv) {
       {0x058, 0, 0},                   {0x060, 0x10, 0x1FF},
       {0x064, 0, 0xFFFFFFFF},          {0x068, 0, 0xFFFFFFFF},
       {0x06C, 0, 0x3F},                {0x070, 0, 0xFFFFF},
+      {0x074, 0, 0xF},
       {0x080, 0, 0},                   {0x084, 0, 0},
       {0x088, 0, 0},                   {0x08C, 0, 0},
       {0x090, 0, 0},                   {0x094, 0, 0},
@@ -278,7 +279,7 @@ int main(int argc, char** argv) {
   wr(0x000, 0);
   TB_CHECK(rd(0x02C) == 5 && rd(0x034) == 9 && rd(0x038) == 0xA7, "dec state registers");
   TB_CHECK(rd(0x04C) == 2 && rd(0x054) == 3 && rd(0x058) == 0x11, "enc state registers");
-  TB_CHECK(rd(0x008) == 1 && rd(0x000) == 0x43465911, "STATUS or ID");
+  TB_CHECK(rd(0x008) == 1 && rd(0x000) == 0x43465912, "STATUS or ID");
   top->enc_busy_i = 1;
   top->dec_busy_i = 0;
   TB_CHECK(rd(0x008) == 2, "STATUS encode busy");
