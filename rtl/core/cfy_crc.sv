@@ -263,7 +263,8 @@ module cfy_crc
   logic unused_inputs;
 
   assign unused_inputs = ^{cfg_i.n_log2, cfg_i.l_log2, cfg_i.q, cfg_i.table_half, cfg_i.tag,
-                           cfg_i.index, cfg_i.comb_updated, cfg_i.fast, surv_info_i.symbol};
+                           cfg_i.index, cfg_i.comb_updated, cfg_i.fast, surv_info_i.symbol,
+                           surv_info_i.node, surv_info_i.node_end};
 
   // ==========================================================================
   // Assertions

@@ -429,6 +429,6 @@ module cfy_seq
   `CFY_ASSERT_NEVER(a_outstanding_wrap, leaf_issue && outstanding_q == '1)
 
   logic unused_inputs;
-  assign unused_inputs = ^{surv_i, surv_info_i.frozen, cycles_q};
+  assign unused_inputs = ^{surv_i, surv_info_i.frozen, surv_info_i.node, surv_info_i.node_end, cycles_q};
 
 endmodule

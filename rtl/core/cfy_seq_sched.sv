@@ -334,6 +334,8 @@ module cfy_seq_sched
     op_func_o = g_op_q;
     op_leaf_o = is_leaf;
     op_info_o = '{
+        node: 1'b0,
+        node_end: 1'b0,
         symbol: sym_q,
         frozen: current_frozen_q,
         all_frozen: current_all_q,

@@ -425,6 +425,10 @@ module cfy_trace
 
   // ==========================================================================
   // Assertions
+  logic unused_node;
+
+  assign unused_node = ^{surv_info_i.node, surv_info_i.node_end};
+
   // ==========================================================================
 
   `CFY_ASSERT(a_start_when_idle, tb_start_i |-> state_q == TB_IDLE)

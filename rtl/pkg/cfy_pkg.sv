@@ -328,8 +328,12 @@ package cfy_pkg;
     END_SKIPPED    = 2'd3
   } end_kind_e;
 
-  // Symbol information travelling with the costs through screening and pruning
+  // Symbol information travelling with the costs through screening and
+  // pruning. A fast-node step (node) changes no partial sum, survivor entry
+  // or CRC register, and node_end marks the last step of its node.
   typedef struct packed {
+    logic              node;
+    logic              node_end;
     logic [SYM_W-1:0]  symbol;
     logic [MMAX-1:0]   frozen;
     logic              all_frozen;
@@ -342,6 +346,25 @@ package cfy_pkg;
     logic [SLOT_W-1:0] source;
     logic [HYP_W-1:0]  hyp;
   } survivor_t;
+
+  // Fast node at its end, held by cfy_node until cfy_path and cfy_crc have
+  // taken it. By final list position: the node-start position it descends
+  // from, its u bits and its codeword, element e in bit e. Rate-1 and SPC
+  // nodes fill Nv bits, a REP node only bit 0 (its decision v), and a rate-0
+  // node none.
+  localparam int unsigned NODE_SIZE_W = $clog2(LOG2_NMAX);
+
+  typedef struct packed {
+    node_class_e                 kind;
+    logic [LEVEL_W-1:0]          level;
+    logic [NODE_SIZE_W-1:0]      size_log2;
+    logic [POS_W-1:0]            base;
+    logic                        last;
+    logic [LMAX-1:0]             active;
+    logic [LMAX-1:0][SLOT_W-1:0] origin;
+    logic [LMAX-1:0][LANES-1:0]  u;
+    logic [LMAX-1:0][LANES-1:0]  x;
+  } node_stage_t;
 
   typedef logic [COST_W-1:0]   cost_t;
   typedef logic [PM_W-1:0]     pm_t;

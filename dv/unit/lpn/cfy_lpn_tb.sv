@@ -75,6 +75,8 @@ module cfy_lpn_tb
   assign cost_info.frozen     = cost_frozen_i;
   assign cost_info.all_frozen = cost_all_frozen_i;
   assign cost_info.last       = cost_last_i;
+  assign cost_info.node       = 1'b0;
+  assign cost_info.node_end   = 1'b0;
 
   cfy_mask u_mask (
       .clk_i           (clk_i),
@@ -127,6 +129,10 @@ module cfy_lpn_tb
   assign surv_frozen_o     = surv_info.frozen;
   assign surv_all_frozen_o = surv_info.all_frozen;
   assign surv_last_o       = surv_info.last;
+
+  logic unused_node;
+
+  assign unused_node = ^{surv_info.node, surv_info.node_end};
   assign pm_o              = pm;
 
 endmodule
