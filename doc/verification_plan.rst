@@ -217,9 +217,9 @@ jobs_back_to_back     Fourteen jobs of 1, 2 and 32 candidates queued with one   
                       combining buffers and buffers written back by the
                       candidate ahead, across job boundaries too. Beats per
                       cycle while a bank is free as in stream_rate, not counting
-                      the first packet of the first job and of every job behind
-                      a job of one or two candidates, waits until three cycles
-                      after the candidate's own buffer load, nor below N = 512
+                      the first packet of the first job, waits until three
+                      cycles after the candidate's own buffer load, nor below
+                      N = 512
                       one cycle per N/32 LLRs of the packet and of the packet
                       ahead. No wait past the third beat of a packet of N = 512
                       and above at any latency, beyond the lag that a packet

@@ -167,7 +167,6 @@ struct StreamRate {
   int      first_miss     = -1;
   uint64_t boundary_wait  = 0;  // waits of the first packets of later jobs, counted or not
   uint64_t boundary_max   = 0;
-  int      late_jobs      = 0;  // first packets of jobs fetched late, not counted
   int      boundary_count = 0;
   double   rate() const {
     uint64_t counted = accepted + missed;
@@ -292,15 +291,6 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
     }
   }
   counted_from[0] = UINT64_MAX;
-
-  // A job behind a job of one or two candidates is fetched only once that
-  // job's tokens are done, so its first packet waits for its own reads
-  for (size_t c = 1; c < count; ++c) {
-    if (cands[c].index == 0 && cands[c - 1].job->cands.size() <= 2) {
-      counted_from[c] = UINT64_MAX;
-      ++rate.late_jobs;
-    }
-  }
 
   // Waits by packet
   std::vector<uint64_t> missed(count, 0);
@@ -719,9 +709,8 @@ TB_TEST(jobs_back_to_back) {
                 what, rate.missed, rate.packets_missed, rate.before_data, rate.held, rate.own_load,
                 rate.recovery, rate.start_wait);
     std::printf("jobs_back_to_back: %s, first packets of %d later jobs waited %" PRIu64
-                " cycles after the packet ahead, at most %" PRIu64 ", counted or not, %d of them behind a "
-                "job of one or two candidates and not counted\n",
-                what, rate.boundary_count, rate.boundary_wait, rate.boundary_max, rate.late_jobs);
+                " cycles after the packet ahead, at most %" PRIu64 ", counted or not\n",
+                what, rate.boundary_count, rate.boundary_wait, rate.boundary_max);
   }
   check_counters(env);
   env.sb.require_cover({"combining read", "combining write-back", "mode 0", "mode 1", "N 32", "N 1024"});
