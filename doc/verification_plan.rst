@@ -250,6 +250,20 @@ jobs_ring_ahead       Decode ring disabled with job B fetched ahead of job A and
                       enabled. A TAIL write queuing two jobs while B is fetched
                       ahead: B's descriptor not read again, every job exact in
                       ring order
+jobs_short_chain      60 jobs of one or two candidates queued with one TAIL       None
+                      write before the first packet, at read latencies of 1,
+                      12 and 30 cycles, N = 32 to 128, L = 1 with every M and
+                      random q, packets of 4 to 12 beats and punctured ones,
+                      own tables per candidate, no bus stalls or source gaps.
+                      Most jobs carry noise frames with an early-termination
+                      threshold of 1, which stop within a few symbols, and
+                      the rest decode in full. A wait is charged to the beat
+                      the front end holds, two behind the beat offered, and
+                      counted while a bank is certainly free as in
+                      stream_rate, the lane collisions of each beat and of
+                      the last beat ahead allowed. The first packet of every
+                      later job is reported with its descriptor, entry and
+                      table reads, and so are the waits of later packets
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build
@@ -340,6 +354,8 @@ stream_rate         Beats taken per cycle while a bank is free, every   1
                     packet but the first list's first
 jobs_back_to_back   Beats taken per cycle while a bank is free, every   1 up to 12 cycles
                     packet but the first job's first                    of read latency
+jobs_short_chain    Cycles the first packet of a job waits while a      0 up to 12 cycles
+                    bank is free, every job but the first               of read latency
 comb_ingest         Beats taken per cycle over the second and third     1
                     packets of combined candidates
 All decode tests    Cycles per candidate, printed                       None

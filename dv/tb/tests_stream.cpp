@@ -168,6 +168,13 @@ struct StreamRate {
   uint64_t boundary_wait  = 0;  // waits of the first packets of later jobs, counted or not
   uint64_t boundary_max   = 0;
   int      boundary_count = 0;
+
+  // Counted waits by packet, and those before the packet's own tables and
+  // buffer had returned
+  std::vector<uint64_t> waits;
+  std::vector<uint64_t> waits_before_data;
+  // Cycle from which a bank is certainly free, by packet
+  std::vector<uint64_t> counted_from;
   double   rate() const {
     uint64_t counted = accepted + missed;
     return counted ? static_cast<double>(accepted) / static_cast<double>(counted) : 0.0;
@@ -186,6 +193,11 @@ struct RateRules {
   bool recovery_limit = false;
   // The same limit counted beat by beat from the candidate's map
   bool lane_limit = false;
+  // A wait is charged to the beat the front end holds, two behind the one
+  // offered, as TREADY is low only while the two-beat buffer is full. A wait
+  // at the first beat of a packet is then a wait between packets, even when
+  // the packet ahead is two beats or fewer and sits in the buffer.
+  bool front_end = false;
 };
 
 struct StreamCand {
@@ -211,12 +223,11 @@ uint64_t recovery_budget(const CandSpec& cand) {
 // Cycles a packet below N 512 takes beyond one per beat, from its own map. A
 // beat that places several LLRs in one bank lane (position modulo 16) takes
 // one cycle per LLR of that lane.
-uint64_t lane_budget(const CandSpec& cand) {
-  int n = 1 << cand.cp.n_log2;
-  if (n >= 512) return 0;
-  int      sub    = n / 32;
-  int      length = cand.cp.e;
-  uint64_t budget = 0;
+std::vector<uint64_t> lane_excess(const CandSpec& cand) {
+  int                   n      = 1 << cand.cp.n_log2;
+  int                   sub    = n / 32;
+  int                   length = cand.cp.e;
+  std::vector<uint64_t> excess;
   for (int first = 0; first < length; first += 16) {
     std::array<int, 16> per_lane{};
     int                 worst = 0;
@@ -227,8 +238,14 @@ uint64_t lane_budget(const CandSpec& cand) {
       int position = cand.cp.map[k / sub] * sub + k % sub;
       worst        = std::max(worst, ++per_lane[position % 16]);
     }
-    budget += static_cast<uint64_t>(worst - 1);
+    excess.push_back(n >= 512 ? 0 : static_cast<uint64_t>(worst - 1));
   }
+  return excess;
+}
+
+uint64_t lane_budget(const CandSpec& cand) {
+  uint64_t budget = 0;
+  for (uint64_t cycles : lane_excess(cand)) budget += cycles;
   return budget;
 }
 
@@ -290,23 +307,28 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
       counted_from[c] = accept + 1;
     }
   }
-  counted_from[0] = UINT64_MAX;
+  counted_from[0]   = UINT64_MAX;
+  rate.counted_from = counted_from;
 
   // Waits by packet
   std::vector<uint64_t> missed(count, 0);
   std::vector<uint64_t> limited(count, 0);
   std::vector<uint64_t> budget(count, 0);
   std::vector<uint64_t> carried(count, 0);
+  std::vector<uint64_t> before(count, 0);
   for (size_t c = 0; c < count; ++c) {
     // The two-beat buffer carries the lag of the packet ahead into this one
-    if (rules.lane_limit) {
+    if (rules.lane_limit && rules.front_end) {
+      budget[c] = lane_budget(*cands[c].cand) + (c ? lane_excess(*cands[c - 1].cand).back() : 0);
+    } else if (rules.lane_limit) {
       budget[c] = lane_budget(*cands[c].cand) + (c ? lane_budget(*cands[c - 1].cand) : 0);
     } else {
       budget[c] = recovery_budget(*cands[c].cand) + (c ? recovery_budget(*cands[c - 1].cand) : 0);
     }
   }
-  for (const auto& [cycle, beat] : monitor.stalls) {
-    size_t c = std::upper_bound(first_beat.begin(), first_beat.end(), beat) - first_beat.begin() - 1;
+  for (const auto& [cycle, offered] : monitor.stalls) {
+    size_t beat = rules.front_end && offered >= 2 ? offered - 2 : offered;
+    size_t c    = std::upper_bound(first_beat.begin(), first_beat.end(), beat) - first_beat.begin() - 1;
     TB_CHECK(c < count, "stream rate: beat %zu offered past the list", beat);
     // Inside a packet of N 512 and above, past the two buffered beats and
     // the lag a slower packet ahead leaves in the front end
@@ -352,7 +374,10 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
       continue;
     }
     ++missed[c];
-    if (cycle <= data_at[c]) ++rate.before_data;
+    if (cycle <= data_at[c]) {
+      ++rate.before_data;
+      ++before[c];
+    }
   }
   // Waits of every later job's first packet, from the packet ahead's last beat
   for (size_t c = 1; c < count; ++c) {
@@ -370,6 +395,8 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
       if (taken[beat] >= from) ++rate.accepted;
     }
     rate.missed += missed[c];
+    rate.waits.push_back(missed[c]);
+    rate.waits_before_data.push_back(before[c]);
     if (missed[c] == 0) continue;
     ++rate.packets_missed;
     if (rate.first_miss < 0) rate.first_miss = static_cast<int>(c);
@@ -403,7 +430,8 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
                 counted_from[c], taken[first_beat[c]], taken[first_beat[c + 1] - 1], data_at[c],
                 load_issue[c], load_done[c], c ? c - 1 : 0, previous_response);
     std::string waits;
-    for (const auto& [cycle, beat] : monitor.stalls) {
+    for (const auto& [cycle, offered] : monitor.stalls) {
+      size_t beat = rules.front_end && offered >= 2 ? offered - 2 : offered;
       if (beat >= first_beat[c] && beat < first_beat[c + 1] && cycle >= counted_from[c] && waits.size() < 200) {
         waits += " " + std::to_string(cycle) + ":" + std::to_string(beat - first_beat[c]);
       }
@@ -416,8 +444,8 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
 // Queue every job with one TAIL write before the first packet is sent, so
 // every job after the first is queued in time, then watch the ports until
 // the last job's status word
-StreamRate run_jobs(Env& env, std::vector<DecJob>& jobs, const char* what, const RateRules& rules) {
-  PortMonitor monitor;
+StreamRate run_jobs(Env& env, std::vector<DecJob>& jobs, const char* what, const RateRules& rules,
+                    PortMonitor& monitor) {
   monitor.start(env);
   for (auto& job : jobs) env.fw.submit(job, false);
   env.fw.doorbell_decode();
@@ -440,6 +468,11 @@ StreamRate run_jobs(Env& env, std::vector<DecJob>& jobs, const char* what, const
   std::vector<DecJob*> order;
   for (auto& job : jobs) order.push_back(&job);
   return measure(env, order, monitor, what, rules);
+}
+
+StreamRate run_jobs(Env& env, std::vector<DecJob>& jobs, const char* what, const RateRules& rules) {
+  PortMonitor monitor;
+  return run_jobs(env, jobs, what, rules, monitor);
 }
 
 // ============================================================================
@@ -610,6 +643,82 @@ DecJob mixed_job(Env& env, int candidates, int l_log2, const CandSpec* ahead) {
   return job;
 }
 
+// ============================================================================
+// Jobs of one and two candidates
+// ============================================================================
+
+// A short code with its own tables at fresh addresses, so that every token
+// needs its own entry, frozen set and map. A noise frame stops within its
+// first symbols when the job sets an early-termination threshold, and the
+// decoder then frees the banks faster than two jobs in flight can be
+// fetched. Packets of 4 to 12 beats last about as long as such a decode.
+CandSpec chain_candidate(Env& env, const JobParams& params) {
+  int        n_log2 = params.et && env.rng.chance(60) ? 5 : env.rng.range(5, 7);
+  int        n      = 1 << n_log2;
+  CodeChoice choice;
+  choice.n_log2     = n_log2;
+  choice.mode       = env.rng.chance(25) ? cfy::RrMode::Puncture : cfy::RrMode::Repeat;
+  if (choice.mode == cfy::RrMode::Puncture) {
+    choice.e = n - env.rng.range(1, n / 8);
+  } else {
+    choice.e = std::max(n, 16 * env.rng.range(4, 12) - env.rng.range(0, 15));
+  }
+  choice.llr_shift  = env.rng.range(0, 1);
+  choice.crc_len    = params.crc_len;
+  choice.crc_poly   = params.crc_poly;
+  choice.crc_init   = params.crc_init;
+  choice.id         = static_cast<uint16_t>(env.rng.bits(16));
+  choice.k          = env.rng.range(params.crc_len + 1, n / 2);
+  choice.random_map = true;
+  cfy::CodeParams cp = make_code(choice, env.rng);
+  if (params.et == 0) return make_candidate(cp, env.rng.chance(50) ? 100.0 : 5.0, env.rng);
+  CandSpec cand = make_candidate(cp, 0.0, env.rng);
+  cand.llr      = noise_only(cp.e, env.rng);
+  return cand;
+}
+
+// Most jobs stop early on noise, at any M and q
+DecJob chain_job(Env& env, int candidates) {
+  DecJob job;
+  job.params.l_log2   = 0;
+  job.params.et       = env.rng.chance(85) ? 1 : 0;
+  job.params.m_log2   = job.params.et && env.rng.chance(50) ? 2 : env.rng.range(0, 2);
+  job.params.q        = env.rng.range(1, 1 << (1 << job.params.m_log2));
+  job.params.crc_len  = env.rng.pick(std::vector<int>{6, 11});
+  job.params.crc_poly = crc_poly_for(job.params.crc_len, env.rng);
+  job.params.crc_init = static_cast<uint32_t>(env.rng.bits(job.params.crc_len));
+  for (int c = 0; c < candidates; ++c) job.cands.push_back(chain_candidate(env, job.params));
+  return job;
+}
+
+// AR accept of a job's descriptor and the last beats of the reads its first
+// token needs, one after another
+struct FirstReads {
+  uint64_t fetch      = 0;
+  uint64_t descriptor = 0;
+  uint64_t entry      = 0;
+  uint64_t tables     = 0;
+};
+
+FirstReads first_reads(const Env& env, const PortMonitor& monitor, const DecJob& job) {
+  const CandSpec& cand   = job.cands.front();
+  uint64_t        slot   = dec_slot_addr(env, job);
+  uint64_t        table  = std::max(16, (1 << cand.cp.n_log2) / 8);
+  auto            desc   = monitor.reads(env, 0, slot, slot + 32);
+  auto            entry  = monitor.reads(env, 0, job.list_addr, job.list_addr + CFY_CAND_ENTRY_BYTES);
+  auto            frozen = monitor.reads(env, 1, cand.frozen_addr, cand.frozen_addr + table);
+  auto            map    = monitor.reads(env, 1, cand.map_addr, cand.map_addr + 32);
+  TB_CHECK(desc.bursts > 0 && entry.bursts > 0 && frozen.bursts > 0 && map.bursts > 0,
+           "jobs_short_chain: job %u read its descriptor %d, entry %d, frozen set %d and map %d times", job.number,
+           desc.bursts, entry.bursts, frozen.bursts, map.bursts);
+  FirstReads found;
+  found.fetch      = desc.first_issue;
+  found.descriptor = desc.done;
+  found.entry      = entry.done;
+  found.tables     = std::max(frozen.done, map.done);
+  return found;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -729,6 +838,128 @@ TB_TEST(jobs_back_to_back) {
     TB_CHECK(row.rate.missed == 0, "jobs_back_to_back: at read latency %d the LLR stream waited %" PRIu64
              " cycles with a bank free, first in packet %d, target 1 beat per cycle", row.latency,
              row.rate.missed, row.rate.first_miss);
+  }
+}
+
+// Jobs of one or two candidates at N = 32 to 128 and L = 1, each candidate
+// with its own tables, queued with one TAIL write before the first packet
+// at read latencies of 1, 12 and 30 cycles. Waits are charged to the beat
+// the front end holds, and every packet but the first is counted while a
+// bank is certainly free. Up to 12 cycles the first packet of every later
+// job must not wait, and at 30 cycles the waits for tokens are printed.
+TB_TEST(jobs_short_chain) {
+  bring_up(env, 6);
+  env.set_backpressure(0);
+
+  const int              jobs_per_run = 60;
+  const std::vector<int> latencies    = options.large ? std::vector<int>{1, 4, 8, 12, 20, 30}
+                                                      : std::vector<int>{1, 12, 30};
+  RateRules              rules;
+  rules.lane_limit = true;
+  rules.front_end  = true;
+
+  struct Row {
+    int         latency;
+    int         candidates;
+    StreamRate  rate;
+    int         checked      = 0;  // first packets of later jobs taken at once or judged
+    int         first_waited = 0;  // first packets of later jobs with counted waits
+    uint64_t    first_cycles = 0;
+    uint64_t    first_worst  = 0;
+    int         other_waited = 0;  // later packets of a job with counted waits
+    uint64_t    other_cycles = 0;
+    std::string first_fail;
+  };
+  std::vector<Row> rows;
+  for (int latency : latencies) {
+    env.mem.config.read_latency_min = latency;
+    env.mem.config.read_latency_max = latency;
+
+    std::vector<DecJob> jobs;
+    int                 candidates = 0;
+    for (int j = 0; j < jobs_per_run; ++j) {
+      jobs.push_back(chain_job(env, env.rng.range(1, 2)));
+      candidates += static_cast<int>(jobs.back().cands.size());
+    }
+    char what[48];
+    std::snprintf(what, sizeof what, "read latency %d", latency);
+    PortMonitor monitor;
+    uint64_t    doorbell = g_cycle;
+    Row         row{latency, candidates, run_jobs(env, jobs, what, rules, monitor)};
+
+    // A first packet is judged when the front end still held its first beat
+    // once a bank was certainly free, and needs no judgement when the front
+    // end took that beat at once. The front end takes it at the latest when
+    // the port takes the beat two behind it. Behind a busy decoder the wait
+    // ends before a bank is certainly free, and it is not judged.
+    std::set<size_t> stalled;
+    for (const auto& [cycle, offered] : monitor.stalls) stalled.insert(offered);
+    size_t packet = 0, beat = 0;
+    int    shown  = 0;
+    for (size_t j = 0; j < jobs.size(); ++j) {
+      const DecJob& job   = jobs[j];
+      size_t        first = beat;
+      for (size_t c = 0; c < job.cands.size(); ++c) {
+        beat += env.llr.packets[job.packet_ids[c]].accepts.size();
+        if (c == 0) continue;
+        row.other_cycles += row.rate.waits[packet + c];
+        if (row.rate.waits[packet + c]) ++row.other_waited;
+      }
+      size_t here = packet;
+      packet += job.cands.size();
+      if (j == 0) continue;
+      uint64_t latest = first + 2 < monitor.accepts.size() ? monitor.accepts[first + 2] : UINT64_MAX;
+      if (!stalled.count(first + 2) || row.rate.counted_from[here] < latest) ++row.checked;
+      uint64_t waits = row.rate.waits[here];
+      if (waits == 0) continue;
+
+      FirstReads  reads   = first_reads(env, monitor, job);
+      FirstReads  fetched = first_reads(env, monitor, jobs[j - 1]);
+      const auto& ahead   = env.llr.packets[jobs[j - 1].packet_ids.back()];
+      ++row.first_waited;
+      row.first_cycles += waits;
+      row.first_worst = std::max(row.first_worst, waits);
+      char line[480];
+      std::snprintf(line, sizeof line, "job %u (%zu in the run) behind a job of %zu candidates fetched in cycle %"
+                    PRIu64 ": first packet waited %" PRIu64 " cycles with a bank free (%" PRIu64 " before its own "
+                    "tables returned), descriptor read issued in cycle %" PRIu64 " and returned in %" PRIu64
+                    ", entry %" PRIu64 ", tables %" PRIu64 ", bank free from %" PRIu64 ", packet ahead taken at the "
+                    "port by %" PRIu64,
+                    job.number, j, jobs[j - 1].cands.size(), fetched.fetch, waits, row.rate.waits_before_data[here],
+                    reads.fetch, reads.descriptor, reads.entry, reads.tables, row.rate.counted_from[here],
+                    ahead.last_accept);
+      if (row.first_fail.empty()) row.first_fail = line;
+      if (shown++ < 6) std::printf("jobs_short_chain: %s, %s\n", what, line);
+    }
+
+    uint64_t first = env.llr.packets[jobs.front().packet_ids.front()].first_accept;
+    uint64_t last  = env.llr.packets[jobs.back().packet_ids.back()].last_accept;
+    std::printf("jobs_short_chain: %s, %zu jobs and %d candidates queued %" PRIu64 " cycles before the first "
+                "beat, %" PRIu64 " cycles from the first beat to the last\n",
+                what, jobs.size(), candidates, first - doorbell, last - first + 1);
+    std::printf("jobs_short_chain: %s, %" PRIu64 " cycles missed on %d packets (%" PRIu64 " before the packet's "
+                "own tables were read), %" PRIu64 " held with no bank certainly free, %" PRIu64 " within the lane "
+                "limit, %" PRIu64 " of the first job's start\n",
+                what, row.rate.missed, row.rate.packets_missed, row.rate.before_data, row.rate.held,
+                row.rate.recovery, row.rate.start_wait);
+    rows.push_back(row);
+  }
+  check_counters(env);
+  env.sb.require_cover({"N 32", "N 64", "N 128", "mode 0", "mode 1", "status 0", "status 2"});
+
+  std::printf("jobs_short_chain: cycles a packet waited with a bank certainly free, none allowed for the first "
+              "packet of a job up to 12 cycles of read latency\n");
+  std::printf("  latency  candidates  first packets checked  waited  cycles  worst  later packets waited  cycles\n");
+  for (const auto& row : rows) {
+    std::printf("  %7d  %10d  %21d  %6d  %6" PRIu64 "  %5" PRIu64 "  %20d  %6" PRIu64 "\n", row.latency,
+                row.candidates, row.checked, row.first_waited, row.first_cycles, row.first_worst,
+                row.other_waited, row.other_cycles);
+  }
+  for (const auto& row : rows) {
+    if (row.latency > 12) continue;
+    TB_CHECK(row.first_waited == 0, "jobs_short_chain: at read latency %d the first packets of %d jobs waited "
+             "%" PRIu64 " cycles with a bank free, first %s", row.latency, row.first_waited, row.first_cycles,
+             row.first_fail.c_str());
   }
 }
 
