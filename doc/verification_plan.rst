@@ -264,6 +264,13 @@ jobs_short_chain      60 jobs of one or two candidates queued with one TAIL     
                       the last beat ahead allowed. The first packet of every
                       later job is reported with its descriptor, entry and
                       table reads, and so are the waits of later packets
+jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued     None
+                      with one TAIL write at 12 cycles of read latency, each
+                      candidate with its own frozen set and map and one of
+                      them failing its check, so that it takes no bank and
+                      its one-beat packet follows its token. Every candidate's
+                      tables read, every cycle before a first beat seen at
+                      the port as a wait, MALFORMED records
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build
@@ -356,6 +363,8 @@ jobs_back_to_back   Beats taken per cycle while a bank is free, every   1 up to 
                     packet but the first job's first                    of read latency
 jobs_short_chain    Cycles the first packet of a job waits while a      0 up to 12 cycles
                     bank is free, every job but the first               of read latency
+jobs_token_rate     Mean interval between the first beats the front     Below 8 cycles
+                    end takes, from packet 1 of each list on
 comb_ingest         Beats taken per cycle over the second and third     1
                     packets of combined candidates
 All decode tests    Cycles per candidate, printed                       None

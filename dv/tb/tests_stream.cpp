@@ -719,6 +719,106 @@ FirstReads first_reads(const Env& env, const PortMonitor& monitor, const DecJob&
   return found;
 }
 
+// ============================================================================
+// Token interval
+// ============================================================================
+
+constexpr int kTokenList = 64;
+
+// Candidates at N = 128 whose own map or frozen set fails its check. Each
+// token still needs its entry and both tables, but takes no bank, and its
+// one-beat packet is discarded at one beat per cycle, so the first beats
+// follow the tokens rather than the decoder.
+DecJob token_list(Env& env) {
+  DecJob job;
+  job.params.l_log2   = 0;
+  job.params.m_log2   = 2;
+  job.params.q        = 4;
+  job.params.crc_len  = 6;
+  job.params.crc_poly = crc_poly_for(6, env.rng);
+  job.params.crc_init = static_cast<uint32_t>(env.rng.bits(6));
+  for (int c = 0; c < kTokenList; ++c) {
+    CodeChoice choice;
+    choice.n_log2     = 7;
+    choice.mode       = cfy::RrMode::Puncture;
+    choice.e          = 16;
+    choice.crc_len    = job.params.crc_len;
+    choice.crc_poly   = job.params.crc_poly;
+    choice.crc_init   = job.params.crc_init;
+    choice.id         = static_cast<uint16_t>(env.rng.bits(16));
+    choice.k          = env.rng.range(7, 12);
+    choice.random_map = true;
+    CandSpec cand     = make_candidate(make_code(choice, env.rng), 100.0, env.rng);
+
+    // A repeated map entry, or one more free position than K
+    if (c % 2 == 0) {
+      cand.cp.map[1] = cand.cp.map[0];
+    } else {
+      auto frozen = std::find(cand.cp.frozen.begin(), cand.cp.frozen.end(), 1);
+      TB_CHECK(frozen != cand.cp.frozen.end(), "jobs_token_rate: no frozen position at K %d", cand.cp.k);
+      *frozen = 0;
+    }
+    job.cands.push_back(cand);
+  }
+  return job;
+}
+
+struct TokenInterval {
+  uint64_t span   = 0;  // front end's first beat of packet 1 to that of the last
+  uint64_t tables = 0;  // last table beat of candidate 1 to that of the last
+  uint64_t worst  = 0;
+  size_t   where  = 0;  // packet that ends the longest interval
+  int      count  = 0;
+};
+
+// First-beat intervals of one list of one-beat packets. The source offers
+// every beat from the start, so each cycle before a first beat must show at
+// the port as a wait, and the front end takes beat b when the port takes
+// beat b + 2. Packet 0 is left out, as its token waits for the descriptor.
+TokenInterval token_interval(const Env& env, const PortMonitor& monitor, const DecJob& job) {
+  std::map<uint64_t, uint64_t> waits;  // stall cycles by the beat offered
+  for (const auto& [cycle, beat] : monitor.stalls) ++waits[beat];
+
+  TokenInterval         found;
+  std::vector<uint64_t> taken, tables;
+  for (size_t c = 0; c < job.cands.size(); ++c) {
+    const auto& packet = env.llr.packets[job.packet_ids[c]];
+    TB_CHECK(packet.done && packet.accepts.size() == 1, "jobs_token_rate: job %u packet %zu has %zu beats taken",
+             job.number, c, packet.accepts.size());
+    auto   at   = std::lower_bound(monitor.accepts.begin(), monitor.accepts.end(), packet.first_accept);
+    size_t beat = at - monitor.accepts.begin();
+    TB_CHECK(at != monitor.accepts.end() && *at == packet.first_accept,
+             "jobs_token_rate: beat of cycle %" PRIu64 " not seen at the port", packet.first_accept);
+    if (beat > 0) {
+      uint64_t gap     = packet.first_accept - monitor.accepts[beat - 1] - 1;
+      uint64_t offered = waits.count(beat) ? waits.at(beat) : 0;
+      TB_CHECK(offered == gap, "jobs_token_rate: job %u packet %zu offered for %" PRIu64 " of the %" PRIu64
+               " cycles before it was taken", job.number, c, offered, gap);
+    }
+    if (beat + 2 < monitor.accepts.size()) taken.push_back(monitor.accepts[beat + 2]);
+
+    const CandSpec& cand   = job.cands[c];
+    auto            frozen = monitor.reads(env, 1, cand.frozen_addr, cand.frozen_addr + 16);
+    auto            map    = monitor.reads(env, 1, cand.map_addr, cand.map_addr + 32);
+    TB_CHECK(frozen.bursts > 0 && map.bursts > 0, "jobs_token_rate: job %u candidate %zu read its frozen set %d "
+             "and its map %d times", job.number, c, frozen.bursts, map.bursts);
+    tables.push_back(std::max(frozen.done, map.done));
+  }
+
+  for (size_t c = 2; c < taken.size(); ++c) {
+    uint64_t interval = taken[c] - taken[c - 1];
+    if (interval > found.worst) {
+      found.worst = interval;
+      found.where = c;
+    }
+    ++found.count;
+  }
+  TB_CHECK(found.count > 0, "jobs_token_rate: no interval measured in job %u", job.number);
+  found.span   = taken[found.count + 1] - taken[1];
+  found.tables = tables[found.count + 1] - tables[1];
+  return found;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -961,6 +1061,47 @@ TB_TEST(jobs_short_chain) {
              "%" PRIu64 " cycles with a bank free, first %s", row.latency, row.first_waited, row.first_cycles,
              row.first_fail.c_str());
   }
+}
+
+// Lists of 64 candidates at N = 128, queued with one TAIL write at 12 cycles
+// of read latency, each candidate with its own frozen set and map, one of
+// which fails its check. The mean interval between the first beats the
+// front end takes, from packet 1 of each list on, is the mean token interval.
+TB_TEST(jobs_token_rate) {
+  bring_up(env);
+  env.set_backpressure(0);
+  env.mem.config.read_latency_min = 12;
+  env.mem.config.read_latency_max = 12;
+
+  std::vector<DecJob> jobs(options.large ? 6 : 2);
+  for (auto& job : jobs) job = token_list(env);
+  PortMonitor monitor;
+  monitor.start(env);
+  for (auto& job : jobs) env.fw.submit(job, false);
+  env.fw.doorbell_decode();
+  for (auto& job : jobs) env.fw.send_packets(job);
+  for (auto& job : jobs) finish_decode(env, job);
+  monitor.stop(env);
+  check_counters(env);
+  env.sb.require_cover({"status 3", "N 128"});
+
+  std::printf("jobs_token_rate: read latency 12, cycles between the first beats the front end takes, target a "
+              "mean below 8\n");
+  std::printf("  list  intervals  mean   worst  at packet  mean of table returns\n");
+  uint64_t span  = 0;
+  int      count = 0;
+  for (size_t j = 0; j < jobs.size(); ++j) {
+    TokenInterval found = token_interval(env, monitor, jobs[j]);
+    std::printf("  %4zu  %9d  %5.2f  %5" PRIu64 "  %9zu  %21.2f\n", j, found.count,
+                static_cast<double>(found.span) / found.count, found.worst, found.where,
+                static_cast<double>(found.tables) / found.count);
+    span += found.span;
+    count += found.count;
+  }
+  double mean = static_cast<double>(span) / count;
+  std::printf("jobs_token_rate: mean %.2f cycles over %d intervals\n", mean, count);
+  TB_CHECK(mean < 8.0, "jobs_token_rate: mean interval between first beats %.2f cycles at 12 cycles of read "
+           "latency, target below 8", mean);
 }
 
 }  // namespace tb
