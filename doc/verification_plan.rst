@@ -217,9 +217,9 @@ jobs_back_to_back     Fourteen jobs of 1, 2 and 32 candidates queued with one   
                       combining buffers and buffers written back by the
                       candidate ahead, across job boundaries too. Beats per
                       cycle while a bank is free as in stream_rate, not counting
-                      the first packet of the first job and of every job behind
-                      a job of one or two candidates, waits until three cycles
-                      after the candidate's own buffer load, nor below N = 512
+                      the first packet of the first job, waits until three
+                      cycles after the candidate's own buffer load, nor below
+                      N = 512
                       one cycle per N/32 LLRs of the packet and of the packet
                       ahead. No wait past the third beat of a packet of N = 512
                       and above at any latency, beyond the lag that a packet
@@ -250,6 +250,27 @@ jobs_ring_ahead       Decode ring disabled with job B fetched ahead of job A and
                       enabled. A TAIL write queuing two jobs while B is fetched
                       ahead: B's descriptor not read again, every job exact in
                       ring order
+jobs_short_chain      60 jobs of one or two candidates queued with one TAIL       None
+                      write before the first packet, at read latencies of 1,
+                      12 and 30 cycles, N = 32 to 128, L = 1 with every M and
+                      random q, packets of 4 to 12 beats and punctured ones,
+                      own tables per candidate, no bus stalls or source gaps.
+                      Most jobs carry noise frames with an early-termination
+                      threshold of 1, which stop within a few symbols, and
+                      the rest decode in full. A wait is charged to the beat
+                      the front end holds, two behind the beat offered, and
+                      counted while a bank is certainly free as in
+                      stream_rate, the lane collisions of each beat and of
+                      the last beat ahead allowed. The first packet of every
+                      later job is reported with its descriptor, entry and
+                      table reads, and so are the waits of later packets
+jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued     None
+                      with one TAIL write at 12 cycles of read latency, each
+                      candidate with its own frozen set and map and one of
+                      them failing its check, so that it takes no bank and
+                      its one-beat packet follows its token. Every candidate's
+                      tables read, every cycle before a first beat seen at
+                      the port as a wait, MALFORMED records
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build
@@ -340,6 +361,10 @@ stream_rate         Beats taken per cycle while a bank is free, every   1
                     packet but the first list's first
 jobs_back_to_back   Beats taken per cycle while a bank is free, every   1 up to 12 cycles
                     packet but the first job's first                    of read latency
+jobs_short_chain    Cycles the first packet of a job waits while a      0 up to 12 cycles
+                    bank is free, every job but the first               of read latency
+jobs_token_rate     Mean interval between the first beats the front     Below 8 cycles
+                    end takes, from packet 1 of each list on
 comb_ingest         Beats taken per cycle over the second and third     1
                     packets of combined candidates
 All decode tests    Cycles per candidate, printed                       None
