@@ -72,8 +72,69 @@ std::array<uint8_t, 16> symbol_codewords(int m_size) {
 // Trace dump
 // ============================================================================
 
+namespace {
+
+const char* step_name(StepKind kind) {
+  switch (kind) {
+    case StepKind::Repetition: return "rep";
+    case StepKind::Split:      return "split";
+    default:                   return "frozen";
+  }
+}
+
+void dump_bits(std::ostream& os, const std::vector<uint8_t>& bits) {
+  for (uint8_t b : bits) os << char('0' + b);
+}
+
+void dump_node(std::ostream& os, const TraceNode& tn) {
+  os << "node " << tn.first << " size " << tn.size << ' ' << node_class_name(tn.cls) << " level "
+     << tn.level << " active " << tn.active_in << " offset " << tn.offset_in
+     << (tn.parity_fix ? " parity_fix" : "") << (tn.tie_magnitude ? " tie_magnitude" : "") << "\n";
+  for (size_t p = 0; p < tn.alpha.size(); ++p) {
+    os << "  in " << p << " pm " << tn.pm_in[p];
+    if (!tn.parity.empty()) os << " parity " << int(tn.parity[p]);
+    if (!tn.order.empty()) {
+      os << " order";
+      for (int v : tn.order[p]) os << ' ' << v;
+    }
+    os << " alpha";
+    for (int v : tn.alpha[p]) os << ' ' << v;
+    os << "\n";
+  }
+  for (const TraceStep& st : tn.steps) {
+    os << "  step " << step_name(st.kind) << " active " << st.active_in << " offset " << st.offset
+       << (st.growth ? " growth" : "") << (st.tie_first ? " tie_first" : "")
+       << (st.tie_second ? " tie_second" : "") << "\n";
+    for (size_t p = 0; p < st.cost.size(); ++p) {
+      os << "    in " << p << " pm " << st.pm_in[p];
+      if (st.index[p] >= 0) os << " index " << st.index[p];
+      os << " cost " << st.cost[p][0];
+      if (st.kind != StepKind::Frozen) os << ' ' << st.cost[p][1];
+      os << "\n";
+    }
+    for (size_t i = 0; i < st.source.size(); ++i) {
+      os << "    out " << i << " src " << st.source[i] << " hyp " << st.hyp[i] << " pm " << st.pm[i]
+         << "\n";
+    }
+  }
+  for (size_t i = 0; i < tn.x.size(); ++i) {
+    os << "  end " << i << " from " << tn.origin[i] << " x ";
+    dump_bits(os, tn.x[i]);
+    os << " u ";
+    dump_bits(os, tn.u[i]);
+    os << "\n";
+  }
+  os << "  offset " << tn.offset << (tn.early_term ? " early_term" : "") << "\n";
+}
+
+}  // namespace
+
 void Trace::dump(std::ostream& os) const {
+  size_t next_node = 0;
   for (const TraceSymbol& ts : symbols) {
+    while (next_node < nodes.size() && nodes[next_node].symbol < ts.symbol) {
+      dump_node(os, nodes[next_node++]);
+    }
     os << "sym " << ts.symbol << " frozen 0x" << std::hex << int(ts.frozen)
        << std::dec << (ts.all_frozen ? " all" : "") << " active "
        << ts.active_in << " offset " << ts.offset << "\n";
@@ -89,6 +150,7 @@ void Trace::dump(std::ostream& os) const {
          << " pm " << ts.pm[i] << "\n";
     }
   }
+  while (next_node < nodes.size()) dump_node(os, nodes[next_node++]);
 }
 
 // ============================================================================
@@ -123,6 +185,8 @@ std::string check_code_params(const CodeParams& cp, const ListParams& lp) {
   if (lp.m != 1 && lp.m != 2 && lp.m != 4) return "M not 1, 2 or 4";
   if (lp.q < 1 || lp.q > (1 << lp.m)) return "q outside 1 to 2^M";
   if (lp.et_threshold > 0xFFFFFu) return "early-termination threshold above 20 bits";
+  if (lp.fast > kFastAll) return "fast-node kinds above 4 bits";
+  if (lp.lanes != 64 && lp.lanes != 128) return "lane count not 64 or 128";
   if (static_cast<int>(cp.frozen.size()) != n) return "frozen set is not N entries";
   int info = 0;
   for (uint8_t f : cp.frozen) info += f ? 0 : 1;
@@ -271,6 +335,110 @@ std::vector<double> rate_recover_float(const CodeParams& cp,
 }
 
 // ============================================================================
+// Fast nodes
+// ============================================================================
+
+const char* node_class_name(NodeClass cls) {
+  switch (cls) {
+    case NodeClass::Rate0: return "rate0";
+    case NodeClass::Rate1: return "rate1";
+    case NodeClass::Rep:   return "rep";
+    case NodeClass::Spc:   return "spc";
+    default:               return "mixed";
+  }
+}
+
+uint8_t fast_flag(NodeClass cls) {
+  switch (cls) {
+    case NodeClass::Rate0: return kFastRate0;
+    case NodeClass::Rate1: return kFastRate1;
+    case NodeClass::Rep:   return kFastRep;
+    case NodeClass::Spc:   return kFastSpc;
+    default:               return 0;
+  }
+}
+
+NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size, int m) {
+  const int n = static_cast<int>(frozen.size());
+  if (size < 2 * m || size > n / 2 || first < 0 || first + size > n) return NodeClass::Mixed;
+  int count = 0;
+  for (int i = first; i < first + size; ++i) count += frozen[i] ? 1 : 0;
+  if (count == size) return NodeClass::Rate0;
+  if (count == 0) return NodeClass::Rate1;
+  if (count == size - 1 && !frozen[first + size - 1]) return NodeClass::Rep;
+  if (count == 1 && frozen[first] && size >= 4) return NodeClass::Spc;
+  return NodeClass::Mixed;
+}
+
+int fast_least_size(int l, int m) { return std::max(2, l) * m; }
+
+bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp) {
+  switch (cls) {
+    case NodeClass::Rate0:
+    case NodeClass::Rep:
+      return true;
+    case NodeClass::Rate1:
+    case NodeClass::Spc: {
+      // one chunk of the op that computes the messages, level-1 reads being
+      // at most 32 wide, and large enough to beat the walk
+      const int lanes_per_position = lp.lanes / lp.l;
+      const bool from_level1 = size >= n / 4;
+      return size <= lanes_per_position && !(from_level1 && size > 32) &&
+             size >= fast_least_size(lp.l, lp.m);
+    }
+    default:
+      return false;
+  }
+}
+
+namespace {
+
+// One step of the walk: a symbol at the leaf level or a fast node above it
+struct Segment {
+  int       level;
+  int       symbol;  // first symbol covered
+  int       count;   // symbols covered
+  NodeClass cls;
+};
+
+void plan_node(const CodeParams& cp, const ListParams& lp, int depth, int level, int index,
+               std::vector<Segment>& plan) {
+  const int n     = 1 << cp.n_log2;
+  const int size  = n >> level;
+  const int first = index * size;
+  if (lp.fast != 0 && level >= 1) {
+    const NodeClass cls = classify_node(cp.frozen, first, size, lp.m);
+    if ((fast_flag(cls) & lp.fast) != 0 && fast_node_fits(cls, size, n, lp)) {
+      plan.push_back({level, first / lp.m, size / lp.m, cls});
+      return;
+    }
+  }
+  if (level == depth) {
+    plan.push_back({level, index, 1, NodeClass::Mixed});
+    return;
+  }
+  plan_node(cp, lp, depth, level + 1, 2 * index, plan);
+  plan_node(cp, lp, depth, level + 1, 2 * index + 1, plan);
+}
+
+std::vector<Segment> walk_plan(const CodeParams& cp, const ListParams& lp) {
+  std::vector<Segment> plan;
+  plan.reserve((size_t(1) << cp.n_log2) / lp.m);
+  plan_node(cp, lp, cp.n_log2 - log2_exact(lp.m), 0, 0, plan);
+  return plan;
+}
+
+}  // namespace
+
+std::vector<FastNode> fast_nodes(const CodeParams& cp, const ListParams& lp) {
+  std::vector<FastNode> nodes;
+  for (const Segment& seg : walk_plan(cp, lp)) {
+    if (seg.cls != NodeClass::Mixed) nodes.push_back({seg.symbol * lp.m, seg.count * lp.m, seg.cls});
+  }
+  return nodes;
+}
+
+// ============================================================================
 // List decoder
 // ============================================================================
 
@@ -329,6 +497,12 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
   const uint32_t pm_max  = low_mask(widths.pm);
   const uint32_t off_max = low_mask(widths.offset);
 
+  // Fast-node sums saturate at the PM maximum and split costs at the symbol
+  // cost maximum (4,095 and 511 at the shipped widths). Both follow the
+  // message and PM widths so that the width study scales them too.
+  const uint32_t node_sum_max   = pm_max;
+  const uint32_t split_cost_max = low_mask(std::min(widths.msg, 15) + 1);
+
   // level offsets into the message and partial-sum stores
   std::vector<int> level_base(depth + 2, 0);
   for (int level = 1; level <= depth; ++level) {
@@ -351,6 +525,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
   }
 
   const std::array<uint8_t, 16> codeword = symbol_codewords(m_size);
+  const std::vector<Segment> plan = walk_plan(cp, lp);
 
   // branch-free forms of f and g for the integer datapath
   auto f_node = [](Store a, Store b) -> Store {
@@ -362,6 +537,15 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
     } else {
       Store mag = std::min<Store>(a < 0 ? Store(-a) : a, b < 0 ? Store(-b) : b);
       return ((a < 0) != (b < 0)) ? Store(-mag) : mag;
+    }
+  };
+
+  auto saturate = [](Metric value, uint32_t limit) -> Metric {
+    if constexpr (fixed) {
+      return std::min<uint32_t>(value, limit);
+    } else {
+      (void)limit;
+      return value;
     }
   };
 
@@ -394,21 +578,25 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
     int    position;
     int    hyp;
   };
+  auto entry_less = [](const Entry& x, const Entry& y) {
+    if (x.invalid != y.invalid) return x.invalid < y.invalid;
+    if (x.sum != y.sum) return x.sum < y.sum;
+    if (x.position != y.position) return x.position < y.position;
+    return x.hyp < y.hyp;
+  };
   std::vector<Entry> merged;
   merged.reserve(static_cast<size_t>(list) * 16);
   std::vector<uint8_t> bits(n);
 
   DecResult result;
 
-  for (int s = 0; s < symbols; ++s) {
-    // frozen vector of the symbol
-    uint8_t frozen_bits = 0;
-    for (int j = 0; j < m_size; ++j) {
-      if (cp.frozen[s * m_size + j]) frozen_bits |= static_cast<uint8_t>(1u << j);
-    }
-    const bool all_frozen = frozen_bits == static_cast<uint8_t>((1u << m_size) - 1u);
+  // --------------------------------------------------------------------------
+  // Steps shared by symbols and fast nodes
+  // --------------------------------------------------------------------------
 
-    // tree walk down to the leaf
+  // messages of every active path from below the last common node down to
+  // the node of the given level that starts at symbol s
+  auto walk_down = [&](int s, int target) {
     int first_level = 1;
     if (s > 0) {
       int diff = s ^ (s - 1);
@@ -419,7 +607,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
     for (int p = 0; p < active; ++p) {
       Store* path_alpha = alpha.data() + static_cast<size_t>(slot_of[p]) * store_size;
       const uint8_t* path_beta = beta.data() + static_cast<size_t>(slot_of[p]) * store_size;
-      for (int level = first_level; level <= depth; ++level) {
+      for (int level = first_level; level <= target; ++level) {
         const int size = n >> level;
         const bool right = ((s >> (depth - level)) & 1) != 0;
         Store* out = path_alpha + level_base[level];
@@ -458,6 +646,89 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
         }
       }
     }
+  };
+
+  // new PMs from the sums, into new_pm, and the offset
+  auto normalize = [&](const std::vector<Metric>& sums) {
+    Metric least = sums[0];
+    for (Metric v : sums) least = std::min(least, v);
+    new_pm.resize(sums.size());
+    for (size_t i = 0; i < sums.size(); ++i) {
+      Metric v = sums[i] - least;
+      if constexpr (fixed) v = std::min<uint32_t>(v, pm_max);
+      new_pm[i] = v;
+    }
+    if constexpr (fixed) {
+      uint64_t grown = static_cast<uint64_t>(offset) + least;
+      offset = static_cast<uint32_t>(std::min<uint64_t>(grown, off_max));
+    } else {
+      offset += least;
+    }
+  };
+
+  // slot table: the first survivor of a source keeps its slot, and every
+  // further survivor copies the source into a slot freed by a dropped path
+  auto relocate = [&](const std::vector<int>& sources) {
+    const int survivors = static_cast<int>(sources.size());
+    std::fill(slot_used.begin(), slot_used.end(), 0);
+    std::vector<int> first_of(active, -1);
+    for (int i = 0; i < survivors; ++i) {
+      int src = sources[i];
+      if (first_of[src] < 0) {
+        first_of[src] = i;
+        next_slot[i] = slot_of[src];
+        slot_used[slot_of[src]] = 1;
+      } else {
+        next_slot[i] = -1;
+      }
+    }
+    int free_slot = 0;
+    for (int i = 0; i < survivors; ++i) {
+      if (next_slot[i] >= 0) continue;
+      while (slot_used[free_slot]) ++free_slot;
+      slot_used[free_slot] = 1;
+      next_slot[i] = free_slot;
+      const int from = slot_of[sources[i]];
+      std::copy_n(alpha.data() + static_cast<size_t>(from) * store_size, store_size,
+                  alpha.data() + static_cast<size_t>(free_slot) * store_size);
+      std::copy_n(beta.data() + static_cast<size_t>(from) * store_size, store_size,
+                  beta.data() + static_cast<size_t>(free_slot) * store_size);
+      crc[free_slot] = crc[from];
+    }
+    std::copy(next_slot.begin(), next_slot.begin() + survivors, slot_of.begin());
+    active = survivors;
+  };
+
+  // partial sums of a decided node, held in bits[0..size), up the tree
+  auto store_partial_sums = [&](int slot, int level, int node, int size) {
+    uint8_t* path_beta = beta.data() + static_cast<size_t>(slot) * store_size;
+    while (level > 0) {
+      uint8_t* left = path_beta + level_base[level];
+      if ((node & 1) == 0) {
+        std::copy_n(bits.data(), size, left);
+        break;
+      }
+      for (int k = 0; k < size; ++k) {
+        bits[k + size] = bits[k];
+        bits[k] = static_cast<uint8_t>(bits[k] ^ left[k]);
+      }
+      size *= 2;
+      --level;
+      node >>= 1;
+    }
+  };
+
+  // --------------------------------------------------------------------------
+  // Symbol
+  // --------------------------------------------------------------------------
+
+  auto decode_symbol = [&](int s) {
+    // frozen vector of the symbol
+    uint8_t frozen_bits = 0;
+    for (int j = 0; j < m_size; ++j) {
+      if (cp.frozen[s * m_size + j]) frozen_bits |= static_cast<uint8_t>(1u << j);
+    }
+    const bool all_frozen = frozen_bits == static_cast<uint8_t>((1u << m_size) - 1u);
 
     // symbol costs
     for (int p = 0; p < active; ++p) {
@@ -501,12 +772,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
           merged.push_back({(h & frozen_bits) ? 1 : 0, pm[p] + Metric(cost[p][h]), p, h});
         }
       }
-      std::sort(merged.begin(), merged.end(), [](const Entry& x, const Entry& y) {
-        if (x.invalid != y.invalid) return x.invalid < y.invalid;
-        if (x.sum != y.sum) return x.sum < y.sum;
-        if (x.position != y.position) return x.position < y.position;
-        return x.hyp < y.hyp;
-      });
+      std::sort(merged.begin(), merged.end(), entry_less);
       for (const Entry& entry : merged) {
         if (entry.invalid || static_cast<int>(new_source.size()) == list) break;
         new_source.push_back(entry.position);
@@ -515,22 +781,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
       }
     }
     const int survivors = static_cast<int>(new_source.size());
-
-    // normalization
-    Metric least = new_sum[0];
-    for (Metric v : new_sum) least = std::min(least, v);
-    new_pm.resize(survivors);
-    for (int i = 0; i < survivors; ++i) {
-      Metric v = new_sum[i] - least;
-      if constexpr (fixed) v = std::min<uint32_t>(v, pm_max);
-      new_pm[i] = v;
-    }
-    if constexpr (fixed) {
-      uint64_t grown = static_cast<uint64_t>(offset) + least;
-      offset = static_cast<uint32_t>(std::min<uint64_t>(grown, off_max));
-    } else {
-      offset += least;
-    }
+    normalize(new_sum);
 
     // survivor memory
     for (int i = 0; i < survivors; ++i) {
@@ -561,59 +812,14 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
       trace->symbols.push_back(std::move(ts));
     }
 
-    // slot table: the first survivor of a source keeps its slot, and every
-    // further survivor copies the source into a slot freed by a dropped path
-    std::fill(slot_used.begin(), slot_used.end(), 0);
-    std::vector<int> first_of(active, -1);
-    for (int i = 0; i < survivors; ++i) {
-      int src = new_source[i];
-      if (first_of[src] < 0) {
-        first_of[src] = i;
-        next_slot[i] = slot_of[src];
-        slot_used[slot_of[src]] = 1;
-      } else {
-        next_slot[i] = -1;
-      }
-    }
-    int free_slot = 0;
-    for (int i = 0; i < survivors; ++i) {
-      if (next_slot[i] >= 0) continue;
-      while (slot_used[free_slot]) ++free_slot;
-      slot_used[free_slot] = 1;
-      next_slot[i] = free_slot;
-      const int from = slot_of[new_source[i]];
-      std::copy_n(alpha.data() + static_cast<size_t>(from) * store_size, store_size,
-                  alpha.data() + static_cast<size_t>(free_slot) * store_size);
-      std::copy_n(beta.data() + static_cast<size_t>(from) * store_size, store_size,
-                  beta.data() + static_cast<size_t>(free_slot) * store_size);
-      crc[free_slot] = crc[from];
-    }
-    std::copy(next_slot.begin(), next_slot.begin() + survivors, slot_of.begin());
-    active = survivors;
+    relocate(new_source);
 
     // decisions into partial sums and CRC registers
     for (int i = 0; i < survivors; ++i) {
       const int slot = slot_of[i];
-      uint8_t* path_beta = beta.data() + static_cast<size_t>(slot) * store_size;
       const int h = new_hyp[i];
-      int size = m_size;
       for (int k = 0; k < m_size; ++k) bits[k] = (codeword[h] >> k) & 1;
-      int level = depth;
-      int node  = s;
-      while (level > 0) {
-        uint8_t* left = path_beta + level_base[level];
-        if ((node & 1) == 0) {
-          std::copy_n(bits.data(), size, left);
-          break;
-        }
-        for (int k = 0; k < size; ++k) {
-          bits[k + size] = bits[k];
-          bits[k] = static_cast<uint8_t>(bits[k] ^ left[k]);
-        }
-        size *= 2;
-        --level;
-        node >>= 1;
-      }
+      store_partial_sums(slot, depth, s, m_size);
 
       if (c > 0) {
         for (int j = 0; j < m_size; ++j) {
@@ -625,8 +831,327 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
       }
     }
     pm.swap(new_pm);
+  };
 
-    // early termination
+  // --------------------------------------------------------------------------
+  // Fast node
+  // --------------------------------------------------------------------------
+
+  // Values of the positions at node start, by start position, and the
+  // codeword and start position of each current position. Positions made
+  // by splits keep reading the values of their start position.
+  std::vector<uint8_t> node_hard, node_code, next_code, node_u;
+  std::vector<V> node_mag;
+  std::vector<int> node_order, origin, next_origin, split_index, positions;
+  std::vector<Metric> frozen_cost;
+  std::vector<std::array<Metric, 2>> bit_cost;
+
+  auto decode_node = [&](const Segment& seg) {
+    const int size  = n >> seg.level;
+    const int first = seg.symbol * m_size;
+    const int start = active;
+    const NodeClass cls = seg.cls;
+    const int splits = cls == NodeClass::Rate1 ? std::min(list - 1, size)
+                     : cls == NodeClass::Spc   ? std::min(list, size) - 1
+                                               : 0;
+    const int used   = cls == NodeClass::Spc ? splits + 1 : splits;
+    const int ranked = (cls == NodeClass::Rate1 || cls == NodeClass::Spc) ? std::min(used + 1, size) : 0;
+
+    // hard decisions, magnitudes and least reliable indices by (m_i, i)
+    node_hard.assign(static_cast<size_t>(start) * size, 0);
+    node_mag.assign(static_cast<size_t>(start) * size, V(0));
+    node_order.assign(static_cast<size_t>(start) * ranked, 0);
+    positions.resize(size);
+    for (int p = 0; p < start; ++p) {
+      const Store* node_alpha = alpha.data() + static_cast<size_t>(slot_of[p]) * store_size + level_base[seg.level];
+      uint8_t* hard = node_hard.data() + static_cast<size_t>(p) * size;
+      V* mag = node_mag.data() + static_cast<size_t>(p) * size;
+      for (int i = 0; i < size; ++i) {
+        hard[i] = node_alpha[i] < 0 ? 1 : 0;
+        mag[i]  = node_alpha[i] < 0 ? V(-node_alpha[i]) : V(node_alpha[i]);
+      }
+      if (ranked > 0) {
+        std::iota(positions.begin(), positions.end(), 0);
+        std::partial_sort(positions.begin(), positions.begin() + ranked, positions.end(), [&](int x, int y) {
+          if (mag[x] != mag[y]) return mag[x] < mag[y];
+          return x < y;
+        });
+        std::copy_n(positions.begin(), ranked, node_order.begin() + static_cast<size_t>(p) * ranked);
+      }
+    }
+    auto hard_of  = [&](int p, int i) { return node_hard[static_cast<size_t>(p) * size + i]; };
+    auto mag_of   = [&](int p, int i) { return node_mag[static_cast<size_t>(p) * size + i]; };
+    auto order_of = [&](int p, int t) { return node_order[static_cast<size_t>(p) * ranked + t]; };
+    auto code_of  = [&](int p) { return node_code.data() + static_cast<size_t>(p) * size; };
+
+    TraceNode* tn = nullptr;
+    if (trace) {
+      trace->nodes.emplace_back();
+      tn = &trace->nodes.back();
+      tn->first         = first;
+      tn->size          = size;
+      tn->level         = seg.level;
+      tn->symbol        = seg.symbol;
+      tn->symbols       = seg.count;
+      tn->cls           = cls;
+      tn->first_subtree = first == 0;
+      tn->last_subtree  = first + size == n;
+      tn->active_in     = start;
+      tn->offset_in     = static_cast<uint32_t>(offset);
+      for (int p = 0; p < start; ++p) {
+        const Store* node_alpha = alpha.data() + static_cast<size_t>(slot_of[p]) * store_size + level_base[seg.level];
+        tn->pm_in.push_back(static_cast<uint32_t>(pm[p]));
+        tn->alpha.emplace_back(node_alpha, node_alpha + size);
+        if (ranked > 0) {
+          tn->order.emplace_back(node_order.begin() + static_cast<size_t>(p) * ranked,
+                                 node_order.begin() + static_cast<size_t>(p + 1) * ranked);
+          for (int t = 1; t < ranked; ++t) {
+            if (mag_of(p, order_of(p, t)) == mag_of(p, order_of(p, t - 1))) tn->tie_magnitude = true;
+          }
+        }
+      }
+    }
+
+    // codewords start at h for rate-1 and SPC, at zero otherwise
+    int count = start;
+    origin.resize(start);
+    std::iota(origin.begin(), origin.end(), 0);
+    if (cls == NodeClass::Rate1 || cls == NodeClass::Spc) {
+      node_code = node_hard;
+    } else {
+      node_code.assign(static_cast<size_t>(start) * size, 0);
+    }
+
+    auto record_step = [&](StepKind kind, const std::vector<int>& index, bool tie_first, bool tie_second) {
+      TraceStep st;
+      st.kind      = kind;
+      st.active_in = count;
+      for (int p = 0; p < count; ++p) {
+        st.pm_in.push_back(static_cast<uint32_t>(pm[p]));
+        st.index.push_back(kind == StepKind::Split ? index[p] : -1);
+        if (kind == StepKind::Frozen) {
+          st.cost.push_back({static_cast<int>(frozen_cost[p]), 0});
+        } else {
+          st.cost.push_back({static_cast<int>(bit_cost[p][0]), static_cast<int>(bit_cost[p][1])});
+        }
+      }
+      st.source = new_source;
+      st.hyp    = new_hyp;
+      for (Metric v : new_pm) st.pm.push_back(static_cast<uint32_t>(v));
+      st.offset     = static_cast<uint32_t>(offset);
+      st.growth     = kind != StepKind::Frozen && count < list;
+      st.tie_first  = tie_first;
+      st.tie_second = tie_second;
+      tn->steps.push_back(std::move(st));
+    };
+
+    // all-frozen update with frozen_cost by position
+    auto frozen_update = [&]() {
+      new_source.resize(count);
+      new_hyp.assign(count, 0);
+      new_sum.resize(count);
+      for (int p = 0; p < count; ++p) {
+        new_source[p] = p;
+        new_sum[p] = pm[p] + frozen_cost[p];
+      }
+      normalize(new_sum);
+      if (tn) record_step(StepKind::Frozen, split_index, false, false);
+      pm.swap(new_pm);
+    };
+
+    // one-bit pruning with bit_cost by position, positions and codewords
+    // following their sources
+    auto one_bit = [&](StepKind kind) {
+      const int keep = std::min(lp.q, 2);
+      bool tie_first = false, tie_second = false;
+      merged.clear();
+      for (int p = 0; p < count; ++p) {
+        const int best = bit_cost[p][1] < bit_cost[p][0] ? 1 : 0;
+        tie_first = tie_first || bit_cost[p][0] == bit_cost[p][1];
+        merged.push_back({0, pm[p] + bit_cost[p][best], p, best});
+        if (keep > 1) merged.push_back({0, pm[p] + bit_cost[p][1 - best], p, 1 - best});
+      }
+      std::sort(merged.begin(), merged.end(), entry_less);
+      for (size_t e = 1; e < merged.size(); ++e) tie_second = tie_second || merged[e].sum == merged[e - 1].sum;
+      new_source.clear();
+      new_hyp.clear();
+      new_sum.clear();
+      for (const Entry& entry : merged) {
+        if (static_cast<int>(new_source.size()) == list) break;
+        new_source.push_back(entry.position);
+        new_hyp.push_back(entry.hyp);
+        new_sum.push_back(entry.sum);
+      }
+      normalize(new_sum);
+      if (tn) record_step(kind, split_index, tie_first, tie_second);
+      pm.swap(new_pm);
+
+      const int survivors = static_cast<int>(new_source.size());
+      next_origin.resize(survivors);
+      next_code.resize(static_cast<size_t>(survivors) * size);
+      for (int i = 0; i < survivors; ++i) {
+        next_origin[i] = origin[new_source[i]];
+        std::copy_n(code_of(new_source[i]), size, next_code.begin() + static_cast<size_t>(i) * size);
+      }
+      origin.swap(next_origin);
+      node_code.swap(next_code);
+      count = survivors;
+    };
+
+    frozen_cost.resize(start);
+    bit_cost.resize(list);
+    split_index.resize(list);
+    switch (cls) {
+      case NodeClass::Rate0: {
+        for (int p = 0; p < count; ++p) {
+          Metric zero_cost = Metric(0);
+          for (int i = 0; i < size; ++i) {
+            if (hard_of(p, i)) zero_cost += Metric(mag_of(p, i));
+          }
+          frozen_cost[p] = saturate(zero_cost, node_sum_max);
+        }
+        frozen_update();
+        break;
+      }
+      case NodeClass::Rep: {
+        for (int p = 0; p < count; ++p) {
+          Metric zero_cost = Metric(0), one_cost = Metric(0);
+          for (int i = 0; i < size; ++i) {
+            if (hard_of(p, i)) {
+              zero_cost += Metric(mag_of(p, i));
+            } else {
+              one_cost += Metric(mag_of(p, i));
+            }
+          }
+          zero_cost = saturate(zero_cost, node_sum_max);
+          one_cost  = saturate(one_cost, node_sum_max);
+          const Metric least = std::min(zero_cost, one_cost);
+          frozen_cost[p] = least;
+          bit_cost[p] = {saturate(zero_cost - least, split_cost_max), saturate(one_cost - least, split_cost_max)};
+        }
+        frozen_update();
+        one_bit(StepKind::Repetition);
+        for (int i = 0; i < count; ++i) std::fill_n(code_of(i), size, static_cast<uint8_t>(new_hyp[i]));
+        break;
+      }
+      case NodeClass::Rate1: {
+        for (int t = 0; t < splits; ++t) {
+          for (int p = 0; p < count; ++p) {
+            const int at = order_of(origin[p], t);
+            split_index[p] = at;
+            bit_cost[p] = {Metric(0), saturate(Metric(mag_of(origin[p], at)), split_cost_max)};
+          }
+          one_bit(StepKind::Split);
+          for (int i = 0; i < count; ++i) {
+            if (new_hyp[i]) code_of(i)[order_of(origin[i], t)] ^= 1;
+          }
+        }
+        break;
+      }
+      case NodeClass::Spc: {
+        if (tn) tn->parity.assign(start, 0);
+        for (int p = 0; p < count; ++p) {
+          uint8_t parity = 0;
+          for (int i = 0; i < size; ++i) parity ^= hard_of(p, i);
+          const int least = order_of(p, 0);
+          if (parity) code_of(p)[least] ^= 1;
+          frozen_cost[p] = parity ? Metric(mag_of(p, least)) : Metric(0);
+          if (tn) {
+            tn->parity[p] = parity;
+            tn->parity_fix = tn->parity_fix || parity;
+          }
+        }
+        frozen_update();
+        for (int t = 1; t <= splits; ++t) {
+          for (int p = 0; p < count; ++p) {
+            const int from  = origin[p];
+            const int least = order_of(from, 0);
+            const int at    = order_of(from, t);
+            split_index[p] = at;
+            const Metric flip = code_of(p)[least] == hard_of(from, least)
+                                    ? Metric(mag_of(from, at)) + Metric(mag_of(from, least))
+                                    : Metric(mag_of(from, at)) - Metric(mag_of(from, least));
+            bit_cost[p] = {Metric(0), saturate(flip, split_cost_max)};
+          }
+          one_bit(StepKind::Split);
+          for (int i = 0; i < count; ++i) {
+            if (!new_hyp[i]) continue;
+            code_of(i)[order_of(origin[i], 0)] ^= 1;
+            code_of(i)[order_of(origin[i], t)] ^= 1;
+          }
+        }
+        break;
+      }
+      default:
+        break;
+    }
+
+    // node end: positions take their slots, then partial sums, CRC and the
+    // survivor record of every symbol the node stands for
+    relocate(origin);
+    int info_symbol = seg.symbol + seg.count;
+    for (int i = 0; i < size; ++i) {
+      if (is_info[first + i]) {
+        info_symbol = (first + i) / m_size;
+        break;
+      }
+    }
+    for (int s = seg.symbol; s < info_symbol; ++s) {
+      for (int p = 0; p < start; ++p) {
+        surv_source[static_cast<size_t>(s) * list + p] = static_cast<uint8_t>(p);
+        surv_hyp[static_cast<size_t>(s) * list + p]    = 0;
+      }
+    }
+    node_u.resize(size);
+    for (int i = 0; i < count; ++i) {
+      std::copy_n(code_of(i), size, node_u.begin());
+      for (int half = 1; half < size; half *= 2) {
+        for (int base = 0; base < size; base += 2 * half) {
+          for (int j = 0; j < half; ++j) node_u[base + j] ^= node_u[base + j + half];
+        }
+      }
+      if (tn) {
+        tn->x.emplace_back(code_of(i), code_of(i) + size);
+        tn->u.push_back(node_u);
+      }
+
+      const int slot = slot_of[i];
+      std::copy_n(code_of(i), size, bits.begin());
+      store_partial_sums(slot, seg.level, first / size, size);
+
+      if (c > 0) {
+        for (int j = 0; j < size; ++j) {
+          if (!is_info[first + j]) continue;
+          crc[slot] = crc_step(crc[slot], node_u[j] ^ id_mask[first + j], c, cp.crc_poly);
+        }
+      }
+
+      for (int s = info_symbol; s < seg.symbol + seg.count; ++s) {
+        int h = 0;
+        for (int j = 0; j < m_size; ++j) h |= node_u[s * m_size + j - first] << j;
+        surv_source[static_cast<size_t>(s) * list + i] = static_cast<uint8_t>(s == info_symbol ? origin[i] : i);
+        surv_hyp[static_cast<size_t>(s) * list + i]    = static_cast<uint8_t>(h);
+      }
+    }
+    if (tn) {
+      tn->origin = origin;
+      tn->offset = static_cast<uint32_t>(offset);
+    }
+  };
+
+  // --------------------------------------------------------------------------
+  // Walk
+  // --------------------------------------------------------------------------
+
+  for (const Segment& seg : plan) {
+    walk_down(seg.symbol, seg.level);
+    if (seg.cls == NodeClass::Mixed) {
+      decode_symbol(seg.symbol);
+    } else {
+      decode_node(seg);
+    }
+
+    // early termination, after symbols and at node ends only
     if constexpr (fixed) {
       if (lp.et_threshold != 0 && offset > lp.et_threshold) {
         result.status     = CandStatus::EarlyTerm;
@@ -635,7 +1160,8 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
         result.position   = 0;
         result.best_pm    = 0;
         result.offset     = offset;
-        result.symbols    = s + 1;
+        result.symbols    = seg.symbol + seg.count;
+        if (trace && seg.cls != NodeClass::Mixed) trace->nodes.back().early_term = true;
         return result;
       }
     }

@@ -43,11 +43,20 @@ struct CodeParams {
   uint16_t                id        = 0;
 };
 
+// Fast-node kinds, in the bit order of descriptor word 0 [30:27]
+constexpr uint8_t kFastRate0 = 1u << 0;
+constexpr uint8_t kFastRate1 = 1u << 1;
+constexpr uint8_t kFastRep   = 1u << 2;
+constexpr uint8_t kFastSpc   = 1u << 3;
+constexpr uint8_t kFastAll   = 0xF;
+
 struct ListParams {
-  int      l            = 1;  // 1, 2, 4, 8
-  int      m            = 1;  // symbol size M: 1, 2, 4
-  int      q            = 1;  // 1 to 2^M
-  uint32_t et_threshold = 0;  // 0 = off
+  int      l            = 1;    // 1, 2, 4, 8
+  int      m            = 1;    // symbol size M: 1, 2, 4
+  int      q            = 1;    // 1 to 2^M
+  uint32_t et_threshold = 0;    // 0 = off
+  uint8_t  fast         = 0;    // enabled fast-node kinds, kFast* bits
+  int      lanes        = 128;  // 64 in the reduced configuration
 };
 
 // Datapath widths in bits. The defaults are the shipped widths, and wider
@@ -78,9 +87,64 @@ struct TraceSymbol {
   uint32_t                          offset     = 0;
 };
 
+enum class NodeClass { Mixed = 0, Rate0 = 1, Rate1 = 2, Rep = 3, Spc = 4 };
+
+// Frozen: all-frozen update, cost[p][0] per position. Repetition: the REP
+// decision. Split: a rate-1 or SPC split on index[p]. The last two are
+// one-bit prunings with cost[p][v] for decision v.
+enum class StepKind { Frozen = 0, Repetition = 1, Split = 2 };
+
+struct TraceStep {
+  StepKind                         kind       = StepKind::Frozen;
+  int                              active_in  = 0;
+  std::vector<uint32_t>            pm_in;            // by input position
+  std::vector<int>                 index;            // i_t by input position, -1 if none
+  std::vector<std::array<int, 2>>  cost;             // saturated, by input position
+  std::vector<int>                 source;           // by new position
+  std::vector<int>                 hyp;              // decision bit by new position
+  std::vector<uint32_t>            pm;               // after normalization
+  uint32_t                         offset     = 0;
+  bool                             growth     = false;  // one-bit step with A < L
+  bool                             tie_first  = false;  // cost of 0 equals cost of 1
+  bool                             tie_second = false;  // equal sums among the ranked entries
+};
+
+struct TraceNode {
+  int                               first         = 0;  // u index a
+  int                               size          = 0;  // Nv
+  int                               level         = 0;  // 1 for N/2 positions
+  int                               symbol        = 0;  // first symbol it stands for
+  int                               symbols       = 0;  // Nv / M
+  NodeClass                         cls           = NodeClass::Mixed;
+  bool                              first_subtree = false;  // a = 0
+  bool                              last_subtree  = false;  // a + Nv = N
+  int                               active_in     = 0;
+  std::vector<uint32_t>             pm_in;
+  uint32_t                          offset_in     = 0;
+  std::vector<std::vector<int>>     alpha;           // node messages by input position
+  // Rate-1 and SPC: least reliable indices by (m_i, i), the T + 1 used by an
+  // SPC node or the T used by a rate-1 node, then the next one if any
+  std::vector<std::vector<int>>     order;
+  std::vector<uint8_t>              parity;          // SPC parity of h by input position
+  bool                              parity_fix    = false;  // odd parity at some position
+  bool                              tie_magnitude = false;  // equal m_i within order
+  std::vector<TraceStep>            steps;
+  std::vector<int>                  origin;          // input position of each final position
+  std::vector<std::vector<uint8_t>> x;               // codeword by final position
+  std::vector<std::vector<uint8_t>> u;               // u bits by final position
+  uint32_t                          offset        = 0;
+  bool                              early_term    = false;  // stopped at this node end
+};
+
+// Walked symbols and fast nodes are kept apart. Each covers the symbols from
+// its own symbol index, so the two lists merge in order of that index.
 struct Trace {
   std::vector<TraceSymbol> symbols;
-  void clear() { symbols.clear(); }
+  std::vector<TraceNode>   nodes;
+  void clear() {
+    symbols.clear();
+    nodes.clear();
+  }
   void dump(std::ostream& os) const;
 };
 
@@ -143,6 +207,34 @@ DecResult decode_fixed(const CodeParams& cp, const ListParams& lp,
 // threshold is in fixed-point units, so it is not applied here.
 DecResult decode_float(const CodeParams& cp, const ListParams& lp,
                        const std::vector<double>& llr);
+
+// ============================================================================
+// Fast nodes
+// ============================================================================
+
+struct FastNode {
+  int       first = 0;
+  int       size  = 0;
+  NodeClass cls   = NodeClass::Mixed;
+};
+
+const char* node_class_name(NodeClass cls);
+
+// Bit of the class in ListParams::fast, 0 for a mixed node
+uint8_t fast_flag(NodeClass cls);
+
+// Class of u_first to u_first+size-1 from the frozen set, mixed outside
+// 2M <= size <= N/2
+NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size, int m);
+
+// Least Nv of a fast rate-1 or SPC node, max(2, L) * M
+int fast_least_size(int l, int m);
+
+// Whether an enabled node of this class and size is decoded fast
+bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp);
+
+// Nodes the walk decodes fast, in decoding order
+std::vector<FastNode> fast_nodes(const CodeParams& cp, const ListParams& lp);
 
 // ============================================================================
 // Code construction

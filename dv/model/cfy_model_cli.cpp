@@ -17,10 +17,41 @@ namespace {
 int usage() {
   std::fprintf(stderr,
                "usage: cfy_model_cli crc LEN POLY INIT BITS\n"
-               "       cfy_model_cli frames FILE\n"
-               "       cfy_model_cli trace FILE INDEX\n"
-               "       cfy_model_cli frozen N_LOG2 K E MODE ESN0_DB\n");
+               "       cfy_model_cli frames FILE [--fast KINDS] [--lanes 64|128]\n"
+               "       cfy_model_cli trace FILE INDEX [--fast KINDS] [--lanes 64|128]\n"
+               "       cfy_model_cli frozen N_LOG2 K E MODE ESN0_DB\n"
+               "KINDS is a mask of fast-node kinds: 1 rate-0, 2 rate-1, 4 REP, 8 SPC\n");
   return 2;
+}
+
+// Decoder options after the positional arguments, applied to every frame
+struct DecodeOptions {
+  uint8_t fast  = 0;
+  int     lanes = 128;
+};
+
+bool parse_options(int argc, char** argv, int first, DecodeOptions& options) {
+  for (int a = first; a < argc; ++a) {
+    std::string name = argv[a];
+    if (a + 1 >= argc) return false;
+    char* end = nullptr;
+    unsigned long value = std::strtoul(argv[++a], &end, 0);
+    if (*end != '\0') return false;
+    if (name == "--fast" && value <= cfy::kFastAll) {
+      options.fast = static_cast<uint8_t>(value);
+    } else if (name == "--lanes" && (value == 64 || value == 128)) {
+      options.lanes = static_cast<int>(value);
+    } else {
+      return false;
+    }
+  }
+  return true;
+}
+
+cfy::ListParams with_options(cfy::ListParams lp, const DecodeOptions& options) {
+  lp.fast  = options.fast;
+  lp.lanes = options.lanes;
+  return lp;
 }
 
 bool load(const char* path, std::vector<cfy::Frame>& frames) {
@@ -67,17 +98,19 @@ int run_crc(int argc, char** argv) {
 
 // One line per frame: index, status, flags, position, PM, offset, payload match
 int run_frames(int argc, char** argv) {
-  if (argc != 3) return usage();
+  DecodeOptions options;
+  if (argc < 3 || !parse_options(argc, argv, 3, options)) return usage();
   std::vector<cfy::Frame> frames;
   if (!load(argv[2], frames)) return 1;
   for (const cfy::Frame& frame : frames) {
-    std::string why = cfy::check_code_params(frame.code, frame.list);
+    const cfy::ListParams lp = with_options(frame.list, options);
+    std::string why = cfy::check_code_params(frame.code, lp);
     if (!why.empty()) {
       std::printf("%d malformed 0 0 0 0 0 0 %s\n", frame.index, why.c_str());
       continue;
     }
     cfy::RxResult rx = cfy::rate_recover(frame.code, frame.llr, nullptr);
-    cfy::DecResult dec = cfy::decode_fixed(frame.code, frame.list, rx.llr);
+    cfy::DecResult dec = cfy::decode_fixed(frame.code, lp, rx.llr);
     std::string bits;
     for (uint8_t b : dec.payload) bits.push_back(static_cast<char>('0' + b));
     std::printf("%d %s %d %d %d %u %u %d %s\n", frame.index, status_name(dec.status),
@@ -88,20 +121,22 @@ int run_frames(int argc, char** argv) {
 }
 
 int run_trace(int argc, char** argv) {
-  if (argc != 4) return usage();
+  DecodeOptions options;
+  if (argc < 4 || !parse_options(argc, argv, 4, options)) return usage();
   std::vector<cfy::Frame> frames;
   if (!load(argv[2], frames)) return 1;
   int index = std::atoi(argv[3]);
   for (const cfy::Frame& frame : frames) {
     if (frame.index != index) continue;
-    std::string why = cfy::check_code_params(frame.code, frame.list);
+    const cfy::ListParams lp = with_options(frame.list, options);
+    std::string why = cfy::check_code_params(frame.code, lp);
     if (!why.empty()) {
       std::printf("malformed: %s\n", why.c_str());
       return 1;
     }
     cfy::RxResult rx = cfy::rate_recover(frame.code, frame.llr, nullptr);
     cfy::Trace trace;
-    cfy::decode_fixed(frame.code, frame.list, rx.llr, &trace);
+    cfy::decode_fixed(frame.code, lp, rx.llr, &trace);
     trace.dump(std::cout);
     return 0;
   }
