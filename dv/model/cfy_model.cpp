@@ -118,7 +118,7 @@ void dump_node(std::ostream& os, const TraceNode& tn) {
     }
   }
   for (size_t i = 0; i < tn.x.size(); ++i) {
-    os << "  end " << i << " from " << tn.origin[i] << " x ";
+    os << "  end " << i << " from " << tn.origin[i] << " pm " << tn.pm[i] << " x ";
     dump_bits(os, tn.x[i]);
     os << " u ";
     dump_bits(os, tn.u[i]);
@@ -1135,6 +1135,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
     }
     if (tn) {
       tn->origin = origin;
+      for (Metric v : pm) tn->pm.push_back(static_cast<uint32_t>(v));
       tn->offset = static_cast<uint32_t>(offset);
     }
   };

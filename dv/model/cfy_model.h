@@ -130,6 +130,7 @@ struct TraceNode {
   bool                              tie_magnitude = false;  // equal m_i within order
   std::vector<TraceStep>            steps;
   std::vector<int>                  origin;          // input position of each final position
+  std::vector<uint32_t>             pm;              // PM by final position
   std::vector<std::vector<uint8_t>> x;               // codeword by final position
   std::vector<std::vector<uint8_t>> u;               // u bits by final position
   uint32_t                          offset        = 0;
