@@ -83,6 +83,8 @@ struct Counts {
   long shipped = 0;
   long wide = 0;
   long floating = 0;
+  long fast = 0;        // shipped widths, every fast-node kind
+  long fast_float = 0;  // floating point, every fast-node kind
 };
 
 Counts run_point(const Workload& wl, const cfy::CodeParams& cp, const cfy::ListParams& lp,
@@ -91,6 +93,8 @@ Counts run_point(const Workload& wl, const cfy::CodeParams& cp, const cfy::ListP
   const double rate = static_cast<double>(payload_len) / cp.e;
   const double esn0 = rate * std::pow(10.0, ebn0_db / 10.0);
   const double sigma = std::sqrt(1.0 / (2.0 * esn0));
+  cfy::ListParams lp_fast = lp;
+  lp_fast.fast = cfy::kFastAll;
 
   std::atomic<long> next{0};
   std::vector<Counts> partial(threads);
@@ -118,12 +122,20 @@ Counts run_point(const Workload& wl, const cfy::CodeParams& cp, const cfy::ListP
       cfy::DecResult d_s = cfy::decode_fixed(cp, lp, rx_s.llr, nullptr, kShipped);
       cfy::RxResult rx_w = cfy::rate_recover(cp, llr8, nullptr, kWide);
       cfy::DecResult d_w = cfy::decode_fixed(cp, lp, rx_w.llr, nullptr, kWide);
-      cfy::DecResult d_f = cfy::decode_float(cp, lp, cfy::rate_recover_float(cp, llr));
+      std::vector<double> soft = cfy::rate_recover_float(cp, llr);
+      cfy::DecResult d_f = cfy::decode_float(cp, lp, soft);
+      cfy::DecResult d_n = cfy::decode_fixed(cp, lp_fast, rx_s.llr, nullptr, kShipped);
+      cfy::DecResult d_nf = cfy::decode_float(cp, lp_fast, soft);
 
+      auto wrong = [&](const cfy::DecResult& d) {
+        return d.status != cfy::CandStatus::CrcPass || d.payload != payload ? 1 : 0;
+      };
       ++cnt.frames;
-      cnt.shipped  += (d_s.status != cfy::CandStatus::CrcPass || d_s.payload != payload);
-      cnt.wide     += (d_w.status != cfy::CandStatus::CrcPass || d_w.payload != payload);
-      cnt.floating += (d_f.status != cfy::CandStatus::CrcPass || d_f.payload != payload);
+      cnt.shipped    += wrong(d_s);
+      cnt.wide       += wrong(d_w);
+      cnt.floating   += wrong(d_f);
+      cnt.fast       += wrong(d_n);
+      cnt.fast_float += wrong(d_nf);
     }
   };
   std::vector<std::thread> pool;
@@ -136,6 +148,8 @@ Counts run_point(const Workload& wl, const cfy::CodeParams& cp, const cfy::ListP
     total.shipped += c.shipped;
     total.wide += c.wide;
     total.floating += c.floating;
+    total.fast += c.fast;
+    total.fast_float += c.fast_float;
   }
   return total;
 }
@@ -205,29 +219,43 @@ int main(int argc, char** argv) {
   std::printf("workload %s N=%d K=%d c=%d poly=0x%X L=%d M=%d q=%d frames=%ld seed=%llu scale=%.1f\n",
               wl->name, 1 << cp.n_log2, cp.k, cp.crc_len, cp.crc_poly, lp.l, lp.m, lp.q, frames,
               static_cast<unsigned long long>(seed), wl->llr_scale);
-  std::printf("%8s %8s %10s %10s %10s\n", "EbN0_dB", "frames", "FER_8/12", "FER_10/16", "FER_float");
-  std::vector<double> fer_s, fer_w, fer_f;
+  std::printf("%8s %8s %10s %10s %10s %10s %10s\n", "EbN0_dB", "frames", "FER_8/12", "FER_10/16",
+              "FER_float", "FER_fast", "FER_fastfl");
+  std::vector<double> fer_s, fer_w, fer_f, fer_n, fer_nf;
   auto start = std::chrono::steady_clock::now();
   for (double p : points) {
     Counts c = run_point(*wl, cp, lp, p, frames, seed, threads);
     fer_s.push_back(static_cast<double>(c.shipped) / c.frames);
     fer_w.push_back(static_cast<double>(c.wide) / c.frames);
     fer_f.push_back(static_cast<double>(c.floating) / c.frames);
-    std::printf("%8.2f %8ld %10.5f %10.5f %10.5f   (%ld %ld %ld errors)\n", p, c.frames, fer_s.back(),
-                fer_w.back(), fer_f.back(), c.shipped, c.wide, c.floating);
+    fer_n.push_back(static_cast<double>(c.fast) / c.frames);
+    fer_nf.push_back(static_cast<double>(c.fast_float) / c.frames);
+    std::printf("%8.2f %8ld %10.5f %10.5f %10.5f %10.5f %10.5f   (%ld %ld %ld %ld %ld errors)\n", p,
+                c.frames, fer_s.back(), fer_w.back(), fer_f.back(), fer_n.back(), fer_nf.back(),
+                c.shipped, c.wide, c.floating, c.fast, c.fast_float);
     std::fflush(stdout);
   }
   double x_s = crossing(points, fer_s), x_w = crossing(points, fer_w), x_f = crossing(points, fer_f);
+  double x_n = crossing(points, fer_n), x_nf = crossing(points, fer_nf);
   double secs = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-  std::printf("FER 1e-2 at: shipped %.3f dB, wide %.3f dB, float %.3f dB\n", x_s, x_w, x_f);
-  std::printf("loss vs float: shipped %.3f dB, wide %.3f dB  (%.1f s)\n", x_s - x_f, x_w - x_f, secs);
-  if (std::isnan(x_s) || std::isnan(x_w) || std::isnan(x_f)) {
+  std::printf("FER 1e-2 at: shipped %.3f dB, wide %.3f dB, float %.3f dB, fast %.3f dB, fast float %.3f dB\n",
+              x_s, x_w, x_f, x_n, x_nf);
+  std::printf("loss vs float: shipped %.3f dB, wide %.3f dB, fast %.3f dB, fast float %.3f dB  (%.1f s)\n",
+              x_s - x_f, x_w - x_f, x_n - x_f, x_nf - x_f, secs);
+  if (std::isnan(x_s) || std::isnan(x_w) || std::isnan(x_f) || std::isnan(x_n) || std::isnan(x_nf)) {
     std::printf("FER 1e-2 not bracketed by the points run\n");
     return 1;
   }
+
+  // the shipped decoder, with and without fast nodes, against the float walk
+  int status = 0;
   if (limit_db >= 0.0 && x_s - x_f > limit_db) {
-    std::printf("loss above the %.2f dB limit\n", limit_db);
-    return 1;
+    std::printf("shipped loss above the %.2f dB limit\n", limit_db);
+    status = 1;
   }
-  return 0;
+  if (limit_db >= 0.0 && x_n - x_f > limit_db) {
+    std::printf("fast-node loss above the %.2f dB limit\n", limit_db);
+    status = 1;
+  }
+  return status;
 }
