@@ -922,13 +922,13 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
       node_code.assign(static_cast<size_t>(start) * size, 0);
     }
 
-    auto record_step = [&](StepKind kind, const std::vector<int>& index, bool tie_first, bool tie_second) {
+    auto record_step = [&](StepKind kind, bool tie_first, bool tie_second) {
       TraceStep st;
       st.kind      = kind;
       st.active_in = count;
       for (int p = 0; p < count; ++p) {
         st.pm_in.push_back(static_cast<uint32_t>(pm[p]));
-        st.index.push_back(kind == StepKind::Split ? index[p] : -1);
+        st.index.push_back(kind == StepKind::Split ? split_index[p] : -1);
         if (kind == StepKind::Frozen) {
           st.cost.push_back({static_cast<int>(frozen_cost[p]), 0});
         } else {
@@ -955,7 +955,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
         new_sum[p] = pm[p] + frozen_cost[p];
       }
       normalize(new_sum);
-      if (tn) record_step(StepKind::Frozen, split_index, false, false);
+      if (tn) record_step(StepKind::Frozen, false, false);
       pm.swap(new_pm);
     };
 
@@ -983,7 +983,7 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
         new_sum.push_back(entry.sum);
       }
       normalize(new_sum);
-      if (tn) record_step(kind, split_index, tie_first, tie_second);
+      if (tn) record_step(kind, tie_first, tie_second);
       pm.swap(new_pm);
 
       const int survivors = static_cast<int>(new_source.size());
