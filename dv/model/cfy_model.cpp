@@ -1096,6 +1096,10 @@ DecResult decode_core(const CodeParams& cp, const ListParams& lp,
         break;
       }
     }
+    // The specification records only the symbols that hold the node's
+    // information bits. The all-frozen symbols ahead of them are recorded as
+    // walked all-frozen symbols are (own position, u = 0), so that the
+    // traceback passes through them unchanged.
     for (int s = seg.symbol; s < info_symbol; ++s) {
       for (int p = 0; p < start; ++p) {
         surv_source[static_cast<size_t>(s) * list + p] = static_cast<uint8_t>(p);
