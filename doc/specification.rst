@@ -329,7 +329,8 @@ stop at node end is the offset after the node's last step.
 4.9.3 Model checks
 ~~~~~~~~~~~~~~~~~~
 
-When no message inside the node saturates, a rate-0 or REP node gives the same
+When nothing saturates inside the node (no message, no node sum, no PM of the
+walk and no REP decision cost above 511), a rate-0 or REP node gives the same
 decisions and PMs as the walk of its symbols, because the walk's leaf costs
 add up to the same sums. Every SPC codeword has even parity. At L = 1 a
 rate-1 node decides h, and an SPC node decides h with the least reliable bit
