@@ -339,4 +339,165 @@ module cfy_llrin
   `CFY_ASSERT_KNOWN(a_out_known, {s_llr_tready_o, cand_ready_o, bank_valid_o, comb_rd_req_valid_o,
                                   comb_wr_req_valid_o, comb_wr_valid_o})
 
+  // ==========================================================================
+  // Stall rule of the LLR stream
+  // ==========================================================================
+
+  // The checks read the framing stage by name. They are not synthesized, and
+  // keep their own count of the lane collisions rather than reuse the lane
+  // issue of rate recovery.
+`ifdef CFY_ASSERT_ON
+`ifndef SYNTHESIS
+  localparam int unsigned LANE_W = $clog2(BANK_LANES);
+  localparam int unsigned COUNT_W = $clog2(BANK_LANES + 1);
+  localparam int unsigned LARGE_N_LOG2 = 9;
+
+  // Bank lane of a circular-buffer index after the sub-block map
+  function automatic logic [LANE_W-1:0] bank_lane(logic [CB_W-1:0] index,
+                                                  logic [N_LOG2_W-1:0] n_log2, subblock_map_t map);
+    logic [  N_LOG2_W-1:0] block_shift;
+    logic [SUBBLOCK_W-1:0] block;
+    logic [    LANE_W-1:0] base;
+    logic [    LANE_W-1:0] within_mask;
+    block_shift = n_log2 - N_LOG2_W'(LOG2_NMIN);
+    block       = SUBBLOCK_W'(index >> block_shift);
+    base        = LANE_W'(POS_W'(map[block]) << block_shift);
+    within_mask = LANE_W'((POS_W'(1) << block_shift) - POS_W'(1));
+    return base | (index[LANE_W-1:0] & within_mask);
+  endfunction
+
+  // Cycles of a beat in lane issue
+  logic [COUNT_W-1:0] beat_cycles;
+
+  always_comb begin
+    logic [BANK_LANES-1:0][COUNT_W-1:0] lane_count;
+    lane_count  = '0;
+    beat_cycles = '0;
+    for (int j = 0; j < BANK_LANES; j++) begin
+      if (route_keep[j]) begin
+        lane_count[bank_lane(route_k0+CB_W'(j), cfg_n_log2, cfg_map)] += COUNT_W'(1);
+      end
+    end
+    for (int lane = 0; lane < BANK_LANES; lane++) begin
+      if (lane_count[lane] > beat_cycles) beat_cycles = lane_count[lane];
+    end
+  end
+
+  // Beats in rate recovery: one queued and one in lane issue
+  logic               route_take;
+  logic               route_free;
+  logic               issue_ending;
+  logic               queued_q;
+  logic [COUNT_W-1:0] queued_cycles_q;
+  logic [COUNT_W-1:0] issue_left_q;
+
+  assign route_take   = route_valid && route_ready;
+  assign issue_ending = issue_left_q <= COUNT_W'(1);
+  assign route_free   = !queued_q || issue_ending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q        <= 1'b0;
+      queued_cycles_q <= '0;
+      issue_left_q    <= '0;
+    end else begin
+      if (queued_q && issue_ending) issue_left_q <= queued_cycles_q;
+      else if (issue_left_q != '0) issue_left_q <= issue_left_q - 1'b1;
+
+      if (route_take) begin
+        queued_q        <= 1'b1;
+        queued_cycles_q <= beat_cycles;
+      end else if (route_free) begin
+        queued_q <= 1'b0;
+      end
+    end
+  end
+
+  // Beat at the buffer against the candidate in the receive stage
+  logic             receiving;
+  logic             receive_open;
+  logic             receive_idle;
+  logic             marked;
+  logic [TAG_W-1:0] tag_diff;
+  logic             beat_dropped;
+  logic             beat_in_packet;
+  logic             beat_due_drop;
+  logic             beat_due_packet;
+  logic             beat_due;
+
+  assign receiving = u_frame.recv_valid_q && u_frame.recv_state_q == u_frame.R_RECV;
+  assign receive_open = receiving && !u_frame.recv_aborted;
+  assign receive_idle = !u_frame.recv_valid_q || u_frame.recv_state_q == u_frame.R_HAND ||
+                        u_frame.recv_finish;
+  assign marked = beat.user[0];
+  assign tag_diff = beat.user[TAG_W:1] - u_frame.recv_q.tag;
+
+  // Skipped up to the job marker, drained up to TLAST after a long packet, or
+  // part of the packet. A marked beat of a later job ends the job and waits.
+  always_comb begin
+    beat_dropped   = 1'b0;
+    beat_in_packet = 1'b0;
+    if (u_frame.drain_tlast_q) begin
+      beat_dropped = !marked;
+    end else if (u_frame.need_marker_q) begin
+      beat_dropped   = !marked || tag_diff[TAG_W-1];
+      beat_in_packet = marked && tag_diff == '0;
+    end else begin
+      beat_in_packet = !marked;
+    end
+  end
+
+  // A packet that failed its checks is dropped whole. Below N = 512 a beat
+  // waits only for the collisions of the beats ahead of it.
+  assign beat_due_drop   = receive_open && beat_valid &&
+                           (beat_dropped || (beat_in_packet && u_frame.discard_q));
+  assign beat_due_packet = receive_open && beat_valid && beat_in_packet && !u_frame.discard_q &&
+                           route_free;
+  assign beat_due = beat_due_drop || beat_due_packet;
+
+  // Next candidate in the prepare stage
+  logic head_token;
+  logic head_bank;
+  logic head_read;
+  logic head_packet;
+  logic head_read_last;
+  logic finish_free;
+  logic packet_end;
+
+  logic first_due;
+  logic read_due;
+
+  logic [TAG_W+CAND_IDX_W-1:0] head_id;
+
+  assign head_token = u_frame.slot_q[0].valid;
+  assign head_bank = u_frame.slot_q[0].has_bank || !u_frame.slot_q[0].need_bank;
+  assign head_read = u_frame.slot_q[0].state == u_frame.P_DONE;
+  assign head_packet = !u_frame.enter_aborted && !u_frame.enter_framed;
+  assign head_read_last = u_frame.prep_load_last;
+  assign finish_free = !(u_frame.recv_valid_q && u_frame.done_valid);
+  assign packet_end = u_frame.recv_finish && beat_valid && beat_ready;
+  assign head_id = {u_frame.slot_tok_q[0].tag, u_frame.slot_tok_q[0].index};
+
+  // Conditions of the next packet, as the packet ahead ends or as the last
+  // beat of the next candidate's combining read arrives
+  assign first_due = packet_end && head_token && head_bank && head_read && head_packet &&
+                     finish_free;
+  assign read_due = head_read_last && receive_idle && head_bank && head_packet && finish_free;
+
+  // Inside a packet
+  `CFY_ASSERT(a_stall_in_packet, beat_due_packet |-> beat_ready)
+  `CFY_ASSERT(a_stall_discard, beat_due_drop |-> beat_ready)
+  `CFY_ASSERT(a_stall_large_n,
+              route_valid && cfg_n_log2 >= N_LOG2_W'(LARGE_N_LOG2) |-> beat_cycles == COUNT_W'(1))
+  `CFY_ASSERT(a_stall_lane_count, route_take |-> route_free)
+
+  // Between packets
+  `CFY_ASSERT(a_stall_first_beat, first_due |=> receiving && (beat_ready || !beat_due))
+  `CFY_ASSERT(a_stall_after_read, read_due |-> ##4 !(head_token && head_id == $past(head_id, 4)))
+  `CFY_COVER(c_stall_collision_wait, beat_valid && beat_in_packet && receive_open && !route_free)
+  `CFY_COVER(c_stall_first_beat, first_due)
+  `CFY_COVER(c_stall_after_read, read_due)
+`endif
+`endif
+
 endmodule
