@@ -80,6 +80,38 @@ is still being written back, and the bank is free again only after PCMS has
 read it. A load runs to its last beat even when the candidate is aborted, so
 that no read data is left in the job queue.
 
+The stall rule of the LLR stream (Interface, Sections 7.3 and 7.4) is
+checked by concurrent assertions in ``cfy_llrin`` on every beat, in the unit
+benches and in every top-level test of the RTL. The checks keep their own
+count of lane collisions. A beat handed to rate recovery is counted by the
+largest number of its LLRs that the sub-block map places on one bank lane,
+which is the number of cycles it holds lane issue. The token condition is the
+presence of the next candidate's token in the prepare stage, whatever delayed
+it. The assertions are listed in the table below.
+
+======================  ==========================================================
+Assertion               Check
+======================  ==========================================================
+``a_stall_in_packet``   A beat of the packet in the receive stage is taken in the
+                        cycle it waits, unless rate recovery holds a beat behind
+                        one that still has two LLRs or more left on one lane
+``a_stall_discard``     A beat that is discarded (before the job marker, after a
+                        long packet, or of a candidate that failed its checks) is
+                        taken in the cycle it waits
+``a_stall_large_n``     From N = 512 up a beat places at most one LLR on each lane
+``a_stall_lane_count``  Rate recovery takes no beat before the count allows, which
+                        keeps the count in step with the pipeline
+``a_stall_first_beat``  When a packet ends while the next candidate has its
+                        token, a bank or no need of one, its combining read
+                        complete and the finish stage free, that candidate is in
+                        the receive stage in the next cycle and its first beat,
+                        if waiting, is taken
+``a_stall_after_read``  When the last beat of the next candidate's combining read
+                        arrives with no packet open, its bank held and the finish
+                        stage free, the candidate has left the prepare stage four
+                        cycles later, so that its first beat is taken by then
+======================  ==========================================================
+
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
 its cache in ``cfy_jobq_tcache``). The lookup stage checks a candidate and
 requests its missing map and frozen set, and hands it on with its last
