@@ -95,9 +95,9 @@ struct Figures {
 // Per-unit cycle budget of one candidate
 // ============================================================================
 
-// Last LLR to result, built from the per-unit budget of the specification:
-// pre-computation, every B-TRANS op by chunks, the per-symbol steps of each
-// symbol with an information bit, and selection with the result write.
+// Built from the per-unit budget of the specification: pre-computation,
+// every B-TRANS op by chunks, the per-symbol steps of each symbol with an
+// information bit, and selection with the result write.
 struct Budget {
   int pcms    = 0;
   int ops     = 0;
@@ -428,6 +428,24 @@ TB_TEST(blind_rate_full) { run_blind(env, options, false); }
 // Parameter sweep
 // ============================================================================
 
+namespace {
+
+// Latest AR accept at or after since of a burst that holds one of the
+// addresses, or 0
+uint64_t last_read_request(const Env& env, const std::vector<uint64_t>& addresses, uint64_t since) {
+  uint64_t latest = 0;
+  for (const auto& event : env.mem.read_log) {
+    if (event.cycle_accept < since) continue;
+    for (uint64_t address : addresses) {
+      if (address < event.address || address >= event.address + 16ULL * event.beats) continue;
+      latest = std::max(latest, event.cycle_accept);
+    }
+  }
+  return latest;
+}
+
+}  // namespace
+
 TB_TEST(param_sweep) {
   bring_up(env);
   env.set_backpressure(20);
@@ -479,19 +497,26 @@ TB_TEST(param_sweep) {
     run_decode(env, jobs, 1);
     check_list_order(env, jobs[0]);
 
-    // Last LLR to the result of the first candidate
-    const DecJob& done   = jobs[0];
-    uint32_t      word   = env.mem.read32(done.cands[0].result_addr);
-    int           status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+    // Inputs to the result of the first candidate. A packet of up to 32 LLRs
+    // fits in the two-beat input buffer and is taken before the job is
+    // fetched, and no unit budget covers the fetch, so the interval starts at
+    // the later of the last LLR and the last read request of the candidate's
+    // list entry and tables.
+    const DecJob&   done   = jobs[0];
+    const CandSpec& cand   = done.cands[0];
+    uint32_t        word   = env.mem.read32(cand.result_addr);
+    int             status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
     if (status != kCandCrcPass && status != kCandCrcFail) continue;
-    uint64_t last   = env.llr.packets[done.packet_ids.front()].last_accept;
+    uint64_t last  = env.llr.packets[done.packet_ids.front()].last_accept;
+    uint64_t fetch = last_read_request(env, {done.list_addr, cand.frozen_addr, cand.map_addr},
+                                       done.submit_cycle);
+    uint64_t start  = std::max(last, fetch);
     int      bits   = std::max(1, cp.k - done.params.crc_len);
-    uint64_t high   = done.cands[0].result_addr + 16 + 16ULL * ((bits + 127) / 128);
-    uint64_t result = last_result_accept(env, done.cands[0].result_addr, high, last);
-    TB_CHECK(result > last, "param sweep job %d: no result write after the last LLR", j);
-    Budget budget = unit_budget(Scoreboard::code_params(done.cands[0], done.params), point.l_log2,
-                                point.m_log2);
-    uint64_t measured = result - last;
+    uint64_t high   = cand.result_addr + 16 + 16ULL * ((bits + 127) / 128);
+    uint64_t result = last_result_accept(env, cand.result_addr, high, start);
+    TB_CHECK(result > start, "param sweep job %d: no result write after the last LLR and table read", j);
+    Budget budget = unit_budget(Scoreboard::code_params(cand, done.params), point.l_log2, point.m_log2);
+    uint64_t measured = result - start;
     Row&     row      = rows[{cp.n_log2, point.l_log2, point.m_log2}];
     row.measured.add(measured);
     row.budget.add(static_cast<uint64_t>(budget.total()));
@@ -502,14 +527,15 @@ TB_TEST(param_sweep) {
       row.worst_job    = j;
       row.worst_point  = point_name(cp, done.params);
     }
-    note("param sweep job %d: %s, %" PRIu64 " cycles, budget %d (pcms %d, ops %d, symbols %d)", j,
-         point_name(cp, done.params).c_str(), measured, budget.total(), budget.pcms, budget.ops,
-         budget.symbols);
+    note("param sweep job %d: %s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
+         "symbols %d)",
+         j, point_name(cp, done.params).c_str(), measured, fetch > last ? "table read" : "last LLR",
+         budget.total(), budget.pcms, budget.ops, budget.symbols);
   }
 
   // Every configuration against the per-unit budget
-  std::printf("param sweep: last LLR to result write against the per-unit budget, margin is the "
-              "budget less the cycles measured\n");
+  std::printf("param sweep: last LLR or table read to result write against the per-unit budget, "
+              "margin is the budget less the cycles measured\n");
   std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst margin  worst job\n");
   int         measured_total = 0, measured_rows = 0, missed_rows = 0, configurations = 0;
   const Row*  worst          = nullptr;
