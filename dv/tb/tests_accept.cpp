@@ -430,6 +430,9 @@ TB_TEST(blind_rate_full) { run_blind(env, options, false); }
 
 namespace {
 
+// Jobs of the acceptance run, enough to draw every (N, L, M) configuration
+const int kSweepFullJobs = 1000;
+
 // Latest AR accept at or after since of a burst that holds one of the
 // addresses, or 0
 uint64_t last_read_request(const Env& env, const std::vector<uint64_t>& addresses, uint64_t since) {
@@ -460,7 +463,9 @@ TB_TEST(param_sweep) {
     int         worst_job    = -1;
     std::string worst_point;
   };
-  std::map<std::tuple<int, int, int>, Row> rows;
+  using Config = std::tuple<int, int, int>;
+  std::map<Config, Row> rows;
+  std::set<Config>      drawn;
 
   for (int j = 0; j < jobs_to_run; ++j) {
     // Points from the seed and job index alone, not from the harness timing
@@ -492,6 +497,7 @@ TB_TEST(param_sweep) {
       job.params.et   = std::max<uint32_t>(1, offset * static_cast<uint32_t>(stimulus.range(3, 9)) / 10);
     }
     cover_point(env, job.params, cp);
+    drawn.insert({cp.n_log2, point.l_log2, point.m_log2});
 
     std::vector<DecJob> jobs = {job};
     run_decode(env, jobs, 1);
@@ -533,19 +539,31 @@ TB_TEST(param_sweep) {
          budget.total(), budget.pcms, budget.ops, budget.symbols);
   }
 
-  // Every configuration against the per-unit budget
+  // Every configuration against the per-unit budget. A configuration that a
+  // job drew must be measured, and a run of the acceptance size must draw
+  // every configuration.
+  bool full = jobs_to_run >= kSweepFullJobs;
   std::printf("param sweep: last LLR or table read to result write against the per-unit budget, "
               "margin is the budget less the cycles measured\n");
   std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst margin  worst job\n");
   int         measured_total = 0, measured_rows = 0, missed_rows = 0, configurations = 0;
-  const Row*  worst          = nullptr;
+  int         unmeasured = 0;
+  std::string unmeasured_list;
+  const Row*  worst = nullptr;
   for (int n_log2 = 5; n_log2 <= 10; ++n_log2) {
     for (int l_log2 = 0; l_log2 <= 3; ++l_log2) {
       for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
         ++configurations;
-        auto found = rows.find({n_log2, l_log2, m_log2});
+        Config config = {n_log2, l_log2, m_log2};
+        auto   found  = rows.find(config);
         if (found == rows.end()) {
-          std::printf("  %4d  %d  %d  not measured\n", 1 << n_log2, 1 << l_log2, 1 << m_log2);
+          bool required = full || drawn.count(config) > 0;
+          std::printf("  %4d  %d  %d  %s\n", 1 << n_log2, 1 << l_log2, 1 << m_log2,
+                      drawn.count(config) ? "not measured" : "not drawn");
+          if (!required) continue;
+          ++unmeasured;
+          unmeasured_list += " (" + std::to_string(1 << n_log2) + ", " + std::to_string(1 << l_log2) +
+                             ", " + std::to_string(1 << m_log2) + ")";
           continue;
         }
         const Row& row = found->second;
@@ -559,13 +577,15 @@ TB_TEST(param_sweep) {
       }
     }
   }
-  std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations, %d "
-              "configurations miss the budget\n",
-              jobs_to_run, measured_total, measured_rows, configurations, missed_rows);
+  std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations (%zu "
+              "drawn), %d configurations miss the budget\n",
+              jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), missed_rows);
   TB_CHECK(worst != nullptr, "param sweep: no first candidate was measured against its budget");
   std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
               worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
               worst->worst_point.c_str());
+  TB_CHECK(unmeasured == 0, "param sweep: %d (N, L, M) configurations %s no measured first candidate:%s",
+           unmeasured, full ? "of the full sweep have" : "drawn have", unmeasured_list.c_str());
   check_counters(env);
   env.sb.require_cover(kSweepCover);
   env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
