@@ -95,9 +95,9 @@ struct Figures {
 // Per-unit cycle budget of one candidate
 // ============================================================================
 
-// Last LLR to result, built from the per-unit budget of the specification:
-// pre-computation, every B-TRANS op by chunks, the per-symbol steps of each
-// symbol with an information bit, and selection with the result write.
+// Built from the per-unit budget of the specification: pre-computation,
+// every B-TRANS op by chunks, the per-symbol steps of each symbol with an
+// information bit, and selection with the result write.
 struct Budget {
   int pcms    = 0;
   int ops     = 0;
@@ -428,6 +428,27 @@ TB_TEST(blind_rate_full) { run_blind(env, options, false); }
 // Parameter sweep
 // ============================================================================
 
+namespace {
+
+// Jobs of the acceptance run, enough to draw every (N, L, M) configuration
+const int kSweepFullJobs = 1000;
+
+// Latest AR accept at or after since of a burst that holds one of the
+// addresses, or 0
+uint64_t last_read_request(const Env& env, const std::vector<uint64_t>& addresses, uint64_t since) {
+  uint64_t latest = 0;
+  for (const auto& event : env.mem.read_log) {
+    if (event.cycle_accept < since) continue;
+    for (uint64_t address : addresses) {
+      if (address < event.address || address >= event.address + 16ULL * event.beats) continue;
+      latest = std::max(latest, event.cycle_accept);
+    }
+  }
+  return latest;
+}
+
+}  // namespace
+
 TB_TEST(param_sweep) {
   bring_up(env);
   env.set_backpressure(20);
@@ -442,7 +463,9 @@ TB_TEST(param_sweep) {
     int         worst_job    = -1;
     std::string worst_point;
   };
-  std::map<std::tuple<int, int, int>, Row> rows;
+  using Config = std::tuple<int, int, int>;
+  std::map<Config, Row> rows;
+  std::set<Config>      drawn;
 
   for (int j = 0; j < jobs_to_run; ++j) {
     // Points from the seed and job index alone, not from the harness timing
@@ -474,24 +497,32 @@ TB_TEST(param_sweep) {
       job.params.et   = std::max<uint32_t>(1, offset * static_cast<uint32_t>(stimulus.range(3, 9)) / 10);
     }
     cover_point(env, job.params, cp);
+    drawn.insert({cp.n_log2, point.l_log2, point.m_log2});
 
     std::vector<DecJob> jobs = {job};
     run_decode(env, jobs, 1);
     check_list_order(env, jobs[0]);
 
-    // Last LLR to the result of the first candidate
-    const DecJob& done   = jobs[0];
-    uint32_t      word   = env.mem.read32(done.cands[0].result_addr);
-    int           status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+    // Inputs to the result of the first candidate. A packet of up to 32 LLRs
+    // fits in the two-beat input buffer and is taken before the job is
+    // fetched, and no unit budget covers the fetch, so the interval starts at
+    // the later of the last LLR and the last read request of the candidate's
+    // list entry and tables.
+    const DecJob&   done   = jobs[0];
+    const CandSpec& cand   = done.cands[0];
+    uint32_t        word   = env.mem.read32(cand.result_addr);
+    int             status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
     if (status != kCandCrcPass && status != kCandCrcFail) continue;
-    uint64_t last   = env.llr.packets[done.packet_ids.front()].last_accept;
+    uint64_t last  = env.llr.packets[done.packet_ids.front()].last_accept;
+    uint64_t fetch = last_read_request(env, {done.list_addr, cand.frozen_addr, cand.map_addr},
+                                       done.submit_cycle);
+    uint64_t start  = std::max(last, fetch);
     int      bits   = std::max(1, cp.k - done.params.crc_len);
-    uint64_t high   = done.cands[0].result_addr + 16 + 16ULL * ((bits + 127) / 128);
-    uint64_t result = last_result_accept(env, done.cands[0].result_addr, high, last);
-    TB_CHECK(result > last, "param sweep job %d: no result write after the last LLR", j);
-    Budget budget = unit_budget(Scoreboard::code_params(done.cands[0], done.params), point.l_log2,
-                                point.m_log2);
-    uint64_t measured = result - last;
+    uint64_t high   = cand.result_addr + 16 + 16ULL * ((bits + 127) / 128);
+    uint64_t result = last_result_accept(env, cand.result_addr, high, start);
+    TB_CHECK(result > start, "param sweep job %d: no result write after the last LLR and table read", j);
+    Budget budget = unit_budget(Scoreboard::code_params(cand, done.params), point.l_log2, point.m_log2);
+    uint64_t measured = result - start;
     Row&     row      = rows[{cp.n_log2, point.l_log2, point.m_log2}];
     row.measured.add(measured);
     row.budget.add(static_cast<uint64_t>(budget.total()));
@@ -502,24 +533,37 @@ TB_TEST(param_sweep) {
       row.worst_job    = j;
       row.worst_point  = point_name(cp, done.params);
     }
-    note("param sweep job %d: %s, %" PRIu64 " cycles, budget %d (pcms %d, ops %d, symbols %d)", j,
-         point_name(cp, done.params).c_str(), measured, budget.total(), budget.pcms, budget.ops,
-         budget.symbols);
+    note("param sweep job %d: %s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
+         "symbols %d)",
+         j, point_name(cp, done.params).c_str(), measured, fetch > last ? "table read" : "last LLR",
+         budget.total(), budget.pcms, budget.ops, budget.symbols);
   }
 
-  // Every configuration against the per-unit budget
-  std::printf("param sweep: last LLR to result write against the per-unit budget, margin is the "
-              "budget less the cycles measured\n");
+  // Every configuration against the per-unit budget. A configuration that a
+  // job drew must be measured, and a run of the acceptance size must draw
+  // every configuration.
+  bool full = jobs_to_run >= kSweepFullJobs;
+  std::printf("param sweep: last LLR or table read to result write against the per-unit budget, "
+              "margin is the budget less the cycles measured\n");
   std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst margin  worst job\n");
   int         measured_total = 0, measured_rows = 0, missed_rows = 0, configurations = 0;
-  const Row*  worst          = nullptr;
+  int         unmeasured = 0;
+  std::string unmeasured_list;
+  const Row*  worst = nullptr;
   for (int n_log2 = 5; n_log2 <= 10; ++n_log2) {
     for (int l_log2 = 0; l_log2 <= 3; ++l_log2) {
       for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
         ++configurations;
-        auto found = rows.find({n_log2, l_log2, m_log2});
+        Config config = {n_log2, l_log2, m_log2};
+        auto   found  = rows.find(config);
         if (found == rows.end()) {
-          std::printf("  %4d  %d  %d  not measured\n", 1 << n_log2, 1 << l_log2, 1 << m_log2);
+          bool required = full || drawn.count(config) > 0;
+          std::printf("  %4d  %d  %d  %s\n", 1 << n_log2, 1 << l_log2, 1 << m_log2,
+                      drawn.count(config) ? "not measured" : "not drawn");
+          if (!required) continue;
+          ++unmeasured;
+          unmeasured_list += " (" + std::to_string(1 << n_log2) + ", " + std::to_string(1 << l_log2) +
+                             ", " + std::to_string(1 << m_log2) + ")";
           continue;
         }
         const Row& row = found->second;
@@ -533,13 +577,15 @@ TB_TEST(param_sweep) {
       }
     }
   }
-  std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations, %d "
-              "configurations miss the budget\n",
-              jobs_to_run, measured_total, measured_rows, configurations, missed_rows);
+  std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations (%zu "
+              "drawn), %d configurations miss the budget\n",
+              jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), missed_rows);
   TB_CHECK(worst != nullptr, "param sweep: no first candidate was measured against its budget");
   std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
               worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
               worst->worst_point.c_str());
+  TB_CHECK(unmeasured == 0, "param sweep: %d (N, L, M) configurations %s no measured first candidate:%s",
+           unmeasured, full ? "of the full sweep have" : "drawn have", unmeasured_list.c_str());
   check_counters(env);
   env.sb.require_cover(kSweepCover);
   env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
