@@ -7,11 +7,12 @@
 module cfy_axi_rd
   import cfy_pkg::*;
 #(
-    parameter  int unsigned PORTS          = 4,
-    parameter  int unsigned DEPTHS [PORTS] = '{default: 16},
-    parameter  int unsigned BURSTS         = 4,
-    localparam int unsigned BEATS_W        = 9,
-    localparam int unsigned PORT_W         = (PORTS > 1) ? $clog2(PORTS) : 1
+    parameter  int unsigned PORTS              = 4,
+    parameter  int unsigned DEPTHS     [PORTS] = '{default: 16},
+    parameter  int unsigned BURSTS             = 4,
+    parameter  int unsigned PORT_BURSTS[PORTS] = '{default: BURSTS},
+    localparam int unsigned BEATS_W            = 9,
+    localparam int unsigned PORT_W             = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -263,15 +264,15 @@ module cfy_axi_rd
     localparam int unsigned PW = $clog2(D);
     localparam int unsigned BASE = depth_sum(p);
 
-    logic                        track_valid;
-    logic [              PW-1:0] wptr_q;
-    logic [              PW-1:0] rptr_q;
-    logic [        CREDIT_W-1:0] stored_q;
-    logic                        out_ready;
-    logic [         ENTRY_W-1:0] out_data;
-    logic [          OUT_CW-1:0] out_count;
-    logic                        beat_pop;
-    logic [$clog2(BURSTS+1)-1:0] track_count_unused;
+    logic                                track_valid;
+    logic [                      PW-1:0] wptr_q;
+    logic [                      PW-1:0] rptr_q;
+    logic [                CREDIT_W-1:0] stored_q;
+    logic                                out_ready;
+    logic [                 ENTRY_W-1:0] out_data;
+    logic [                  OUT_CW-1:0] out_count;
+    logic                                beat_pop;
+    logic [$clog2(PORT_BURSTS[p]+1)-1:0] track_count_unused;
 
     `CFY_ELAB_ASSERT(g_depth_chk, D >= 2 && (D & (D - 1)) == 0,
                      "cfy_axi_rd: every DEPTHS entry must be a power of two >= 2")
@@ -281,7 +282,7 @@ module cfy_axi_rd
     // final-burst flags in AR order
     cfy_fifo #(
         .WIDTH(1),
-        .DEPTH(BURSTS)
+        .DEPTH(PORT_BURSTS[p])
     ) u_track (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
