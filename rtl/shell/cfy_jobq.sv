@@ -122,6 +122,10 @@ module cfy_jobq
   localparam int unsigned WR_STAT = 2;
   localparam logic [WR_PORTS-1:0][AXI_ID_W-1:0] WR_IDS = {AXI_ID_STAT, AXI_ID_RES, AXI_ID_COMB};
 
+  // Decode jobs fetched and not yet done with their tokens
+  localparam int unsigned DEC_JOBS = 8;
+  localparam int unsigned PLACE_W = $clog2(DEC_JOBS);
+
   `CFY_ELAB_ASSERT(
       g_rd_ids,
       AXI_ID_DESC == 4'(RD_DESC) && AXI_ID_TABLE == 4'(RD_TABLE) && AXI_ID_COMB == 4'(RD_COMB) && AXI_ID_ENC == 4'(RD_ENC),
@@ -151,13 +155,14 @@ module cfy_jobq
   logic [WR_PORTS-1:0]                 wr_done_valid;
   logic [WR_PORTS-1:0]                 wr_done_error;
 
-  // Buffer entries per read port (descriptor, table, combining buffer,
-  // encoder). The table and combining-buffer ports keep two bursts
-  // outstanding, enough for one beat per cycle at the memory latency.
+  // Buffer entries and bursts in flight per read port (descriptor, table,
+  // combining buffer, encoder). The descriptor and table ports keep eight
+  // bursts in flight, so that the reads of several jobs and of four
+  // candidates overlap at the memory latency.
   cfy_axi_rd #(
-      .PORTS (RD_PORTS),
+      .PORTS(RD_PORTS),
       .DEPTHS('{16, 32, 32, 16}),
-      .BURSTS(4)
+      .PORT_BURSTS('{8, 8, 4, 4})
   ) u_axi_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -290,9 +295,13 @@ module cfy_jobq
   logic        [RING_IDX_W-1:0] dec_head;
   logic                         desc_busy;
   logic                         ent_ahead;
+  logic        [   PLACE_W-1:0] ent_place;
   logic                         tok_done;
+  logic        [   PLACE_W-1:0] tok_place;
 
-  cfy_jobq_desc u_desc (
+  cfy_jobq_desc #(
+      .JOBS(DEC_JOBS)
+  ) u_desc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ring_i          (dec_ring_i),
@@ -301,6 +310,7 @@ module cfy_jobq
       .seq_o           (dec_seq),
       .busy_o          (desc_busy),
       .tok_done_i      (tok_done),
+      .tok_place_i     (tok_place),
       .rd_req_valid_o  (rd_req_valid[RD_DESC]),
       .rd_req_ready_i  (rd_req_ready[RD_DESC]),
       .rd_req_addr_o   (rd_req_addr[RD_DESC]),
@@ -322,6 +332,7 @@ module cfy_jobq
       .ent_tag_o       (ent_tag),
       .ent_job_o       (ent_job),
       .ent_ahead_o     (ent_ahead),
+      .ent_place_o     (ent_place),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_slot_o      (job_slot),
@@ -346,7 +357,9 @@ module cfy_jobq
   logic [CAND_IDX_W-1:0] res_push_index;
   logic                  tab_busy;
 
-  cfy_jobq_tab u_tab (
+  cfy_jobq_tab #(
+      .JOBS(DEC_JOBS)
+  ) u_tab (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .ent_valid_i          (ent_valid),
@@ -361,6 +374,7 @@ module cfy_jobq
       .ent_tag_i            (ent_tag),
       .ent_job_i            (ent_job),
       .ent_ahead_i          (ent_ahead),
+      .ent_place_i          (ent_place),
       .aborted_i            (aborted),
       .rd_req_valid_o       (rd_req_valid[RD_TABLE]),
       .rd_req_ready_i       (rd_req_ready[RD_TABLE]),
@@ -394,6 +408,7 @@ module cfy_jobq
       .table_release_i      (table_release_i),
       .table_release_half_i (table_release_half_i),
       .tok_done_o           (tok_done),
+      .tok_place_o          (tok_place),
       .busy_o               (tab_busy)
   );
 
@@ -512,7 +527,9 @@ module cfy_jobq
   logic [RING_IDX_W-1:0] ev_status_index;
   logic                  ev_abort_missed;
 
-  cfy_jobq_done u_done (
+  cfy_jobq_done #(
+      .JOBS(16)
+  ) u_done (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .dec_ring_i        (dec_ring_i),

@@ -6,7 +6,10 @@
 
 module cfy_jobq_desc
   import cfy_pkg::*;
-(
+#(
+    parameter  int unsigned JOBS    = 8,
+    localparam int unsigned PLACE_W = $clog2(JOBS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -16,8 +19,9 @@ module cfy_jobq_desc
     output logic          [     TAG_W-1:0] seq_o,
     output logic                           busy_o,
 
-    // a job has issued its last token or was dropped
-    input logic tok_done_i,
+    // the job in this place has issued its last token
+    input logic               tok_done_i,
+    input logic [PLACE_W-1:0] tok_place_i,
 
     // reads with ID 0
     output logic                  rd_req_valid_o,
@@ -43,6 +47,7 @@ module cfy_jobq_desc
     output logic        [     TAG_W-1:0] ent_tag_o,
     output job_cfg_t                     ent_job_o,
     output logic                         ent_ahead_o,
+    output logic        [   PLACE_W-1:0] ent_place_o,
 
     // jobs in fetch order
     output logic                         job_valid_o,
@@ -52,21 +57,29 @@ module cfy_jobq_desc
     output job_status_e                  job_status_o
 );
 
-  typedef enum logic [2:0] {
-    D_IDLE,
-    D_DESC,
-    D_CHECK,
-    D_INFO,
-    D_HOLD
-  } desc_e;
+  `CFY_ELAB_ASSERT(g_jobs_chk, JOBS >= 2 && (JOBS & (JOBS - 1)) == 0,
+                   "cfy_jobq_desc: JOBS must be a power of two >= 2")
 
   // Read issued with ID 0, in request order
   typedef struct packed {
     logic                  desc;
     logic                  last;
     logic [CAND_IDX_W-1:0] index;
-    logic                  info;
+    logic [PLACE_W-1:0]    place;
   } read_kind_t;
+
+  // One job from its descriptor read to its last token. The configuration
+  // holds the defaults until the descriptor is checked, and the job's own
+  // values after that.
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] slot;
+    logic [TAG_W-1:0]      tag;
+    logic                  ahead;
+    job_cfg_t              cfg;
+    logic [CAND_CNT_W-1:0] count;
+    logic [AXI_ADDR_W-1:0] list_addr;
+    job_status_e           status;
+  } place_t;
 
   localparam int unsigned FLAG_LIST = 24;
   localparam int unsigned FLAG_CRC = 25;
@@ -74,68 +87,157 @@ module cfy_jobq_desc
   localparam int unsigned FAST_LSB = 27;
   localparam int unsigned FLAG_FAST = 31;
   localparam int unsigned ENTRY_BEATS = CAND_ENTRY_BYTES / BEAT_BYTES;
-  localparam int unsigned FLIGHT_MAX = 2;
+  localparam int unsigned KIND_DEPTH = 16;
 
   // ==========================================================================
-  // Descriptor fetch
+  // Job places
   // ==========================================================================
 
-  // The descriptor of the next job is read as soon as the list of the current
-  // one is being requested, so that its entries follow the current job's
-  // entries without a gap. At most two jobs are fetched and not yet done with
-  // their tokens.
-  desc_e                          d_state_q;
-  logic          [RING_IDX_W-1:0] fetch_q;
-  logic          [     TAG_W-1:0] seq_q;
-  logic          [RING_IDX_W-1:0] d_slot_q;
-  logic          [     TAG_W-1:0] d_tag_q;
-  logic                           d_ahead_q;
-  job_defaults_t                  def_q;
-  logic          [         115:0] desc_q;
-  logic          [          39:0] desc_list_q;
-  logic                           desc_beat_q;
-  logic                           desc_error_q;
-  job_status_e                    d_status_q;
-  job_cfg_t                       d_job_q;
-  logic          [CAND_CNT_W-1:0] d_count_q;
-  logic          [AXI_ADDR_W-1:0] d_list_addr_q;
-  logic          [RING_IDX_W-1:0] size_mask;
-  logic          [           1:0] flight_q;
-  logic          [           1:0] flight_left;
-  logic                           fetch_want;
-  logic                           fetch_take;
-  logic                           desc_sel;
-  logic                           list_hold_q;
-  logic                           info_take;
-  logic                           no_tokens;
-  logic                           kind_ready;
-  logic                           list_take;
+  // Places are taken in fetch order at the descriptor read and given back in
+  // the same order once their jobs are done with their tokens, so at most
+  // JOBS jobs are fetched and not done. Descriptor reads of several jobs are
+  // outstanding together, and their data returns in request order.
+  place_t                      place_q     [JOBS];
+  logic       [      JOBS-1:0] valid_q;
+  logic       [      JOBS-1:0] checked_q;
+  logic       [      JOBS-1:0] handed_q;
+  logic       [      JOBS-1:0] listed_q;
+  logic       [      JOBS-1:0] done_q;
+  logic       [   PLACE_W-1:0] alloc_q;
+  logic       [   PLACE_W-1:0] free_q;
+  logic       [   PLACE_W-1:0] info_q;
+  logic       [RING_IDX_W-1:0] fetch_q;
+  logic       [     TAG_W-1:0] seq_q;
+  logic       [RING_IDX_W-1:0] size_mask;
+  logic       [      JOBS-1:0] done_set;
+  logic       [      JOBS-1:0] pending;
+  logic                        fetch_want;
+  logic                        fetch_take;
+  logic                        desc_sel;
+  logic                        list_hold_q;
+  logic                        info_take;
+  logic                        free_take;
+  logic                        kind_ready;
+  logic                        list_take;
+  logic                        list_skip;
+  logic                        list_start;
+  logic       [   PLACE_W-1:0] list_q;
+  logic                        desc_beat;
+  logic                        chk_valid_q;
+  logic       [   PLACE_W-1:0] chk_place_q;
+  read_kind_t                  kind;
 
-  assign size_mask = RING_IDX_W'((1 << ring_i.size_log2) - 1);
-  assign fetch_want = d_state_q == D_IDLE && ring_i.enable && fetch_q != ring_i.tail &&
-                      flight_q < 2'(FLIGHT_MAX);
-  assign desc_sel = fetch_want && !list_hold_q;
+  assign size_mask  = RING_IDX_W'((1 << ring_i.size_log2) - 1);
+  assign fetch_want = ring_i.enable && fetch_q != ring_i.tail && !valid_q[alloc_q];
+  assign desc_sel   = fetch_want && !list_hold_q;
   assign fetch_take = desc_sel && kind_ready && rd_req_ready_i;
-  assign info_take = d_state_q == D_INFO && job_ready_i;
-  assign no_tokens = info_take && d_status_q != JST_OK;
-  assign flight_left = flight_q - 2'(tok_done_i) - 2'(no_tokens);
+
+  // A job with a descriptor error is done with its tokens when the list
+  // stage passes it, so that its place is never given back before the list
+  // stage has seen it.
+  always_comb begin
+    done_set = '0;
+    if (tok_done_i) done_set[tok_place_i] = 1'b1;
+    if (list_skip) done_set[list_q] = 1'b1;
+  end
+
+  assign pending   = valid_q & ~(done_q | done_set);
+  assign free_take = valid_q[free_q] && (done_q[free_q] || done_set[free_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      checked_q <= '0;
+      handed_q  <= '0;
+      listed_q  <= '0;
+      done_q    <= '0;
+      alloc_q   <= '0;
+      free_q    <= '0;
+      info_q    <= '0;
+      fetch_q   <= '0;
+      seq_q     <= '0;
+    end else begin
+      done_q <= done_q | done_set;
+      if (chk_valid_q) checked_q[chk_place_q] <= 1'b1;
+      if (info_take) begin
+        handed_q[info_q] <= 1'b1;
+        info_q           <= info_q + 1'b1;
+      end
+      if (list_start || list_skip) listed_q[list_q] <= 1'b1;
+      if (free_take) begin
+        valid_q[free_q]   <= 1'b0;
+        checked_q[free_q] <= 1'b0;
+        handed_q[free_q]  <= 1'b0;
+        listed_q[free_q]  <= 1'b0;
+        done_q[free_q]    <= 1'b0;
+        free_q            <= free_q + 1'b1;
+      end
+      if (fetch_take) begin
+        valid_q[alloc_q] <= 1'b1;
+        alloc_q          <= alloc_q + 1'b1;
+        fetch_q          <= (fetch_q + 1'b1) & size_mask;
+        seq_q            <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  assign fetch_o = fetch_q;
+  assign seq_o   = seq_q;
 
   // ==========================================================================
-  // Descriptor fields after defaults
+  // Descriptor check
   // ==========================================================================
 
-  logic     [          31:0] word0;
-  job_cfg_t                  job;
-  logic     [CAND_CNT_W-1:0] count;
-  logic     [AXI_ADDR_W-1:0] list_addr;
-  logic                      format_ok;
-  logic     [           5:0] q_limit;
-  logic                      list_ok;
+  // The two beats of a descriptor are collected, and the job is checked in
+  // the cycle after the last one.
+  logic                         desc_beat_q;
+  logic                         desc_error_q;
+  logic        [         115:0] desc_q;
+  logic        [          39:0] desc_list_q;
+  logic                         chk_error_q;
+  job_cfg_t                     def;
+  logic        [          31:0] word0;
+  job_cfg_t                     job;
+  logic        [CAND_CNT_W-1:0] count;
+  logic        [AXI_ADDR_W-1:0] list_addr;
+  logic                         format_ok;
+  logic        [           5:0] q_limit;
+  logic                         list_ok;
+  job_status_e                  chk_status;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_beat_q  <= 1'b0;
+      desc_error_q <= 1'b0;
+      chk_valid_q  <= 1'b0;
+      chk_error_q  <= 1'b0;
+      chk_place_q  <= '0;
+    end else begin
+      chk_valid_q <= desc_beat && rd_last_i;
+      if (desc_beat) begin
+        desc_beat_q  <= !rd_last_i;
+        desc_error_q <= !rd_last_i && (desc_error_q || rd_error_i);
+      end
+      if (desc_beat && rd_last_i) begin
+        chk_error_q <= desc_error_q || rd_error_i;
+        chk_place_q <= kind.place;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_beat) begin
+      if (desc_beat_q) desc_list_q <= rd_data_i[39:0];
+      else desc_q <= rd_data_i[115:0];
+    end
+  end
+
+  assign def       = place_q[chk_place_q].cfg;
   assign word0     = desc_q[31:0];
   assign count     = word0[6:0];
   assign list_addr = desc_list_q;
 
+  // Descriptor fields after defaults
   always_comb begin
     job.l_log2       = word0[9:8];
     job.m_log2       = word0[11:10];
@@ -146,17 +248,17 @@ module cfy_jobq_desc
     job.et_threshold = desc_q[115:96];
     job.fast         = word0[FAST_LSB+:4];
     if (word0[FLAG_LIST]) begin
-      job.l_log2 = def_q.l_log2;
-      job.m_log2 = def_q.m_log2;
-      job.q      = def_q.q;
+      job.l_log2 = def.l_log2;
+      job.m_log2 = def.m_log2;
+      job.q      = def.q;
     end
     if (word0[FLAG_CRC]) begin
-      job.crc_len  = def_q.crc_len;
-      job.crc_poly = def_q.crc_poly;
-      job.crc_init = def_q.crc_init;
+      job.crc_len  = def.crc_len;
+      job.crc_poly = def.crc_poly;
+      job.crc_init = def.crc_init;
     end
-    if (word0[FLAG_ET]) job.et_threshold = def_q.et_threshold;
-    if (word0[FLAG_FAST]) job.fast = def_q.fast;
+    if (word0[FLAG_ET]) job.et_threshold = def.et_threshold;
+    if (word0[FLAG_FAST]) job.fast = def.fast;
   end
 
   // Limit of q
@@ -179,103 +281,55 @@ module cfy_jobq_desc
                      job.q != '0 && 6'(job.q) <= q_limit && job.crc_len <= 6'd32 &&
                      list_ok && list_addr[3:0] == 4'd0;
 
-  // ==========================================================================
-  // Job sequencing
-  // ==========================================================================
-
-  logic desc_beat;
-  logic list_active_q;
-  logic list_start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_state_q    <= D_IDLE;
-      fetch_q      <= '0;
-      seq_q        <= '0;
-      d_slot_q     <= '0;
-      d_tag_q      <= '0;
-      d_ahead_q    <= 1'b0;
-      desc_beat_q  <= 1'b0;
-      desc_error_q <= 1'b0;
-      d_status_q   <= JST_OK;
-      d_count_q    <= '0;
-      flight_q     <= '0;
-    end else begin
-      flight_q <= flight_left + 2'(fetch_take);
-      case (d_state_q)
-        D_IDLE: begin
-          if (fetch_take) begin
-            fetch_q      <= (fetch_q + 1'b1) & size_mask;
-            seq_q        <= seq_q + 1'b1;
-            d_slot_q     <= fetch_q;
-            d_tag_q      <= seq_q;
-            d_ahead_q    <= flight_left != '0;
-            desc_beat_q  <= 1'b0;
-            desc_error_q <= 1'b0;
-            d_state_q    <= D_DESC;
-          end
-        end
-        D_DESC: begin
-          if (desc_beat) begin
-            desc_beat_q  <= 1'b1;
-            desc_error_q <= desc_error_q || rd_error_i;
-            if (rd_last_i) d_state_q <= D_CHECK;
-          end
-        end
-        D_CHECK: begin
-          d_count_q <= count;
-          if (desc_error_q) d_status_q <= JST_DESC_BUS;
-          else if (!format_ok) d_status_q <= JST_DESC_FORMAT;
-          else d_status_q <= JST_OK;
-          d_state_q <= D_INFO;
-        end
-        D_INFO: begin
-          if (job_ready_i) d_state_q <= (d_status_q == JST_OK) ? D_HOLD : D_IDLE;
-        end
-        D_HOLD: begin
-          if (list_start) d_state_q <= D_IDLE;
-        end
-        default: d_state_q <= D_IDLE;
-      endcase
-    end
+  always_comb begin
+    if (chk_error_q) chk_status = JST_DESC_BUS;
+    else if (!format_ok) chk_status = JST_DESC_FORMAT;
+    else chk_status = JST_OK;
   end
 
+  // Place contents
   always_ff @(posedge clk_i) begin
-    if (fetch_take) def_q <= defaults_i;
-    if (d_state_q == D_CHECK) begin
-      d_job_q       <= job;
-      d_list_addr_q <= list_addr;
+    if (fetch_take) begin
+      place_q[alloc_q].slot  <= fetch_q;
+      place_q[alloc_q].tag   <= seq_q;
+      place_q[alloc_q].ahead <= |pending;
+      place_q[alloc_q].cfg   <= job_cfg_t'(defaults_i);
     end
-    if (desc_beat) begin
-      if (desc_beat_q) desc_list_q <= rd_data_i[39:0];
-      else desc_q <= rd_data_i[115:0];
+    if (chk_valid_q) begin
+      place_q[chk_place_q].cfg       <= job;
+      place_q[chk_place_q].count     <= count;
+      place_q[chk_place_q].list_addr <= list_addr;
+      place_q[chk_place_q].status    <= chk_status;
     end
   end
 
-  assign job_valid_o  = d_state_q == D_INFO;
-  assign job_slot_o   = d_slot_q;
-  assign job_tag_o    = d_tag_q;
-  assign job_status_o = d_status_q;
+  // ==========================================================================
+  // Jobs to the completion unit
+  // ==========================================================================
 
-  assign fetch_o = fetch_q;
-  assign seq_o   = seq_q;
+  assign job_valid_o  = valid_q[info_q] && checked_q[info_q] && !handed_q[info_q];
+  assign info_take    = job_valid_o && job_ready_i;
+  assign job_slot_o   = place_q[info_q].slot;
+  assign job_tag_o    = place_q[info_q].tag;
+  assign job_status_o = place_q[info_q].status;
 
   // ==========================================================================
   // List requests
   // ==========================================================================
 
-  // The job fields of the two jobs whose entries may be in flight are kept
-  // in two places, used in turn.
-  logic     [CAND_CNT_W-1:0]                 req_left_q;
-  logic     [CAND_IDX_W-1:0]                 req_index_q;
-  logic     [AXI_ADDR_W-1:0]                 list_addr_q;
-  logic                                      info_q;
-  logic     [           1:0][RING_IDX_W-1:0] info_slot_q;
-  logic     [           1:0][     TAG_W-1:0] info_tag_q;
-  job_cfg_t [           1:0]                 info_job_q;
-  logic     [           1:0]                 info_ahead_q;
+  // Lists are requested in place order once each job has been handed to the
+  // completion unit. The next job's list follows the last list request of
+  // the current one in the same cycle.
+  logic                  list_active_q;
+  logic [   PLACE_W-1:0] list_place_q;
+  logic [CAND_CNT_W-1:0] req_left_q;
+  logic [CAND_IDX_W-1:0] req_index_q;
+  logic [AXI_ADDR_W-1:0] list_addr_q;
+  logic                  list_ready;
 
-  assign list_start = d_state_q == D_HOLD &&
+  assign list_ready = valid_q[list_q] && handed_q[list_q] && !listed_q[list_q];
+  assign list_skip = list_ready && place_q[list_q].status != JST_OK;
+  assign list_start = list_ready && place_q[list_q].status == JST_OK &&
                       (!list_active_q || (list_take && req_left_q == CAND_CNT_W'(1)));
   assign list_take = list_active_q && !desc_sel && kind_ready && rd_req_ready_i;
 
@@ -288,32 +342,29 @@ module cfy_jobq_desc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      list_q        <= '0;
       list_active_q <= 1'b0;
+      list_place_q  <= '0;
       req_left_q    <= '0;
       req_index_q   <= '0;
-      info_q        <= 1'b0;
-    end else if (list_start) begin
-      list_active_q <= 1'b1;
-      req_left_q    <= d_count_q;
-      req_index_q   <= '0;
-      info_q        <= !info_q;
-    end else if (list_take) begin
-      list_active_q <= req_left_q != CAND_CNT_W'(1);
-      req_left_q    <= req_left_q - 1'b1;
-      req_index_q   <= req_index_q + 1'b1;
+    end else begin
+      if (list_start || list_skip) list_q <= list_q + 1'b1;
+      if (list_start) begin
+        list_active_q <= 1'b1;
+        list_place_q  <= list_q;
+        req_left_q    <= place_q[list_q].count;
+        req_index_q   <= '0;
+      end else if (list_take) begin
+        list_active_q <= req_left_q != CAND_CNT_W'(1);
+        req_left_q    <= req_left_q - 1'b1;
+        req_index_q   <= req_index_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (list_start) begin
-      list_addr_q           <= d_list_addr_q;
-      info_slot_q[!info_q]  <= d_slot_q;
-      info_tag_q[!info_q]   <= d_tag_q;
-      info_job_q[!info_q]   <= d_job_q;
-      info_ahead_q[!info_q] <= d_ahead_q;
-    end else if (list_take) begin
-      list_addr_q <= list_addr_q + AXI_ADDR_W'(CAND_ENTRY_BYTES);
-    end
+    if (list_start) list_addr_q <= place_q[list_q].list_addr;
+    else if (list_take) list_addr_q <= list_addr_q + AXI_ADDR_W'(CAND_ENTRY_BYTES);
   end
 
   // The list is read one entry per request, so that the read port's buffer
@@ -337,20 +388,19 @@ module cfy_jobq_desc
   // Read data
   // ==========================================================================
 
-  read_kind_t       kind_in;
-  read_kind_t       kind;
-  logic             kind_valid;
-  logic             kind_pop;
-  logic       [3:0] kind_count;
+  read_kind_t                            kind_in;
+  logic                                  kind_valid;
+  logic                                  kind_pop;
+  logic       [$clog2(KIND_DEPTH+1)-1:0] kind_count;
 
   assign kind_in.desc  = desc_sel;
   assign kind_in.last  = req_left_q == CAND_CNT_W'(1);
   assign kind_in.index = req_index_q;
-  assign kind_in.info  = info_q;
+  assign kind_in.place = desc_sel ? alloc_q : list_place_q;
 
   // Reads of both kinds that the read port can hold
   cfy_fifo #(
-      .DEPTH        (8),
+      .DEPTH        (KIND_DEPTH),
       .T            (read_kind_t),
       .CHECK_PUSH_HS(1'b0)
   ) u_kind (
@@ -453,6 +503,7 @@ module cfy_jobq_desc
   logic        [     TAG_W-1:0] tag_hold_q;
   job_cfg_t                     job_hold_q;
   logic                         ahead_hold_q;
+  logic        [   PLACE_W-1:0] place_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -470,10 +521,11 @@ module cfy_jobq_desc
     if (ent_load) begin
       ent_hold_q   <= ent_q;
       high_hold_q  <= high_q;
-      slot_hold_q  <= info_slot_q[kind.info];
-      tag_hold_q   <= info_tag_q[kind.info];
-      job_hold_q   <= info_job_q[kind.info];
-      ahead_hold_q <= info_ahead_q[kind.info];
+      slot_hold_q  <= place_q[kind.place].slot;
+      tag_hold_q   <= place_q[kind.place].tag;
+      job_hold_q   <= place_q[kind.place].cfg;
+      ahead_hold_q <= place_q[kind.place].ahead;
+      place_hold_q <= kind.place;
     end
   end
 
@@ -488,23 +540,32 @@ module cfy_jobq_desc
   assign ent_tag_o        = tag_hold_q;
   assign ent_job_o        = job_hold_q;
   assign ent_ahead_o      = ahead_hold_q;
+  assign ent_place_o      = place_hold_q;
 
-  assign busy_o           = d_state_q != D_IDLE || list_active_q || kind_valid || ent_full_q;
+  assign busy_o           = |valid_q || list_active_q || kind_valid || ent_full_q;
 
   // ==========================================================================
   // Checks
   // ==========================================================================
 
+  logic [JOBS-1:0] alloc_onehot;
+  assign alloc_onehot = JOBS'(1) << alloc_q;
+
   `CFY_ASSERT_STABLE_HS(a_ent_hs, ent_valid_o, ent_ready_i, {ent_o, ent_index_o, ent_last_o,
-                                                             ent_list_error_o})
+                                                             ent_list_error_o, ent_place_o})
   `CFY_ASSERT_STABLE_HS(a_job_hs, job_valid_o, job_ready_i, {job_slot_o, job_tag_o, job_status_o})
   `CFY_ASSERT_NEVER(a_beat_stray, rd_valid_i && !kind_valid)
-  `CFY_ASSERT_NEVER(a_desc_beat_state, desc_beat && d_state_q != D_DESC)
-  `CFY_ASSERT_NEVER(a_flight_max, flight_q > 2'(FLIGHT_MAX))
-  `CFY_ASSERT_NEVER(a_flight_under, flight_q < 2'(tok_done_i) + 2'(no_tokens))
+  `CFY_ASSERT_NEVER(a_desc_beat_place, desc_beat && (!valid_q[kind.place] || checked_q[kind.place]))
+  `CFY_ASSERT_NEVER(
+      a_tok_done_place,
+      tok_done_i && (!valid_q[tok_place_i] || done_q[tok_place_i] || !handed_q[tok_place_i]))
+  `CFY_ASSERT_NEVER(a_tok_done_error, tok_done_i && place_q[tok_place_i].status != JST_OK)
   `CFY_ASSERT_NEVER(a_kind_lost, (fetch_take || list_take) && !kind_ready)
   `CFY_COVER(c_desc_beside_list, desc_beat && list_active_q)
-  `CFY_COVER(c_fetch_ahead, fetch_take && flight_left != '0)
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {d_state_q, rd_req_valid_o, rd_ready_o, ent_valid_o, job_valid_o})
+  `CFY_COVER(c_fetch_ahead, fetch_take && pending != '0)
+  `CFY_COVER(c_desc_overlap, fetch_take && (valid_q & ~checked_q) != '0)
+  `CFY_COVER(c_places_full, fetch_take && (pending | alloc_onehot) == '1)
+  `CFY_COVER(c_error_behind_tokens, list_skip && free_q != list_q)
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {valid_q, rd_req_valid_o, rd_ready_o, ent_valid_o, job_valid_o})
 
 endmodule

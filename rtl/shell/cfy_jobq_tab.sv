@@ -7,8 +7,12 @@
 module cfy_jobq_tab
   import cfy_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = 4,
-    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
+    parameter  int unsigned JOBS        = 8,
+    parameter  int unsigned MAP_ENTRIES = 4,
+    parameter  int unsigned FRZ_ENTRIES = 8,
+    localparam int unsigned PLACE_W     = $clog2(JOBS),
+    localparam int unsigned MAP_W       = $clog2(MAP_ENTRIES),
+    localparam int unsigned FRZ_W       = $clog2(FRZ_ENTRIES)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,6 +30,7 @@ module cfy_jobq_tab
     input  logic        [     TAG_W-1:0] ent_tag_i,
     input  job_cfg_t                     ent_job_i,
     input  logic                         ent_ahead_i,
+    input  logic        [   PLACE_W-1:0] ent_place_i,
 
     // aborted slots, including an abort taken in this cycle
     input logic [RING_MAX-1:0] aborted_i,
@@ -69,8 +74,9 @@ module cfy_jobq_tab
     input  logic                          table_release_i,
     input  logic                          table_release_half_i,
 
-    // a job has issued its last token, or was dropped whole
-    output logic tok_done_o,
+    // the job in this place has issued its last token, or was dropped whole
+    output logic               tok_done_o,
+    output logic [PLACE_W-1:0] tok_place_o,
 
     output logic busy_o
 );
@@ -107,10 +113,11 @@ module cfy_jobq_tab
     logic [TAG_W-1:0]      tag;
     job_cfg_t              job;
     logic                  ahead;
+    logic [PLACE_W-1:0]    place;
   } cand_info_t;
 
   localparam int unsigned MAP_BEATS = MAP_BYTES / BEAT_BYTES;
-  localparam int unsigned ROW_W = ENTRY_W + FTAB_ROW_W;
+  localparam int unsigned ROW_W = FRZ_W + FTAB_ROW_W;
   localparam int unsigned N_W = LOG2_NMAX + 1;
 
   function automatic logic [3:0] frozen_beats(logic [N_LOG2_W-1:0] n_log2);
@@ -121,18 +128,18 @@ module cfy_jobq_tab
   // Lookup stage
   // ==========================================================================
 
-  lookup_e                    a_state_q;
-  cand_info_t                 a_q;
-  cand_status_e               a_status_q;
-  logic         [ENTRY_W-1:0] a_map_sel_q;
-  logic         [ENTRY_W-1:0] a_frz_sel_q;
-  logic                       a_map_miss_q;
-  logic                       a_frz_miss_q;
+  lookup_e                  a_state_q;
+  cand_info_t               a_q;
+  cand_status_e             a_status_q;
+  logic         [MAP_W-1:0] a_map_sel_q;
+  logic         [FRZ_W-1:0] a_frz_sel_q;
+  logic                     a_map_miss_q;
+  logic                     a_frz_miss_q;
 
-  logic                       a_take;
-  logic                       a_hand;
-  logic                       a_frz_done;
-  logic                       b_free;
+  logic                     a_take;
+  logic                     a_hand;
+  logic                     a_frz_done;
+  logic                     b_free;
 
   // A new entry is taken in the cycle the previous one is handed on.
   assign ent_ready_o = a_state_q == A_IDLE || a_hand;
@@ -162,30 +169,48 @@ module cfy_jobq_tab
   // Table cache
   // ==========================================================================
 
-  // evaluate, wait and load stage pins
-  logic               b_valid_q;
-  logic [ENTRY_W-1:0] b_map_sel_q;
-  logic [ENTRY_W-1:0] b_frz_sel_q;
-  logic               w_valid_q;
-  logic [ENTRY_W-1:0] w_map_sel_q;
-  logic [ENTRY_W-1:0] w_frz_sel_q;
-  logic               pin_valid;
-  logic [ENTRY_W-1:0] pin_idx;
-  logic [ENTRIES-1:0] map_pinned;
-  logic [ENTRIES-1:0] frz_pinned;
+  // Evaluate, wait and load stage pins. The wait stage holds two
+  // candidates, so the map cache has at most three entries pinned and the
+  // frozen-set cache five.
+  localparam int unsigned WAITS = 2;
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_pin
-    assign map_pinned[i] = (b_valid_q && b_map_sel_q == ENTRY_W'(i)) ||
-                           (w_valid_q && w_map_sel_q == ENTRY_W'(i));
-    assign frz_pinned[i] = (b_valid_q && b_frz_sel_q == ENTRY_W'(i)) ||
-                           (w_valid_q && w_frz_sel_q == ENTRY_W'(i)) ||
-                           (pin_valid && pin_idx == ENTRY_W'(i));
+  logic                              b_valid_q;
+  logic [      MAP_W-1:0]            b_map_sel_q;
+  logic [      FRZ_W-1:0]            b_frz_sel_q;
+  logic [      WAITS-1:0]            w_valid_q;
+  logic [      WAITS-1:0][MAP_W-1:0] w_map_sel_q;
+  logic [      WAITS-1:0][FRZ_W-1:0] w_frz_sel_q;
+  logic                              pin_valid;
+  logic [      FRZ_W-1:0]            pin_idx;
+  logic                              pend_pin_valid;
+  logic [      FRZ_W-1:0]            pend_pin_idx;
+  logic [MAP_ENTRIES-1:0]            map_pinned;
+  logic [FRZ_ENTRIES-1:0]            frz_pinned;
+
+  `CFY_ELAB_ASSERT(g_entries_chk, MAP_ENTRIES > WAITS + 1 && FRZ_ENTRIES > WAITS + 3,
+                   "cfy_jobq_tab: every table cache needs a free entry past its pins")
+
+  always_comb begin
+    map_pinned = '0;
+    frz_pinned = '0;
+    if (b_valid_q) begin
+      map_pinned[b_map_sel_q] = 1'b1;
+      frz_pinned[b_frz_sel_q] = 1'b1;
+    end
+    for (int w = 0; w < WAITS; w++) begin
+      if (w_valid_q[w]) begin
+        map_pinned[w_map_sel_q[w]] = 1'b1;
+        frz_pinned[w_frz_sel_q[w]] = 1'b1;
+      end
+    end
+    if (pin_valid) frz_pinned[pin_idx] = 1'b1;
+    if (pend_pin_valid) frz_pinned[pend_pin_idx] = 1'b1;
   end
 
   logic                           lk_map_hit;
-  logic          [   ENTRY_W-1:0] lk_map_idx;
+  logic          [     MAP_W-1:0] lk_map_idx;
   logic                           lk_frz_hit;
-  logic          [   ENTRY_W-1:0] lk_frz_idx;
+  logic          [     FRZ_W-1:0] lk_frz_idx;
   logic                           rd_req_take;
   logic                           track_ready;
   logic                           q_ready;
@@ -201,7 +226,8 @@ module cfy_jobq_tab
   assign a_first_take = a_take && ent_first_i;
 
   cfy_jobq_tcache #(
-      .ENTRIES(ENTRIES)
+      .MAP_ENTRIES(MAP_ENTRIES),
+      .FRZ_ENTRIES(FRZ_ENTRIES)
   ) u_cache (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -218,7 +244,8 @@ module cfy_jobq_tab
       .frz_pinned_i (frz_pinned),
       .req_take_i   (rd_req_take),
       .req_frozen_i (a_state_q == A_FRZ_REQ),
-      .req_idx_i    ((a_state_q == A_FRZ_REQ) ? a_frz_sel_q : a_map_sel_q),
+      .req_map_idx_i(a_map_sel_q),
+      .req_frz_idx_i(a_frz_sel_q),
       .req_addr_i   (rd_req_addr_o),
       .req_n_log2_i (a_q.entry.n_log2),
       .req_tag_i    (a_q.tag),
@@ -248,7 +275,7 @@ module cfy_jobq_tab
 
   assign aborted_lookup = aborted_i[a_q.slot];
   assign a_frz_done     = a_state_q == A_FRZ_REQ && (!a_frz_miss_q || rd_req_take);
-  assign a_hand         = (a_state_q == A_HAND || a_frz_done) && (!w_valid_q || b_free);
+  assign a_hand         = (a_state_q == A_HAND || a_frz_done) && (!w_valid_q[WAITS-1] || b_free);
   assign rd_req_take    = rd_req_valid_o && rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -313,6 +340,7 @@ module cfy_jobq_tab
       a_q.tag        <= ent_tag_i;
       a_q.job        <= ent_job_i;
       a_q.ahead      <= ent_ahead_i;
+      a_q.place      <= ent_place_i;
     end
   end
 
@@ -336,26 +364,41 @@ module cfy_jobq_tab
   // Evaluate stage
   // ==========================================================================
 
-  // A candidate whose reads are out waits in a second register while the one
-  // ahead is evaluated, so the tables of three candidates are in flight.
-  eval_e                  b_state_q;
-  cand_info_t             b_q;
-  cand_status_e           status_q;
-  cand_info_t             w_q;
-  cand_status_e           w_status_q;
-  logic                   b_from_w;
-  logic                   b_from_a;
-  logic                   out_ready;
-  logic                   out_take;
-  logic                   aborted_now;
-  logic         [N_W-1:0] b_n_size;
+  // Candidates whose reads are out wait in two registers while the one ahead
+  // is evaluated, so the tables of four candidates are in flight.
+  eval_e                    b_state_q;
+  cand_info_t               b_q;
+  cand_status_e             status_q;
+  cand_info_t   [WAITS-1:0] w_q;
+  cand_status_e [WAITS-1:0] w_status_q;
+  logic                     b_from_w;
+  logic                     b_from_a;
+  logic                     w_push;
+  logic         [WAITS-1:0] w_load;
+  logic         [WAITS-1:0] w_shift;
+  logic         [WAITS-1:0] w_keep;
+  logic                     out_ready;
+  logic                     out_take;
+  logic                     aborted_now;
+  logic         [  N_W-1:0] b_n_size;
 
   assign aborted_now = aborted_i[b_q.slot];
   assign out_take    = b_valid_q && b_state_q == B_OUT && out_ready;
   assign b_n_size    = N_W'(1) << b_q.entry.n_log2;
   assign b_free      = !b_valid_q || out_take;
-  assign b_from_w    = b_free && w_valid_q;
-  assign b_from_a    = b_free && !w_valid_q && a_hand;
+  assign b_from_w    = b_free && w_valid_q[0];
+  assign b_from_a    = b_free && !w_valid_q[0] && a_hand;
+  assign w_push      = a_hand && !b_from_a;
+
+  // The wait registers move up when the evaluate stage takes the first one,
+  // and a handed candidate goes into the first register left free.
+  always_comb begin
+    w_keep = b_from_w ? (w_valid_q >> 1) : w_valid_q;
+    for (int w = 0; w < WAITS; w++) begin
+      w_shift[w] = b_from_w && w < WAITS - 1;
+      w_load[w]  = w_push && !w_keep[w] && (w == 0 || w_keep[(w+WAITS-1)%WAITS]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,18 +407,18 @@ module cfy_jobq_tab
       status_q    <= CST_CRC_PASS;
       b_map_sel_q <= '0;
       b_frz_sel_q <= '0;
-      w_valid_q   <= 1'b0;
-      w_status_q  <= CST_CRC_PASS;
+      w_valid_q   <= '0;
+      w_status_q  <= '{default: CST_CRC_PASS};
       w_map_sel_q <= '0;
       w_frz_sel_q <= '0;
     end else begin
       if (out_take) b_valid_q <= 1'b0;
       if (b_from_w) begin
         b_valid_q   <= 1'b1;
-        b_state_q   <= (w_status_q == CST_CRC_PASS) ? B_WAIT : B_OUT;
-        status_q    <= w_status_q;
-        b_map_sel_q <= w_map_sel_q;
-        b_frz_sel_q <= w_frz_sel_q;
+        b_state_q   <= (w_status_q[0] == CST_CRC_PASS) ? B_WAIT : B_OUT;
+        status_q    <= w_status_q[0];
+        b_map_sel_q <= w_map_sel_q[0];
+        b_frz_sel_q <= w_frz_sel_q[0];
       end else if (b_from_a) begin
         b_valid_q   <= 1'b1;
         b_state_q   <= (a_status_q == CST_CRC_PASS) ? B_WAIT : B_OUT;
@@ -399,20 +442,29 @@ module cfy_jobq_tab
         endcase
       end
 
-      if (b_from_w) w_valid_q <= 1'b0;
-      if (a_hand && !b_from_a) begin
-        w_valid_q   <= 1'b1;
-        w_status_q  <= a_status_q;
-        w_map_sel_q <= a_map_sel_q;
-        w_frz_sel_q <= a_frz_sel_q;
+      w_valid_q <= w_keep | w_load;
+      for (int w = 0; w < WAITS; w++) begin
+        if (w_shift[w]) begin
+          w_status_q[w]  <= w_status_q[(w+1)%WAITS];
+          w_map_sel_q[w] <= w_map_sel_q[(w+1)%WAITS];
+          w_frz_sel_q[w] <= w_frz_sel_q[(w+1)%WAITS];
+        end
+        if (w_load[w]) begin
+          w_status_q[w]  <= a_status_q;
+          w_map_sel_q[w] <= a_map_sel_q;
+          w_frz_sel_q[w] <= a_frz_sel_q;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_from_w) b_q <= w_q;
+    if (b_from_w) b_q <= w_q[0];
     else if (b_from_a) b_q <= a_q;
-    if (a_hand && !b_from_a) w_q <= a_q;
+    for (int w = 0; w < WAITS; w++) begin
+      if (w_shift[w]) w_q[w] <= w_q[(w+1)%WAITS];
+      if (w_load[w]) w_q[w] <= a_q;
+    end
   end
 
   // ==========================================================================
@@ -426,22 +478,29 @@ module cfy_jobq_tab
 
   assign out_status = aborted_now ? CST_ABORTED : status_q;
   logic load_free;
+  logic load_accept;
+  logic pend_valid_q;
   logic table_valid_q;
   logic out_drop;
   logic out_issue;
   logic drop_q;
   logic tok_done_q;
+  logic [PLACE_W-1:0] tok_place_q;
   logic [RING_IDX_W-1:0] drop_slot_q;
 
   // A job fetched ahead that is aborted before its first token leaves issues
   // no token and no table. Its candidates still pass to the result unit,
   // which writes their aborted records itself.
-  assign out_drop  = drop_q || (b_q.first && b_q.ahead && aborted_now);
+  assign out_drop = drop_q || (b_q.first && b_q.ahead && aborted_now);
   assign out_issue = out_take && !out_drop;
 
   // The next candidate enters the load stage in the cycle its table token
   // leaves.
-  assign load_free = load_q == L_IDLE || (load_q == L_TOKEN && (!table_valid_q || table_ready_i));
+  // A candidate whose frozen-set load cannot start yet waits in the pending
+  // register, so that its token does not wait for the table half that the
+  // load ahead of it needs.
+  assign load_accept = load_q == L_IDLE || (load_q == L_TOKEN && (!table_valid_q || table_ready_i));
+  assign load_free = !pend_valid_q || load_accept;
   assign out_ready = (!cand_valid_q || cand_ready_i) && load_free && res_push_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -457,17 +516,20 @@ module cfy_jobq_tab
     if (!rst_ni) begin
       drop_q      <= 1'b0;
       tok_done_q  <= 1'b0;
+      tok_place_q <= '0;
       drop_slot_q <= '0;
     end else begin
       tok_done_q <= out_take && b_q.last;
       if (out_take) begin
         drop_q      <= out_drop && !b_q.last;
         drop_slot_q <= b_q.slot;
+        tok_place_q <= b_q.place;
       end
     end
   end
 
-  assign tok_done_o = tok_done_q;
+  assign tok_done_o  = tok_done_q;
+  assign tok_place_o = tok_place_q;
 
   always_ff @(posedge clk_i) begin
     if (out_issue) begin
@@ -510,7 +572,7 @@ module cfy_jobq_tab
 
   logic         [           1:0] half_free_q;
   cand_status_e                  ld_status_q;
-  logic         [   ENTRY_W-1:0] ld_entry_q;
+  logic         [     FRZ_W-1:0] ld_entry_q;
   logic         [           3:0] ld_beats_q;
   logic         [RING_IDX_W-1:0] ld_slot_q;
   logic         [FTAB_ROW_W-1:0] ld_row_q;
@@ -520,12 +582,22 @@ module cfy_jobq_tab
   logic         [FTAB_ROW_W-1:0] wr_addr_q;
   table_token_t                  table_q;
   logic                          half_pick;
+  cand_status_e                  pend_status_q;
+  logic         [     FRZ_W-1:0] pend_entry_q;
+  logic         [           3:0] pend_beats_q;
+  logic         [RING_IDX_W-1:0] pend_slot_q;
+  logic                          load_start;
+  logic                          load_from_pend;
 
-  assign pin_valid   = load_q != L_IDLE && ld_status_q == CST_CRC_PASS;
-  assign pin_idx     = ld_entry_q;
-  assign half_pick   = !half_free_q[0];
-  assign stage_re    = load_q == L_COPY;
-  assign stage_raddr = {ld_entry_q, ld_row_q};
+  assign pin_valid      = load_q != L_IDLE && ld_status_q == CST_CRC_PASS;
+  assign pin_idx        = ld_entry_q;
+  assign pend_pin_valid = pend_valid_q && pend_status_q == CST_CRC_PASS;
+  assign pend_pin_idx   = pend_entry_q;
+  assign load_from_pend = pend_valid_q && load_accept;
+  assign load_start     = load_from_pend || (out_issue && load_accept);
+  assign half_pick      = !half_free_q[0];
+  assign stage_re       = load_q == L_COPY;
+  assign stage_raddr    = {ld_entry_q, ld_row_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -580,14 +652,34 @@ module cfy_jobq_tab
         default: load_q <= L_IDLE;
       endcase
 
-      if (out_issue) begin
-        ld_status_q <= out_status;
-        ld_entry_q  <= b_frz_sel_q;
-        ld_beats_q  <= frozen_beats(b_q.entry.n_log2);
-        ld_slot_q   <= b_q.slot;
+      if (load_start) begin
+        ld_status_q <= load_from_pend ? pend_status_q : out_status;
+        ld_entry_q  <= load_from_pend ? pend_entry_q : b_frz_sel_q;
+        ld_beats_q  <= load_from_pend ? pend_beats_q : frozen_beats(b_q.entry.n_log2);
+        ld_slot_q   <= load_from_pend ? pend_slot_q : b_q.slot;
         ld_row_q    <= '0;
         ld_loaded_q <= 1'b0;
         load_q      <= L_WAIT;
+      end
+    end
+  end
+
+  // Pending load
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q  <= 1'b0;
+      pend_status_q <= CST_CRC_PASS;
+      pend_entry_q  <= '0;
+      pend_beats_q  <= '0;
+      pend_slot_q   <= '0;
+    end else begin
+      if (load_from_pend) pend_valid_q <= 1'b0;
+      if (out_issue && !(load_accept && !pend_valid_q)) begin
+        pend_valid_q  <= 1'b1;
+        pend_status_q <= out_status;
+        pend_entry_q  <= b_frz_sel_q;
+        pend_beats_q  <= frozen_beats(b_q.entry.n_log2);
+        pend_slot_q   <= b_q.slot;
       end
     end
   end
@@ -599,7 +691,8 @@ module cfy_jobq_tab
   assign table_valid_o = table_valid_q;
   assign table_o = table_q;
 
-  assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q || load_q != L_IDLE ||
+  assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q != '0 || load_q != L_IDLE ||
+                  pend_valid_q ||
                   cand_valid_q || table_valid_q;
 
   // ==========================================================================
@@ -610,15 +703,22 @@ module cfy_jobq_tab
   `CFY_ASSERT_STABLE_HS(a_table_hs, table_valid_o, table_ready_i, table_o)
   `CFY_ASSERT_NEVER(a_release_free, table_release_i && half_free_q[table_release_half_i])
   `CFY_ASSERT_NEVER(a_write_free, ftab_wr_valid_o && half_free_q[ftab_wr_half_o])
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, load_q, cand_valid_o, table_valid_o,
-                                   ftab_wr_valid_o})
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, w_valid_q, load_q, cand_valid_o,
+                                   table_valid_o, ftab_wr_valid_o})
   `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)
-  `CFY_COVER(c_three_in_flight, rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q)
-  `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q && !b_from_w)
+  `CFY_COVER(c_four_in_flight,
+             rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q[WAITS-1])
+  `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q[WAITS-1] && !b_from_w)
+  `CFY_ASSERT_NEVER(a_wait_order, w_valid_q[WAITS-1] && !w_valid_q[0])
   `CFY_ASSERT_NEVER(a_drop_token, out_issue && b_q.ahead && b_q.first && aborted_now)
   `CFY_ASSERT_NEVER(a_drop_job, out_take && drop_q && (b_q.first || b_q.slot != drop_slot_q))
   `CFY_COVER(c_drop_job, out_take && out_drop && b_q.last)
-  `CFY_COVER(c_token_across_jobs, out_issue && b_q.first && cand_valid_q && !cand_ready_i)
+  `CFY_COVER(c_load_pending, out_issue && !load_accept)
+  // The token register frees in the cycle its token is taken, so a first
+  // token can follow the last token of the job ahead without an idle cycle
+  // but never while that token is still held.
+  `CFY_COVER(c_token_across_jobs,
+             out_issue && b_q.first && cand_valid_q && cand_ready_i && cand_q.last)
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS

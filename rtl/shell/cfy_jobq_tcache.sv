@@ -7,10 +7,12 @@
 module cfy_jobq_tcache
   import cfy_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = 4,
-    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
-    localparam int unsigned N_W     = LOG2_NMAX + 1,
-    localparam int unsigned ROW_W   = ENTRY_W + FTAB_ROW_W
+    parameter  int unsigned MAP_ENTRIES = 4,
+    parameter  int unsigned FRZ_ENTRIES = 8,
+    localparam int unsigned MAP_W       = $clog2(MAP_ENTRIES),
+    localparam int unsigned FRZ_W       = $clog2(FRZ_ENTRIES),
+    localparam int unsigned N_W         = LOG2_NMAX + 1,
+    localparam int unsigned ROW_W       = FRZ_W + FTAB_ROW_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,18 +25,19 @@ module cfy_jobq_tcache
     input  logic [  N_LOG2_W-1:0] lk_n_log2_i,
     input  logic [     TAG_W-1:0] lk_tag_i,
     output logic                  lk_map_hit_o,
-    output logic [   ENTRY_W-1:0] lk_map_idx_o,
+    output logic [     MAP_W-1:0] lk_map_idx_o,
     output logic                  lk_frz_hit_o,
-    output logic [   ENTRY_W-1:0] lk_frz_idx_o,
+    output logic [     FRZ_W-1:0] lk_frz_idx_o,
 
     // entries held by later stages, never evicted
-    input logic [ENTRIES-1:0] map_pinned_i,
-    input logic [ENTRIES-1:0] frz_pinned_i,
+    input logic [MAP_ENTRIES-1:0] map_pinned_i,
+    input logic [FRZ_ENTRIES-1:0] frz_pinned_i,
 
     // a read request taken claims its entry
     input  logic                  req_take_i,
     input  logic                  req_frozen_i,
-    input  logic [   ENTRY_W-1:0] req_idx_i,
+    input  logic [     MAP_W-1:0] req_map_idx_i,
+    input  logic [     FRZ_W-1:0] req_frz_idx_i,
     input  logic [AXI_ADDR_W-1:0] req_addr_i,
     input  logic [  N_LOG2_W-1:0] req_n_log2_i,
     input  logic [     TAG_W-1:0] req_tag_i,
@@ -48,19 +51,21 @@ module cfy_jobq_tcache
     input  logic                  rd_error_i,
 
     // tables of the candidate in the evaluate stage
-    input  logic          [ENTRY_W-1:0] q_map_idx_i,
-    input  logic          [ENTRY_W-1:0] q_frz_idx_i,
-    output logic                        q_ready_o,
-    output logic                        q_error_o,
-    output logic                        q_perm_o,
-    output logic          [    N_W-1:0] q_ones_o,
-    output subblock_map_t               q_map_o,
+    input  logic          [MAP_W-1:0] q_map_idx_i,
+    input  logic          [FRZ_W-1:0] q_frz_idx_i,
+    output logic                      q_ready_o,
+    output logic                      q_error_o,
+    output logic                      q_perm_o,
+    output logic          [  N_W-1:0] q_ones_o,
+    output subblock_map_t             q_map_o,
 
     // staged frozen sets
     input  logic                  stage_re_i,
     input  logic [     ROW_W-1:0] stage_raddr_i,
     output logic [AXI_DATA_W-1:0] stage_rdata_o
 );
+
+  localparam int unsigned ENTRY_W = (MAP_W > FRZ_W) ? MAP_W : FRZ_W;
 
   typedef struct packed {
     logic               frozen;
@@ -76,51 +81,63 @@ module cfy_jobq_tcache
   // Entries are emptied when a job's first candidate enters the lookup, but
   // the read of the job ahead may claim an entry in that cycle, so each entry
   // also keeps the low tag bit of its job and serves no other job.
-  logic          [ENTRIES-1:0]                 map_found_q;
-  logic          [ENTRIES-1:0]                 map_job_q;
-  logic          [ENTRIES-1:0]                 map_ready_q;
-  logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
-  logic          [ENTRIES-1:0]                 map_error_q;
-  logic          [ENTRIES-1:0]                 map_perm_q;
-  subblock_map_t [ENTRIES-1:0]                 map_data_q;
-  logic          [ENTRIES-1:0]                 frz_found_q;
-  logic          [ENTRIES-1:0]                 frz_job_q;
-  logic          [ENTRIES-1:0]                 frz_ready_q;
-  logic          [ENTRIES-1:0][AXI_ADDR_W-1:0] frz_tag_q;
-  logic          [ENTRIES-1:0][  N_LOG2_W-1:0] frz_n_q;
-  logic          [ENTRIES-1:0]                 frz_error_q;
-  logic          [ENTRIES-1:0][       N_W-1:0] frz_ones_q;
+  logic          [MAP_ENTRIES-1:0]                 map_found_q;
+  logic          [MAP_ENTRIES-1:0]                 map_job_q;
+  logic          [MAP_ENTRIES-1:0]                 map_ready_q;
+  logic          [MAP_ENTRIES-1:0][AXI_ADDR_W-1:0] map_tag_q;
+  logic          [MAP_ENTRIES-1:0]                 map_error_q;
+  logic          [MAP_ENTRIES-1:0]                 map_perm_q;
+  subblock_map_t [MAP_ENTRIES-1:0]                 map_data_q;
+  logic          [FRZ_ENTRIES-1:0]                 frz_found_q;
+  logic          [FRZ_ENTRIES-1:0]                 frz_job_q;
+  logic          [FRZ_ENTRIES-1:0]                 frz_ready_q;
+  logic          [FRZ_ENTRIES-1:0][AXI_ADDR_W-1:0] frz_tag_q;
+  logic          [FRZ_ENTRIES-1:0][  N_LOG2_W-1:0] frz_n_q;
+  logic          [FRZ_ENTRIES-1:0]                 frz_error_q;
+  logic          [FRZ_ENTRIES-1:0][       N_W-1:0] frz_ones_q;
 
-  logic          [ENTRIES-1:0]                 map_match;
-  logic          [ENTRIES-1:0]                 frz_match;
-  logic          [ENTRY_W-1:0]                 map_hit_idx;
-  logic          [ENTRY_W-1:0]                 frz_hit_idx;
-  logic          [ENTRY_W-1:0]                 map_victim;
-  logic          [ENTRY_W-1:0]                 frz_victim;
-  logic          [ENTRY_W-1:0]                 map_next_q;
-  logic          [ENTRY_W-1:0]                 frz_next_q;
+  logic          [MAP_ENTRIES-1:0]                 map_match;
+  logic          [FRZ_ENTRIES-1:0]                 frz_match;
+  logic          [      MAP_W-1:0]                 map_hit_idx;
+  logic          [      FRZ_W-1:0]                 frz_hit_idx;
+  logic          [      MAP_W-1:0]                 map_victim;
+  logic          [      FRZ_W-1:0]                 frz_victim;
+  logic          [      MAP_W-1:0]                 map_next_q;
+  logic          [      FRZ_W-1:0]                 frz_next_q;
 
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_match
+  `CFY_ELAB_ASSERT(
+      g_entries_chk,
+      MAP_ENTRIES >= 2 && (MAP_ENTRIES & (MAP_ENTRIES - 1)) == 0 && FRZ_ENTRIES >= 2 && (FRZ_ENTRIES & (FRZ_ENTRIES - 1)) == 0,
+      "cfy_jobq_tcache: entry counts must be powers of two >= 2")
+
+  for (genvar i = 0; i < MAP_ENTRIES; i++) begin : g_map_match
     assign map_match[i] = map_found_q[i] && map_job_q[i] == lk_tag_i[0] &&
                           map_tag_q[i] == lk_map_addr_i;
+  end
+
+  for (genvar i = 0; i < FRZ_ENTRIES; i++) begin : g_frz_match
     assign frz_match[i] = frz_found_q[i] && frz_job_q[i] == lk_tag_i[0] &&
                           frz_tag_q[i] == lk_frz_addr_i && frz_n_q[i] == lk_n_log2_i;
   end
 
-  // Victims rotate from the next pointer past the pinned entries. At most three
-  // entries are pinned, so one of four is always free.
+  // Victims rotate from the next pointer past the pinned entries. The table
+  // stage pins fewer entries than each cache holds, so a victim always exists.
   always_comb begin
     map_hit_idx = '0;
     frz_hit_idx = '0;
     map_victim  = map_next_q;
     frz_victim  = frz_next_q;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (map_match[i]) map_hit_idx = ENTRY_W'(i);
-      if (frz_match[i]) frz_hit_idx = ENTRY_W'(i);
+    for (int i = 0; i < MAP_ENTRIES; i++) begin
+      if (map_match[i]) map_hit_idx = MAP_W'(i);
     end
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!map_pinned_i[map_next_q+ENTRY_W'(i)]) map_victim = map_next_q + ENTRY_W'(i);
-      if (!frz_pinned_i[frz_next_q+ENTRY_W'(i)]) frz_victim = frz_next_q + ENTRY_W'(i);
+    for (int i = 0; i < FRZ_ENTRIES; i++) begin
+      if (frz_match[i]) frz_hit_idx = FRZ_W'(i);
+    end
+    for (int i = MAP_ENTRIES - 1; i >= 0; i--) begin
+      if (!map_pinned_i[map_next_q+MAP_W'(i)]) map_victim = map_next_q + MAP_W'(i);
+    end
+    for (int i = FRZ_ENTRIES - 1; i >= 0; i--) begin
+      if (!frz_pinned_i[frz_next_q+FRZ_W'(i)]) frz_victim = frz_next_q + FRZ_W'(i);
     end
   end
 
@@ -133,20 +150,24 @@ module cfy_jobq_tcache
   // Reads in flight
   // ==========================================================================
 
-  logic            map_claim;
-  logic            frz_claim;
-  read_tag_t       track_in;
-  read_tag_t       track_head;
-  logic            track_valid;
-  logic            track_pop;
-  logic      [3:0] track_count;
+  logic                  map_claim;
+  logic                  frz_claim;
+  read_tag_t             track_in;
+  read_tag_t             track_head;
+  logic                  track_valid;
+  logic                  track_pop;
+  logic      [      3:0] track_count;
+  logic      [MAP_W-1:0] map_head;
+  logic      [FRZ_W-1:0] frz_head;
 
   assign map_claim       = req_take_i && !req_frozen_i;
   assign frz_claim       = req_take_i && req_frozen_i;
   assign track_in.frozen = req_frozen_i;
-  assign track_in.entry  = req_idx_i;
+  assign track_in.entry  = req_frozen_i ? ENTRY_W'(req_frz_idx_i) : ENTRY_W'(req_map_idx_i);
+  assign map_head        = track_head.entry[MAP_W-1:0];
+  assign frz_head        = track_head.entry[FRZ_W-1:0];
 
-  // Two reads for each of the three candidates in lookup, wait and evaluate
+  // Two reads for each of the four candidates in lookup, wait and evaluate
   cfy_fifo #(
       .DEPTH        (8),
       .T            (read_tag_t),
@@ -185,7 +206,7 @@ module cfy_jobq_tcache
   assign map_beat   = rd_valid_i && track_valid && !track_head.frozen;
   assign frz_beat   = rd_valid_i && track_valid && track_head.frozen;
   assign track_pop  = rd_valid_i && rd_last_i;
-  assign frz_beat_n = frz_n_q[track_head.entry];
+  assign frz_beat_n = frz_n_q[frz_head];
 
   // sub-block values present in this beat
   always_comb begin
@@ -203,12 +224,12 @@ module cfy_jobq_tcache
   end
 
   // Popcount pipeline
-  logic [        3:0][5:0] chunk_q;
-  logic                    chunk_valid_q;
-  logic                    chunk_last_q;
-  logic [ENTRY_W-1:0]      chunk_entry_q;
-  logic [    N_W-1:0]      ones_acc_q;
-  logic [    N_W-1:0]      ones_sum;
+  logic [      3:0][5:0] chunk_q;
+  logic                  chunk_valid_q;
+  logic                  chunk_last_q;
+  logic [FRZ_W-1:0]      chunk_entry_q;
+  logic [  N_W-1:0]      ones_acc_q;
+  logic [  N_W-1:0]      ones_sum;
 
   assign ones_sum = ones_acc_q + N_W'(chunk_q[0]) + N_W'(chunk_q[1]) +
                     N_W'(chunk_q[2]) + N_W'(chunk_q[3]);
@@ -238,21 +259,21 @@ module cfy_jobq_tcache
 
       // miss claims entry
       if (map_claim) begin
-        map_found_q[req_idx_i] <= 1'b1;
-        map_ready_q[req_idx_i] <= 1'b0;
-        map_next_q             <= req_idx_i + 1'b1;
+        map_found_q[req_map_idx_i] <= 1'b1;
+        map_ready_q[req_map_idx_i] <= 1'b0;
+        map_next_q                 <= req_map_idx_i + 1'b1;
       end
       if (frz_claim) begin
-        frz_found_q[req_idx_i] <= 1'b1;
-        frz_ready_q[req_idx_i] <= 1'b0;
-        frz_next_q             <= req_idx_i + 1'b1;
+        frz_found_q[req_frz_idx_i] <= 1'b1;
+        frz_ready_q[req_frz_idx_i] <= 1'b0;
+        frz_next_q                 <= req_frz_idx_i + 1'b1;
       end
 
       if (map_beat) begin
         map_half_q    <= !rd_last_i;
         map_err_acc_q <= rd_last_i ? 1'b0 : map_err_acc_q || rd_error_i;
         seen_q        <= rd_last_i ? '0 : seen_q | seen_beat;
-        if (rd_last_i) map_ready_q[track_head.entry] <= 1'b1;
+        if (rd_last_i) map_ready_q[map_head] <= 1'b1;
       end
 
       chunk_valid_q <= frz_beat;
@@ -271,29 +292,29 @@ module cfy_jobq_tcache
   // Cache contents
   always_ff @(posedge clk_i) begin
     if (map_claim) begin
-      map_tag_q[req_idx_i] <= req_addr_i;
-      map_job_q[req_idx_i] <= req_tag_i[0];
+      map_tag_q[req_map_idx_i] <= req_addr_i;
+      map_job_q[req_map_idx_i] <= req_tag_i[0];
     end
     if (frz_claim) begin
-      frz_tag_q[req_idx_i] <= req_addr_i;
-      frz_job_q[req_idx_i] <= req_tag_i[0];
-      frz_n_q[req_idx_i]   <= req_n_log2_i;
+      frz_tag_q[req_frz_idx_i] <= req_addr_i;
+      frz_job_q[req_frz_idx_i] <= req_tag_i[0];
+      frz_n_q[req_frz_idx_i]   <= req_n_log2_i;
     end
     if (map_beat) begin
       for (int b = 0; b < BEAT_BYTES; b++) begin
-        map_data_q[track_head.entry][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
+        map_data_q[map_head][BEAT_BYTES*map_half_q+b] <= rd_data_i[8*b+:SUBBLOCK_W];
       end
       if (rd_last_i) begin
-        map_error_q[track_head.entry] <= map_err_acc_q || rd_error_i;
-        map_perm_q[track_head.entry]  <= &(seen_q | seen_beat);
+        map_error_q[map_head] <= map_err_acc_q || rd_error_i;
+        map_perm_q[map_head]  <= &(seen_q | seen_beat);
       end
     end
     if (frz_beat) begin
-      chunk_entry_q <= track_head.entry;
+      chunk_entry_q <= frz_head;
       for (int c = 0; c < 4; c++) begin
         chunk_q[c] <= 6'($countones(rd_data_i[32*c+:32] & frz_mask[32*c+:32]));
       end
-      if (rd_last_i) frz_error_q[track_head.entry] <= frz_err_acc_q || rd_error_i;
+      if (rd_last_i) frz_error_q[frz_head] <= frz_err_acc_q || rd_error_i;
     end
     if (chunk_valid_q && chunk_last_q) frz_ones_q[chunk_entry_q] <= ones_sum;
   end
@@ -307,13 +328,13 @@ module cfy_jobq_tcache
   // Staged frozen sets
   cfy_ram_1r1w #(
       .WIDTH       (AXI_DATA_W),
-      .DEPTH       (ENTRIES * FROZEN_BEATS_MAX),
+      .DEPTH       (FRZ_ENTRIES * FROZEN_BEATS_MAX),
       .MIN_UTIL_PCT(SIZED_RAM_MIN_UTIL_PCT)
   ) u_stage (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (frz_beat),
-      .waddr_i({track_head.entry, frz_row_q}),
+      .waddr_i({frz_head, frz_row_q}),
       .wdata_i(rd_data_i),
       .re_i   (stage_re_i),
       .raddr_i(stage_raddr_i),
@@ -325,20 +346,20 @@ module cfy_jobq_tcache
   // ==========================================================================
 
   `CFY_ASSERT_NEVER(a_beat_unexpected, rd_valid_i && !track_valid)
-  `CFY_ASSERT_NEVER(a_evict_pinned_frz, frz_claim && frz_pinned_i[req_idx_i])
-  `CFY_ASSERT_NEVER(a_evict_pinned_map, map_claim && map_pinned_i[req_idx_i])
+  `CFY_ASSERT_NEVER(a_evict_pinned_frz, frz_claim && frz_pinned_i[req_frz_idx_i])
+  `CFY_ASSERT_NEVER(a_evict_pinned_map, map_claim && map_pinned_i[req_map_idx_i])
   `CFY_ASSERT(a_hit_onehot, $onehot0(map_match) && $onehot0(frz_match))
   `CFY_ASSERT_NEVER(a_map_beats, map_beat && !map_half_q && rd_last_i)
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS
   // Whole job tag of each entry, to check that no job hits another's entry
-  logic [ENTRIES-1:0][TAG_W-1:0] map_owner_q;
-  logic [ENTRIES-1:0][TAG_W-1:0] frz_owner_q;
+  logic [MAP_ENTRIES-1:0][TAG_W-1:0] map_owner_q;
+  logic [FRZ_ENTRIES-1:0][TAG_W-1:0] frz_owner_q;
 
   always_ff @(posedge clk_i) begin
-    if (map_claim) map_owner_q[req_idx_i] <= req_tag_i;
-    if (frz_claim) frz_owner_q[req_idx_i] <= req_tag_i;
+    if (map_claim) map_owner_q[req_map_idx_i] <= req_tag_i;
+    if (frz_claim) frz_owner_q[req_frz_idx_i] <= req_tag_i;
   end
 
   `CFY_ASSERT_NEVER(a_map_hit_other_job, lk_map_hit_o && map_owner_q[lk_map_idx_o] != lk_tag_i)
