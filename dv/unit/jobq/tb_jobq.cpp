@@ -30,8 +30,12 @@ constexpr u64 LIST_BASE = 0x0002000000ULL;
 constexpr u64 TABLE_BASE = 0x0003000000ULL;
 constexpr u64 RESULT_BASE = 0x0004000000ULL;
 constexpr u64 COMB_BASE = 0x0005000000ULL;
-constexpr unsigned RING_LOG2 = 3;
-constexpr unsigned RING_SLOTS = 1u << RING_LOG2;
+unsigned RING_LOG2 = 3;  // +ring_log2
+unsigned RING_SLOTS = 1u << RING_LOG2;
+
+// Decode jobs the job queue holds fetched and not done with their tokens
+// (+flight, for a build with another count)
+unsigned JOBS_IN_FLIGHT = 8;
 
 enum CandStatus { CRC_PASS, CRC_FAIL, EARLY_TERM, MALFORMED, BUS_ERROR, LENGTH, FRAMING, ABORTED };
 enum JobStatus { J_OK, J_DESC_FORMAT, J_DESC_BUS, J_LIST_BUS, J_RESULT_BUS, J_ABORTED,
@@ -99,8 +103,10 @@ struct Job {
   bool format_bad = false;
   unsigned count;
   unsigned l_log2, m_log2, q, crc_len, flags;
+  unsigned fast = 0;          // descriptor word 0 [30:27]
+  bool fast_default = false;  // word 0 [31]
   u32 poly, init, et;
-  unsigned eff_l, eff_m, eff_q, eff_crc;
+  unsigned eff_l, eff_m, eff_q, eff_crc, eff_fast;
   u32 eff_poly, eff_init, eff_et;
   u64 list_addr;
   std::vector<Cand> cands;
@@ -118,11 +124,13 @@ struct Job {
   u64 queue_cycle = 0, fetch_cycle = 0, last_presented = 0;
   bool dropped = false;
   bool status_write_fails = false;
+  bool held = false;             // fetched once a place was given back
 };
 
 struct Defaults {
   unsigned l_log2 = 2, m_log2 = 2, q = 4, crc_len = 24;
   u32 poly = 0x864CFB, init = 0, et = 0;
+  unsigned fast = 0;
 };
 
 Defaults defs;
@@ -218,6 +226,8 @@ void build_job(Job& j, bool allow_errors) {
   j.init = (u32)rng->bits(32);
   j.et = (u32)rng->bits(20);
   j.flags = rng->chance(25) ? (unsigned)rng->bits(3) : 0;
+  j.fast = (unsigned)rng->bits(4);
+  j.fast_default = rng->chance(25);
   j.count = 1 + rng->below(rng->chance(20) ? max_cands : 5);
   if (!job_sizes.empty()) j.count = job_sizes[j.number % job_sizes.size()];
   j.list_addr = LIST_BASE + (u64)j.number * 0x4000 + (rng->chance(30) ? 0xF00 : 0);
@@ -230,6 +240,7 @@ void build_job(Job& j, bool allow_errors) {
   j.eff_poly = (j.flags & 2) ? defs.poly : j.poly;
   j.eff_init = (j.flags & 2) ? defs.init : j.init;
   j.eff_et = (j.flags & 4) ? defs.et : j.et;
+  j.eff_fast = j.fast_default ? defs.fast : j.fast;
 
   unsigned count_field = j.count;
   if (allow_errors && rng->chance(8)) {
@@ -253,7 +264,8 @@ void build_job(Job& j, bool allow_errors) {
   // descriptor
   u64 slot_addr = DEC_BASE + (u64)j.slot * 64;
   u32 w0 = (count_field & 0x7F) | (j.l_log2 & 3) << 8 | (j.m_log2 & 3) << 10 | (j.q & 31) << 12 |
-           (j.crc_len & 63) << 17 | (j.flags & 7) << 24;
+           (j.crc_len & 63) << 17 | (j.flags & 7) << 24 | (j.fast & 15) << 27 |
+           (u32)j.fast_default << 31;
   mem.fill(slot_addr, 64, 0xA5);
   mem.wr32(slot_addr + 0, w0);
   mem.wr32(slot_addr + 4, j.poly);
@@ -415,6 +427,9 @@ int main(int argc, char** argv) {
   auto ctx = std::make_unique<VerilatedContext>();
   ctx->commandArgs(argc, argv);
   seed = tb::plusarg_u64(*ctx, "seed", 1);
+  RING_LOG2 = (unsigned)tb::plusarg_u64(*ctx, "ring_log2", 3);
+  RING_SLOTS = 1u << RING_LOG2;
+  JOBS_IN_FLIGHT = (unsigned)tb::plusarg_u64(*ctx, "flight", JOBS_IN_FLIGHT);
   unsigned njobs = (unsigned)tb::plusarg_u64(*ctx, "jobs", 40);
   unsigned nenc = (unsigned)tb::plusarg_u64(*ctx, "encjobs", 8);
   bool errors = tb::plusarg_u64(*ctx, "errors", 1) != 0;
@@ -431,6 +446,13 @@ int main(int argc, char** argv) {
   // With latency_min set, each burst draws its latency from latency_min to
   // latency, as the top-level harness memory does.
   unsigned rd_latency_min = (unsigned)tb::plusarg_u64(*ctx, "latency_min", rd_latency);
+  // Stream: a model of the LLR front end and the decoder takes the tokens
+  // in place of a free-running consumer. Packets come as fast as its two
+  // banks, its stages and a decoder of the given cycles per candidate allow,
+  // so that the first packet of every job shows whether its token was ready.
+  bool stream = tb::plusarg_u64(*ctx, "stream", 0) != 0;
+  unsigned decode_cycles = (unsigned)tb::plusarg_u64(*ctx, "decode", 20);
+  if (stream) token_rate = true;
   if (token_rate) stall = 0, errors = false, aborts = false, comb = false;
   // Directed scenarios of jobs fetched ahead. Rewrite: every job reads one
   // table and one map, rewritten in place before the next job is queued.
@@ -509,6 +531,10 @@ int main(int argc, char** argv) {
   top->def_crc_poly_i = defs.poly;
   top->def_crc_init_i = defs.init;
   top->def_et_i = defs.et;
+  // A nonzero fast-node default, so that a job taking it differs from one
+  // that keeps its own zero flags
+  defs.fast = 1 + (unsigned)(seed % 15);
+  top->def_fast_i = defs.fast;
   for (int i = 0; i < 4; i++) {
     top->eval();
     top->clk_i = 1;
@@ -575,6 +601,8 @@ int main(int argc, char** argv) {
   u64 pend_abort_cycle = 0;
   bool pend_abort = false;
   unsigned cand_pass = 0, cand_fail = 0, cand_et = 0, cand_errors = 0, cand_aborted_seen = 0;
+  // jobs whose token carried each fast-node flag of the descriptor, and the default
+  unsigned fast_flag_jobs[4] = {0, 0, 0, 0}, fast_default_jobs = 0;
   unsigned job_errors_expected = 0;
 
   // enc bookkeeping
@@ -607,6 +635,30 @@ int main(int argc, char** argv) {
   };
 
   std::vector<u64> token_cycles;
+  std::vector<u64> r_beat_cycles;
+
+  // Front end and decoder model of the stream runs. Candidate i of the
+  // stream takes the bank that candidate i - 2 frees when pre-computation
+  // has read it, its packet follows the packet ahead and waits for the
+  // finish stage to hand on candidate i - 2, and the decoder runs one
+  // candidate at a time: pre-computation for N/32 + 8 cycles, then the
+  // decode. Its first beat comes three cycles after the token is taken at
+  // the earliest (prepare place, bank, receive stage).
+  constexpr u64 NONE = ~0ULL;
+  constexpr u64 TAKE_TO_BEAT = 3;
+  constexpr u64 BANK_TO_BEAT = 2;
+  constexpr u64 FINISH_CYCLES = 3;
+  struct StreamCand {
+    unsigned job = 0, index = 0, beats = 0, pcms = 0;
+    u64 presented = NONE, taken = NONE, bank = NONE, start = NONE, end = NONE;
+    u64 handed = NONE, pcms_end = NONE, other = NONE;
+  };
+  std::vector<StreamCand> sm;
+  size_t sm_next_bank = 0, sm_next_packet = 0, sm_next_pop = 0;
+  unsigned sm_banks_free = 2;
+  u64 sm_last_end = 0, sm_dec_free = 0, sm_presented = NONE;
+  std::deque<u64> sm_bank_frees;
+  bool sm_pop = false;
 
   // A job dropped before its first token gets aborted records from the job
   // queue itself, with the combining flag clear.
@@ -820,6 +872,47 @@ int main(int argc, char** argv) {
     // ------------------------------------------------------------------------
     top->cand_ready_i = (token_rate || cand_q.size() < 3) && stall_ok();
     top->table_ready_i = (token_rate || table_q.size() < 3) && stall_ok();
+    if (stream) {
+      // banks read by pre-computation are free again
+      while (!sm_bank_frees.empty() && sm_bank_frees.front() <= cycle) {
+        sm_bank_frees.pop_front();
+        sm_banks_free++;
+      }
+      // the head of the prepare stage takes a free bank
+      while (sm_next_bank < sm.size() && sm_banks_free > 0 && sm[sm_next_bank].taken < cycle) {
+        sm[sm_next_bank++].bank = cycle;
+        sm_banks_free--;
+      }
+      // next packet, and the earliest cycle it could have started with its token at hand
+      if (sm_next_packet < sm.size()) {
+        size_t i = sm_next_packet;
+        StreamCand& c = sm[i];
+        u64 bank_at = i < 2 ? 0 : sm[i - 2].pcms_end;
+        u64 finish_at = i < 2 ? 0 : sm[i - 2].handed + 1;
+        bool finish_free = i < 2 || (sm[i - 2].handed != NONE && sm[i - 2].handed < cycle);
+        if (c.bank != NONE && cycle >= c.bank + BANK_TO_BEAT && cycle >= c.taken + TAKE_TO_BEAT &&
+            cycle > sm_last_end && finish_free) {
+          c.other = std::max({sm_last_end + 1, bank_at + BANK_TO_BEAT, finish_at});
+          c.start = cycle;
+          c.end = cycle + c.beats - 1;
+          c.handed = c.end + FINISH_CYCLES;
+          sm_last_end = c.end;
+          sm_next_packet++;
+        }
+      }
+      // the decoder pops a handed bank with its table token
+      sm_pop = sm_next_pop < sm_next_packet && sm[sm_next_pop].handed < cycle &&
+               cycle >= sm_dec_free && top->table_valid_o;
+      if (sm_pop) {
+        StreamCand& c = sm[sm_next_pop++];
+        c.pcms_end = cycle + 1 + c.pcms;
+        sm_bank_frees.push_back(c.pcms_end);
+        sm_dec_free = c.pcms_end + decode_cycles + 1;
+        if (top->table_loaded_o) releases.emplace_back(c.pcms_end + decode_cycles, top->table_half_o);
+      }
+      top->cand_ready_i = sm.size() - sm_next_packet < 2;
+      top->table_ready_i = sm_pop;
+    }
     top->table_release_i = 0;
     if (!releases.empty() && releases.front().first <= cycle) {
       top->table_release_i = 1;
@@ -1009,6 +1102,7 @@ int main(int argc, char** argv) {
       }
     }
     bool table_fire = top->table_valid_o && top->table_ready_i;
+    if (stream && top->cand_valid_o && sm_presented == NONE) sm_presented = cycle;
     bool res_fire = top->res_valid_i && top->res_ready_o;
     bool ej_fire = top->enc_job_valid_o && top->enc_job_ready_i;
     bool ed_fire = top->enc_done_valid_i && top->enc_done_ready_o;
@@ -1028,6 +1122,7 @@ int main(int argc, char** argv) {
       TB_CHECK(b.id <= 3, "AR id %u", b.id);
       rq[b.id].push_back(b);
     }
+    if (r_fire) r_beat_cycles.push_back(cycle);
     if (r_fire) {
       if (r_cur.beat == r_cur.len && r_cur.id == 1 && r_cur.addr == REWRITE_FROZEN) frozen_reads++;
       if (r_cur.beat == r_cur.len && r_cur.id == 1 && r_cur.addr == REWRITE_MAP) map_reads++;
@@ -1075,6 +1170,16 @@ int main(int argc, char** argv) {
 
     if (cand_fire) {
       token_cycles.push_back(cycle);
+      if (stream) {
+        StreamCand c;
+        c.index = top->cand_index_o;
+        c.beats = (top->cand_e_o + 15) / 16;
+        c.pcms = (1u << top->cand_n_log2_o) / 32 + 8;
+        c.presented = sm_presented;
+        c.taken = cycle;
+        sm.push_back(c);
+        sm_presented = NONE;
+      }
       if (dbg) std::printf("%llu TOKEN tag %u index %u\n", (unsigned long long)cycle, top->cand_tag_o, top->cand_index_o);
       Token t;
       t.tag = top->cand_tag_o;
@@ -1108,6 +1213,7 @@ int main(int argc, char** argv) {
       Job& j = jobs[expect_token_job];
       Cand& c = j.cands[expect_token_cand];
       t.job = expect_token_job;
+      if (stream) sm.back().job = t.job;
       TB_CHECK(t.tag == (j.number & 0xFF), "token tag %u job %u", t.tag, j.number);
       TB_CHECK(!(expect_token_cand == 0 && j.ahead && j.aborted &&
                  j.first_presented > j.abort_cycle),
@@ -1139,6 +1245,14 @@ int main(int argc, char** argv) {
                  top->cand_q_o == j.eff_q && t.crc_len == j.eff_crc &&
                  top->cand_crc_poly_o == j.eff_poly && top->cand_crc_init_o == j.eff_init &&
                  top->cand_et_o == j.eff_et, "token job fields job %u", j.number);
+        TB_CHECK(top->cand_fast_o == j.eff_fast, "job %u fast-node kinds %x expected %x (word 0 "
+                 "[30:27] %x, default flag %d)", j.number, top->cand_fast_o, j.eff_fast, j.fast,
+                 j.fast_default);
+        if (expect_token_cand == 0) {
+          if (j.fast_default) fast_default_jobs++;
+          for (int b = 0; b < 4; b++)
+            if (!j.fast_default && ((j.fast >> b) & 1)) fast_flag_jobs[b]++;
+        }
       }
       if (t.status == CRC_PASS) {
         auto mb = get_bytes(top->cand_map_o, 20);
@@ -1159,7 +1273,7 @@ int main(int argc, char** argv) {
     if (table_fire) {
       TableTok tt{top->table_half_o, top->table_loaded_o, top->table_status_o};
       if (tt.loaded) half_held[tt.half] = true;
-      if (tt.loaded && token_rate) releases.emplace_back(cycle + 1, tt.half);
+      if (tt.loaded && token_rate && !stream) releases.emplace_back(cycle + 1, tt.half);
       table_q.push_back(tt);
     }
     if (top->ftab_wr_valid_o) {
@@ -1271,14 +1385,16 @@ int main(int argc, char** argv) {
       Job& f = jobs[jn];
       f.fetched = true;
       f.fetch_cycle = cycle;
-      // at most two jobs fetched and not done with their tokens
+      // At most JOBS_IN_FLIGHT jobs fetched and not done with their tokens.
+      // A job fetched with all the others taken was held for a place.
       unsigned busy = 0;
       for (int k = 0; k < jn; k++) {
         const Job& x = jobs[k];
         if (has_tokens(x) && !x.aborted && x.presented < x.cands.size()) busy++;
       }
-      TB_CHECK(busy <= 1, "job %u fetched while %u jobs ahead have tokens to offer", f.number,
-               busy);
+      TB_CHECK(busy < JOBS_IN_FLIGHT, "job %u fetched while %u jobs ahead have tokens to offer",
+               f.number, busy);
+      f.held = busy == JOBS_IN_FLIGHT - 1 && f.fetch_cycle > f.queue_cycle;
       for (int k = jn - 1; k >= 0; k--) {
         if (!has_tokens(jobs[k])) continue;
         f.ahead = !jobs[k].aborted && jobs[k].tokens + 2 <= jobs[k].cands.size();
@@ -1472,11 +1588,75 @@ int main(int argc, char** argv) {
       }
       TB_CHECK(long_seen, "no boundary behind a job of 8 or more candidates");
     }
+    // First packets of the stream runs. A job held for a place is fetched
+    // when the job that many ahead has issued its last token, and its first
+    // packet must still find its token ready. A job fetched at its TAIL
+    // write may wait for its own reads, as the interface allows.
+    if (stream) {
+      TB_CHECK(sm_next_packet == sm.size(), "%zu of %zu packets started", sm_next_packet,
+               sm.size());
+      unsigned held_jobs = 0, held_waits = 0, free_jobs = 0, free_waits = 0;
+      u64 held_wait_max = 0, free_wait_max = 0;
+      long long held_slack_min = 1LL << 40;
+      for (auto& c : sm) {
+        if (c.index != 0 || c.job == 0) continue;
+        const Job& j = jobs[c.job];
+        u64 wait = c.start - c.other;
+        long long slack = (long long)c.other - (long long)(c.presented + TAKE_TO_BEAT);
+        if (j.held) {
+          held_jobs++;
+          held_waits += wait != 0;
+          held_wait_max = std::max(held_wait_max, wait);
+          held_slack_min = std::min(held_slack_min, slack);
+          if (wait != 0 && held_waits <= 4)
+            std::printf("job %u held for a place: queued %llu, fetched %llu, token offered %llu, "
+                        "packet could start %llu, started %llu\n", j.number,
+                        (unsigned long long)j.queue_cycle, (unsigned long long)j.fetch_cycle,
+                        (unsigned long long)c.presented, (unsigned long long)c.other,
+                        (unsigned long long)c.start);
+        } else {
+          free_jobs++;
+          free_waits += wait != 0;
+          free_wait_max = std::max(free_wait_max, wait);
+        }
+      }
+      u64 first = sm.empty() ? 0 : sm.front().start, last = sm.empty() ? 0 : sm.back().start;
+      std::printf("stream: %zu packets, %.1f cycles apart (decode %u cycles after "
+                  "pre-computation, read latency %u to %u)\n", sm.size(),
+                  sm.size() > 1 ? double(last - first) / double(sm.size() - 1) : 0.0,
+                  decode_cycles, rd_latency_min, rd_latency);
+      std::printf("stream: first packets of %u jobs held for a place: %u waited for the token, "
+                  "longest %llu cycles, least slack %lld cycles\n", held_jobs, held_waits,
+                  (unsigned long long)held_wait_max, held_slack_min);
+      std::printf("stream: first packets of %u jobs fetched at their TAIL write: %u waited for "
+                  "the token, longest %llu cycles\n", free_jobs, free_waits,
+                  (unsigned long long)free_wait_max);
+      TB_CHECK(held_jobs > 0, "no job was held for a place");
+      TB_CHECK(held_waits == 0, "%u first packets of jobs held for a place waited for the token, "
+               "up to %llu cycles", held_waits, (unsigned long long)held_wait_max);
+    }
+    // Read data beats between the first token and the last: the R channel
+    // carries the list entry, map and frozen set of every candidate.
+    if (!token_cycles.empty()) {
+      size_t beats = 0;
+      for (u64 c : r_beat_cycles) beats += c >= token_cycles.front() && c <= token_cycles.back();
+      std::printf("read data: %zu beats in the %llu cycles of the tokens, %.2f per token\n", beats,
+                  (unsigned long long)(token_cycles.back() - token_cycles.front() + 1),
+                  double(beats) / double(token_cycles.size()));
+    }
     std::printf("tokens: %zu in %llu cycles from the first to the last\n", token_cycles.size(),
                 token_cycles.empty() ? 0ULL
                                      : (unsigned long long)(token_cycles.back() - token_cycles.front() + 1));
   }
 
+  // Fast-node kinds: each descriptor flag, and the default taken by word 0 [31]
+  std::printf("fast-node kinds: jobs with rate-0 %u, rate-1 %u, REP %u, SPC %u from the "
+              "descriptor, %u from the default %x\n", fast_flag_jobs[0], fast_flag_jobs[1],
+              fast_flag_jobs[2], fast_flag_jobs[3], fast_default_jobs, defs.fast);
+  if (tb::plusarg_u64(*ctx, "fast_check", 0)) {
+    TB_CHECK(fast_flag_jobs[0] && fast_flag_jobs[1] && fast_flag_jobs[2] && fast_flag_jobs[3] &&
+             fast_default_jobs, "a fast-node flag or the default was not exercised");
+  }
   if (comb) std::printf("combining reads taken beside a write-back: %u\n", cr_beside_cw);
   unsigned silent_jobs = 0;
   for (auto& j : jobs) silent_jobs += j.aborted && j.tokens == 0 && has_tokens(j);

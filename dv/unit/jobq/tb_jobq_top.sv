@@ -30,6 +30,7 @@ module tb_jobq_top
     input  logic [          31:0] def_crc_poly_i,
     input  logic [          31:0] def_crc_init_i,
     input  logic [          19:0] def_et_i,
+    input  logic [           3:0] def_fast_i,
     input  logic                  abort_req_valid_i,
     input  logic [           5:0] abort_req_index_i,
     output logic [          17:0] events_o,
@@ -85,6 +86,7 @@ module tb_jobq_top
     output logic [ 31:0] cand_crc_poly_o,
     output logic [ 31:0] cand_crc_init_o,
     output logic [ 19:0] cand_et_o,
+    output logic [  3:0] cand_fast_o,
     output logic [  3:0] cand_n_log2_o,
     output logic [ 10:0] cand_k_o,
     output logic [ 13:0] cand_e_o,
@@ -177,7 +179,7 @@ module tb_jobq_top
           tail: enc_tail_i
       };
   assign defaults = '{
-          fast: '0,
+          fast: fast_kinds_t'(def_fast_i),
           l_log2: def_l_log2_i,
           m_log2: def_m_log2_i,
           q: def_q_i,
@@ -223,6 +225,7 @@ module tb_jobq_top
   assign cand_crc_poly_o = cand.job.crc_poly;
   assign cand_crc_init_o = cand.job.crc_init;
   assign cand_et_o = cand.job.et_threshold;
+  assign cand_fast_o = cand.job.fast;
   assign cand_n_log2_o = cand.n_log2;
   assign cand_k_o = cand.k;
   assign cand_e_o = cand.e;
