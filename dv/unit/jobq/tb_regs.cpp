@@ -215,7 +215,7 @@ int main(int argc, char** argv) {
     TB_CHECK(((enc >> 49) & 1) == ((shadow[0x004] >> 1) & 1), "enc enable output");
     TB_CHECK((enc & 0x3F) == shadow[0x050], "enc tail output");
     // job_defaults_t, LSB first: et[19:0] init[51:20] poly[83:52] crc_len[89:84] q[94:90]
-    // m[96:95] l[98:97]
+    // m[96:95] l[98:97] fast[102:99]
     auto bits = [&](unsigned lsb, unsigned width) {
       uint64_t v = 0;
       for (unsigned i = 0; i < width; i++)
@@ -229,6 +229,16 @@ int main(int argc, char** argv) {
     TB_CHECK(bits(90, 5) == ((shadow[0x060] >> 4) & 31), "default q");
     TB_CHECK(bits(95, 2) == ((shadow[0x060] >> 2) & 3), "default M");
     TB_CHECK(bits(97, 2) == (shadow[0x060] & 3), "default L");
+    TB_CHECK(bits(99, 4) == shadow[0x074], "default fast-node kinds");
+
+    // DEF_FAST one kind at a time, with the bits above [3:0] written as ones
+    for (unsigned b = 0; b < 4; b++) {
+      Resp w = apb(true, 0x074, 0xFFFFFFF0u | 1u << b);
+      TB_CHECK(!w.err && rd(0x074) == 1u << b, "DEF_FAST reads %x after kind %u", rd(0x074), b);
+      TB_CHECK(bits(99, 4) == 1u << b, "default fast-node kinds output after kind %u", b);
+    }
+    wr(0x074, 0);
+    TB_CHECK(rd(0x074) == 0 && bits(99, 4) == 0, "DEF_FAST cleared");
   }
 
   // ==========================================================================
