@@ -636,6 +636,10 @@ int main(int argc, char** argv) {
 
   std::vector<u64> token_cycles;
   std::vector<u64> r_beat_cycles;
+  // First tokens offered in the cycle after the last token of the job ahead
+  // was taken, so that the token port had no idle cycle at the boundary
+  unsigned tokens_across = 0;
+  bool last_taken = false;
 
   // Front end and decoder model of the stream runs. Candidate i of the
   // stream takes the bank that candidate i - 2 frees when pre-computation
@@ -1103,6 +1107,8 @@ int main(int argc, char** argv) {
     }
     bool table_fire = top->table_valid_o && top->table_ready_i;
     if (stream && top->cand_valid_o && sm_presented == NONE) sm_presented = cycle;
+    if (last_taken && top->cand_valid_o && top->cand_first_o) tokens_across++;
+    last_taken = cand_fire && top->cand_last_o;
     bool res_fire = top->res_valid_i && top->res_ready_o;
     bool ej_fire = top->enc_job_valid_o && top->enc_job_ready_i;
     bool ed_fire = top->enc_done_valid_i && top->enc_done_ready_o;
@@ -1649,6 +1655,10 @@ int main(int argc, char** argv) {
                                      : (unsigned long long)(token_cycles.back() - token_cycles.front() + 1));
   }
 
+  std::printf("first tokens offered right after the last token of the job ahead was taken: %u\n",
+              tokens_across);
+  if (tb::plusarg_u64(*ctx, "across_check", 0))
+    TB_CHECK(tokens_across > 0, "no first token followed the job ahead without an idle cycle");
   // Fast-node kinds: each descriptor flag, and the default taken by word 0 [31]
   std::printf("fast-node kinds: jobs with rate-0 %u, rate-1 %u, REP %u, SPC %u from the "
               "descriptor, %u from the default %x\n", fast_flag_jobs[0], fast_flag_jobs[1],
