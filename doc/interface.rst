@@ -162,25 +162,27 @@ SIZE may be changed only while the ring is disabled and empty. Disabling a
 ring stops fetching, and jobs already fetched complete.
 
 A decode job is fetched when its descriptor read is issued, and FETCH moves
-past it in that cycle. The block fetches the next queued job while the job
-ahead of it is still being fetched, loaded or decoded, so that the next
-job's descriptor, first list entries and tables are read before the current
-job's last token is taken. At most two decode jobs are fetched and not yet
-done with their candidate tokens. A job is done with its tokens when its
-last token is issued. A job whose descriptor check or read fails issues no
-token, and a job whose list read fails issues none after the candidate of
-the failing entry. A job fetched before the job ahead of it is done with its
-tokens is fetched ahead. A job fetched ahead takes no bank and issues no
-token before the job ahead of it is done with its tokens. Every queued job
-is fetched in ring order and takes the next job tag, whether or not it is
-aborted before its fetch. A TAIL write while a job is fetched ahead adds
-jobs behind it and changes nothing for it. Disabling the ring while a job is
-fetched ahead stops fetching after that job, which completes.
+past it in that cycle. The block fetches queued jobs while the jobs ahead of
+them are still being fetched, loaded or decoded, so that a job's descriptor,
+first list entries and tables are read before the job ahead issues its last
+token. At most eight decode jobs are fetched and not yet done with their
+candidate tokens, and a job that is done before a job ahead of it still counts
+until that job is done. A job is fetched as soon as it is queued unless the
+limit is reached. A job is done with its tokens when its last token is issued.
+A job whose descriptor check or read fails issues no token, and a job whose
+list read fails issues none after the candidate of the failing entry. A job
+fetched while a job ahead of it is not yet done with its tokens is fetched
+ahead. A job fetched ahead takes no bank and issues no token before every job
+ahead of it is done with its tokens. Every queued job is fetched in ring order
+and takes the next job tag, whether or not it is aborted before its fetch. A
+TAIL write while a job is fetched ahead adds jobs behind it and changes
+nothing for it. Disabling the ring while jobs are fetched ahead stops fetching
+after them, and they complete.
 
-Because of the limit of two jobs, a job is fetched only once the job two
-ahead of it is done with its tokens. Its descriptor, list entry and table
-reads then follow one another, so they are read in time only when the tokens
-of the one job ahead of it take longer than those three reads (Section 7.4).
+A job held by the limit is fetched once the job eight ahead of it is done
+with its tokens. Its descriptor, list entry and table reads then follow one
+another, and they end before its first packet could start, because the
+packets of the seven jobs between go first (Section 7.4).
 
 Tables are cached by address within one job only. Each job reads its tables
 anew, even while the job ahead of it still holds entries of the same
@@ -541,20 +543,21 @@ beat per cycle.
   candidate whose write-back has no response yet. The read waits for that
   response and then for its N/8 beats.
 - The memory read latency is above 12 cycles. The job queue fetches the
-  entries and tables of up to three candidates at once, which keeps the mean
+  entries and tables of up to four candidates at once, which keeps the mean
   interval between tokens below 8 cycles for candidates of N = 128 that each
   fetch their own frozen set and map while the latency is at most 12 cycles
   (``unit_jobq_token_rate``). Above that latency, packets shorter than the
   token interval wait for their tokens.
-- The job was queued late. Its first token needs its descriptor, one list
-  entry and its tables, read one after another, which take about three read
-  latencies and 35 cycles from its fetch. A job is fetched at its TAIL write
-  at the earliest, and only once the job two ahead of it is done with its
-  tokens (Section 4.2). When the fetch comes later than those reads before
-  the first packet could start, as for a job queued after the last token of
-  the job ahead or a job behind a job of one or two candidates, the first
-  packet waits for the rest (``unit_jobq_boundary_l1`` and
-  ``unit_jobq_boundary_l12`` report the intervals).
+- The job was queued late, so that the reads for its first token, started
+  at its TAIL write, end after its first packet could start. These are its
+  descriptor, one list entry and its tables, read one after another behind
+  the reads of the jobs fetched before it, about three read latencies and 35
+  cycles. A job queued after the last token of the job ahead was issued can
+  be late, as its first packet can follow the packet of that token. A job
+  that the limit of eight jobs in flight fetched later than its TAIL write
+  (Section 4.2) has its first token ready before its first packet could
+  start (``unit_jobq_flight_l1``, ``unit_jobq_flight_l12`` and
+  ``unit_jobq_flight_l30``).
 
 The conditions hold across job boundaries as they do within a list. The
 first packet of a job that was queued in time, and the second packet of

@@ -83,49 +83,92 @@ that no read data is left in the job queue.
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
 its cache in ``cfy_jobq_tcache``). The lookup stage checks a candidate and
 requests its missing map and frozen set, and hands it on with its last
-request to a wait register or to the evaluate stage, which checks the tables in the cycle both are ready. Three
-candidates, one in each of lookup, wait and evaluate, can have their reads
-outstanding together, and the next frozen-set load starts as the previous
-table token leaves. The candidate list is read one entry per request, so the
-entries stream through the descriptor port. Each table cache holds four entries, an
-entry can be found from the cycle its read is requested, and a miss never
-evicts an entry that the wait or evaluate stage or the frozen-set load still
-holds. At most three are held, so a victim always exists. The cache is
-emptied when the first candidate of a job enters the lookup stage. The last
-read of the job ahead can claim an entry in that cycle, so every entry also
-keeps the low bit of its job's tag and hits only for the same job.
+request to one of two wait registers or to the evaluate stage, which checks
+the tables in the cycle both are ready. Four candidates, one in lookup, two
+waiting and one in evaluate, can have their reads outstanding together. The
+candidate list is read one entry per request, so the entries stream through
+the descriptor port. An entry can be found in a table cache from the cycle
+its read is requested, and a miss never evicts an entry that a later stage
+still holds. The map cache has four entries, of which the wait and evaluate
+stages hold at most three. The frozen-set cache has eight, of which those
+stages and the two frozen-set loads described below hold at most five, so a
+victim always exists. The cache is emptied when the first candidate of a job
+enters the lookup stage. The last read of the job ahead can claim an entry
+in that cycle, so every entry also keeps the low bit of its job's tag and
+hits only for the same job. Candidates enter the lookup stage in list order,
+so entries of at most two jobs are in the cache at once, however many jobs
+are in flight, and one bit tells them apart.
 
-The descriptor unit (``cfy_jobq_desc``) reads the next job's descriptor as
-soon as the current job's list requests have started, and checks it and hands
-it to the completion unit while the current list is still read. The next
-job's list requests follow the last list request of the current job, so its
-entries reach the table stage right behind the current job's last entry and
-the tokens run across the boundary at the interval of a list. Descriptor and
-list reads share ID 0, and a small queue records the kind, list index and job
-of every read in request order. The job fields are kept in two places, used
-by alternate jobs, because the entries of at most two jobs are in flight. A
-count of jobs fetched and not done with their tokens, raised at the
-descriptor read and lowered at a job's last token (or at the check of a
-descriptor that fails), holds the descriptor reads at two such jobs.
+A candidate's token and its frozen-set load leave the evaluate stage
+together. The load waits for a free half of the ``cfy_mask`` table, copies
+the staged frozen set into it and sends the table token. A candidate whose
+load cannot start yet, because the load ahead still waits for a half or for
+its table token to be taken, waits in a pending register, so that its token
+is not held back by the decode that frees the half. Otherwise a token would
+leave only when the decoder starts the candidate two ahead, and the copy of
+a frozen set of 1,024 bits ahead of it (eight cycles) would make it later
+than the bank that the same start frees. The token register frees in the
+cycle its token is taken, and a token is issued only into a free register,
+so a job's first token can follow the last token of the job ahead without
+an idle cycle but is never issued while that token is held. The cover
+property ``c_token_across_jobs`` counts the first case.
 
-A job fetched while that count was not zero is marked as fetched ahead, and
-the mark travels with its entries. If such a job is aborted before its first
+The descriptor unit (``cfy_jobq_desc``) holds up to eight decode jobs that
+have been fetched and are not yet done with their tokens, each in a place
+taken in fetch order at its descriptor read. The place keeps the job's slot,
+tag, fetched-ahead mark and configuration, and the defaults are captured into
+it at the read. Descriptor reads of several jobs are outstanding together.
+Their beats return in request order, and each job is checked in the cycle
+after its second beat and handed to the completion unit in fetch order.
+Lists are requested in place order, once a job has been handed on, and the
+next job's list requests follow the last list request of the current job in
+the same cycle, so its entries reach the table stage right behind the
+current job's last entry and the tokens run across the boundary at the
+interval of a list. A job with a descriptor error is passed over by the list
+stage. Descriptor and list reads share ID 0, and a small queue records the
+kind, list index and place of every read in request order, so that each
+entry takes its job's fields from its place. Descriptor reads go ahead of
+list reads, except past a list request that the read port has not yet
+taken.
+
+A job is done with its tokens when the table stage takes its last candidate,
+which reports the place, or, after a descriptor error, when the list stage
+passes it. Places are given back in fetch order, so a job that is done out of
+order keeps its place until the jobs ahead of it are done, and a new
+descriptor read waits for a free place. A job fetched while any place holds a
+job that is not done with its tokens is marked as fetched ahead, and the mark
+travels with its entries. If such a job is aborted before its first
 candidate leaves the evaluate stage, the table stage passes all its
 candidates to the result unit (``cfy_jobq_res``) without a token or a table
 load, and marks them. When a marked candidate reaches the head of the result
 queue between two candidates of the core, the result unit makes its aborted
 record itself, so the job's summary and status word follow in ring order as
-for any other job.
+for any other job. The completion unit queues up to 16 jobs, the eight in
+flight and the jobs that are done with their tokens and wait for their
+results.
 
-The table port of the read engine allows four bursts in flight, two
-candidates' worth, which sets the 12-cycle latency limit of the token rate
-(Interface, Section 7.4). The combining port has a region of 32 beats in the
-shared read buffer (Timing, Section 4.5) and tracks four bursts, and
-``cfy_jobq`` requests a buffer in pieces of four beats, so at most 16 beats
-are in flight. A burst's tracker entry is freed one cycle after its last
-beat and the next piece is granted in the cycle after that, so the port
-delivers 16 beats every L + 6 cycles at a read latency of L cycles, which is
-one beat per cycle up to 10 cycles and 0.89 at 12.
+Eight places cover the shortest decode, a candidate of N = 32 at L = 1
+(pre-computation for 9 cycles and a decode of about 20 cycles), at a read
+latency of 30 cycles. A job held for a place is fetched when the job eight
+ahead of it issues its last token, and its reads take about three latencies
+and 35 cycles. Its first packet follows the packets of the seven jobs between,
+and each packet waits for the bank that the pre-computation of the candidate
+two ahead frees, so at least six decodes pass first. With four places the
+first packet of the fifth job of a burst queued while the block is idle
+waited 14 to 16 cycles for its token at a latency of 30 cycles in the job
+queue bench (three seeds), and with eight no such packet waits.
+
+The descriptor and table ports of the read engine allow eight bursts in
+flight each, which covers the reads of four candidates on the table port. A
+candidate of N = 128 that reads its own tables still moves seven beats over
+the read data channel (its list entry, map and frozen set), so the channel
+rather than the latency sets its token interval. The combining port has a
+region of 32 beats in the shared read buffer (Timing, Section 4.5) and tracks
+four bursts, and ``cfy_jobq`` requests a buffer in pieces of four beats, so
+at most 16 beats are in flight. A burst's tracker entry is freed one cycle
+after its last beat and the next piece is granted in the cycle after that,
+so the port delivers 16 beats every L + 6 cycles at a read latency of L
+cycles, which is one beat per cycle up to 10 cycles and 0.89 at 12.
 
 4. Decode core contracts
 ========================
