@@ -156,7 +156,7 @@ and each packet waits for the bank that the pre-computation of the candidate
 two ahead frees, so at least six decodes pass first. With four places the
 first packet of the fifth job of a burst queued while the block is idle
 waited 14 to 16 cycles for its token at a latency of 30 cycles in the job
-queue bench (three seeds), and with eight no such packet waits.
+queue bench (three seeds), and with eight none did.
 
 The descriptor and table ports of the read engine allow eight bursts in
 flight each, which covers the reads of four candidates on the table port. A
