@@ -1,0 +1,873 @@
+// ============================================================================
+// cfy_node.sv : fast-node decoding inside the list
+// ============================================================================
+
+`include "cfy_assert.svh"
+
+module cfy_node
+  import cfy_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  cand_start_i,
+    input  core_cfg_t                             cfg_i,
+
+    // node start from cfy_seq
+    input  logic                                  node_start_i,
+    input  node_class_e                           node_kind_i,
+    input  logic        [      LEVEL_W-1:0]       node_level_i,
+    input  logic        [  NODE_SIZE_W-1:0]       node_size_log2_i,
+    input  logic        [        POS_W-1:0]       node_base_i,
+    input  logic                                  node_last_i,
+    input  logic        [         LMAX-1:0][SLOT_W-1:0] slot_of_pos_i,
+    input  logic        [         LMAX-1:0]       pos_active_i,
+
+    // capture from the PU output register
+    input  logic                                  cap_valid_i,
+    input  logic                                  cap_last_i,
+    input  logic        [        POS_W-1:0]       cap_elem_i,
+    input  logic        [   LANE_IDX_W-1:0]       cap_lane_lo_i,
+    input  logic        [  LANE_LOG2_W-1:0]       cap_width_log2_i,
+    input  msg_t        [        LANES-1:0]       pu_out_i,
+
+    // steps to cfy_lpn, by list position
+    output logic                                  step_valid_o,
+    output sym_info_t                             step_info_o,
+    output pm_t         [         LMAX-1:0]       step_upd_cost_o,
+    output cost_t       [         LMAX-1:0][1:0]  step_cost_o,
+
+    // survivors from cfy_lpn
+    input  logic                                  surv_valid_i,
+    input  survivor_t   [         LMAX-1:0]       surv_i,
+    input  sym_info_t                             surv_info_i,
+
+    // staging register to cfy_path and cfy_crc
+    output logic                                  node_done_o,
+    output logic                                  node_busy_o,
+    output logic                                  stage_valid_o,
+    output node_stage_t                           stage_o,
+    input  logic                                  stage_path_taken_i,
+    input  logic                                  stage_crc_taken_i
+);
+
+  localparam int unsigned MAG_W = MSG_W - 1;
+  localparam int unsigned SUM_W = MAG_W + LOG2_NMAX - 1;
+  localparam int unsigned STEP_W = $clog2(LMAX + 1);
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned ELEM_W = POS_W + 1;
+  localparam int unsigned SPLIT_W = MAG_W + 1;
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_RUN,
+    PHASE_END
+  } node_phase_e;
+
+  typedef enum logic [1:0] {
+    STEP_UPDATE,
+    STEP_REP,
+    STEP_SPLIT
+  } step_kind_e;
+
+  localparam int unsigned COST_MAX = (1 << COST_W) - 1;
+
+  function automatic pm_t saturate_pm(input logic [SUM_W-1:0] value);
+    return (value > SUM_W'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(value);
+  endfunction
+
+  function automatic cost_t saturate_cost(input pm_t value);
+    return (value > PM_W'(COST_MAX)) ? cost_t'(COST_MAX) : cost_t'(value);
+  endfunction
+
+  // ==========================================================================
+  // Candidate and node constants
+  // ==========================================================================
+
+  logic        [L_LOG2_W-1:0]             l_log2_q;
+  logic        [M_LOG2_W-1:0]             m_log2_q;
+  node_class_e                            kind_q;
+  logic        [ LEVEL_W-1:0]             level_q;
+  logic        [NODE_SIZE_W-1:0]          size_log2_q;
+  logic        [   POS_W-1:0]             base_q;
+  logic                                   last_q;
+  logic        [  STEP_W-1:0]             steps_q;
+  logic        [  STEP_W-1:0]             splits_q;
+  logic        [  STEP_W-1:0]             search_count_q;
+  logic        [  STEP_W-1:0]             start_splits;
+  logic        [  STEP_W-1:0]             start_steps;
+  logic        [  STEP_W-1:0]             start_search;
+  logic        [  STEP_W-1:0]             list_size;
+  logic        [  STEP_W-1:0]             node_cap;
+  logic                                   is_rate1;
+  logic                                   is_spc;
+  logic                                   is_rep;
+
+  // The list size only changes at candidate start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_log2_q <= '0;
+      m_log2_q <= '0;
+    end else if (cand_start_i) begin
+      l_log2_q <= cfg_i.l_log2;
+      m_log2_q <= cfg_i.m_log2;
+    end
+  end
+
+  // Splits of the node: rate-1 takes min(L - 1, Nv), SPC min(L, Nv) - 1
+  assign list_size = STEP_W'(1) << l_log2_q;
+  assign node_cap  = (32'(node_size_log2_i) > LOG2_LMAX) ? STEP_W'(LMAX)
+                                                         : STEP_W'(1) << node_size_log2_i;
+
+  always_comb begin
+    start_splits = '0;
+    start_steps  = STEP_W'(1);
+    start_search = '0;
+    case (node_kind_i)
+      NODE_RATE1: begin
+        start_splits = (list_size - STEP_W'(1) < node_cap) ? list_size - STEP_W'(1) : node_cap;
+        start_steps  = (start_splits == '0) ? STEP_W'(1) : start_splits;
+        start_search = start_splits;
+      end
+      NODE_SPC: begin
+        start_splits = ((list_size < node_cap) ? list_size : node_cap) - STEP_W'(1);
+        start_steps  = start_splits + STEP_W'(1);
+        start_search = start_splits + STEP_W'(1);
+      end
+      NODE_REP: begin
+        start_steps = STEP_W'(2);
+      end
+      default: begin
+        start_steps = STEP_W'(1);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q         <= NODE_RATE0;
+      steps_q        <= STEP_W'(1);
+      splits_q       <= '0;
+      search_count_q <= '0;
+    end else if (cand_start_i) begin
+      kind_q         <= NODE_RATE0;
+      steps_q        <= STEP_W'(1);
+      splits_q       <= '0;
+      search_count_q <= '0;
+    end else if (node_start_i) begin
+      kind_q         <= node_kind_i;
+      steps_q        <= start_steps;
+      splits_q       <= start_splits;
+      search_count_q <= start_search;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_start_i) begin
+      level_q     <= node_level_i;
+      size_log2_q <= node_size_log2_i;
+      base_q      <= node_base_i;
+      last_q      <= node_last_i;
+    end
+  end
+
+  assign is_rate1 = (kind_q == NODE_RATE1);
+  assign is_spc   = (kind_q == NODE_SPC);
+  assign is_rep   = (kind_q == NODE_REP);
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+
+  // Lane k of every slot slice holds a node element when it lies in
+  // [lo, lo + 2^width). The slice mask is formed once and repeated per slot.
+  logic [LANES-1:0]                  slice_mask;
+  logic [LANES-1:0]                  chunk_mask;
+  logic [LANE_IDX_W:0]               chunk_end;
+  logic [LANES-1:0][MAG_W-1:0]       chunk_mag;
+  logic [LANES-1:0]                  chunk_hard;
+  logic [LANES-1:0][MAG_W-1:0]       lane_mag_q;
+  logic [LANES-1:0]                  lane_hard_q;
+  logic [LANES-1:0]                  hard_aligned_q;
+  logic                              lane_valid_q;
+  logic                              lane_last_q;
+
+  assign chunk_end = (LANE_IDX_W + 1)'(cap_lane_lo_i) + ((LANE_IDX_W + 1)'(1) << cap_width_log2_i);
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      slice_mask[k] = (LANE_IDX_W'(k) >= cap_lane_lo_i) && ((LANE_IDX_W + 1)'(k) < chunk_end);
+    end
+    chunk_mask = '0;
+    for (int l = 0; l <= LOG2_LMAX; l++) begin
+      if (l_log2_q == L_LOG2_W'(l)) begin
+        for (int j = 0; j < LANES; j++) begin
+          chunk_mask[j] = slice_mask[j&((LANES>>l)-1)];
+        end
+      end
+    end
+    for (int j = 0; j < LANES; j++) begin
+      chunk_hard[j] = chunk_mask[j] && pu_out_i[j][MSG_W-1];
+      chunk_mag[j]  = '0;
+      if (chunk_mask[j]) begin
+        chunk_mag[j] = pu_out_i[j][MSG_W-1] ? MAG_W'(-pu_out_i[j]) : MAG_W'(pu_out_i[j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= 1'b0;
+      lane_last_q  <= 1'b0;
+    end else if (cand_start_i) begin
+      lane_valid_q <= 1'b0;
+      lane_last_q  <= 1'b0;
+    end else begin
+      lane_valid_q <= cap_valid_i;
+      lane_last_q  <= cap_valid_i && cap_last_i;
+    end
+  end
+
+  // The hard decisions are also kept shifted down by lo, so that element e
+  // of slot s sits in bit s * W + e for the codeword.
+  always_ff @(posedge clk_i) begin
+    if (cap_valid_i) begin
+      lane_mag_q     <= chunk_mag;
+      lane_hard_q    <= chunk_hard;
+      hard_aligned_q <= chunk_hard >> cap_lane_lo_i;
+    end
+  end
+
+  // ==========================================================================
+  // Sums, parity and least-reliable positions, by slot
+  // ==========================================================================
+
+  logic                                   node_clear;
+  logic                                   sums_ready;
+  logic [LMAX-1:0][SUM_W-1:0]             sum0;
+  logic [LMAX-1:0][SUM_W-1:0]             sum1;
+  logic [LMAX-1:0]                        parity;
+  logic                                   first_valid;
+  logic [LMAX-1:0][LANE_IDX_W-1:0]        first_index;
+  logic [LMAX-1:0][MAG_W-1:0]             first_mag;
+  logic                                   queue_pop;
+  logic [QUEUE_W-1:0]                     queue_count;
+  logic [LMAX-1:0][LANE_IDX_W-1:0]        head_index;
+  logic [LMAX-1:0][MAG_W-1:0]             head_mag;
+  logic [LMAX-1:0][MAG_W-1:0]             next_mag;
+
+  assign node_clear = cand_start_i || node_start_i;
+
+  cfy_node_sum #(
+      .MAG_W(MAG_W),
+      .SUM_W(SUM_W)
+  ) u_sum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (node_clear),
+      .l_log2_i    (l_log2_q),
+      .lane_valid_i(lane_valid_q),
+      .lane_last_i (lane_last_q),
+      .lane_mag_i  (lane_mag_q),
+      .lane_hard_i (lane_hard_q),
+      .ready_o     (sums_ready),
+      .sum0_o      (sum0),
+      .sum1_o      (sum1),
+      .parity_o    (parity)
+  );
+
+  cfy_node_search #(
+      .MAG_W(MAG_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_search (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (node_clear),
+      .l_log2_i      (l_log2_q),
+      .count_i       (search_count_q),
+      .queue_first_i (is_rate1),
+      .load_i        (cap_valid_i && cap_last_i && !cand_start_i),
+      .load_mask_i   (chunk_mask),
+      .load_lane_lo_i(cap_lane_lo_i),
+      .lane_mag_i    (lane_mag_q),
+      .first_valid_o (first_valid),
+      .first_index_o (first_index),
+      .first_mag_o   (first_mag),
+      .pop_i         (queue_pop),
+      .queue_count_o (queue_count),
+      .head_index_o  (head_index),
+      .head_mag_o    (head_mag),
+      .next_mag_o    (next_mag)
+  );
+
+  // ==========================================================================
+  // Costs by slot
+  // ==========================================================================
+
+  pm_t   [LMAX-1:0]              sum0_sat;
+  pm_t   [LMAX-1:0]              sum1_sat;
+  pm_t   [LMAX-1:0]              slot_update;
+  cost_t [LMAX-1:0][1:0]         slot_rep;
+  logic  [LMAX-1:0][SPLIT_W-1:0] head_plus;
+  logic  [LMAX-1:0][SPLIT_W-1:0] head_minus;
+  logic  [LMAX-1:0][SPLIT_W-1:0] next_plus;
+  logic  [LMAX-1:0][SPLIT_W-1:0] next_minus;
+
+  // A split of an SPC node moves x at i_1 too. Its cost is m_t + m_1 while
+  // x at i_1 still equals h, and m_t - m_1 after an odd number of moves.
+  // The order of the search keeps m_t >= m_1.
+  always_comb begin
+    for (int g = 0; g < LMAX; g++) begin
+      sum0_sat[g]    = saturate_pm(sum0[g]);
+      sum1_sat[g]    = saturate_pm(sum1[g]);
+      slot_rep[g][0] = '0;
+      slot_rep[g][1] = '0;
+      if (sum0_sat[g] <= sum1_sat[g]) begin
+        slot_rep[g][1] = saturate_cost(sum1_sat[g] - sum0_sat[g]);
+      end else begin
+        slot_rep[g][0] = saturate_cost(sum0_sat[g] - sum1_sat[g]);
+      end
+      case (kind_q)
+        NODE_RATE0: slot_update[g] = sum0_sat[g];
+        NODE_REP:   slot_update[g] = (sum0_sat[g] <= sum1_sat[g]) ? sum0_sat[g] : sum1_sat[g];
+        NODE_SPC:   slot_update[g] = parity[g] ? PM_W'(first_mag[g]) : '0;
+        default:    slot_update[g] = '0;
+      endcase
+      head_plus[g]  = SPLIT_W'(head_mag[g]) + SPLIT_W'(first_mag[g]);
+      head_minus[g] = SPLIT_W'(head_mag[g]) - SPLIT_W'(first_mag[g]);
+      next_plus[g]  = SPLIT_W'(next_mag[g]) + SPLIT_W'(first_mag[g]);
+      next_minus[g] = SPLIT_W'(next_mag[g]) - SPLIT_W'(first_mag[g]);
+    end
+  end
+
+  // ==========================================================================
+  // Paths of the node, by list position
+  // ==========================================================================
+
+  // Every position records the node-start position it descends from, that
+  // position's slot (where its sums and least-reliable positions are kept),
+  // whether x at i_1 differs from h (SPC) and the REP decision.
+  logic [LMAX-1:0]             active_q;
+  logic [LMAX-1:0][SLOT_W-1:0] origin_q;
+  logic [LMAX-1:0][SLOT_W-1:0] origin_slot_q;
+  logic [LMAX-1:0]             moved_q;
+  logic [LMAX-1:0]             rep_value_q;
+  logic [LMAX-1:0]             active_d;
+  logic [LMAX-1:0][SLOT_W-1:0] origin_d;
+  logic [LMAX-1:0][SLOT_W-1:0] origin_slot_d;
+  logic [LMAX-1:0]             moved_d;
+  logic [LMAX-1:0]             rep_value_d;
+
+  // Per position, the values of its origin slot
+  pm_t   [LMAX-1:0]                 pos_update;
+  cost_t [LMAX-1:0][1:0]            pos_rep;
+  cost_t [LMAX-1:0]                 pos_split;
+  cost_t [LMAX-1:0][1:0]            pos_table;
+  logic  [LMAX-1:0][LANE_IDX_W-1:0] pos_index;
+  logic  [LMAX-1:0][LANE_IDX_W-1:0] pos_first;
+  logic  [LMAX-1:0]                 pos_parity;
+
+  logic [SLOT_W-1:0] slot;
+
+  always_comb begin
+    slot = '0;
+    for (int p = 0; p < LMAX; p++) begin
+      slot          = origin_slot_q[p];
+      pos_update[p] = slot_update[slot];
+      pos_rep[p]    = slot_rep[slot];
+      pos_index[p]  = head_index[slot];
+      pos_first[p]  = first_index[slot];
+      pos_parity[p] = parity[slot];
+      if (is_spc) begin
+        pos_split[p]    = moved_q[p] ? cost_t'(head_minus[slot]) : cost_t'(head_plus[slot]);
+        pos_table[p][0] = moved_q[p] ? cost_t'(next_minus[slot]) : cost_t'(next_plus[slot]);
+        pos_table[p][1] = moved_q[p] ? cost_t'(next_plus[slot]) : cost_t'(next_minus[slot]);
+      end else begin
+        pos_split[p]    = cost_t'(head_mag[slot]);
+        pos_table[p][0] = cost_t'(next_mag[slot]);
+        pos_table[p][1] = cost_t'(next_mag[slot]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step sequencer
+  // ==========================================================================
+
+  node_phase_e              phase_q;
+  logic        [STEP_W-1:0] sent_q;
+  logic                     flight_q;
+  step_kind_e               flight_kind_q;
+  logic                     table_ok_q;
+  cost_t       [LMAX-1:0][1:0] table_q;
+  step_kind_e               next_kind;
+  logic                     next_ready;
+  logic                     more_steps;
+  logic                     released;
+  logic                     released_split;
+  logic                     released_last;
+  logic                     direct_go;
+  logic                     table_go;
+  logic                     send;
+  logic                     x_init;
+
+  assign more_steps = (sent_q < steps_q);
+  assign released    = surv_valid_i && surv_info_i.node && flight_q && !cand_start_i;
+  assign released_split = released && (flight_kind_q == STEP_SPLIT);
+  assign released_last  = released && !more_steps;
+
+  always_comb begin
+    if (sent_q == '0 && !(is_rate1 && splits_q != '0)) begin
+      next_kind = STEP_UPDATE;
+    end else if (is_rep) begin
+      next_kind = STEP_REP;
+    end else begin
+      next_kind = STEP_SPLIT;
+    end
+    case (next_kind)
+      STEP_UPDATE: next_ready = sums_ready && (!is_spc || first_valid);
+      STEP_REP:    next_ready = 1'b1;
+      default:     next_ready = (queue_count != '0);
+    endcase
+  end
+
+  // A step is formed from the registered list state when no split is in
+  // flight. An all-frozen update keeps every position in place, so the step
+  // after it is formed in its released cycle. The step after a split is
+  // taken from the costs prepared for every survivor source and hypothesis,
+  // when they were ready before the released; otherwise one cycle later.
+  assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready
+                     && (!flight_q || (released && flight_kind_q == STEP_UPDATE));
+  assign table_go  = released_split && more_steps && table_ok_q;
+  assign send      = direct_go || table_go;
+  assign x_init    = direct_go && (sent_q == '0) && (is_rate1 || is_spc);
+  assign queue_pop = released_split;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q       <= PHASE_IDLE;
+      sent_q        <= '0;
+      flight_q      <= 1'b0;
+      flight_kind_q <= STEP_UPDATE;
+      table_ok_q    <= 1'b0;
+    end else if (cand_start_i) begin
+      phase_q       <= PHASE_IDLE;
+      sent_q        <= '0;
+      flight_q      <= 1'b0;
+      flight_kind_q <= STEP_UPDATE;
+      table_ok_q    <= 1'b0;
+    end else begin
+      table_ok_q <= flight_q && (flight_kind_q == STEP_SPLIT) && !released && more_steps
+                    && (queue_count == QUEUE_W'(QUEUE_DEPTH));
+      if (node_start_i) begin
+        phase_q <= PHASE_RUN;
+        sent_q  <= '0;
+      end else if (released_last) begin
+        phase_q <= PHASE_END;
+      end else if (phase_q == PHASE_END) begin
+        phase_q <= PHASE_IDLE;
+      end
+      if (send) begin
+        sent_q        <= sent_q + STEP_W'(1);
+        flight_q      <= 1'b1;
+        flight_kind_q <= table_go ? STEP_SPLIT : next_kind;
+      end else if (released) begin
+        flight_q <= 1'b0;
+      end
+    end
+  end
+
+  // Costs of the step after the split in flight, for a new position taken
+  // from position p with hypothesis v
+  always_ff @(posedge clk_i) begin
+    table_q <= pos_table;
+  end
+
+  // ==========================================================================
+  // Step register
+  // ==========================================================================
+
+  logic                     step_valid_q;
+  sym_info_t                step_info_q;
+  pm_t   [LMAX-1:0]         step_upd_q;
+  cost_t [LMAX-1:0][1:0]    step_cost_q;
+  sym_info_t                step_info;
+  pm_t   [LMAX-1:0]         step_upd;
+  cost_t [LMAX-1:0][1:0]    step_cost;
+  step_kind_e               send_kind;
+
+  assign send_kind = table_go ? STEP_SPLIT : next_kind;
+
+  always_comb begin
+    step_info.node       = 1'b1;
+    step_info.node_end   = (sent_q + STEP_W'(1) == steps_q);
+    step_info.symbol     = SYM_W'(base_q >> m_log2_q);
+    step_info.all_frozen = (send_kind == STEP_UPDATE);
+    step_info.frozen     = (send_kind == STEP_UPDATE) ? '1 : ~MMAX'(1);
+    step_info.last       = last_q && step_info.node_end;
+    for (int p = 0; p < LMAX; p++) begin
+      step_upd[p]     = '0;
+      step_cost[p][0] = '0;
+      step_cost[p][1] = '0;
+      if (table_go) begin
+        if (surv_i[p].active) begin
+          step_cost[p][1] = table_q[surv_i[p].source][surv_i[p].hyp[0]];
+        end
+      end else if (active_q[p]) begin
+        case (next_kind)
+          STEP_UPDATE: step_upd[p] = pos_update[p];
+          STEP_REP:    step_cost[p] = pos_rep[p];
+          default:     step_cost[p][1] = pos_split[p];
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= send && !cand_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      step_info_q <= step_info;
+      step_upd_q  <= step_upd;
+      step_cost_q <= step_cost;
+    end
+  end
+
+  assign step_valid_o    = step_valid_q;
+  assign step_info_o     = step_info_q;
+  assign step_upd_cost_o = step_upd_q;
+  assign step_cost_o     = step_cost_q;
+
+  // ==========================================================================
+  // List state through the survivors
+  // ==========================================================================
+
+  always_comb begin
+    active_d      = active_q;
+    origin_d      = origin_q;
+    origin_slot_d = origin_slot_q;
+    moved_d       = moved_q;
+    rep_value_d   = rep_value_q;
+    if (x_init) begin
+      moved_d = is_spc ? pos_parity : '0;
+    end
+    if (released) begin
+      for (int p = 0; p < LMAX; p++) begin
+        active_d[p] = surv_i[p].active;
+        if (flight_kind_q != STEP_UPDATE) begin
+          origin_d[p]      = origin_q[surv_i[p].source];
+          origin_slot_d[p] = origin_slot_q[surv_i[p].source];
+          moved_d[p]       = moved_q[surv_i[p].source] ^ (is_spc && surv_i[p].hyp[0]);
+          rep_value_d[p]   = surv_i[p].hyp[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+    end else if (cand_start_i) begin
+      active_q <= '0;
+    end else if (node_start_i) begin
+      active_q <= pos_active_i;
+    end else begin
+      active_q <= active_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_start_i) begin
+      for (int p = 0; p < LMAX; p++) begin
+        origin_q[p] <= SLOT_W'(p);
+      end
+      origin_slot_q <= slot_of_pos_i;
+      moved_q       <= '0;
+      rep_value_q   <= '0;
+    end else begin
+      origin_q      <= origin_d;
+      origin_slot_q <= origin_slot_d;
+      moved_q       <= moved_d;
+      rep_value_q   <= rep_value_d;
+    end
+  end
+
+  // ==========================================================================
+  // Codewords
+  // ==========================================================================
+
+  // The codeword of position p is kept in bits p * W to p * W + W - 1, with
+  // element e in bit p * W + e, so the L codewords fill the LANES bits.
+  logic [LANES-1:0] x_q;
+  logic [LANES-1:0] x_start;
+  logic [LANES-1:0] x_flip;
+  logic [LANES-1:0] x_split;
+
+  // x = h of the position's own slot, with i_1 moved on odd parity (SPC)
+  always_comb begin
+    x_start = '0;
+    for (int l = 0; l <= LOG2_LMAX; l++) begin
+      if (l_log2_q == L_LOG2_W'(l)) begin
+        for (int p = 0; p < (1 << l); p++) begin
+          for (int e = 0; e < (LANES >> l); e++) begin
+            x_start[p*(LANES>>l)+e] =
+                hard_aligned_q[(32'(origin_slot_q[p])&((1<<l)-1))*(LANES>>l)+e]
+                ^ (is_spc && pos_parity[p] && pos_first[p] == LANE_IDX_W'(e));
+          end
+        end
+      end
+    end
+  end
+
+  // Bits that the split in flight moves on each source position
+  always_comb begin
+    x_flip = '0;
+    for (int l = 0; l <= LOG2_LMAX; l++) begin
+      if (l_log2_q == L_LOG2_W'(l)) begin
+        for (int p = 0; p < (1 << l); p++) begin
+          for (int e = 0; e < (LANES >> l); e++) begin
+            x_flip[p*(LANES>>l)+e] = (pos_index[p] == LANE_IDX_W'(e))
+                                     || (is_spc && pos_first[p] == LANE_IDX_W'(e));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    x_split = '0;
+    for (int l = 0; l <= LOG2_LMAX; l++) begin
+      if (l_log2_q == L_LOG2_W'(l)) begin
+        for (int p = 0; p < (1 << l); p++) begin
+          for (int e = 0; e < (LANES >> l); e++) begin
+            x_split[p*(LANES>>l)+e] =
+                x_q[(32'(surv_i[p].source)&((1<<l)-1))*(LANES>>l)+e]
+                ^ (surv_i[p].hyp[0] && x_flip[(32'(surv_i[p].source)&((1<<l)-1))*(LANES>>l)+e]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x_init) begin
+      x_q <= x_start;
+    end else if (released_split) begin
+      x_q <= x_split;
+    end
+  end
+
+  // ==========================================================================
+  // Node end and staging register
+  // ==========================================================================
+
+  // u = x F^nu by the butterfly within each position's W bits. Bits beyond
+  // the node are zero, so the layers above nu change nothing there.
+  logic        [LANES-1:0] u_blocks;
+  node_stage_t             stage_d;
+  node_stage_t             stage_q;
+  logic                    stage_valid_q;
+  logic                    node_done_q;
+  logic                    path_taken_q;
+  logic                    crc_taken_q;
+  logic                    stage_write;
+  logic                    stage_free;
+
+  always_comb begin
+    u_blocks = x_q;
+    for (int d = 0; d < LANE_IDX_W; d++) begin
+      if (d < 32'(LANE_IDX_W) - 32'(l_log2_q)) begin
+        for (int k = 0; k < LANES; k++) begin
+          if (((k >> d) & 1) == 0) begin
+            u_blocks[k] = u_blocks[k] ^ u_blocks[k+(1<<d)];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    stage_d.kind      = kind_q;
+    stage_d.level     = level_q;
+    stage_d.size_log2 = size_log2_q;
+    stage_d.base      = base_q;
+    stage_d.last      = last_q;
+    stage_d.active    = active_q;
+    stage_d.origin    = origin_q;
+    stage_d.u         = '0;
+    stage_d.x         = '0;
+    if (is_rate1 || is_spc) begin
+      for (int l = 0; l <= LOG2_LMAX; l++) begin
+        if (l_log2_q == L_LOG2_W'(l)) begin
+          for (int p = 0; p < (1 << l); p++) begin
+            for (int e = 0; e < (LANES >> l); e++) begin
+              stage_d.x[p][e] = x_q[p*(LANES>>l)+e];
+              stage_d.u[p][e] = u_blocks[p*(LANES>>l)+e];
+            end
+          end
+        end
+      end
+    end else if (is_rep) begin
+      for (int p = 0; p < LMAX; p++) begin
+        stage_d.x[p][0] = rep_value_q[p];
+        stage_d.u[p][0] = rep_value_q[p];
+      end
+    end
+  end
+
+  assign stage_write = (phase_q == PHASE_END);
+  assign stage_free  = stage_valid_q && (path_taken_q || stage_path_taken_i)
+                       && (crc_taken_q || stage_crc_taken_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      node_done_q   <= 1'b0;
+      path_taken_q  <= 1'b0;
+      crc_taken_q   <= 1'b0;
+    end else if (cand_start_i) begin
+      stage_valid_q <= 1'b0;
+      node_done_q   <= 1'b0;
+      path_taken_q  <= 1'b0;
+      crc_taken_q   <= 1'b0;
+    end else begin
+      node_done_q <= stage_write;
+      if (stage_write) begin
+        stage_valid_q <= 1'b1;
+        path_taken_q  <= 1'b0;
+        crc_taken_q   <= 1'b0;
+      end else if (stage_free) begin
+        stage_valid_q <= 1'b0;
+        path_taken_q  <= 1'b0;
+        crc_taken_q   <= 1'b0;
+      end else begin
+        path_taken_q <= path_taken_q || stage_path_taken_i;
+        crc_taken_q  <= crc_taken_q || stage_crc_taken_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_write) begin
+      stage_q <= stage_d;
+    end
+  end
+
+  assign node_done_o   = node_done_q;
+  assign node_busy_o   = stage_valid_q;
+  assign stage_valid_o = stage_valid_q;
+  assign stage_o       = stage_q;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_i, cap_elem_i, surv_info_i, surv_i};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `CFY_ASSERT_NEVER(a_start_busy, node_start_i && !cand_start_i && phase_q != PHASE_IDLE)
+  `CFY_ASSERT(a_start_kind, node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1,
+                                                                  NODE_REP, NODE_SPC})
+  `CFY_ASSERT_NEVER(a_capture_idle, cap_valid_i && !node_start_i && phase_q != PHASE_RUN)
+  `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && stage_valid_q)
+  `CFY_ASSERT(a_capture_slice,
+              cap_valid_i |-> 32'(chunk_end) <= (32'(LANES) >> l_log2_q))
+  `CFY_ASSERT_NEVER(a_surv_unexpected, surv_valid_i && surv_info_i.node && !flight_q)
+  `CFY_ASSERT_NEVER(a_surv_other, surv_valid_i && !surv_info_i.node && flight_q)
+  `CFY_ASSERT(a_surv_kind, released |-> surv_info_i.all_frozen == (flight_kind_q == STEP_UPDATE))
+  `CFY_ASSERT(a_surv_end, released |-> surv_info_i.node_end == (sent_q == steps_q))
+  `CFY_ASSERT_NEVER(a_send_in_flight, send && flight_q && !released)
+  `CFY_ASSERT_NEVER(a_stage_full, stage_write && stage_valid_q)
+  `CFY_ASSERT_NEVER(a_path_taken_idle, stage_path_taken_i && (!stage_valid_q || path_taken_q))
+  `CFY_ASSERT_NEVER(a_crc_taken_idle, stage_crc_taken_i && (!stage_valid_q || crc_taken_q))
+  `CFY_ASSERT(a_end_released, stage_write |-> !flight_q && sent_q == steps_q)
+  `CFY_ASSERT_KNOWN(a_known_ctrl, {node_start_i, cap_valid_i, surv_valid_i, step_valid_o,
+                                   node_done_o, stage_valid_o, stage_path_taken_i,
+                                   stage_crc_taken_i})
+
+  // The least-reliable order makes every SPC split cost m_t -/+ m_1 >= 0
+  for (genvar p = 0; p < LMAX; p++) begin : g_chk_order
+    `CFY_ASSERT(a_split_order,
+                send && is_spc && send_kind == STEP_SPLIT && !table_go && active_q[p]
+                |-> head_mag[origin_slot_q[p]] >= first_mag[origin_slot_q[p]])
+  end
+
+`ifdef CFY_ASSERT_ENABLED
+  // Rate-1 and SPC nodes come in one chunk, and the chunks of a node hold
+  // exactly its elements
+  logic [ELEM_W-1:0] elements_q;
+  logic [ELEM_W-1:0] elements_next;
+  logic              captured_q;
+  logic [       2:0] wait_q;
+
+  assign elements_next = elements_q + (ELEM_W'(1) << cap_width_log2_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elements_q <= '0;
+      captured_q <= 1'b0;
+      wait_q     <= '0;
+    end else begin
+      if (node_start_i || cand_start_i) begin
+        elements_q <= cap_valid_i ? (ELEM_W'(1) << cap_width_log2_i) : '0;
+      end else if (cap_valid_i) begin
+        elements_q <= elements_next;
+      end
+      if (node_start_i || cand_start_i) begin
+        captured_q <= cap_valid_i && cap_last_i;
+      end else if (cap_valid_i && cap_last_i) begin
+        captured_q <= 1'b1;
+      end
+      if (cap_valid_i && cap_last_i) begin
+        wait_q <= 3'd1;
+      end else if (wait_q != '0 && wait_q != '1) begin
+        wait_q <= wait_q + 3'd1;
+      end
+    end
+  end
+
+  `CFY_ASSERT(a_capture_single,
+              cap_valid_i && !node_start_i && (is_rate1 || is_spc) |-> cap_last_i
+              && cap_elem_i == '0 && elements_q == '0)
+  `CFY_ASSERT(a_capture_count,
+              cap_valid_i && cap_last_i && !node_start_i
+              |-> elements_next == (ELEM_W'(1) << size_log2_q))
+  `CFY_ASSERT(a_capture_elem,
+              cap_valid_i && !node_start_i
+              |-> ELEM_W'(cap_elem_i) + (ELEM_W'(1) << cap_width_log2_i)
+                  <= (ELEM_W'(1) << size_log2_q))
+  `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
+  `CFY_ASSERT_NEVER(a_first_step_late, wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN)
+  `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)
+
+  // Every SPC codeword has even parity
+  logic [LMAX-1:0] x_parity;
+
+  always_comb begin
+    x_parity = '0;
+    for (int l = 0; l <= LOG2_LMAX; l++) begin
+      if (l_log2_q == L_LOG2_W'(l)) begin
+        for (int p = 0; p < (1 << l); p++) begin
+          for (int e = 0; e < (LANES >> l); e++) begin
+            x_parity[p] = x_parity[p] ^ x_q[p*(LANES>>l)+e];
+          end
+        end
+      end
+    end
+  end
+
+  `CFY_ASSERT(a_spc_parity, stage_write && is_spc |-> (x_parity & active_q) == '0)
+`endif
+
+  `CFY_COVER(c_table_go, table_go)
+  `CFY_COVER(c_direct_after_split, direct_go && sent_q > STEP_W'(1) && is_rate1)
+  `CFY_COVER(c_stage_taken_together, stage_path_taken_i && stage_crc_taken_i)
+
+endmodule
