@@ -304,18 +304,21 @@ module cfy_node
   // Costs by slot
   // ==========================================================================
 
-  pm_t   [LMAX-1:0]              sum0_sat;
-  pm_t   [LMAX-1:0]              sum1_sat;
-  pm_t   [LMAX-1:0]              slot_update;
-  cost_t [LMAX-1:0][1:0]         slot_rep;
-  logic  [LMAX-1:0][SPLIT_W-1:0] head_plus;
-  logic  [LMAX-1:0][SPLIT_W-1:0] head_minus;
-  logic  [LMAX-1:0][SPLIT_W-1:0] next_plus;
-  logic  [LMAX-1:0][SPLIT_W-1:0] next_minus;
+  pm_t         [LMAX-1:0]              sum0_sat;
+  pm_t         [LMAX-1:0]              sum1_sat;
+  pm_t         [LMAX-1:0]              slot_update;
+  cost_t       [LMAX-1:0][1:0]         slot_rep;
+  logic        [LMAX-1:0][ MAG_W-1:0]  split_mag;
+  logic        [LMAX-1:0][SPLIT_W-1:0] split_plus;
+  logic        [LMAX-1:0][SPLIT_W-1:0] split_minus;
+  cost_t       [LMAX-1:0][1:0]         slot_value;
+  step_kind_e                          next_kind;
+  logic                                split_ahead;
 
   // A split of an SPC node moves x at i_1 too. Its cost is m_t + m_1 while
   // x at i_1 still equals h, and m_t - m_1 after an odd number of moves.
-  // The order of the search keeps m_t >= m_1.
+  // The order of the search keeps m_t >= m_1. While a split is in flight,
+  // the costs are those of the split after it.
   always_comb begin
     for (int g = 0; g < LMAX; g++) begin
       sum0_sat[g]    = saturate_pm(sum0[g]);
@@ -333,10 +336,22 @@ module cfy_node
         NODE_SPC:   slot_update[g] = parity[g] ? PM_W'(first_mag[g]) : '0;
         default:    slot_update[g] = '0;
       endcase
-      head_plus[g]  = SPLIT_W'(head_mag[g]) + SPLIT_W'(first_mag[g]);
-      head_minus[g] = SPLIT_W'(head_mag[g]) - SPLIT_W'(first_mag[g]);
-      next_plus[g]  = SPLIT_W'(next_mag[g]) + SPLIT_W'(first_mag[g]);
-      next_minus[g] = SPLIT_W'(next_mag[g]) - SPLIT_W'(first_mag[g]);
+      split_mag[g]   = split_ahead ? next_mag[g] : head_mag[g];
+      split_plus[g]  = SPLIT_W'(split_mag[g]) + SPLIT_W'(first_mag[g]);
+      split_minus[g] = SPLIT_W'(split_mag[g]) - SPLIT_W'(first_mag[g]);
+      case (next_kind)
+        STEP_UPDATE: slot_value[g] = (2 * COST_W)'(slot_update[g]);
+        STEP_REP:    slot_value[g] = slot_rep[g];
+        default: begin
+          if (is_spc) begin
+            slot_value[g][0] = cost_t'(split_plus[g]);
+            slot_value[g][1] = cost_t'(split_minus[g]);
+          end else begin
+            slot_value[g][0] = cost_t'(split_mag[g]);
+            slot_value[g][1] = cost_t'(split_mag[g]);
+          end
+        end
+      endcase
     end
   end
 
@@ -358,34 +373,24 @@ module cfy_node
   logic [LMAX-1:0]             moved_d;
   logic [LMAX-1:0]             rep_value_d;
 
-  // Per position, the values of its origin slot
+  // Per position, the values of its origin slot. A split's costs are those
+  // of a new position taken from p with hypothesis v.
+  cost_t [LMAX-1:0][1:0]            pos_value;
   pm_t   [LMAX-1:0]                 pos_update;
-  cost_t [LMAX-1:0][1:0]            pos_rep;
-  cost_t [LMAX-1:0]                 pos_split;
   cost_t [LMAX-1:0][1:0]            pos_table;
   logic  [LMAX-1:0][LANE_IDX_W-1:0] pos_index;
   logic  [LMAX-1:0][LANE_IDX_W-1:0] pos_first;
   logic  [LMAX-1:0]                 pos_parity;
 
-  logic [SLOT_W-1:0] slot;
-
   always_comb begin
-    slot = '0;
     for (int p = 0; p < LMAX; p++) begin
-      slot          = origin_slot_q[p];
-      pos_update[p] = slot_update[slot];
-      pos_rep[p]    = slot_rep[slot];
-      pos_index[p]  = head_index[slot];
-      pos_first[p]  = first_index[slot];
-      pos_parity[p] = parity[slot];
-      if (is_spc) begin
-        pos_split[p]    = moved_q[p] ? cost_t'(head_minus[slot]) : cost_t'(head_plus[slot]);
-        pos_table[p][0] = moved_q[p] ? cost_t'(next_minus[slot]) : cost_t'(next_plus[slot]);
-        pos_table[p][1] = moved_q[p] ? cost_t'(next_plus[slot]) : cost_t'(next_minus[slot]);
-      end else begin
-        pos_split[p]    = cost_t'(head_mag[slot]);
-        pos_table[p][0] = cost_t'(next_mag[slot]);
-        pos_table[p][1] = cost_t'(next_mag[slot]);
+      pos_value[p]  = slot_value[origin_slot_q[p]];
+      pos_index[p]  = head_index[origin_slot_q[p]];
+      pos_first[p]  = first_index[origin_slot_q[p]];
+      pos_parity[p] = parity[origin_slot_q[p]];
+      pos_update[p] = PM_W'(pos_value[p]);
+      for (int v = 0; v < 2; v++) begin
+        pos_table[p][v] = pos_value[p][moved_q[p]^v[0]];
       end
     end
   end
@@ -400,7 +405,6 @@ module cfy_node
   step_kind_e               flight_kind_q;
   logic                     table_ok_q;
   cost_t       [LMAX-1:0][1:0] table_q;
-  step_kind_e               next_kind;
   logic                     next_ready;
   logic                     more_steps;
   logic                     released;
@@ -415,6 +419,7 @@ module cfy_node
   assign released    = surv_valid_i && surv_info_i.node && flight_q && !cand_start_i;
   assign released_split = released && (flight_kind_q == STEP_SPLIT);
   assign released_last  = released && !more_steps;
+  assign split_ahead    = flight_q && (flight_kind_q == STEP_SPLIT);
 
   always_comb begin
     if (sent_q == '0 && !(is_rate1 && splits_q != '0)) begin
@@ -457,7 +462,7 @@ module cfy_node
       flight_kind_q <= STEP_UPDATE;
       table_ok_q    <= 1'b0;
     end else begin
-      table_ok_q <= flight_q && (flight_kind_q == STEP_SPLIT) && !released && more_steps
+      table_ok_q <= split_ahead && !released && more_steps
                     && (queue_count == QUEUE_W'(QUEUE_DEPTH));
       if (node_start_i) begin
         phase_q <= PHASE_RUN;
@@ -516,8 +521,8 @@ module cfy_node
       end else if (active_q[p]) begin
         case (next_kind)
           STEP_UPDATE: step_upd[p] = pos_update[p];
-          STEP_REP:    step_cost[p] = pos_rep[p];
-          default:     step_cost[p][1] = pos_split[p];
+          STEP_REP:    step_cost[p] = pos_value[p];
+          default:     step_cost[p][1] = pos_table[p][0];
         endcase
       end
     end
@@ -604,51 +609,45 @@ module cfy_node
 
   // The codeword of position p is kept in bits p * W to p * W + W - 1, with
   // element e in bit p * W + e, so the L codewords fill the LANES bits.
-  logic [LANES-1:0] x_q;
-  logic [LANES-1:0] x_start;
-  logic [LANES-1:0] x_flip;
-  logic [LANES-1:0] x_split;
+  logic [LANES-1:0]                  x_q;
+  logic [LANES-1:0]                  x_base;
+  logic [LANES-1:0]                  x_flip;
+  logic [LANES-1:0]                  x_next;
+  logic [LMAX-1:0][SLOT_W-1:0]       x_source;
+  logic [LMAX-1:0]                   x_move;
+  logic [LMAX-1:0][LANE_IDX_W-1:0]   flip_index;
+  logic                              flip_first;
 
-  // x = h of the position's own slot, with i_1 moved on odd parity (SPC)
+  // A split takes the codeword of each survivor's source and moves the
+  // split's bits on a flip. The first step starts every codeword the same
+  // way, from h of the position's own slot, with i_1 moved on odd parity
+  // (SPC).
   always_comb begin
-    x_start = '0;
-    for (int l = 0; l <= LOG2_LMAX; l++) begin
-      if (l_log2_q == L_LOG2_W'(l)) begin
-        for (int p = 0; p < (1 << l); p++) begin
-          for (int e = 0; e < (LANES >> l); e++) begin
-            x_start[p*(LANES>>l)+e] =
-                hard_aligned_q[(32'(origin_slot_q[p])&((1<<l)-1))*(LANES>>l)+e]
-                ^ (is_spc && pos_parity[p] && pos_first[p] == LANE_IDX_W'(e));
-          end
-        end
-      end
+    x_base     = x_init ? hard_aligned_q : x_q;
+    flip_first = is_spc && !x_init;
+    for (int p = 0; p < LMAX; p++) begin
+      x_source[p]   = x_init ? origin_slot_q[p] : surv_i[p].source;
+      x_move[p]     = x_init ? (is_spc && pos_parity[p]) : surv_i[p].hyp[0];
+      flip_index[p] = x_init ? first_index[p] : pos_index[p];
     end
   end
 
-  // Bits that the split in flight moves on each source position
   always_comb begin
     x_flip = '0;
+    x_next = '0;
     for (int l = 0; l <= LOG2_LMAX; l++) begin
       if (l_log2_q == L_LOG2_W'(l)) begin
-        for (int p = 0; p < (1 << l); p++) begin
+        for (int b = 0; b < (1 << l); b++) begin
           for (int e = 0; e < (LANES >> l); e++) begin
-            x_flip[p*(LANES>>l)+e] = (pos_index[p] == LANE_IDX_W'(e))
-                                     || (is_spc && pos_first[p] == LANE_IDX_W'(e));
+            x_flip[b*(LANES>>l)+e] = (flip_index[b] == LANE_IDX_W'(e))
+                                     || (flip_first && pos_first[b] == LANE_IDX_W'(e));
           end
         end
-      end
-    end
-  end
-
-  always_comb begin
-    x_split = '0;
-    for (int l = 0; l <= LOG2_LMAX; l++) begin
-      if (l_log2_q == L_LOG2_W'(l)) begin
         for (int p = 0; p < (1 << l); p++) begin
           for (int e = 0; e < (LANES >> l); e++) begin
-            x_split[p*(LANES>>l)+e] =
-                x_q[(32'(surv_i[p].source)&((1<<l)-1))*(LANES>>l)+e]
-                ^ (surv_i[p].hyp[0] && x_flip[(32'(surv_i[p].source)&((1<<l)-1))*(LANES>>l)+e]);
+            x_next[p*(LANES>>l)+e] =
+                x_base[(32'(x_source[p])&((1<<l)-1))*(LANES>>l)+e]
+                ^ (x_move[p] && x_flip[(32'(x_source[p])&((1<<l)-1))*(LANES>>l)+e]);
           end
         end
       end
@@ -656,10 +655,8 @@ module cfy_node
   end
 
   always_ff @(posedge clk_i) begin
-    if (x_init) begin
-      x_q <= x_start;
-    end else if (released_split) begin
-      x_q <= x_split;
+    if (x_init || released_split) begin
+      x_q <= x_next;
     end
   end
 

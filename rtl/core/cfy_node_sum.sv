@@ -48,20 +48,31 @@ module cfy_node_sum
   logic       [GROUPS-1:0]             group_parity;
 
   // Hard decisions and magnitudes are zero outside the node, so every lane
-  // can be summed without its mask.
+  // can be summed without its mask. Each group sums as a balanced tree.
+  group_sum_t [GROUP_LANES-1:0] tree0;
+  group_sum_t [GROUP_LANES-1:0] tree1;
+  logic       [GROUP_LANES-1:0] tree_parity;
+
   always_comb begin
+    tree0       = '0;
+    tree1       = '0;
+    tree_parity = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      group0[g]       = '0;
-      group1[g]       = '0;
-      group_parity[g] = 1'b0;
       for (int k = 0; k < GROUP_LANES; k++) begin
-        if (lane_hard_i[g*GROUP_LANES+k]) begin
-          group0[g] = group0[g] + GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]);
-        end else begin
-          group1[g] = group1[g] + GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]);
-        end
-        group_parity[g] = group_parity[g] ^ lane_hard_i[g*GROUP_LANES+k];
+        tree0[k]       = lane_hard_i[g*GROUP_LANES+k] ? GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]) : '0;
+        tree1[k]       = lane_hard_i[g*GROUP_LANES+k] ? '0 : GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]);
+        tree_parity[k] = lane_hard_i[g*GROUP_LANES+k];
       end
+      for (int d = 1; d <= MIN_SLOT_LOG2; d++) begin
+        for (int i = 0; i < (GROUP_LANES >> d); i++) begin
+          tree0[i]       = tree0[2*i] + tree0[2*i+1];
+          tree1[i]       = tree1[2*i] + tree1[2*i+1];
+          tree_parity[i] = tree_parity[2*i] ^ tree_parity[2*i+1];
+        end
+      end
+      group0[g]       = tree0[0];
+      group1[g]       = tree1[0];
+      group_parity[g] = tree_parity[0];
     end
   end
 
