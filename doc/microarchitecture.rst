@@ -444,3 +444,114 @@ Next op                                Look-ahead   Otherwise
 g, then its f                          1, then 2    3, then 4
 g at the leaf, first S-COMBS stage     1            3
 =====================================  ===========  ===========
+
+6. Fast-node datapath
+=====================
+
+``cfy_node`` decodes a fast node (Specification, Section 4.9) inside the list.
+It takes the node's messages from the PU output register, forms the costs of
+every step and sends them to ``cfy_lpn`` by list position, follows the
+survivors of each step, and at node end writes the staging register that
+``cfy_path`` and ``cfy_crc`` read. The segmented sums are placed in
+``cfy_node_sum`` and the least-reliable search in ``cfy_node_search``. All
+state is in flops and is cleared by ``cand_start``.
+
+6.1 Capture
+-----------
+
+In a capture cycle, lanes lo to lo + 2^w - 1 of every slot slice (W = 128/L
+lanes) hold consecutive elements of the node, where lo is ``cap_lane_lo``
+and w is ``cap_width_log2``. The magnitudes and hard decisions of those
+lanes are registered, and every other lane is registered as zero, so that
+no later stage needs the lane mask. The hard decisions are also kept
+shifted down by lo, which places element e of slot s in bit s·W + e. The
+data stays in slot order, and ``slot_of_pos`` and ``pos_active`` are
+sampled at ``node_start``. A rate-1 or SPC node must arrive in one capture
+with ``cap_elem`` = 0, and a rate-0 or REP node may take any number of
+chunks, which together hold exactly its Nv elements.
+
+6.2 Sums
+--------
+
+``cfy_node_sum`` forms C0 = Σ h·m, C1 = Σ (1 - h)·m and the parity of h for
+every slot in two registered stages. The first sums each group of 16 lanes,
+and the second adds the groups of a slot (16, 32, 64 or 128 lanes by L)
+into a 16-bit sum that accumulates over the chunks. The sums are kept whole
+and saturated at 4,095 where they are used, which gives the value of the
+specification because every term is non-negative. A node of N/2 positions
+sums to at most 65,024, so the sums never wrap.
+
+6.3 Least-reliable search
+-------------------------
+
+``cfy_node_search`` finds the positions of a rate-1 or SPC node in ascending
+order of (m_i, i), one per search of two cycles. The first cycle takes the
+least magnitude of each group of 16 lanes, the lower lane winning a tie,
+and the second takes the least group of each slot and converts the lane
+into an element index. Each search first removes the lane that the search
+before it found. The first position is held on its own for the SPC costs,
+and the positions of the splits go through a queue of two entries, which
+hold the split in flight and the one after it. A search starts only while
+the queue has room.
+
+6.4 Steps
+---------
+
+Steps follow Specification, Section 4.9.1, in the order listed in the table
+below. A rate-1 node without a split (L = 1) sends one all-frozen update of
+cost 0, which changes no PM but gives the node a last step that carries
+``node_end`` and ``last``.
+
+=========  =======================================  ===========================
+Class      Steps                                    Least-reliable positions
+=========  =======================================  ===========================
+Rate-0     Update with C0                           none
+REP        Update with min(C0, C1), then decision   none
+Rate-1     T splits, or one update of cost 0        T
+SPC        Update with γ·m_(i_1), then T splits     T + 1
+=========  =======================================  ===========================
+
+Each list position records the node-start position it descends from, the
+slot of that position (where its sums and positions are kept), whether
+x at i_1 differs from h (SPC) and its REP decision. The codewords of the L
+positions are kept in one register of 128 bits, with element e of position
+p in bit p·W + e. A split forks these fields and codewords by the survivors'
+sources and applies the split's flips in the release cycle.
+
+The first step is formed from the registered state three cycles after the
+last capture and leaves from the step register in the fourth. The step
+after an all-frozen update is formed in the update's release cycle, because
+an update keeps every position in place. While a split is in flight, the
+costs of the next split are prepared for every source position and decision
+and registered, and in the release cycle each new position selects its cost
+by its survivor's source and hypothesis. When the next position was not
+found in time, the step is formed from the updated state one cycle later.
+A step therefore leaves one or two cycles after the survivors before it,
+never in the same cycle. The costs of inactive positions are sent as 0.
+
+6.5 Node end
+------------
+
+In the cycle after the last step's survivors the staging register is
+written, and ``node_done`` pulses as ``stage_valid`` rises. The u bits are
+formed by the butterfly u = x·F^{⊗ν} within each position's W bits, where
+the bits beyond the node are zero. A REP node records its decision v in bit
+0 of x and u, and a rate-0 node records zeros. ``node_busy`` equals
+``stage_valid`` and falls in the cycle after both ``stage_path_taken`` and
+``stage_crc_taken`` have been seen, which can arrive in either order or
+together.
+
+With the pruning latencies of Section 4.6 (1 for an update, and 1, 2, 4
+or 7 for a one-bit decision at L = 1, 2, 4 or 8), a node of S steps whose
+latencies add up to P takes 5 + S + P cycles from the last capture to
+``node_done``. The cycles of a node that takes every split are listed in
+the table below, as measured by ``unit_node_lpn_latency``.
+
+=======  =======  =======  =======  =======
+Class    L = 1    L = 2    L = 4    L = 8
+=======  =======  =======  =======  =======
+Rate-0   7        7        7        7
+REP      9        10       12       15
+Rate-1   7        8        20       61
+SPC      7        10       22       63
+=======  =======  =======  =======  =======
