@@ -7,47 +7,47 @@
 module cfy_node
   import cfy_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  cand_start_i,
-    input  core_cfg_t                             cfg_i,
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      cand_start_i,
+    input core_cfg_t cfg_i,
 
     // node start from cfy_seq
-    input  logic                                  node_start_i,
-    input  node_class_e                           node_kind_i,
-    input  logic        [      LEVEL_W-1:0]       node_level_i,
-    input  logic        [  NODE_SIZE_W-1:0]       node_size_log2_i,
-    input  logic        [        POS_W-1:0]       node_base_i,
-    input  logic                                  node_last_i,
-    input  logic        [         LMAX-1:0][SLOT_W-1:0] slot_of_pos_i,
-    input  logic        [         LMAX-1:0]       pos_active_i,
+    input logic                                      node_start_i,
+    input node_class_e                               node_kind_i,
+    input logic        [    LEVEL_W-1:0]             node_level_i,
+    input logic        [NODE_SIZE_W-1:0]             node_size_log2_i,
+    input logic        [      POS_W-1:0]             node_base_i,
+    input logic                                      node_last_i,
+    input logic        [       LMAX-1:0][SLOT_W-1:0] slot_of_pos_i,
+    input logic        [       LMAX-1:0]             pos_active_i,
 
     // capture from the PU output register
-    input  logic                                  cap_valid_i,
-    input  logic                                  cap_last_i,
-    input  logic        [        POS_W-1:0]       cap_elem_i,
-    input  logic        [   LANE_IDX_W-1:0]       cap_lane_lo_i,
-    input  logic        [  LANE_LOG2_W-1:0]       cap_width_log2_i,
-    input  msg_t        [        LANES-1:0]       pu_out_i,
+    input logic                   cap_valid_i,
+    input logic                   cap_last_i,
+    input logic [      POS_W-1:0] cap_elem_i,
+    input logic [ LANE_IDX_W-1:0] cap_lane_lo_i,
+    input logic [LANE_LOG2_W-1:0] cap_width_log2_i,
+    input msg_t [      LANES-1:0] pu_out_i,
 
     // steps to cfy_lpn, by list position
-    output logic                                  step_valid_o,
-    output sym_info_t                             step_info_o,
-    output pm_t         [         LMAX-1:0]       step_upd_cost_o,
-    output cost_t       [         LMAX-1:0][1:0]  step_cost_o,
+    output logic                      step_valid_o,
+    output sym_info_t                 step_info_o,
+    output pm_t       [LMAX-1:0]      step_upd_cost_o,
+    output cost_t     [LMAX-1:0][1:0] step_cost_o,
 
     // survivors from cfy_lpn
-    input  logic                                  surv_valid_i,
-    input  survivor_t   [         LMAX-1:0]       surv_i,
-    input  sym_info_t                             surv_info_i,
+    input logic                 surv_valid_i,
+    input survivor_t [LMAX-1:0] surv_i,
+    input sym_info_t            surv_info_i,
 
     // staging register to cfy_path and cfy_crc
-    output logic                                  node_done_o,
-    output logic                                  node_busy_o,
-    output logic                                  stage_valid_o,
-    output node_stage_t                           stage_o,
-    input  logic                                  stage_path_taken_i,
-    input  logic                                  stage_crc_taken_i
+    output logic        node_done_o,
+    output logic        node_busy_o,
+    output logic        stage_valid_o,
+    output node_stage_t stage_o,
+    input  logic        stage_path_taken_i,
+    input  logic        stage_crc_taken_i
 );
 
   localparam int unsigned MAG_W = MSG_W - 1;
@@ -84,24 +84,24 @@ module cfy_node
   // Candidate and node constants
   // ==========================================================================
 
-  logic        [L_LOG2_W-1:0]             l_log2_q;
-  logic        [M_LOG2_W-1:0]             m_log2_q;
-  node_class_e                            kind_q;
-  logic        [ LEVEL_W-1:0]             level_q;
-  logic        [NODE_SIZE_W-1:0]          size_log2_q;
-  logic        [   POS_W-1:0]             base_q;
-  logic                                   last_q;
-  logic        [  STEP_W-1:0]             steps_q;
-  logic        [  STEP_W-1:0]             splits_q;
-  logic        [  STEP_W-1:0]             search_count_q;
-  logic        [  STEP_W-1:0]             start_splits;
-  logic        [  STEP_W-1:0]             start_steps;
-  logic        [  STEP_W-1:0]             start_search;
-  logic        [  STEP_W-1:0]             list_size;
-  logic        [  STEP_W-1:0]             node_cap;
-  logic                                   is_rate1;
-  logic                                   is_spc;
-  logic                                   is_rep;
+  logic        [   L_LOG2_W-1:0] l_log2_q;
+  logic        [   M_LOG2_W-1:0] m_log2_q;
+  node_class_e                   kind_q;
+  logic        [    LEVEL_W-1:0] level_q;
+  logic        [NODE_SIZE_W-1:0] size_log2_q;
+  logic        [      POS_W-1:0] base_q;
+  logic                          last_q;
+  logic        [     STEP_W-1:0] steps_q;
+  logic        [     STEP_W-1:0] splits_q;
+  logic        [     STEP_W-1:0] search_count_q;
+  logic        [     STEP_W-1:0] start_splits;
+  logic        [     STEP_W-1:0] start_steps;
+  logic        [     STEP_W-1:0] start_search;
+  logic        [     STEP_W-1:0] list_size;
+  logic        [     STEP_W-1:0] node_cap;
+  logic                          is_rate1;
+  logic                          is_spc;
+  logic                          is_rep;
 
   // The list size only changes at candidate start
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,16 +181,16 @@ module cfy_node
 
   // Lane k of every slot slice holds a node element when it lies in
   // [lo, lo + 2^width). The slice mask is formed once and repeated per slot.
-  logic [LANES-1:0]                  slice_mask;
-  logic [LANES-1:0]                  chunk_mask;
-  logic [LANE_IDX_W:0]               chunk_end;
-  logic [LANES-1:0][MAG_W-1:0]       chunk_mag;
-  logic [LANES-1:0]                  chunk_hard;
-  logic [LANES-1:0][MAG_W-1:0]       lane_mag_q;
-  logic [LANES-1:0]                  lane_hard_q;
-  logic [LANES-1:0]                  hard_aligned_q;
-  logic                              lane_valid_q;
-  logic                              lane_last_q;
+  logic [   LANES-1:0]            slice_mask;
+  logic [   LANES-1:0]            chunk_mask;
+  logic [LANE_IDX_W:0]            chunk_end;
+  logic [   LANES-1:0][MAG_W-1:0] chunk_mag;
+  logic [   LANES-1:0]            chunk_hard;
+  logic [   LANES-1:0][MAG_W-1:0] lane_mag_q;
+  logic [   LANES-1:0]            lane_hard_q;
+  logic [   LANES-1:0]            hard_aligned_q;
+  logic                           lane_valid_q;
+  logic                           lane_last_q;
 
   assign chunk_end = (LANE_IDX_W + 1)'(cap_lane_lo_i) + ((LANE_IDX_W + 1)'(1) << cap_width_log2_i);
 
@@ -242,19 +242,19 @@ module cfy_node
   // Sums, parity and least-reliable positions, by slot
   // ==========================================================================
 
-  logic                                   node_clear;
-  logic                                   sums_ready;
-  logic [LMAX-1:0][SUM_W-1:0]             sum0;
-  logic [LMAX-1:0][SUM_W-1:0]             sum1;
-  logic [LMAX-1:0]                        parity;
-  logic                                   first_valid;
-  logic [LMAX-1:0][LANE_IDX_W-1:0]        first_index;
-  logic [LMAX-1:0][MAG_W-1:0]             first_mag;
-  logic                                   queue_pop;
-  logic [QUEUE_W-1:0]                     queue_count;
-  logic [LMAX-1:0][LANE_IDX_W-1:0]        head_index;
-  logic [LMAX-1:0][MAG_W-1:0]             head_mag;
-  logic [LMAX-1:0][MAG_W-1:0]             next_mag;
+  logic                               node_clear;
+  logic                               sums_ready;
+  logic [   LMAX-1:0][     SUM_W-1:0] sum0;
+  logic [   LMAX-1:0][     SUM_W-1:0] sum1;
+  logic [   LMAX-1:0]                 parity;
+  logic                               first_valid;
+  logic [   LMAX-1:0][LANE_IDX_W-1:0] first_index;
+  logic [   LMAX-1:0][     MAG_W-1:0] first_mag;
+  logic                               queue_pop;
+  logic [QUEUE_W-1:0]                 queue_count;
+  logic [   LMAX-1:0][LANE_IDX_W-1:0] head_index;
+  logic [   LMAX-1:0][     MAG_W-1:0] head_mag;
+  logic [   LMAX-1:0][     MAG_W-1:0] next_mag;
 
   assign node_clear = cand_start_i || node_start_i;
 
@@ -304,16 +304,16 @@ module cfy_node
   // Costs by slot
   // ==========================================================================
 
-  pm_t         [LMAX-1:0]              sum0_sat;
-  pm_t         [LMAX-1:0]              sum1_sat;
-  pm_t         [LMAX-1:0]              slot_update;
-  cost_t       [LMAX-1:0][1:0]         slot_rep;
-  logic        [LMAX-1:0][ MAG_W-1:0]  split_mag;
-  logic        [LMAX-1:0][SPLIT_W-1:0] split_plus;
-  logic        [LMAX-1:0][SPLIT_W-1:0] split_minus;
-  cost_t       [LMAX-1:0][1:0]         slot_value;
-  step_kind_e                          next_kind;
-  logic                                split_ahead;
+  pm_t        [LMAX-1:0]              sum0_sat;
+  pm_t        [LMAX-1:0]              sum1_sat;
+  pm_t        [LMAX-1:0]              slot_update;
+  cost_t      [LMAX-1:0][        1:0] slot_rep;
+  logic       [LMAX-1:0][  MAG_W-1:0] split_mag;
+  logic       [LMAX-1:0][SPLIT_W-1:0] split_plus;
+  logic       [LMAX-1:0][SPLIT_W-1:0] split_minus;
+  cost_t      [LMAX-1:0][        1:0] slot_value;
+  step_kind_e                         next_kind;
+  logic                               split_ahead;
 
   // A split of an SPC node moves x at i_1 too. Its cost is m_t + m_1 while
   // x at i_1 still equals h, and m_t - m_1 after an odd number of moves.
@@ -362,22 +362,22 @@ module cfy_node
   // Every position records the node-start position it descends from, that
   // position's slot (where its sums and least-reliable positions are kept),
   // whether x at i_1 differs from h (SPC) and the REP decision.
-  logic [LMAX-1:0]             active_q;
-  logic [LMAX-1:0][SLOT_W-1:0] origin_q;
-  logic [LMAX-1:0][SLOT_W-1:0] origin_slot_q;
-  logic [LMAX-1:0]             moved_q;
-  logic [LMAX-1:0]             rep_value_q;
-  logic [LMAX-1:0]             active_d;
-  logic [LMAX-1:0][SLOT_W-1:0] origin_d;
-  logic [LMAX-1:0][SLOT_W-1:0] origin_slot_d;
-  logic [LMAX-1:0]             moved_d;
-  logic [LMAX-1:0]             rep_value_d;
+  logic  [LMAX-1:0]                 active_q;
+  logic  [LMAX-1:0][    SLOT_W-1:0] origin_q;
+  logic  [LMAX-1:0][    SLOT_W-1:0] origin_slot_q;
+  logic  [LMAX-1:0]                 moved_q;
+  logic  [LMAX-1:0]                 rep_value_q;
+  logic  [LMAX-1:0]                 active_d;
+  logic  [LMAX-1:0][    SLOT_W-1:0] origin_d;
+  logic  [LMAX-1:0][    SLOT_W-1:0] origin_slot_d;
+  logic  [LMAX-1:0]                 moved_d;
+  logic  [LMAX-1:0]                 rep_value_d;
 
   // Per position, the values of its origin slot. A split's costs are those
   // of a new position taken from p with hypothesis v.
-  cost_t [LMAX-1:0][1:0]            pos_value;
+  cost_t [LMAX-1:0][           1:0] pos_value;
   pm_t   [LMAX-1:0]                 pos_update;
-  cost_t [LMAX-1:0][1:0]            pos_table;
+  cost_t [LMAX-1:0][           1:0] pos_table;
   logic  [LMAX-1:0][LANE_IDX_W-1:0] pos_index;
   logic  [LMAX-1:0][LANE_IDX_W-1:0] pos_first;
   logic  [LMAX-1:0]                 pos_parity;
@@ -399,21 +399,21 @@ module cfy_node
   // Step sequencer
   // ==========================================================================
 
-  node_phase_e              phase_q;
-  logic        [STEP_W-1:0] sent_q;
-  logic                     flight_q;
-  step_kind_e               flight_kind_q;
-  logic                     table_ok_q;
-  cost_t       [LMAX-1:0][1:0] table_q;
-  logic                     next_ready;
-  logic                     more_steps;
-  logic                     released;
-  logic                     released_split;
-  logic                     released_last;
-  logic                     direct_go;
-  logic                     table_go;
-  logic                     send;
-  logic                     x_init;
+  node_phase_e                   phase_q;
+  logic        [STEP_W-1:0]      sent_q;
+  logic                          flight_q;
+  step_kind_e                    flight_kind_q;
+  logic                          table_ok_q;
+  cost_t       [  LMAX-1:0][1:0] table_q;
+  logic                          next_ready;
+  logic                          more_steps;
+  logic                          released;
+  logic                          released_split;
+  logic                          released_last;
+  logic                          direct_go;
+  logic                          table_go;
+  logic                          send;
+  logic                          x_init;
 
   assign more_steps = (sent_q < steps_q);
   assign released    = surv_valid_i && surv_info_i.node && flight_q && !cand_start_i;
@@ -443,9 +443,9 @@ module cfy_node
   // when they were ready before the released; otherwise one cycle later.
   assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready
                      && (!flight_q || (released && flight_kind_q == STEP_UPDATE));
-  assign table_go  = released_split && more_steps && table_ok_q;
-  assign send      = direct_go || table_go;
-  assign x_init    = direct_go && (sent_q == '0) && (is_rate1 || is_spc);
+  assign table_go = released_split && more_steps && table_ok_q;
+  assign send = direct_go || table_go;
+  assign x_init = direct_go && (sent_q == '0) && (is_rate1 || is_spc);
   assign queue_pop = released_split;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -492,14 +492,14 @@ module cfy_node
   // Step register
   // ==========================================================================
 
-  logic                     step_valid_q;
-  sym_info_t                step_info_q;
-  pm_t   [LMAX-1:0]         step_upd_q;
-  cost_t [LMAX-1:0][1:0]    step_cost_q;
-  sym_info_t                step_info;
-  pm_t   [LMAX-1:0]         step_upd;
-  cost_t [LMAX-1:0][1:0]    step_cost;
-  step_kind_e               send_kind;
+  logic                       step_valid_q;
+  sym_info_t                  step_info_q;
+  pm_t        [LMAX-1:0]      step_upd_q;
+  cost_t      [LMAX-1:0][1:0] step_cost_q;
+  sym_info_t                  step_info;
+  pm_t        [LMAX-1:0]      step_upd;
+  cost_t      [LMAX-1:0][1:0] step_cost;
+  step_kind_e                 send_kind;
 
   assign send_kind = table_go ? STEP_SPLIT : next_kind;
 
@@ -609,14 +609,14 @@ module cfy_node
 
   // The codeword of position p is kept in bits p * W to p * W + W - 1, with
   // element e in bit p * W + e, so the L codewords fill the LANES bits.
-  logic [LANES-1:0]                  x_q;
-  logic [LANES-1:0]                  x_base;
-  logic [LANES-1:0]                  x_flip;
-  logic [LANES-1:0]                  x_next;
-  logic [LMAX-1:0][SLOT_W-1:0]       x_source;
-  logic [LMAX-1:0]                   x_move;
-  logic [LMAX-1:0][LANE_IDX_W-1:0]   flip_index;
-  logic                              flip_first;
+  logic [LANES-1:0]                 x_q;
+  logic [LANES-1:0]                 x_base;
+  logic [LANES-1:0]                 x_flip;
+  logic [LANES-1:0]                 x_next;
+  logic [ LMAX-1:0][    SLOT_W-1:0] x_source;
+  logic [ LMAX-1:0]                 x_move;
+  logic [ LMAX-1:0][LANE_IDX_W-1:0] flip_index;
+  logic                             flip_first;
 
   // A split takes the codeword of each survivor's source and moves the
   // split's bits on a flip. The first step starts every codeword the same
@@ -770,12 +770,11 @@ module cfy_node
   // ==========================================================================
 
   `CFY_ASSERT_NEVER(a_start_busy, node_start_i && !cand_start_i && phase_q != PHASE_IDLE)
-  `CFY_ASSERT(a_start_kind, node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1,
-                                                                  NODE_REP, NODE_SPC})
+  `CFY_ASSERT(a_start_kind,
+              node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC})
   `CFY_ASSERT_NEVER(a_capture_idle, cap_valid_i && !node_start_i && phase_q != PHASE_RUN)
   `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && stage_valid_q)
-  `CFY_ASSERT(a_capture_slice,
-              cap_valid_i |-> 32'(chunk_end) <= (32'(LANES) >> l_log2_q))
+  `CFY_ASSERT(a_capture_slice, cap_valid_i |-> 32'(chunk_end) <= (32'(LANES) >> l_log2_q))
   `CFY_ASSERT_NEVER(a_surv_unexpected, surv_valid_i && surv_info_i.node && !flight_q)
   `CFY_ASSERT_NEVER(a_surv_other, surv_valid_i && !surv_info_i.node && flight_q)
   `CFY_ASSERT(a_surv_kind, released |-> surv_info_i.all_frozen == (flight_kind_q == STEP_UPDATE))
@@ -785,9 +784,9 @@ module cfy_node
   `CFY_ASSERT_NEVER(a_path_taken_idle, stage_path_taken_i && (!stage_valid_q || path_taken_q))
   `CFY_ASSERT_NEVER(a_crc_taken_idle, stage_crc_taken_i && (!stage_valid_q || crc_taken_q))
   `CFY_ASSERT(a_end_released, stage_write |-> !flight_q && sent_q == steps_q)
-  `CFY_ASSERT_KNOWN(a_known_ctrl, {node_start_i, cap_valid_i, surv_valid_i, step_valid_o,
-                                   node_done_o, stage_valid_o, stage_path_taken_i,
-                                   stage_crc_taken_i})
+  `CFY_ASSERT_KNOWN(a_known_ctrl, {
+                    node_start_i, cap_valid_i, surv_valid_i, step_valid_o, node_done_o,
+                    stage_valid_o, stage_path_taken_i, stage_crc_taken_i})
 
   // The least-reliable order makes every SPC split cost m_t -/+ m_1 >= 0
   for (genvar p = 0; p < LMAX; p++) begin : g_chk_order
@@ -830,16 +829,18 @@ module cfy_node
     end
   end
 
-  `CFY_ASSERT(a_capture_single,
-              cap_valid_i && !node_start_i && (is_rate1 || is_spc) |-> cap_last_i
-              && cap_elem_i == '0 && elements_q == '0)
-  `CFY_ASSERT(a_capture_count,
-              cap_valid_i && cap_last_i && !node_start_i
-              |-> elements_next == (ELEM_W'(1) << size_log2_q))
-  `CFY_ASSERT(a_capture_elem,
-              cap_valid_i && !node_start_i
-              |-> ELEM_W'(cap_elem_i) + (ELEM_W'(1) << cap_width_log2_i)
-                  <= (ELEM_W'(1) << size_log2_q))
+  logic one_chunk;
+  logic chunk_in_node;
+
+  assign one_chunk = cap_last_i && cap_elem_i == '0 && elements_q == '0;
+  assign chunk_in_node = ELEM_W'(cap_elem_i) + (ELEM_W'(1) << cap_width_log2_i)
+                         <= (ELEM_W'(1) << size_log2_q);
+
+  `CFY_ASSERT(a_capture_single, cap_valid_i && !node_start_i && (is_rate1 || is_spc) |-> one_chunk)
+  `CFY_ASSERT(
+      a_capture_count,
+      cap_valid_i && cap_last_i && !node_start_i |-> elements_next == (ELEM_W'(1) << size_log2_q))
+  `CFY_ASSERT(a_capture_elem, cap_valid_i && !node_start_i |-> chunk_in_node)
   `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
   `CFY_ASSERT_NEVER(a_first_step_late, wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN)
   `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)

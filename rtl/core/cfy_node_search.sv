@@ -13,27 +13,27 @@ module cfy_node_search
     parameter int unsigned MAG_W = MSG_W - 1,
     parameter int unsigned DEPTH = 2
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  clear_i,
-    input  logic      [   L_LOG2_W-1:0]           l_log2_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       clear_i,
+    input  logic [       L_LOG2_W-1:0]                 l_log2_i,
     // node constants, from node start
-    input  logic      [$clog2(LMAX+1)-1:0]        count_i,
-    input  logic                                  queue_first_i,
+    input  logic [ $clog2(LMAX+1)-1:0]                 count_i,
+    input  logic                                       queue_first_i,
     // captured chunk
-    input  logic                                  load_i,
-    input  logic      [      LANES-1:0]           load_mask_i,
-    input  logic      [ LANE_IDX_W-1:0]           load_lane_lo_i,
-    input  logic      [      LANES-1:0][MAG_W-1:0] lane_mag_i,
+    input  logic                                       load_i,
+    input  logic [          LANES-1:0]                 load_mask_i,
+    input  logic [     LANE_IDX_W-1:0]                 load_lane_lo_i,
+    input  logic [          LANES-1:0][     MAG_W-1:0] lane_mag_i,
     // positions by slot, element index within the node
-    output logic                                  first_valid_o,
-    output logic      [       LMAX-1:0][LANE_IDX_W-1:0] first_index_o,
-    output logic      [       LMAX-1:0][MAG_W-1:0] first_mag_o,
-    input  logic                                  pop_i,
-    output logic      [$clog2(DEPTH+1)-1:0]       queue_count_o,
-    output logic      [       LMAX-1:0][LANE_IDX_W-1:0] head_index_o,
-    output logic      [       LMAX-1:0][MAG_W-1:0] head_mag_o,
-    output logic      [       LMAX-1:0][MAG_W-1:0] next_mag_o
+    output logic                                       first_valid_o,
+    output logic [           LMAX-1:0][LANE_IDX_W-1:0] first_index_o,
+    output logic [           LMAX-1:0][     MAG_W-1:0] first_mag_o,
+    input  logic                                       pop_i,
+    output logic [$clog2(DEPTH+1)-1:0]                 queue_count_o,
+    output logic [           LMAX-1:0][LANE_IDX_W-1:0] head_index_o,
+    output logic [           LMAX-1:0][     MAG_W-1:0] head_mag_o,
+    output logic [           LMAX-1:0][     MAG_W-1:0] next_mag_o
 );
 
   localparam int unsigned GROUPS = LMAX;
@@ -66,16 +66,16 @@ module cfy_node_search
   // Control
   // ==========================================================================
 
-  logic                   armed_q;
-  logic                   segment_q;
-  logic [    COUNT_W-1:0] done_q;
-  logic                   found_valid_q;
-  logic [      LANES-1:0] mask_q;
-  logic [ LANE_IDX_W-1:0] lane_lo_q;
-  logic [    QUEUE_W-1:0] queue_count_q;
-  logic                   group_step;
-  logic                   queue_room;
-  logic                   to_queue;
+  logic                  armed_q;
+  logic                  segment_q;
+  logic [   COUNT_W-1:0] done_q;
+  logic                  found_valid_q;
+  logic [     LANES-1:0] mask_q;
+  logic [LANE_IDX_W-1:0] lane_lo_q;
+  logic [   QUEUE_W-1:0] queue_count_q;
+  logic                  group_step;
+  logic                  queue_room;
+  logic                  to_queue;
 
   // The first position goes to the queue too, unless the node uses it apart
   // from the splits.
@@ -113,29 +113,32 @@ module cfy_node_search
   // Groups of 16 lanes
   // ==========================================================================
 
-  candidate_t [     GROUPS-1:0] group_q;
-  candidate_t [     GROUPS-1:0] group_best;
-  candidate_t [GROUP_LANES-1:0] group_tree;
-  logic       [      LANES-1:0] found;
-  logic       [      LANES-1:0] mask_left;
-  logic       [       LMAX-1:0] result_valid_q;
+  candidate_t [     GROUPS-1:0]                 group_q;
+  candidate_t [     GROUPS-1:0]                 group_best;
+  candidate_t [GROUP_LANES-1:0]                 group_tree;
+  logic       [      LANES-1:0]                 found;
+  logic       [      LANES-1:0]                 mask_left;
+  logic       [       LMAX-1:0]                 result_valid_q;
   logic       [       LMAX-1:0][LANE_IDX_W-1:0] result_lane_q;
 
-  // The lane found last is decoded from the slot results and their group
-  // registers, which hold until this stage runs again.
+  // The lane found last is the best lane of the group that won its slot.
+  // The group registers hold it until this stage runs again.
+  logic       [     GROUPS-1:0]                 group_won;
+
   always_comb begin
-    found = '0;
+    group_won = '0;
     for (int l = 0; l <= LOG2_LMAX; l++) begin
       if (l_log2_i == L_LOG2_W'(l)) begin
         for (int g = 0; g < GROUPS; g++) begin
-          for (int k = 0; k < GROUP_LANES; k++) begin
-            found[g*GROUP_LANES+k] =
-                result_valid_q[g>>(LOG2_LMAX-l)]
-                && (result_lane_q[g>>(LOG2_LMAX-l)] >> GROUP_LOG2)
-                   == LANE_IDX_W'(g & ((GROUPS >> l) - 1))
-                && result_lane_q[g>>(LOG2_LMAX-l)][GROUP_LOG2-1:0] == GROUP_LOG2'(k);
-          end
+          group_won[g] = result_valid_q[g>>(LOG2_LMAX-l)]
+                         && (result_lane_q[g>>(LOG2_LMAX-l)] >> GROUP_LOG2)
+                            == LANE_IDX_W'(g & ((GROUPS >> l) - 1));
         end
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < GROUP_LANES; k++) begin
+        found[g*GROUP_LANES+k] = group_won[g] && group_q[g].lane[GROUP_LOG2-1:0] == GROUP_LOG2'(k);
       end
     end
     mask_left = found_valid_q ? (mask_q & ~found) : mask_q;
@@ -174,7 +177,7 @@ module cfy_node_search
   // ==========================================================================
 
   candidate_t [LOG2_LMAX:0][GROUPS-1:0] level;
-  candidate_t [      LMAX-1:0]          slot_best;
+  candidate_t [   LMAX-1:0]             slot_best;
 
   always_comb begin
     level = '0;
@@ -220,14 +223,14 @@ module cfy_node_search
   // First position and queue
   // ==========================================================================
 
-  logic [LMAX-1:0][LANE_IDX_W-1:0] slot_index;
-  logic                            first_valid_q;
-  logic [LMAX-1:0][LANE_IDX_W-1:0] first_index_q;
-  logic [LMAX-1:0][MAG_W-1:0]      first_mag_q;
-  logic [DEPTH-1:0][LMAX-1:0][LANE_IDX_W-1:0] queue_index_q;
-  logic [DEPTH-1:0][LMAX-1:0][MAG_W-1:0]      queue_mag_q;
-  logic                            push;
-  logic [QUEUE_W-1:0]              push_at;
+  logic [   LMAX-1:0][LANE_IDX_W-1:0]                 slot_index;
+  logic                                               first_valid_q;
+  logic [   LMAX-1:0][LANE_IDX_W-1:0]                 first_index_q;
+  logic [   LMAX-1:0][     MAG_W-1:0]                 first_mag_q;
+  logic [  DEPTH-1:0][      LMAX-1:0][LANE_IDX_W-1:0] queue_index_q;
+  logic [  DEPTH-1:0][      LMAX-1:0][     MAG_W-1:0] queue_mag_q;
+  logic                                               push;
+  logic [QUEUE_W-1:0]                                 push_at;
 
   always_comb begin
     for (int s = 0; s < LMAX; s++) begin

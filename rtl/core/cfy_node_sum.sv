@@ -10,20 +10,20 @@ module cfy_node_sum
     parameter int unsigned MAG_W = MSG_W - 1,
     parameter int unsigned SUM_W = MAG_W + LOG2_NMAX - 1
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             clear_i,
-    input  logic [L_LOG2_W-1:0]              l_log2_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  logic [L_LOG2_W-1:0]            l_log2_i,
     // captured chunk, masked to the node's lanes
-    input  logic                             lane_valid_i,
-    input  logic                             lane_last_i,
-    input  logic [   LANES-1:0][MAG_W-1:0]   lane_mag_i,
-    input  logic [   LANES-1:0]              lane_hard_i,
+    input  logic                           lane_valid_i,
+    input  logic                           lane_last_i,
+    input  logic [   LANES-1:0][MAG_W-1:0] lane_mag_i,
+    input  logic [   LANES-1:0]            lane_hard_i,
     // per slot, accumulated over the node's chunks
-    output logic                             ready_o,
-    output logic [    LMAX-1:0][SUM_W-1:0]   sum0_o,
-    output logic [    LMAX-1:0][SUM_W-1:0]   sum1_o,
-    output logic [    LMAX-1:0]              parity_o
+    output logic                           ready_o,
+    output logic [    LMAX-1:0][SUM_W-1:0] sum0_o,
+    output logic [    LMAX-1:0][SUM_W-1:0] sum1_o,
+    output logic [    LMAX-1:0]            parity_o
 );
 
   localparam int unsigned GROUPS = LMAX;
@@ -38,14 +38,14 @@ module cfy_node_sum
   // Stage one: 16-lane groups
   // ==========================================================================
 
-  logic                                group_valid_q;
-  logic                                group_last_q;
-  group_sum_t [GROUPS-1:0]             group0_q;
-  group_sum_t [GROUPS-1:0]             group1_q;
-  logic       [GROUPS-1:0]             group_parity_q;
-  group_sum_t [GROUPS-1:0]             group0;
-  group_sum_t [GROUPS-1:0]             group1;
-  logic       [GROUPS-1:0]             group_parity;
+  logic                         group_valid_q;
+  logic                         group_last_q;
+  group_sum_t [     GROUPS-1:0] group0_q;
+  group_sum_t [     GROUPS-1:0] group1_q;
+  logic       [     GROUPS-1:0] group_parity_q;
+  group_sum_t [     GROUPS-1:0] group0;
+  group_sum_t [     GROUPS-1:0] group1;
+  logic       [     GROUPS-1:0] group_parity;
 
   // Hard decisions and magnitudes are zero outside the node, so every lane
   // can be summed without its mask. Each group sums as a balanced tree.
@@ -59,8 +59,8 @@ module cfy_node_sum
     tree_parity = '0;
     for (int g = 0; g < GROUPS; g++) begin
       for (int k = 0; k < GROUP_LANES; k++) begin
-        tree0[k]       = lane_hard_i[g*GROUP_LANES+k] ? GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]) : '0;
-        tree1[k]       = lane_hard_i[g*GROUP_LANES+k] ? '0 : GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]);
+        tree0[k] = lane_hard_i[g*GROUP_LANES+k] ? GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]) : '0;
+        tree1[k] = lane_hard_i[g*GROUP_LANES+k] ? '0 : GROUP_SUM_W'(lane_mag_i[g*GROUP_LANES+k]);
         tree_parity[k] = lane_hard_i[g*GROUP_LANES+k];
       end
       for (int d = 1; d <= MIN_SLOT_LOG2; d++) begin
@@ -106,9 +106,9 @@ module cfy_node_sum
   slot_sum_t [LOG2_LMAX:0][GROUPS-1:0] level0;
   slot_sum_t [LOG2_LMAX:0][GROUPS-1:0] level1;
   logic      [LOG2_LMAX:0][GROUPS-1:0] level_parity;
-  slot_sum_t [GROUPS-1:0]              segment0;
-  slot_sum_t [GROUPS-1:0]              segment1;
-  logic      [GROUPS-1:0]              segment_parity;
+  slot_sum_t [ GROUPS-1:0]             segment0;
+  slot_sum_t [ GROUPS-1:0]             segment1;
+  logic      [ GROUPS-1:0]             segment_parity;
 
   always_comb begin
     level0       = '0;

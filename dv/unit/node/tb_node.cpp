@@ -348,6 +348,7 @@ struct Stats {
   uint64_t chunks = 0;
   uint64_t first_step_max = 0;
   uint64_t step_gap_max = 0;
+  uint64_t step_gap[3] = {};  // steps 1, 2 and more cycles after the survivors before them
   // Cycles from the last capture to node_done, by class, log2 L and steps
   uint64_t node_min[5][4][kLmax + 1] = {};
   uint64_t node_max[5][4][kLmax + 1] = {};
@@ -638,6 +639,7 @@ void Bench::run_node(bool last_node) {
       } else {
         TB_CHECK(cycle >= release_cycle, "step %d before the release of step %d", sent, sent - 1);
         stats_.step_gap_max = std::max(stats_.step_gap_max, cycle - release_cycle);
+        ++stats_.step_gap[std::min<uint64_t>(cycle - release_cycle, 3) - 1];
       }
       expect = model.step(sent);
       check_step(model, sent, expect, last_node, symbol);
@@ -865,8 +867,9 @@ int Bench::run() {
               stats_.saturated, stats_.rep_clipped, stats_.ties, stats_.odd_parity, stats_.narrow,
               stats_.aborts);
   std::printf("first step at most %" PRIu64 " cycles after the last capture, a later step at most %"
-              PRIu64 " after the survivors\n",
-              stats_.first_step_max, stats_.step_gap_max);
+              PRIu64 " after the survivors (1: %" PRIu64 ", 2: %" PRIu64 ", more: %" PRIu64 ")\n",
+              stats_.first_step_max, stats_.step_gap_max, stats_.step_gap[0], stats_.step_gap[1],
+              stats_.step_gap[2]);
   if (opt_.report) {
     std::printf("cycles from the last capture to node_done (class, L, steps: least, most, nodes)\n");
     for (int kind = 1; kind <= 4; ++kind) {

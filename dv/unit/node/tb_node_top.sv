@@ -5,73 +5,73 @@
 module tb_node_top
   import cfy_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           cand_start_i,
-    input  logic [           L_LOG2_W-1:0] l_log2_i,
-    input  logic [           M_LOG2_W-1:0] m_log2_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     cand_start_i,
+    input  logic [     L_LOG2_W-1:0] l_log2_i,
+    input  logic [     M_LOG2_W-1:0] m_log2_i,
     // node start
-    input  logic                           node_start_i,
-    input  logic [                    2:0] node_kind_i,
-    input  logic [            LEVEL_W-1:0] node_level_i,
-    input  logic [        NODE_SIZE_W-1:0] node_size_log2_i,
-    input  logic [              POS_W-1:0] node_base_i,
-    input  logic                           node_last_i,
-    input  logic [        LMAX*SLOT_W-1:0] slot_of_pos_i,
-    input  logic [               LMAX-1:0] pos_active_i,
+    input  logic                     node_start_i,
+    input  logic [              2:0] node_kind_i,
+    input  logic [      LEVEL_W-1:0] node_level_i,
+    input  logic [  NODE_SIZE_W-1:0] node_size_log2_i,
+    input  logic [        POS_W-1:0] node_base_i,
+    input  logic                     node_last_i,
+    input  logic [  LMAX*SLOT_W-1:0] slot_of_pos_i,
+    input  logic [         LMAX-1:0] pos_active_i,
     // capture
-    input  logic                           cap_valid_i,
-    input  logic                           cap_last_i,
-    input  logic [              POS_W-1:0] cap_elem_i,
-    input  logic [         LANE_IDX_W-1:0] cap_lane_lo_i,
-    input  logic [        LANE_LOG2_W-1:0] cap_width_log2_i,
-    input  logic [        LANES*MSG_W-1:0] pu_out_i,
+    input  logic                     cap_valid_i,
+    input  logic                     cap_last_i,
+    input  logic [        POS_W-1:0] cap_elem_i,
+    input  logic [   LANE_IDX_W-1:0] cap_lane_lo_i,
+    input  logic [  LANE_LOG2_W-1:0] cap_width_log2_i,
+    input  logic [  LANES*MSG_W-1:0] pu_out_i,
     // steps
-    output logic                           step_valid_o,
-    output logic                           step_node_o,
-    output logic                           step_node_end_o,
-    output logic [              SYM_W-1:0] step_symbol_o,
-    output logic [               MMAX-1:0] step_frozen_o,
-    output logic                           step_all_frozen_o,
-    output logic                           step_last_o,
-    output logic [          LMAX*PM_W-1:0] step_upd_cost_o,
-    output logic [      LMAX*2*COST_W-1:0] step_cost_o,
+    output logic                     step_valid_o,
+    output logic                     step_node_o,
+    output logic                     step_node_end_o,
+    output logic [        SYM_W-1:0] step_symbol_o,
+    output logic [         MMAX-1:0] step_frozen_o,
+    output logic                     step_all_frozen_o,
+    output logic                     step_last_o,
+    output logic [    LMAX*PM_W-1:0] step_upd_cost_o,
+    output logic [LMAX*2*COST_W-1:0] step_cost_o,
     // survivors
-    input  logic                           surv_valid_i,
-    input  logic [               LMAX-1:0] surv_active_i,
-    input  logic [        LMAX*SLOT_W-1:0] surv_source_i,
-    input  logic [         LMAX*HYP_W-1:0] surv_hyp_i,
-    input  logic                           surv_node_i,
-    input  logic                           surv_node_end_i,
-    input  logic [              SYM_W-1:0] surv_symbol_i,
-    input  logic [               MMAX-1:0] surv_frozen_i,
-    input  logic                           surv_all_frozen_i,
-    input  logic                           surv_last_i,
+    input  logic                     surv_valid_i,
+    input  logic [         LMAX-1:0] surv_active_i,
+    input  logic [  LMAX*SLOT_W-1:0] surv_source_i,
+    input  logic [   LMAX*HYP_W-1:0] surv_hyp_i,
+    input  logic                     surv_node_i,
+    input  logic                     surv_node_end_i,
+    input  logic [        SYM_W-1:0] surv_symbol_i,
+    input  logic [         MMAX-1:0] surv_frozen_i,
+    input  logic                     surv_all_frozen_i,
+    input  logic                     surv_last_i,
     // staging
-    output logic                           node_done_o,
-    output logic                           node_busy_o,
-    output logic                           stage_valid_o,
-    output logic [                    2:0] stage_kind_o,
-    output logic [            LEVEL_W-1:0] stage_level_o,
-    output logic [        NODE_SIZE_W-1:0] stage_size_log2_o,
-    output logic [              POS_W-1:0] stage_base_o,
-    output logic                           stage_last_o,
-    output logic [               LMAX-1:0] stage_active_o,
-    output logic [        LMAX*SLOT_W-1:0] stage_origin_o,
-    output logic [         LMAX*LANES-1:0] stage_u_o,
-    output logic [         LMAX*LANES-1:0] stage_x_o,
-    input  logic                           stage_path_taken_i,
-    input  logic                           stage_crc_taken_i
+    output logic                     node_done_o,
+    output logic                     node_busy_o,
+    output logic                     stage_valid_o,
+    output logic [              2:0] stage_kind_o,
+    output logic [      LEVEL_W-1:0] stage_level_o,
+    output logic [  NODE_SIZE_W-1:0] stage_size_log2_o,
+    output logic [        POS_W-1:0] stage_base_o,
+    output logic                     stage_last_o,
+    output logic [         LMAX-1:0] stage_active_o,
+    output logic [  LMAX*SLOT_W-1:0] stage_origin_o,
+    output logic [   LMAX*LANES-1:0] stage_u_o,
+    output logic [   LMAX*LANES-1:0] stage_x_o,
+    input  logic                     stage_path_taken_i,
+    input  logic                     stage_crc_taken_i
 );
 
-  core_cfg_t                       cfg;
-  sym_info_t                       step_info;
-  sym_info_t                       surv_info;
-  survivor_t   [LMAX-1:0]          surv;
-  pm_t         [LMAX-1:0]          step_upd_cost;
-  cost_t       [LMAX-1:0][1:0]     step_cost;
-  msg_t        [LANES-1:0]         pu_out;
-  node_stage_t                     stage;
+  core_cfg_t                    cfg;
+  sym_info_t                    step_info;
+  sym_info_t                    surv_info;
+  survivor_t   [ LMAX-1:0]      surv;
+  pm_t         [ LMAX-1:0]      step_upd_cost;
+  cost_t       [ LMAX-1:0][1:0] step_cost;
+  msg_t        [LANES-1:0]      pu_out;
+  node_stage_t                  stage;
 
   always_comb begin
     cfg        = '0;
