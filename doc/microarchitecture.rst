@@ -453,8 +453,8 @@ It takes the node's messages from the PU output register, forms the costs of
 every step and sends them to ``cfy_lpn`` by list position, follows the
 survivors of each step, and at node end writes the staging register that
 ``cfy_path`` and ``cfy_crc`` read. The segmented sums are placed in
-``cfy_node_sum`` and the least-reliable search in ``cfy_node_search``. All
-state is in flops and is cleared by ``cand_start``.
+``cfy_node_sum`` and the least-reliable search in ``cfy_node_search``. Every
+array is in flops, and ``cand_start`` returns the control state to idle.
 
 6.1 Capture
 -----------
@@ -532,8 +532,9 @@ never in the same cycle. The costs of inactive positions are sent as 0.
 6.5 Node end
 ------------
 
-In the cycle after the last step's survivors the staging register is
-written, and ``node_done`` pulses as ``stage_valid`` rises. The u bits are
+The staging register is written in the cycle after the last step's
+survivors, and ``node_done`` pulses in the next cycle, as ``stage_valid``
+rises. The u bits are
 formed by the butterfly u = x·F^{⊗ν} within each position's W bits, where
 the bits beyond the node are zero. A REP node records its decision v in bit
 0 of x and u, and a rate-0 node records zeros. ``node_busy`` equals
