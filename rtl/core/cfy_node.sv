@@ -664,102 +664,35 @@ module cfy_node
   // Node end and staging register
   // ==========================================================================
 
-  // u = x F^nu by the butterfly within each position's W bits. Bits beyond
-  // the node are zero, so the layers above nu change nothing there.
-  logic        [LANES-1:0] u_blocks;
-  node_stage_t             stage_d;
-  node_stage_t             stage_q;
-  logic                    stage_valid_q;
-  logic                    node_done_q;
-  logic                    path_taken_q;
-  logic                    crc_taken_q;
-  logic                    stage_write;
-  logic                    stage_free;
-
-  always_comb begin
-    u_blocks = x_q;
-    for (int d = 0; d < LANE_IDX_W; d++) begin
-      if (d < 32'(LANE_IDX_W) - 32'(l_log2_q)) begin
-        for (int k = 0; k < LANES; k++) begin
-          if (((k >> d) & 1) == 0) begin
-            u_blocks[k] = u_blocks[k] ^ u_blocks[k+(1<<d)];
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    stage_d.kind      = kind_q;
-    stage_d.level     = level_q;
-    stage_d.size_log2 = size_log2_q;
-    stage_d.base      = base_q;
-    stage_d.last      = last_q;
-    stage_d.active    = active_q;
-    stage_d.origin    = origin_q;
-    stage_d.u         = '0;
-    stage_d.x         = '0;
-    if (is_rate1 || is_spc) begin
-      for (int l = 0; l <= LOG2_LMAX; l++) begin
-        if (l_log2_q == L_LOG2_W'(l)) begin
-          for (int p = 0; p < (1 << l); p++) begin
-            for (int e = 0; e < (LANES >> l); e++) begin
-              stage_d.x[p][e] = x_q[p*(LANES>>l)+e];
-              stage_d.u[p][e] = u_blocks[p*(LANES>>l)+e];
-            end
-          end
-        end
-      end
-    end else if (is_rep) begin
-      for (int p = 0; p < LMAX; p++) begin
-        stage_d.x[p][0] = rep_value_q[p];
-        stage_d.u[p][0] = rep_value_q[p];
-      end
-    end
-  end
+  logic stage_write;
+  logic stage_valid;
 
   assign stage_write = (phase_q == PHASE_END);
-  assign stage_free  = stage_valid_q && (path_taken_q || stage_path_taken_i)
-                       && (crc_taken_q || stage_crc_taken_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      node_done_q   <= 1'b0;
-      path_taken_q  <= 1'b0;
-      crc_taken_q   <= 1'b0;
-    end else if (cand_start_i) begin
-      stage_valid_q <= 1'b0;
-      node_done_q   <= 1'b0;
-      path_taken_q  <= 1'b0;
-      crc_taken_q   <= 1'b0;
-    end else begin
-      node_done_q <= stage_write;
-      if (stage_write) begin
-        stage_valid_q <= 1'b1;
-        path_taken_q  <= 1'b0;
-        crc_taken_q   <= 1'b0;
-      end else if (stage_free) begin
-        stage_valid_q <= 1'b0;
-        path_taken_q  <= 1'b0;
-        crc_taken_q   <= 1'b0;
-      end else begin
-        path_taken_q <= path_taken_q || stage_path_taken_i;
-        crc_taken_q  <= crc_taken_q || stage_crc_taken_i;
-      end
-    end
-  end
+  cfy_node_stage u_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_start_i(cand_start_i),
+      .l_log2_i    (l_log2_q),
+      .write_i     (stage_write),
+      .kind_i      (kind_q),
+      .level_i     (level_q),
+      .size_log2_i (size_log2_q),
+      .base_i      (base_q),
+      .last_i      (last_q),
+      .active_i    (active_q),
+      .origin_i    (origin_q),
+      .x_i         (x_q),
+      .rep_value_i (rep_value_q),
+      .path_taken_i(stage_path_taken_i),
+      .crc_taken_i (stage_crc_taken_i),
+      .done_o      (node_done_o),
+      .valid_o     (stage_valid),
+      .stage_o     (stage_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (stage_write) begin
-      stage_q <= stage_d;
-    end
-  end
-
-  assign node_done_o   = node_done_q;
-  assign node_busy_o   = stage_valid_q;
-  assign stage_valid_o = stage_valid_q;
-  assign stage_o       = stage_q;
+  assign node_busy_o   = stage_valid;
+  assign stage_valid_o = stage_valid;
 
   logic unused_inputs;
 
@@ -773,16 +706,13 @@ module cfy_node
   `CFY_ASSERT(a_start_kind,
               node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC})
   `CFY_ASSERT_NEVER(a_capture_idle, cap_valid_i && !node_start_i && phase_q != PHASE_RUN)
-  `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && stage_valid_q)
+  `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && stage_valid)
   `CFY_ASSERT(a_capture_slice, cap_valid_i |-> 32'(chunk_end) <= (32'(LANES) >> l_log2_q))
   `CFY_ASSERT_NEVER(a_surv_unexpected, surv_valid_i && surv_info_i.node && !flight_q)
   `CFY_ASSERT_NEVER(a_surv_other, surv_valid_i && !surv_info_i.node && flight_q)
   `CFY_ASSERT(a_surv_kind, released |-> surv_info_i.all_frozen == (flight_kind_q == STEP_UPDATE))
   `CFY_ASSERT(a_surv_end, released |-> surv_info_i.node_end == (sent_q == steps_q))
   `CFY_ASSERT_NEVER(a_send_in_flight, send && flight_q && !released)
-  `CFY_ASSERT_NEVER(a_stage_full, stage_write && stage_valid_q)
-  `CFY_ASSERT_NEVER(a_path_taken_idle, stage_path_taken_i && (!stage_valid_q || path_taken_q))
-  `CFY_ASSERT_NEVER(a_crc_taken_idle, stage_crc_taken_i && (!stage_valid_q || crc_taken_q))
   `CFY_ASSERT(a_end_released, stage_write |-> !flight_q && sent_q == steps_q)
   `CFY_ASSERT_KNOWN(a_known_ctrl, {
                     node_start_i, cap_valid_i, surv_valid_i, step_valid_o, node_done_o,
@@ -866,6 +796,5 @@ module cfy_node
 
   `CFY_COVER(c_table_go, table_go)
   `CFY_COVER(c_direct_after_split, direct_go && sent_q > STEP_W'(1) && is_rate1)
-  `CFY_COVER(c_stage_taken_together, stage_path_taken_i && stage_crc_taken_i)
 
 endmodule
