@@ -454,8 +454,8 @@ every step and sends them to ``cfy_lpn`` by list position, follows the
 survivors of each step, and at node end writes the staging register that
 ``cfy_path`` and ``cfy_crc`` read. The segmented sums are placed in
 ``cfy_node_sum``, the least-reliable search in ``cfy_node_search`` and the
-staging register in ``cfy_node_stage``. Every
-array is in flops, and ``cand_start`` returns the control state to idle.
+staging register in ``cfy_node_stage``. Every array is in flops, and
+``cand_start`` returns the control state to idle.
 
 6.1 Capture
 -----------
