@@ -199,6 +199,11 @@ void Firmware::write_defaults(const JobParams& params, uint32_t which) {
     write(CFY_REG_DEF_ET, put(params.et, CFY_DEF_ET_THRESHOLD_MASK, CFY_DEF_ET_THRESHOLD_LSB));
     defaults.et = params.et;
   }
+  if (which & kDefFast) {
+    uint8_t kinds = params.fast & fast_mask;
+    write(CFY_REG_DEF_FAST, kinds & CFY_DEF_FAST_MASK);
+    defaults.fast = kinds;
+  }
 }
 
 // ============================================================================
@@ -278,6 +283,8 @@ void Firmware::submit(DecJob& job, bool doorbell) {
     job.effective.crc_init = defaults.crc_init;
   }
   if (job.use_def_et) job.effective.et = defaults.et;
+  uint8_t kinds        = job.params.fast & fast_mask;
+  job.effective.fast   = job.use_def_fast ? defaults.fast : kinds;
 
   int count = job.count_override >= 0 ? job.count_override : static_cast<int>(job.cands.size());
   std::array<uint32_t, 8> words{};
@@ -292,6 +299,9 @@ void Firmware::submit(DecJob& job, bool doorbell) {
       put(job.use_def_crc, CFY_DDESC_USE_DEF_CRC_MASK, CFY_DDESC_USE_DEF_CRC_LSB);
   words[CFY_DDESC_USE_DEF_ET_WORD] |=
       put(job.use_def_et, CFY_DDESC_USE_DEF_ET_MASK, CFY_DDESC_USE_DEF_ET_LSB);
+  words[CFY_DDESC_FAST_WORD] |= put(kinds, CFY_DDESC_FAST_MASK, CFY_DDESC_FAST_LSB);
+  words[CFY_DDESC_USE_DEF_FAST_WORD] |=
+      put(job.use_def_fast, CFY_DDESC_USE_DEF_FAST_MASK, CFY_DDESC_USE_DEF_FAST_LSB);
   words[CFY_DDESC_CRC_POLY_WORD] |= put(job.params.crc_poly, CFY_DDESC_CRC_POLY_MASK, CFY_DDESC_CRC_POLY_LSB);
   words[CFY_DDESC_CRC_INIT_WORD] |= put(job.params.crc_init, CFY_DDESC_CRC_INIT_MASK, CFY_DDESC_CRC_INIT_LSB);
   words[CFY_DDESC_ET_WORD] |= put(job.params.et, CFY_DDESC_ET_MASK, CFY_DDESC_ET_LSB);

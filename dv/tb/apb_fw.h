@@ -116,6 +116,12 @@ class Firmware {
   static constexpr uint32_t kDefList = 1;
   static constexpr uint32_t kDefCrc  = 2;
   static constexpr uint32_t kDefEt   = 4;
+  static constexpr uint32_t kDefFast = 8;
+
+  // Fast-node kinds let through to the block, in descriptors and DEF_FAST.
+  // Zero runs every job with the kinds off (+fast_off), as a check of the
+  // stimulus against a design without fast nodes.
+  uint8_t fast_mask = cfy::kFastAll;
 
  private:
   Env&     env_;

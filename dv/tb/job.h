@@ -71,6 +71,7 @@ struct JobParams {
   uint32_t crc_poly = 0;
   uint32_t crc_init = 0;
   uint32_t et       = 0;
+  uint8_t  fast     = 0;  // fast-node kinds, cfy::kFast* bits
 };
 
 struct DecJob {
@@ -78,6 +79,7 @@ struct DecJob {
   bool                  use_def_list = false;
   bool                  use_def_crc  = false;
   bool                  use_def_et   = false;
+  bool                  use_def_fast = false;
   int                   count_override = -1;
   uint32_t              word0_set    = 0;
   uint64_t              list_addr    = 0;
