@@ -18,6 +18,7 @@ uint64_t    g_seed    = 1;
 std::string g_test    = "frame_check";
 bool        g_verbose = false;
 void (*g_on_fail)()   = nullptr;
+bool        g_defer   = false;
 
 }  // namespace tb
 

@@ -65,6 +65,8 @@ cfy::ListParams Scoreboard::list_params(const JobParams& params) {
   lp.m            = 1 << params.m_log2;
   lp.q            = params.q;
   lp.et_threshold = params.et;
+  lp.fast         = params.fast;
+  lp.lanes        = kLanes;
   return lp;
 }
 
@@ -180,6 +182,99 @@ void lookahead_points(const cfy::CodeParams& cp, const cfy::ListParams& lp, cons
   }
 }
 
+// Fast nodes of the model's walk. A node reads its messages in chunks of
+// W = lanes/L elements, or min(W, 32) when they come from the level-1 store
+// (nodes of N/4 and N/2 positions).
+const char* kind_name(cfy::NodeClass cls) {
+  switch (cls) {
+    case cfy::NodeClass::Rate0: return "rate-0";
+    case cfy::NodeClass::Rate1: return "rate-1";
+    case cfy::NodeClass::Rep: return "REP";
+    case cfy::NodeClass::Spc: return "SPC";
+    default: return "mixed";
+  }
+}
+
+void fast_points(const cfy::CodeParams& cp, const cfy::ListParams& lp, const cfy::Trace& trace,
+                 std::set<std::string>& found) {
+  const int         n       = 1 << cp.n_log2;
+  const int         width   = lp.lanes / lp.l;
+  const uint32_t    sum_max = (1u << cfy::Widths().pm) - 1;
+  const std::string list    = " L" + std::to_string(lp.l);
+  const std::string config  = list + " M" + std::to_string(lp.m);
+
+  std::set<int> decided;
+  for (const auto& ts : trace.symbols) {
+    if (!ts.all_frozen) decided.insert(ts.symbol);
+  }
+
+  for (size_t k = 0; k < trace.nodes.size(); ++k) {
+    const cfy::TraceNode& node  = trace.nodes[k];
+    const std::string     kind  = kind_name(node.cls);
+    const bool            split = node.cls == cfy::NodeClass::Rate1 || node.cls == cfy::NodeClass::Spc;
+    const int             chunk = node.size >= n / 4 ? std::min(width, 32) : width;
+    found.insert("fast " + kind + config);
+    if (node.size < chunk) {
+      found.insert("fast " + kind + " narrower than the chunk");
+      found.insert("fast node narrower than the chunk" + list);
+    } else if (node.size == chunk) {
+      found.insert("fast " + kind + " one chunk");
+    } else {
+      found.insert("fast " + kind + " several chunks");
+    }
+    if (node.size < width) found.insert("fast node narrower than W" + list);
+    if (node.level == 1) found.insert("fast node of N/2 positions");
+    if (node.first_subtree) found.insert("fast node as the first subtree");
+    if (node.last_subtree) found.insert("fast node as the last subtree");
+    if (node.early_term) found.insert("fast early termination right after a node");
+    if (node.parity_fix) found.insert("fast SPC parity fix");
+    if (node.tie_magnitude) found.insert("fast magnitude tie");
+
+    // Early termination is checked at node end only
+    if (node.early_term) {
+      for (size_t t = 0; t + 1 < node.steps.size(); ++t) {
+        if (node.steps[t].offset > lp.et_threshold) found.insert("fast threshold passed inside a node");
+      }
+    }
+
+    for (const auto& step : node.steps) {
+      if (step.kind == cfy::StepKind::Split && step.growth) found.insert("fast split in list growth");
+      if (step.kind == cfy::StepKind::Split && step.tie_second) found.insert("fast split tie");
+      if (step.kind == cfy::StepKind::Repetition && step.growth) found.insert("fast REP decision in list growth");
+      if (step.kind == cfy::StepKind::Repetition && step.tie_first) found.insert("fast REP decision tie");
+      if (step.kind != cfy::StepKind::Repetition) continue;
+      for (const auto& cost : step.cost) {
+        if (std::max(cost[0], cost[1]) == 511) found.insert("fast REP decision cost at its limit");
+      }
+    }
+
+    // Sums before saturation, from the node's messages
+    if (node.cls == cfy::NodeClass::Rate0 || node.cls == cfy::NodeClass::Rep) {
+      for (const auto& alpha : node.alpha) {
+        uint64_t zero = 0, one = 0;
+        for (int value : alpha) (value < 0 ? zero : one) += static_cast<uint64_t>(std::abs(value));
+        bool over = node.cls == cfy::NodeClass::Rate0 ? zero > sum_max : std::max(zero, one) > sum_max;
+        if (over) found.insert("fast " + kind + " sum saturated");
+      }
+    }
+
+    // Messages from the g right after a decided symbol, the left sibling
+    // having been walked
+    if (split && (node.first / node.size) % 2 == 1 && decided.count(node.symbol - 1)) {
+      found.insert("fast rate-1 or SPC node after a decided symbol" + list);
+    }
+
+    // Node right behind a node, as the codeword store drains
+    if (split && k > 0) {
+      const cfy::TraceNode& before = trace.nodes[k - 1];
+      bool before_split = before.cls == cfy::NodeClass::Rate1 || before.cls == cfy::NodeClass::Spc;
+      if (before_split && before.first + before.size == node.first && n == 1024) {
+        found.insert("fast back-to-back rate-1 and SPC nodes at N 1024" + list);
+      }
+    }
+  }
+}
+
 }  // namespace
 
 // Corner cases of the decode, read from the model's trace
@@ -213,16 +308,16 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
       }
     }
     if (ts.all_frozen) {
-      if (s == 0) found.insert("all-frozen first symbol");
-      if (s == (1 << cp.n_log2) / lp.m - 1) found.insert("all-frozen last symbol");
+      if (ts.symbol == 0) found.insert("all-frozen first symbol");
+      if (ts.symbol == (1 << cp.n_log2) / lp.m - 1) found.insert("all-frozen last symbol");
       if (lp.l > 1 && ts.active_in > 1 && ts.active_in < lp.l) found.insert("all-frozen symbol in list growth");
       continue;
     }
 
     // First op of the next symbol, a g on the decided symbol's partial sums.
     // Ops reading level 1 run in chunks of min(W, 32) elements.
-    if (s + 1 < (1 << cp.n_log2) / lp.m) {
-      int next  = s + 1;
+    if (ts.symbol + 1 < (1 << cp.n_log2) / lp.m) {
+      int next  = ts.symbol + 1;
       int zeros = 0;
       while (((next >> zeros) & 1) == 0) ++zeros;
       int level = depth - zeros;
@@ -254,13 +349,15 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
     if (static_cast<int>(sums.size()) > lp.l && sums[lp.l - 1] == sums[lp.l]) found.insert("PM tie at the cut");
   }
 
-  if (dec.early_term && count > 0 && trace.symbols[count - 1].all_frozen) {
+  bool node_stop = !trace.nodes.empty() && trace.nodes.back().early_term;
+  if (dec.early_term && count > 0 && !node_stop && trace.symbols[count - 1].all_frozen) {
     found.insert("early termination after an all-frozen symbol");
   }
 
   // Tie at selection: another path of the selected one's class (CRC pass or
   // not) with the same PM. Each final path is traced back to its u bits.
-  if (!dec.early_term && count > 0) {
+  // The traceback and the look-ahead below follow walked symbols only
+  if (!dec.early_term && count > 0 && trace.nodes.empty()) {
     const cfy::TraceSymbol& last = trace.symbols[count - 1];
     int                     paths = static_cast<int>(last.pm.size());
     int                     tied  = 0;
@@ -285,7 +382,11 @@ std::vector<std::string> Scoreboard::corners(const cfy::CodeParams& cp, const cf
     }
     if (tied > 1) found.insert("PM tie at selection");
   }
-  lookahead_points(cp, lp, trace, dec, found);
+  if (trace.nodes.empty()) {
+    lookahead_points(cp, lp, trace, dec, found);
+  } else {
+    fast_points(cp, lp, trace, found);
+  }
   return std::vector<std::string>(found.begin(), found.end());
 }
 
@@ -387,18 +488,22 @@ std::string Scoreboard::offset_detail(const DecJob& job, const CandSpec& cand, u
   cfy::Trace trace;
   auto       rx = cfy::rate_recover(cp, cand.llr, nullptr);
   cfy::decode_fixed(cp, lp, rx.llr, &trace);
+  // Offset after each walked symbol and each fast node, by the last symbol
+  // it decides
+  std::map<int, uint32_t> after;
+  for (const auto& ts : trace.symbols) after[ts.symbol] = ts.offset;
+  for (const auto& node : trace.nodes) after[node.symbol + node.symbols - 1] = node.offset;
   int stop = -1, reach = -1;
-  for (size_t s = 0; s < trace.symbols.size(); ++s) {
-    uint32_t offset = trace.symbols[s].offset;
-    if (stop < 0 && job.effective.et != 0 && offset > job.effective.et) stop = static_cast<int>(s);
-    if (reach < 0 && offset == got) reach = static_cast<int>(s);
+  for (const auto& [symbol, offset] : after) {
+    if (stop < 0 && job.effective.et != 0 && offset > job.effective.et) stop = symbol;
+    if (reach < 0 && offset == got) reach = symbol;
   }
+  int symbols = (1 << cp.n_log2) / lp.m;
   char text[200];
   std::snprintf(text, sizeof text,
-                "; threshold %u, model stops after symbol %d of %zu, the block's offset is first "
+                "; threshold %u, model stops after symbol %d of %d, the block's offset is first "
                 "reached after symbol %d, final offset without early termination %u",
-                job.effective.et, stop, trace.symbols.size(), reach,
-                trace.symbols.empty() ? 0u : trace.symbols.back().offset);
+                job.effective.et, stop, symbols, reach, after.empty() ? 0u : after.rbegin()->second);
   return text;
 }
 
@@ -451,6 +556,7 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
   }
   ++jobs_checked;
   ++cover["job status " + std::to_string(job_status)];
+  if (job.use_def_fast && job.effective.fast != 0) ++cover["fast kinds from DEF_FAST"];
 
   if (job_error) {
     ++expected.errors;
@@ -477,132 +583,147 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
     count(x.status);
     if (cand.result_lost) continue;
 
-    uint32_t r1 = mem_.read32(cand.result_addr + 4);
-    uint32_t r2 = mem_.read32(cand.result_addr + 8);
-    TB_CHECK(r0 != 0xCDCDCDCD, "job %u cand %d: no result record at 0x%010" PRIx64, job.number,
-             index, cand.result_addr);
-    int status = static_cast<int>(get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
-    TB_CHECK(status == x.status, "job %u cand %d (N %d K %d E %d L %d M %d q %d c %d): status %d, expected %d",
-             job.number, index, 1 << cand.cp.n_log2, cand.cp.k, cand.cp.e, 1 << job.effective.l_log2,
-             1 << job.effective.m_log2, job.effective.q, job.effective.crc_len, status, x.status);
-    TB_CHECK(static_cast<int>(get(r0, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB)) == index,
-             "job %u cand %d: record index %u", job.number, index, get(r0, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB));
-    TB_CHECK(get(r1, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) == job.tag, "job %u cand %d: record tag %u, expected %u", job.number,
-             index, get(r1, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB), job.tag);
-    TB_CHECK(get(r0, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) == (x.crc_pass ? 1u : 0u), "job %u cand %d: CRC flag %u, expected %d",
-             job.number, index, get(r0, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB), x.crc_pass);
-    TB_CHECK(get(r0, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) == (x.early_term ? 1u : 0u),
-             "job %u cand %d: early-term flag %u, expected %d", job.number, index, get(r0, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB),
-             x.early_term);
-    TB_CHECK(get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) == (x.comb_updated ? 1u : 0u),
-             "job %u cand %d: combining flag %u, expected %d", job.number, index, get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB),
-             x.comb_updated);
+    // Record, payload and bursts against the model
+    auto compare = [&] {
+      uint32_t r1 = mem_.read32(cand.result_addr + 4);
+      uint32_t r2 = mem_.read32(cand.result_addr + 8);
+      TB_CHECK(r0 != 0xCDCDCDCD, "job %u cand %d: no result record at 0x%010" PRIx64, job.number,
+               index, cand.result_addr);
+      int status = static_cast<int>(get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+      TB_CHECK(status == x.status, "job %u cand %d (N %d K %d E %d L %d M %d q %d c %d): status %d, expected %d",
+               job.number, index, 1 << cand.cp.n_log2, cand.cp.k, cand.cp.e, 1 << job.effective.l_log2,
+               1 << job.effective.m_log2, job.effective.q, job.effective.crc_len, status, x.status);
+      TB_CHECK(static_cast<int>(get(r0, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB)) == index,
+               "job %u cand %d: record index %u", job.number, index, get(r0, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB));
+      TB_CHECK(get(r1, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) == job.tag, "job %u cand %d: record tag %u, expected %u", job.number,
+               index, get(r1, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB), job.tag);
+      TB_CHECK(get(r0, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) == (x.crc_pass ? 1u : 0u), "job %u cand %d: CRC flag %u, expected %d",
+               job.number, index, get(r0, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB), x.crc_pass);
+      TB_CHECK(get(r0, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) == (x.early_term ? 1u : 0u),
+               "job %u cand %d: early-term flag %u, expected %d", job.number, index, get(r0, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB),
+               x.early_term);
+      TB_CHECK(get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) == (x.comb_updated ? 1u : 0u),
+               "job %u cand %d: combining flag %u, expected %d", job.number, index, get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB),
+               x.comb_updated);
 
-    // Write-back first, as rate recovery comes before the decode
-    if (x.comb_updated) {
-      int              n     = 1 << cand.cp.n_log2;
-      int              first = -1, wrong = 0, first_value = 0;
-      std::vector<int> written;
-      TB_CHECK(next_write_back(cand.comb_addr, n, written),
-               "job %u cand %d: combining write-back to 0x%010" PRIx64 " incomplete or missing",
-               job.number, index, cand.comb_addr);
-      for (int i = 0; i < n; ++i) {
-        int value = written[i];
-        if (value == x.acc[i]) continue;
-        note("job %u cand %d: combining entry %d is %d, expected %d (%s)", job.number, index, i,
-             value, x.acc[i], comb_detail(job, cand, i).c_str());
-        if (first < 0) {
-          first       = i;
-          first_value = value;
+      // Write-back first, as rate recovery comes before the decode
+      if (x.comb_updated) {
+        int              n     = 1 << cand.cp.n_log2;
+        int              first = -1, wrong = 0, first_value = 0;
+        std::vector<int> written;
+        TB_CHECK(next_write_back(cand.comb_addr, n, written),
+                 "job %u cand %d: combining write-back to 0x%010" PRIx64 " incomplete or missing",
+                 job.number, index, cand.comb_addr);
+        for (int i = 0; i < n; ++i) {
+          int value = written[i];
+          if (value == x.acc[i]) continue;
+          note("job %u cand %d: combining entry %d is %d, expected %d (%s)", job.number, index, i,
+               value, x.acc[i], comb_detail(job, cand, i).c_str());
+          if (first < 0) {
+            first       = i;
+            first_value = value;
+          }
+          ++wrong;
         }
-        ++wrong;
+        TB_CHECK(first < 0,
+                 "job %u cand %d (N %d E %d mode %d shift %d): combining entry %d is %d, expected %d "
+                 "(%s), %d of %d entries differ",
+                 job.number, index, n, cand.cp.e, static_cast<int>(cand.cp.mode), cand.cp.llr_shift,
+                 first, first_value, first < 0 ? 0 : x.acc[first],
+                 first < 0 ? "" : comb_detail(job, cand, first).c_str(), wrong, n);
       }
-      TB_CHECK(first < 0,
-               "job %u cand %d (N %d E %d mode %d shift %d): combining entry %d is %d, expected %d "
-               "(%s), %d of %d entries differ",
-               job.number, index, n, cand.cp.e, static_cast<int>(cand.cp.mode), cand.cp.llr_shift,
-               first, first_value, first < 0 ? 0 : x.acc[first],
-               first < 0 ? "" : comb_detail(job, cand, first).c_str(), wrong, n);
-    }
-    bool has_payload = x.status == kCandCrcPass || x.status == kCandCrcFail;
-    int  bits        = has_payload ? static_cast<int>(x.payload.size()) : 0;
-    TB_CHECK(static_cast<int>(get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB)) == bits,
-             "job %u cand %d: payload length %u, expected %d", job.number, index, get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB),
-             bits);
-    // Position, PM and offset of every decoded record, early-terminated ones
-    // included
-    if (x.decoded) {
-      uint32_t position = get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB);
-      uint32_t pm       = get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB);
-      uint32_t offset   = get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB);
-      const JobParams& p    = job.effective;
-      char             where[96];
-      std::snprintf(where, sizeof where, "job %u cand %d (N %d L %d M %d q %d, status %d)", job.number,
-                    index, 1 << cand.cp.n_log2, 1 << p.l_log2, 1 << p.m_log2, p.q, x.status);
-      TB_CHECK(static_cast<int>(position) == x.position, "%s: list position %u, expected %d", where,
-               position, x.position);
-      TB_CHECK(pm == x.pm, "%s: path metric %u, expected %u (model %u)", where, pm, x.pm, x.model_pm);
-      TB_CHECK(offset == x.offset, "%s: offset %u, expected %u%s", where, offset, x.offset,
-               x.early_term ? offset_detail(job, cand, offset).c_str() : "");
-    }
-    if (has_payload) {
-      std::vector<uint8_t> got = read_payload(cand.result_addr, bits);
-      for (int i = 0; i < bits; ++i) {
-        TB_CHECK(got[i] == x.payload[i], "job %u cand %d: payload bit %d is %d, expected %d",
-                 job.number, index, i, got[i], x.payload[i]);
+      bool has_payload = x.status == kCandCrcPass || x.status == kCandCrcFail;
+      int  bits        = has_payload ? static_cast<int>(x.payload.size()) : 0;
+      TB_CHECK(static_cast<int>(get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB)) == bits,
+               "job %u cand %d: payload length %u, expected %d", job.number, index, get(r0, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB),
+               bits);
+      // Position, PM and offset of every decoded record, early-terminated ones
+      // included
+      if (x.decoded) {
+        uint32_t position = get(r0, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB);
+        uint32_t pm       = get(r1, CFY_REC_PM_MASK, CFY_REC_PM_LSB);
+        uint32_t offset   = get(r2, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB);
+        const JobParams& p    = job.effective;
+        char             where[96];
+        std::snprintf(where, sizeof where, "job %u cand %d (N %d L %d M %d q %d, status %d)", job.number,
+                      index, 1 << cand.cp.n_log2, 1 << p.l_log2, 1 << p.m_log2, p.q, x.status);
+        TB_CHECK(static_cast<int>(position) == x.position, "%s: list position %u, expected %d", where,
+                 position, x.position);
+        TB_CHECK(pm == x.pm, "%s: path metric %u, expected %u (model %u)", where, pm, x.pm, x.model_pm);
+        TB_CHECK(offset == x.offset, "%s: offset %u, expected %u%s", where, offset, x.offset,
+                 x.early_term ? offset_detail(job, cand, offset).c_str() : "");
       }
-      int     beats = (bits + 127) / 128;
-      uint8_t tail[16];
-      for (int i = bits; i < 128 * beats; ++i) {
-        uint8_t byte;
-        mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS + i / 8, &byte, 1);
-        TB_CHECK(((byte >> (i % 8)) & 1) == 0, "job %u cand %d: payload pad bit %d set", job.number,
-                 index, i);
+      if (has_payload) {
+        std::vector<uint8_t> got = read_payload(cand.result_addr, bits);
+        for (int i = 0; i < bits; ++i) {
+          TB_CHECK(got[i] == x.payload[i], "job %u cand %d: payload bit %d is %d, expected %d",
+                   job.number, index, i, got[i], x.payload[i]);
+        }
+        int     beats = (bits + 127) / 128;
+        uint8_t tail[16];
+        for (int i = bits; i < 128 * beats; ++i) {
+          uint8_t byte;
+          mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS + i / 8, &byte, 1);
+          TB_CHECK(((byte >> (i % 8)) & 1) == 0, "job %u cand %d: payload pad bit %d set", job.number,
+                   index, i);
+        }
+        mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS + 16ULL * beats, tail, 16);
+        for (uint8_t byte : tail) {
+          TB_CHECK(byte == 0xCD, "job %u cand %d: write past the payload's last beat", job.number,
+                   index);
+        }
+      } else {
+        uint8_t after[16];
+        mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS, after, 16);
+        for (uint8_t byte : after) {
+          TB_CHECK(byte == 0xCD, "job %u cand %d: payload written for status %d", job.number, index,
+                   x.status);
+        }
       }
-      mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS + 16ULL * beats, tail, 16);
-      for (uint8_t byte : tail) {
-        TB_CHECK(byte == 0xCD, "job %u cand %d: write past the payload's last beat", job.number,
-                 index);
+
+      // Bursts of the record and payload, beat by beat
+      if (job_status != kJobResultBus) {
+        int                  beats = 1 + (bits + 127) / 128;
+        std::vector<uint8_t> image(16 * beats, 0), mask(16 * beats, 0);
+        uint32_t words[3] = {
+            put(x.status, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) |
+                put(x.crc_pass, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) |
+                put(x.early_term, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) |
+                put(x.comb_updated, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) |
+                put(bits, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB) |
+                put(index, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB) |
+                (x.decoded ? put(x.position, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB) : 0),
+            put(job.tag, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) |
+                (x.decoded ? put(x.pm, CFY_REC_PM_MASK, CFY_REC_PM_LSB) : 0),
+            x.decoded ? put(x.offset, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB) : 0};
+        uint32_t masks[3] = {CFY_REC_STATUS_MASK | CFY_REC_CRC_PASS_MASK | CFY_REC_EARLY_TERM_MASK |
+                                 CFY_REC_COMB_UPDATED_MASK | CFY_REC_PAYLOAD_BITS_MASK |
+                                 CFY_REC_INDEX_MASK | (x.decoded ? CFY_REC_POSITION_MASK : 0u),
+                             CFY_REC_TAG_MASK | (x.decoded ? CFY_REC_PM_MASK : 0u),
+                             x.decoded ? CFY_REC_OFFSET_MASK : 0u};
+        for (int word = 0; word < 3; ++word) {
+          for (int byte = 0; byte < 4; ++byte) {
+            image[4 * word + byte] = static_cast<uint8_t>(words[word] >> (8 * byte));
+            mask[4 * word + byte]  = static_cast<uint8_t>(masks[word] >> (8 * byte));
+          }
+        }
+        for (int i = 16; i < 16 * beats; ++i) mask[i] = 0xFF;
+        for (int i = 0; i < bits; ++i) image[16 + i / 8] |= static_cast<uint8_t>(x.payload[i] << (i % 8));
+        std::string fault = mem_.check_region(AxiMem::kIdResult, cand.result_addr, image, mask, job.submit_cycle);
+        TB_CHECK(fault.empty(), "job %u cand %d: result write %s", job.number, index, fault.c_str());
+      }
+    };
+    if (keep_going) {
+      try {
+        g_defer = true;
+        compare();
+        g_defer = false;
+      } catch (const Mismatch& mismatch) {
+        g_defer = false;
+        mismatches.push_back(mismatch.text);
       }
     } else {
-      uint8_t after[16];
-      mem_.read_bytes(cand.result_addr + CFY_RESULT_PAYLOAD_OFS, after, 16);
-      for (uint8_t byte : after) {
-        TB_CHECK(byte == 0xCD, "job %u cand %d: payload written for status %d", job.number, index,
-                 x.status);
-      }
-    }
-
-    // Bursts of the record and payload, beat by beat
-    if (job_status != kJobResultBus) {
-      int                  beats = 1 + (bits + 127) / 128;
-      std::vector<uint8_t> image(16 * beats, 0), mask(16 * beats, 0);
-      uint32_t words[3] = {
-          put(x.status, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) |
-              put(x.crc_pass, CFY_REC_CRC_PASS_MASK, CFY_REC_CRC_PASS_LSB) |
-              put(x.early_term, CFY_REC_EARLY_TERM_MASK, CFY_REC_EARLY_TERM_LSB) |
-              put(x.comb_updated, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) |
-              put(bits, CFY_REC_PAYLOAD_BITS_MASK, CFY_REC_PAYLOAD_BITS_LSB) |
-              put(index, CFY_REC_INDEX_MASK, CFY_REC_INDEX_LSB) |
-              (x.decoded ? put(x.position, CFY_REC_POSITION_MASK, CFY_REC_POSITION_LSB) : 0),
-          put(job.tag, CFY_REC_TAG_MASK, CFY_REC_TAG_LSB) |
-              (x.decoded ? put(x.pm, CFY_REC_PM_MASK, CFY_REC_PM_LSB) : 0),
-          x.decoded ? put(x.offset, CFY_REC_OFFSET_MASK, CFY_REC_OFFSET_LSB) : 0};
-      uint32_t masks[3] = {CFY_REC_STATUS_MASK | CFY_REC_CRC_PASS_MASK | CFY_REC_EARLY_TERM_MASK |
-                               CFY_REC_COMB_UPDATED_MASK | CFY_REC_PAYLOAD_BITS_MASK |
-                               CFY_REC_INDEX_MASK | (x.decoded ? CFY_REC_POSITION_MASK : 0u),
-                           CFY_REC_TAG_MASK | (x.decoded ? CFY_REC_PM_MASK : 0u),
-                           x.decoded ? CFY_REC_OFFSET_MASK : 0u};
-      for (int word = 0; word < 3; ++word) {
-        for (int byte = 0; byte < 4; ++byte) {
-          image[4 * word + byte] = static_cast<uint8_t>(words[word] >> (8 * byte));
-          mask[4 * word + byte]  = static_cast<uint8_t>(masks[word] >> (8 * byte));
-        }
-      }
-      for (int i = 16; i < 16 * beats; ++i) mask[i] = 0xFF;
-      for (int i = 0; i < bits; ++i) image[16 + i / 8] |= static_cast<uint8_t>(x.payload[i] << (i % 8));
-      std::string fault = mem_.check_region(AxiMem::kIdResult, cand.result_addr, image, mask, job.submit_cycle);
-      TB_CHECK(fault.empty(), "job %u cand %d: result write %s", job.number, index, fault.c_str());
+      compare();
     }
 
     const JobParams& p = job.effective;
@@ -675,6 +796,16 @@ void Scoreboard::print_cover() const {
 }
 
 void Scoreboard::check_counters(const Counters& got) {
+  if (keep_going && !g_defer) {
+    g_defer = true;
+    try {
+      check_counters(got);
+    } catch (const Mismatch& mismatch) {
+      mismatches.push_back(mismatch.text);
+    }
+    g_defer = false;
+    return;
+  }
   const Counters& x = expected;
   TB_CHECK(got.decoded == x.decoded, "CNT_DECODED %u, expected %u", got.decoded, x.decoded);
   TB_CHECK(got.crc_pass == x.crc_pass, "CNT_CRC_PASS %u, expected %u", got.crc_pass, x.crc_pass);

@@ -15,6 +15,13 @@
 
 namespace tb {
 
+// Processing units of the build, lanes/L for each list position
+#ifdef CFY_REDUCED
+constexpr int kLanes = 64;
+#else
+constexpr int kLanes = 128;
+#endif
+
 struct Counters {
   uint32_t decoded    = 0;
   uint32_t crc_pass   = 0;
@@ -69,6 +76,11 @@ class Scoreboard {
 
   // Fails the test on the first cover point not reached
   void require_cover(const std::vector<std::string>& points) const;
+
+  // Records that differ from the model are listed and the test goes on,
+  // failing at its end (the test runner reports them)
+  bool                     keep_going = false;
+  std::vector<std::string> mismatches;
 
   Counters expected;
   uint64_t candidates_checked = 0;

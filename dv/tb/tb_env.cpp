@@ -11,6 +11,7 @@ uint64_t    g_seed    = 0;
 std::string g_test;
 bool        g_verbose = false;
 void (*g_on_fail)()   = nullptr;
+bool        g_defer   = false;
 
 Env::Env(VerilatedContext* context_in, uint64_t seed)
     : context(context_in),

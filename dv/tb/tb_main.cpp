@@ -52,9 +52,25 @@ int main(int argc, char** argv) {
   tb::g_on_fail = [] {
     current->sb.print_cover();
     tb::print_rate("all decode jobs", tb::decode_totals());
+    const auto& mismatches = current->sb.mismatches;
+    for (size_t i = 0; i < mismatches.size() && i < 20; ++i) {
+      std::printf("mismatch: %s\n", mismatches[i].c_str());
+    }
+    if (!mismatches.empty()) std::printf("%zu checks differ from the model\n", mismatches.size());
   };
   if (options.large) env.cycle_limit = 1'000'000'000;
+  if (context->commandArgsPlusMatch("fast_off")[0] != '\0') {
+    env.fw.fast_mask = 0;
+    std::printf("fast-node kinds masked off in every descriptor and in DEF_FAST\n");
+  }
   found->second(env, options);
+
+  // Records that differed in a test that goes on past them
+  const auto& mismatches = env.sb.mismatches;
+  if (!mismatches.empty()) {
+    tb::fail("%zu checks differ from the model, the first: %s", mismatches.size(),
+             mismatches.front().c_str());
+  }
   tb::g_on_fail = nullptr;
   env.sb.print_cover();
   tb::print_rate("all decode jobs", tb::decode_totals());

@@ -49,12 +49,22 @@ extern bool        g_verbose;
 // Summary printed before a failing test exits, set by the test runner
 extern void (*g_on_fail)();
 
+// While set, a failed check throws Mismatch instead of ending the test. The
+// scoreboard sets it around the comparison of one record, for tests that
+// go on past a record that differs from the model.
+extern bool g_defer;
+
+struct Mismatch {
+  std::string text;
+};
+
 [[noreturn]] inline void fail(const char* format, ...) {
   va_list args;
   va_start(args, format);
   char text[1024];
   std::vsnprintf(text, sizeof text, format, args);
   va_end(args);
+  if (g_defer) throw Mismatch{text};
   if (g_on_fail) g_on_fail();
   std::fflush(stdout);
   std::fprintf(stderr, "FAIL %s SEED=%" PRIu64 " cycle %" PRIu64 ": %s\n", g_test.c_str(), g_seed,
