@@ -20,6 +20,28 @@ accept:
 	[[ $$fail == 0 ]]
 
 # ============================================================================
+# Use cases with fast nodes
+# ============================================================================
+
+# Each list and frame of the use cases is decoded with the fast-node kinds
+# off and then with every kind, so that each log gives both figures. The
+# parameter sweep with every kind checks the budget with fast nodes.
+ACCEPT_FAST_RUNS := blind_rate_fast:+frames=20 blind_rate_full_fast:+frames=20 \
+                    long_codeword_fast:+frames=2000 param_sweep_fast:+frames=1000 fast_sweep:+frames=1000
+
+.PHONY: accept-fast
+accept-fast:
+	$(MAKE) -f dv/tb/tb.mk tb-build
+	@mkdir -p $(ACCEPT_DIR); fail=0; \
+	for run in $(ACCEPT_FAST_RUNS); do test=$${run%%:*}; args=$${run#*:}; log=$(ACCEPT_DIR)/$$test.log; \
+	  start=$$(date +%s); result=PASS; \
+	  $(TB_BIN) +test=$$test $$args $(TB_RUN) > $$log 2>&1 || { result=FAIL; fail=1; }; \
+	  grep -v '^cover:\|^mismatch:' $$log | tail -n 40; \
+	  echo "accept-fast: $$result $$test $$args in $$(( $$(date +%s) - start )) s (log $$log)"; \
+	done; \
+	[[ $$fail == 0 ]]
+
+# ============================================================================
 # Long-codeword frames
 # ============================================================================
 

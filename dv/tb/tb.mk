@@ -65,6 +65,7 @@ TB_TESTS   += stream_rate
 TB_TESTS   += jobs_back_to_back jobs_table_rewrite jobs_abort_ahead jobs_error_ahead jobs_ring_ahead
 TB_TESTS   += jobs_short_chain jobs_token_rate
 TB_TESTS   += regs_rules
+TB_TESTS   += blind_rate_fast blind_rate_full_fast long_codeword_fast param_sweep_fast
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
         $(addprefix tb-large-,$(TB_TESTS))

@@ -16,8 +16,9 @@
 namespace tb {
 
 struct Options {
-  bool large  = false;  // the variant outside CI
-  int  frames = 0;      // frame count override, 0 = the test's own
+  bool    large  = false;  // the variant outside CI
+  int     frames = 0;      // frame count override, 0 = the test's own
+  uint8_t fast   = 0;      // fast-node kinds of a variant, cfy::kFast* bits
 };
 
 using TestFunction = std::function<void(Env&, const Options&)>;

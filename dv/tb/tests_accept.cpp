@@ -133,6 +133,73 @@ Budget unit_budget(const cfy::CodeParams& cp, int l_log2, int m_log2) {
 }
 
 // ============================================================================
+// Per-unit cycle budget with fast nodes
+// ============================================================================
+
+// The budget above with the fast-node rows of the specification. A node
+// costs the chunks of the op that computes its messages, and a node of N/2
+// positions the chunks of min(W, 32) that read them from the level-1 store.
+// Rate-0 adds nothing, REP 2 for its sums and one one-bit pruning, rate-1
+// and SPC 4 to the first split and a one-bit pruning per split. A one-bit
+// pruning is 1, the second stage and 1 for normalization.
+Budget fast_budget(const cfy::CodeParams& cp, int l_log2, int m_log2, uint8_t kinds) {
+  const int second[] = {0, 1, 3, 6};
+  const int scombs[] = {0, 1, 2};
+  int       n        = 1 << cp.n_log2;
+  int       m        = 1 << m_log2;
+  int       l        = 1 << l_log2;
+  int       width    = kLanes >> l_log2;
+  int       leaf     = cp.n_log2 - m_log2;
+  int       one_bit  = 1 + second[l_log2] + 1;
+
+  cfy::ListParams lp;
+  lp.l     = l;
+  lp.m     = m;
+  lp.fast  = kinds;
+  lp.lanes = kLanes;
+  std::map<int, cfy::FastNode> nodes;
+  for (const auto& node : cfy::fast_nodes(cp, lp)) nodes[node.first / m] = node;
+
+  Budget budget;
+  budget.pcms   = n / 32 + 8;
+  budget.select = 100;
+  for (int s = 0; s < n / m;) {
+    auto found = nodes.find(s);
+    int  level = leaf;
+    int  count = 1;
+    if (found != nodes.end()) {
+      level = cp.n_log2 - log2_floor(found->second.size);
+      count = found->second.size / m;
+    }
+    int first = 1;
+    if (s > 0) first = leaf - log2_floor(s ^ (s - 1));
+    for (int at = std::max(2, first); at <= level; ++at) {
+      int size  = n >> at;
+      int chunk = at == 2 ? std::min(width, 32) : width;
+      budget.ops += (size + chunk - 1) / chunk;
+    }
+
+    if (found == nodes.end()) {
+      bool all_frozen = true;
+      for (int j = 0; j < m; ++j) all_frozen = all_frozen && cp.frozen[s * m + j];
+      if (!all_frozen) budget.symbols += scombs[m_log2] + 2 + second[l_log2] + 1;
+    } else {
+      const cfy::FastNode& node = found->second;
+      int                  read = std::min(width, 32);
+      if (level == 1) budget.ops += (node.size + read - 1) / read;
+      switch (node.cls) {
+        case cfy::NodeClass::Rep: budget.symbols += 2 + one_bit; break;
+        case cfy::NodeClass::Rate1: budget.symbols += 4 + std::min(l - 1, node.size) * one_bit; break;
+        case cfy::NodeClass::Spc: budget.symbols += 4 + (std::min(l, node.size) - 1) * one_bit; break;
+        default: break;
+      }
+    }
+    s += count;
+  }
+  return budget;
+}
+
+// ============================================================================
 // Sweep points
 // ============================================================================
 
@@ -284,14 +351,22 @@ CodeChoice blind_choice(Rng& rng, uint32_t crc_init, uint16_t id) {
   return choice;
 }
 
-// Valid frame that the model decodes to its payload with early termination off
-CandSpec valid_frame(Rng& rng, const cfy::CodeParams& cp, const JobParams& params) {
+// Valid frame that the model decodes to its payload with early termination
+// off, with the job's fast-node kinds and, when also is set, with those
+CandSpec valid_frame(Rng& rng, const cfy::CodeParams& cp, const JobParams& params, uint8_t also = 0) {
   JobParams full = params;
   full.et        = 0;
+  JobParams other = full;
+  other.fast      = also;
   for (int tries = 0; tries < 50; ++tries) {
     CandSpec cand = make_candidate(cp, kBlindSnr, rng);
     auto     dec  = model_decode(cand, full);
-    if (dec.crc_pass && dec.payload == cand.payload) return cand;
+    if (!dec.crc_pass || dec.payload != cand.payload) continue;
+    if (also != 0) {
+      dec = model_decode(cand, other);
+      if (!dec.crc_pass || dec.payload != cand.payload) continue;
+    }
+    return cand;
   }
   fail("no decodable frame for %s", point_name(cp, params).c_str());
 }
@@ -310,12 +385,16 @@ uint32_t firmware_threshold(Rng& rng, const JobParams& params, int frames, uint3
   return std::min<uint32_t>(0xFFFFF, worst + worst / 2 + 16);
 }
 
+// With fast-node kinds in the options, every list is decoded with the kinds
+// off and then on, each pass with its own threshold, and the figures of
+// both are printed
 void run_blind(Env& env, const Options& options, bool early_term) {
   bring_up(env);
   env.set_backpressure(5);
   env.mem.config.read_latency_max  = 8;
   env.mem.config.write_latency_max = 8;
   env.llr.gap_percent              = 0;
+  env.sb.keep_going                = options.fast != 0;
   int lists = options.frames > 0 ? options.frames : (options.large ? 20 : 1);
 
   JobParams base;
@@ -325,18 +404,34 @@ void run_blind(Env& env, const Options& options, bool early_term) {
   base.crc_len  = 24;
   base.crc_poly = crc_poly_for(24, env.rng);
   base.crc_init = static_cast<uint32_t>(env.rng.bits(24));
-  uint32_t largest = 0;
-  if (early_term) {
-    base.et = firmware_threshold(env.rng, base, 64, &largest);
-    std::printf("blind search: early-termination threshold %u, from the largest final offset %u of "
-                "64 valid frames\n",
-                base.et, largest);
-  } else {
-    std::printf("blind search: early termination off\n");
+
+  struct Pass {
+    JobParams   params;
+    std::string name;
+    Figures     cycles;
+    uint64_t    overlapped = 0, later = 0, stopped = 0;
+  };
+  std::vector<Pass> passes(1);
+  passes[0].params = base;
+  if (options.fast != 0) {
+    passes.resize(2);
+    passes[0].name        = "kinds off, ";
+    passes[1].params      = base;
+    passes[1].params.fast = options.fast;
+    passes[1].name        = "kinds on, ";
+  }
+  for (auto& pass : passes) {
+    uint32_t largest = 0;
+    if (early_term) {
+      pass.params.et = firmware_threshold(env.rng, pass.params, 64, &largest);
+      std::printf("blind search: %searly-termination threshold %u, from the largest final offset %u of "
+                  "64 valid frames\n",
+                  pass.name.c_str(), pass.params.et, largest);
+    } else {
+      std::printf("blind search: %searly termination off\n", pass.name.c_str());
+    }
   }
 
-  Figures  cycles;
-  uint64_t overlapped = 0, later = 0, stopped = 0;
   for (int list = 0; list < lists; ++list) {
     std::set<int> valid;
     while (valid.size() < 3) valid.insert(env.rng.range(0, 31));
@@ -349,69 +444,76 @@ void run_blind(Env& env, const Options& options, bool early_term) {
       cfy::CodeParams cp = make_code(blind_choice(env.rng, base.crc_init, id), env.rng);
       CandSpec        cand;
       if (valid.count(c)) {
-        cand = valid_frame(env.rng, cp, base);
+        cand = valid_frame(env.rng, cp, base, options.fast);
       } else {
         cand     = make_candidate(cp, 0.0, env.rng);
         cand.llr = noise_only(cp.e, env.rng);
       }
       cands.push_back(cand);
     }
-    DecJob job;
-    job.cands  = cands;
-    job.params = base;
-    for (int c : valid) {
-      auto dec = model_decode(job.cands[c], base);
-      TB_CHECK(dec.crc_pass, "blind search list %d: the threshold %u stops valid candidate %d in the "
-               "model (offset %u)", list, base.et, c, dec.offset);
-    }
 
-    uint64_t early_before = env.sb.early_term_seen;
-    uint64_t pass_before  = env.sb.crc_pass_seen;
-    env.fw.submit(job);
-    uint64_t doorbell = g_cycle;
-    env.fw.send_packets(job);
-    finish_decode(env, job);
-    check_list_order(env, job);
-    uint64_t took = job.done_cycle - doorbell;
-    cycles.add(took);
+    for (auto& pass : passes) {
+      DecJob job;
+      job.cands  = cands;
+      job.params = pass.params;
+      for (int c : valid) {
+        auto dec = model_decode(job.cands[c], pass.params);
+        TB_CHECK(dec.crc_pass, "blind search list %d: the threshold %u stops valid candidate %d in the "
+                 "model (offset %u)", list, pass.params.et, c, dec.offset);
+      }
 
-    // Packets taken in full before the previous candidate's record
-    for (size_t c = 1; c < job.cands.size(); ++c) {
-      uint64_t previous = record_accept(env, job.cands[c - 1].result_addr, doorbell);
-      ++later;
-      if (env.llr.packets[job.packet_ids[c]].last_accept < previous) ++overlapped;
+      uint64_t early_before = env.sb.early_term_seen;
+      uint64_t pass_before  = env.sb.crc_pass_seen;
+      env.fw.submit(job);
+      uint64_t doorbell = g_cycle;
+      env.fw.send_packets(job);
+      finish_decode(env, job);
+      check_list_order(env, job);
+      uint64_t took = job.done_cycle - doorbell;
+      pass.cycles.add(took);
+
+      // Packets taken in full before the previous candidate's record
+      for (size_t c = 1; c < job.cands.size(); ++c) {
+        uint64_t previous = record_accept(env, job.cands[c - 1].result_addr, doorbell);
+        ++pass.later;
+        if (env.llr.packets[job.packet_ids[c]].last_accept < previous) ++pass.overlapped;
+      }
+      uint64_t passed = env.sb.crc_pass_seen - pass_before;
+      uint64_t early  = env.sb.early_term_seen - early_before;
+      pass.stopped += early;
+      std::printf("blind search: %slist %d in %" PRIu64 " cycles, %" PRIu64 " passed, %" PRIu64
+                  " stopped early, valid at", pass.name.c_str(), list, took, passed, early);
+      for (int c : valid) std::printf(" %d", c);
+      std::printf("\n");
+      for (int c : valid) {
+        const CandSpec& cand = job.cands[c];
+        uint32_t        word = env.mem.read32(cand.result_addr);
+        TB_CHECK(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandCrcPass,
+                 "blind search list %d: valid candidate %d has status %u", list, c,
+                 get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+        auto got = env.sb.read_payload(cand.result_addr, static_cast<int>(cand.payload.size()));
+        TB_CHECK(got == cand.payload, "blind search list %d: valid candidate %d payload differs from "
+                 "the one sent", list, c);
+      }
+      TB_CHECK(passed == 3, "blind search list %d: %" PRIu64 " candidates passed the CRC, expected 3",
+               list, passed);
     }
-    uint64_t passed = env.sb.crc_pass_seen - pass_before;
-    uint64_t early  = env.sb.early_term_seen - early_before;
-    stopped += early;
-    std::printf("blind search: list %d in %" PRIu64 " cycles, %" PRIu64 " passed, %" PRIu64
-                " stopped early, valid at", list, took, passed, early);
-    for (int c : valid) std::printf(" %d", c);
-    std::printf("\n");
-    for (int c : valid) {
-      const CandSpec& cand = job.cands[c];
-      uint32_t        word = env.mem.read32(cand.result_addr);
-      TB_CHECK(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandCrcPass,
-               "blind search list %d: valid candidate %d has status %u", list, c,
-               get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
-      auto got = env.sb.read_payload(cand.result_addr, static_cast<int>(cand.payload.size()));
-      TB_CHECK(got == cand.payload, "blind search list %d: valid candidate %d payload differs from "
-               "the one sent", list, c);
-    }
-    TB_CHECK(passed == 3, "blind search list %d: %" PRIu64 " candidates passed the CRC, expected 3",
-             list, passed);
   }
   check_counters(env);
-  std::printf("blind search: %d lists, early termination %s, worst %" PRIu64 " and mean %.0f cycles "
-              "from doorbell to status word, target 36,000\n",
-              lists, early_term ? "on" : "off", cycles.worst, cycles.mean());
-  std::printf("blind search: %" PRIu64 " of %" PRIu64 " packets taken in full before the previous "
-              "candidate's record, %" PRIu64 " candidates stopped early\n",
-              overlapped, later, stopped);
+  for (const auto& pass : passes) {
+    std::printf("blind search: %s%d lists, early termination %s, worst %" PRIu64 " and mean %.0f cycles "
+                "from doorbell to status word, target 36,000\n",
+                pass.name.c_str(), lists, early_term ? "on" : "off", pass.cycles.worst, pass.cycles.mean());
+    std::printf("blind search: %s%" PRIu64 " of %" PRIu64 " packets taken in full before the previous "
+                "candidate's record, %" PRIu64 " candidates stopped early\n",
+                pass.name.c_str(), pass.overlapped, pass.later, pass.stopped);
+  }
   env.sb.require_cover({"status 0", "mode 0", "mode 1", "mode 2", "N 128", "N 256", "N 512"});
   env.sb.require_cover({early_term ? "status 2" : "status 1"});
-  TB_CHECK(cycles.worst <= 36000, "blind search: a list took %" PRIu64 " cycles, target 36,000",
-           cycles.worst);
+  for (const auto& pass : passes) {
+    TB_CHECK(pass.cycles.worst <= 36000, "blind search: %sa list took %" PRIu64 " cycles, target 36,000",
+             pass.name.c_str(), pass.cycles.worst);
+  }
 }
 
 }  // namespace
@@ -423,6 +525,87 @@ void run_blind(Env& env, const Options& options, bool early_term) {
 TB_TEST(blind_rate) { run_blind(env, options, true); }
 
 TB_TEST(blind_rate_full) { run_blind(env, options, false); }
+
+// Every list decoded with the kinds off and then with every kind
+TB_TEST(blind_rate_fast) {
+  Options fast = options;
+  fast.fast    = cfy::kFastAll;
+  run_blind(env, fast, true);
+}
+
+TB_TEST(blind_rate_full_fast) {
+  Options fast = options;
+  fast.fast    = cfy::kFastAll;
+  run_blind(env, fast, false);
+}
+
+// ============================================================================
+// Long codeword with fast nodes
+// ============================================================================
+
+// The frames of long_codeword, each decoded with the kinds off and then
+// with every kind
+TB_TEST(long_codeword_fast) {
+  bring_up(env);
+  env.mem.config.read_latency_max  = 8;
+  env.mem.config.write_latency_max = 8;
+  env.set_backpressure(5);
+  env.llr.gap_percent = 0;
+  env.sb.keep_going   = true;
+  int frames          = options.frames > 0 ? options.frames : (options.large ? 2000 : 4);
+
+  CodeChoice choice;
+  choice.n_log2    = 10;
+  choice.k         = 480;
+  choice.e         = 1024;
+  choice.crc_len   = 32;
+  choice.crc_poly  = 0x1EDC6F41;
+  choice.design_db = 0.0;
+  cfy::CodeParams cp = make_code(choice, env.rng);
+  TB_CHECK(cp.k == 480, "long_codeword_fast: K became %d", cp.k);
+  const double eb_n0 = 1.35;
+  double       es_n0 = eb_n0 + 10.0 * std::log10(static_cast<double>(cp.k - cp.crc_len) / 1024.0);
+
+  struct Pass {
+    uint8_t     fast;
+    const char* name;
+    Figures     cycles;
+    uint64_t    crc_fail = 0;
+  };
+  Pass     passes[2] = {{0, "kinds off"}, {cfy::kFastAll, "every kind"}};
+  uint64_t digest    = kFrameDigestInit;
+  for (int frame = 0; frame < frames; ++frame) {
+    CandSpec cand = frame_candidate(cp, es_n0, g_seed, static_cast<uint64_t>(frame));
+    digest        = frame_digest(digest, cand);
+    for (auto& pass : passes) {
+      std::vector<DecJob> jobs = {single_job({cand}, 2, 2, 4)};
+      jobs[0].params.fast      = pass.fast;
+      run_decode(env, jobs, 1);
+      const auto& packet = env.llr.packets[jobs[0].packet_ids.front()];
+      uint64_t    result = write_response_cycle(env, jobs[0].cands[0].result_addr, packet.last_accept);
+      TB_CHECK(result > packet.last_accept, "long_codeword_fast: no result write after the last LLR");
+      pass.cycles.add(result - packet.last_accept);
+      uint32_t word = env.mem.read32(jobs[0].cands[0].result_addr);
+      if (get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandCrcFail) ++pass.crc_fail;
+    }
+  }
+  for (const auto& pass : passes) {
+    std::printf("long_codeword_fast: %s, %d frames at Eb/N0 %.2f dB, %" PRIu64 " failed the CRC, worst %" PRIu64
+                " and mean %.1f cycles from the last LLR to the result, target 2,000\n",
+                pass.name, frames, eb_n0, pass.crc_fail, pass.cycles.worst, pass.cycles.mean());
+  }
+  std::printf("long_codeword_fast: frame digest %016" PRIx64 "\n", digest);
+  check_counters(env);
+  for (const auto& pass : passes) {
+    TB_CHECK(pass.cycles.worst <= 2000, "long_codeword_fast: %s, %" PRIu64 " cycles from the last LLR to the "
+             "result, target 2,000", pass.name, pass.cycles.worst);
+    if (frames >= 100) {
+      TB_CHECK(pass.crc_fail * 20 >= static_cast<uint64_t>(frames) && pass.crc_fail * 20 <= 19ULL * frames,
+               "long_codeword_fast: %s, %" PRIu64 " of %d frames failed the CRC, outside 5%% to 95%%", pass.name,
+               pass.crc_fail, frames);
+    }
+  }
+}
 
 // ============================================================================
 // Parameter sweep
@@ -467,6 +650,7 @@ TB_TEST(param_sweep) {
       cands.push_back(make_candidate(make_code(other.choice, stimulus), other.snr, stimulus));
     }
     DecJob job = single_job(cands, point.l_log2, point.m_log2, point.q);
+    job.params.fast = options.fast;
 
     // Early termination on some jobs, below the first candidate's final offset
     if (stimulus.chance(15)) {
@@ -491,6 +675,10 @@ TB_TEST(param_sweep) {
     TB_CHECK(result > last, "param sweep job %d: no result write after the last LLR", j);
     Budget budget = unit_budget(Scoreboard::code_params(done.cands[0], done.params), point.l_log2,
                                 point.m_log2);
+    if (options.fast != 0) {
+      budget = fast_budget(Scoreboard::code_params(done.cands[0], done.params), point.l_log2, point.m_log2,
+                           done.effective.fast);
+    }
     uint64_t measured = result - last;
     Row&     row      = rows[{cp.n_log2, point.l_log2, point.m_log2}];
     row.measured.add(measured);
@@ -540,9 +728,20 @@ TB_TEST(param_sweep) {
   std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
               worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
               worst->worst_point.c_str());
+  if (options.fast != 0) {
+    TB_CHECK(missed_rows == 0, "param sweep: %d configurations miss the budget with fast nodes", missed_rows);
+  }
   check_counters(env);
   env.sb.require_cover(kSweepCover);
   env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
+}
+
+// The same points with every kind, against the budget with fast nodes
+TB_TEST(param_sweep_fast) {
+  Options fast      = options;
+  fast.fast         = cfy::kFastAll;
+  env.sb.keep_going = true;
+  test_param_sweep(env, fast);
 }
 
 // ============================================================================
