@@ -27,6 +27,7 @@ TB_TOP_SRC += $(TB_DIR)/tests_corner.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_stream.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_jobs.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_regs.cpp
+TB_TOP_SRC += $(TB_DIR)/tests_fast.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
@@ -65,6 +66,7 @@ TB_TESTS   += stream_rate
 TB_TESTS   += jobs_back_to_back jobs_table_rewrite jobs_abort_ahead jobs_error_ahead jobs_ring_ahead
 TB_TESTS   += jobs_short_chain jobs_token_rate
 TB_TESTS   += regs_rules
+TB_TESTS   += fast_sweep fast_cases fast_jobs
 TB_TESTS   += blind_rate_fast blind_rate_full_fast long_codeword_fast param_sweep_fast
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \

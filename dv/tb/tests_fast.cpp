@@ -1,0 +1,1242 @@
+// ============================================================================
+// tests_fast.cpp : fast-node decoding through the top-level ports
+// ============================================================================
+
+#include <cfy_regs.h>
+
+#include <algorithm>
+#include <cmath>
+#include <map>
+#include <numeric>
+#include <set>
+
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+using cfy::NodeClass;
+
+const NodeClass kClasses[] = {NodeClass::Rate0, NodeClass::Rate1, NodeClass::Rep, NodeClass::Spc};
+const char*     kClassNames[] = {"rate-0", "rate-1", "REP", "SPC"};
+
+// ============================================================================
+// Jobs and model runs
+// ============================================================================
+
+DecJob fast_job(const std::vector<CandSpec>& cands, int l_log2, int m_log2, int q, uint8_t kinds) {
+  DecJob job;
+  job.cands       = cands;
+  job.params      = job_params(l_log2, m_log2, q, cands.front().cp);
+  job.params.fast = kinds;
+  return job;
+}
+
+cfy::ListParams list_of(int l_log2, int m_log2, int q, uint8_t kinds) {
+  JobParams params;
+  params.l_log2 = l_log2;
+  params.m_log2 = m_log2;
+  params.q      = q;
+  params.fast   = kinds;
+  return Scoreboard::list_params(params);
+}
+
+cfy::DecResult model_run(const CandSpec& cand, const JobParams& params, cfy::Trace* trace = nullptr) {
+  cfy::CodeParams cp = Scoreboard::code_params(cand, params);
+  auto            rx = cfy::rate_recover(cp, cand.llr, nullptr);
+  return cfy::decode_fixed(cp, Scoreboard::list_params(params), rx.llr, trace);
+}
+
+int free_count(const std::vector<uint8_t>& frozen) {
+  return static_cast<int>(std::count(frozen.begin(), frozen.end(), 0));
+}
+
+int log2_floor(int value) {
+  int result = 0;
+  while ((2 << result) <= value) ++result;
+  return result;
+}
+
+std::array<uint8_t, 32> identity_map() {
+  std::array<uint8_t, 32> map{};
+  std::iota(map.begin(), map.end(), 0);
+  return map;
+}
+
+// Code whose received LLRs land on the codeword positions in order (E = N,
+// repetition, shift 0 and the identity map), so that tests can set the
+// level-1 messages directly
+cfy::CodeParams plain_code(int n_log2, const std::vector<uint8_t>& frozen) {
+  cfy::CodeParams cp;
+  cp.n_log2    = n_log2;
+  cp.e         = 1 << n_log2;
+  cp.mode      = cfy::RrMode::Repeat;
+  cp.llr_shift = 0;
+  cp.map       = identity_map();
+  cp.frozen    = frozen;
+  cp.k         = free_count(frozen);
+  return cp;
+}
+
+void set_crc(cfy::CodeParams& cp, int length, Rng& rng) {
+  cp.crc_len  = length;
+  cp.crc_poly = crc_poly_for(length, rng);
+  cp.crc_init = length ? static_cast<uint32_t>(rng.bits(length)) : 0;
+  cp.id       = static_cast<uint16_t>(rng.bits(16));
+}
+
+// CRC length of the sweep, below every candidate's K
+int draw_crc(Rng& rng, int k_least) {
+  const int lengths[] = {0, 6, 11, 16, 24, 32};
+  int       length    = rng.chance(25) ? rng.range(1, 32) : lengths[rng.below(6)];
+  return std::min(length, k_least - 1);
+}
+
+// Candidate of fixed LLRs, without a payload
+CandSpec llr_candidate(const cfy::CodeParams& cp, const std::vector<int>& llr) {
+  CandSpec cand;
+  cand.cp  = cp;
+  cand.llr = llr;
+  return cand;
+}
+
+// ============================================================================
+// Frozen sets with planted nodes
+// ============================================================================
+
+uint8_t class_bit(NodeClass cls, int offset, int size) {
+  switch (cls) {
+    case NodeClass::Rate0: return 1;
+    case NodeClass::Rep: return offset < size - 1 ? 1 : 0;
+    case NodeClass::Spc: return offset == 0 ? 1 : 0;
+    default: return 0;
+  }
+}
+
+// Sizes at which an enabled node of the class is decoded fast
+std::vector<int> fit_sizes(NodeClass cls, int n, const cfy::ListParams& lp) {
+  std::vector<int> sizes;
+  for (int size = 2 * lp.m; size <= n / 2; size *= 2) {
+    if (cls == NodeClass::Spc && size < 4) continue;
+    if (cfy::fast_node_fits(cls, size, n, lp)) sizes.push_back(size);
+  }
+  return sizes;
+}
+
+// Frozen set under construction, each bit open until it is chosen
+class Planter {
+ public:
+  Planter(int n_log2, int m) : m_(m), bits_(static_cast<size_t>(1) << n_log2, kOpen) {}
+
+  int n() const { return static_cast<int>(bits_.size()); }
+
+  bool open(int first, int size) const {
+    for (int i = first; i < first + size; ++i) {
+      if (bits_[i] != kOpen) return false;
+    }
+    return true;
+  }
+
+  void set(int index, uint8_t frozen) { bits_[index] = frozen; }
+
+  // An open sibling becomes a walked node (first position free, second
+  // frozen), so that the parent is mixed and the node is classed at its
+  // own size
+  void plant(NodeClass cls, int first, int size) {
+    for (int i = 0; i < size; ++i) bits_[first + i] = class_bit(cls, i, size);
+    int sibling = first ^ size;
+    if (size < n() && open(sibling, size)) {
+      bits_[sibling]     = 0;
+      bits_[sibling + 1] = 1;
+    }
+  }
+
+  // At a random open place, one with an open sibling if there is one
+  bool place(NodeClass cls, int size, Rng& rng) {
+    int slots = n() / size;
+    int start = static_cast<int>(rng.below(slots));
+    int alone = -1;
+    for (int t = 0; t < slots; ++t) {
+      int first = ((start + t) % slots) * size;
+      if (!open(first, size)) continue;
+      if (open(first ^ size, size)) {
+        plant(cls, first, size);
+        return true;
+      }
+      if (alone < 0) alone = first;
+    }
+    if (alone >= 0) plant(cls, alone, size);
+    return alone >= 0;
+  }
+
+  // Open nodes become nodes of random classes, small ones more often, and
+  // the open bits left become symbols of random bits
+  void grow(Rng& rng, int percent) { grow_node(rng, 0, n(), percent); }
+
+  std::vector<uint8_t> frozen() const {
+    std::vector<uint8_t> bits(bits_.size());
+    for (size_t i = 0; i < bits_.size(); ++i) bits[i] = bits_[i] == kOpen ? 1 : static_cast<uint8_t>(bits_[i]);
+    return bits;
+  }
+
+ private:
+  static constexpr int kOpen = 2;
+
+  void grow_node(Rng& rng, int first, int size, int percent) {
+    bool whole = open(first, size);
+    if (whole && size >= 2 * m_ && size <= n() / 2 && rng.chance(size >= n() / 4 ? percent / 3 : percent)) {
+      NodeClass cls = kClasses[rng.below(size >= 4 ? 4 : 3)];
+      for (int i = 0; i < size; ++i) bits_[first + i] = class_bit(cls, i, size);
+      return;
+    }
+    if (size <= m_) {
+      for (int i = first; i < first + size; ++i) {
+        if (bits_[i] == kOpen) bits_[i] = rng.chance(50) ? 1 : 0;
+      }
+      return;
+    }
+    grow_node(rng, first, size / 2, percent);
+    grow_node(rng, first + size / 2, size / 2, percent);
+  }
+
+  int              m_;
+  std::vector<int> bits_;
+};
+
+// Extra nodes of a drawn frozen set
+enum Extra : unsigned {
+  kHalf  = 1,  // a node of N/2 positions
+  kFirst = 2,  // a node as the first subtree
+  kLast  = 4,  // a node as the last subtree
+  kSmall = 8,  // REP and SPC of 2^(M+1) positions
+  kRep   = 16  // a REP node of the last N/2 positions
+};
+
+// A node of every class at a size that fits the list, the extras, and
+// random nodes and symbols around them
+std::vector<uint8_t> draw_frozen(Rng& rng, int n_log2, const cfy::ListParams& lp, unsigned extras) {
+  const int n = 1 << n_log2;
+  Planter   planter(n_log2, lp.m);
+  auto      fitting = [&](int size) {
+    std::vector<NodeClass> classes;
+    for (NodeClass cls : kClasses) {
+      if (size >= 2 * lp.m && size <= n / 2 && !(cls == NodeClass::Spc && size < 4) &&
+          cfy::fast_node_fits(cls, size, n, lp)) {
+        classes.push_back(cls);
+      }
+    }
+    return classes;
+  };
+  auto any_size = [&](int most) {
+    int sizes = std::max(1, log2_floor(most) - log2_floor(2 * lp.m) + 1);
+    return (2 * lp.m) << rng.below(sizes);
+  };
+
+  if (extras & kRep) planter.plant(NodeClass::Rep, n / 2, n / 2);
+  if ((extras & kHalf) && planter.open(0, n / 2)) {
+    planter.plant(rng.pick(fitting(n / 2)), rng.chance(50) ? 0 : n / 2, n / 2);
+  }
+  if ((extras & kFirst) && 2 * lp.m <= n / 4) {
+    int size = any_size(n / 4);
+    if (planter.open(0, size)) planter.plant(rng.pick(fitting(size)), 0, size);
+  }
+  if ((extras & kLast) && 2 * lp.m <= n / 4) {
+    int size = any_size(n / 4);
+    if (planter.open(n - size, size)) planter.plant(rng.pick(fitting(size)), n - size, size);
+  }
+  if ((extras & kSmall) && (2 << lp.m) <= n / 2) {
+    planter.place(NodeClass::Rep, 2 << lp.m, rng);
+    planter.place(NodeClass::Spc, 2 << lp.m, rng);
+  }
+  for (NodeClass cls : kClasses) {
+    std::vector<int> sizes = fit_sizes(cls, n, lp);
+    if (!sizes.empty()) planter.place(cls, rng.pick(sizes), rng);
+  }
+  planter.grow(rng, 30);
+
+  std::vector<uint8_t> frozen = planter.frozen();
+  if (free_count(frozen) == 0) frozen[n - 1] = 0;
+  return frozen;
+}
+
+// ============================================================================
+// Rate recovery and LLRs
+// ============================================================================
+
+enum Style { kNoisy, kNoiseless, kTies, kNoiseOnly, kSaturating, kStyles };
+
+const char* kStyleNames[] = {"noisy", "noiseless", "magnitude ties", "noise only", "saturating"};
+
+// Rate recovery as the parameter sweep draws it. Saturating candidates
+// repeat 8 times at shift 0, which drives every accumulator to its limit.
+void draw_rate(Rng& rng, cfy::CodeParams& cp, bool saturating) {
+  int n = 1 << cp.n_log2;
+  cp.map = cfy::bitrev_map();
+  if (rng.chance(50)) {
+    for (int i = 31; i > 0; --i) std::swap(cp.map[i], cp.map[rng.below(i + 1)]);
+  }
+  if (saturating) {
+    cp.mode      = cfy::RrMode::Repeat;
+    cp.e         = std::min(8192, 8 * n);
+    cp.llr_shift = 0;
+    return;
+  }
+  switch (rng.below(3)) {
+    case 0: {
+      cp.mode      = cfy::RrMode::Repeat;
+      int repeats  = rng.range(1, 8);
+      cp.e         = std::min(8192, n * repeats + (repeats < 8 ? static_cast<int>(rng.below(n)) : 0));
+      cp.llr_shift = rng.chance(70) ? std::min(3, log2_floor(std::max(1, cp.e / n))) : rng.range(0, 3);
+      break;
+    }
+    case 1:
+      cp.mode      = cfy::RrMode::Puncture;
+      cp.e         = rng.range(std::max(1, n / 4), n);
+      cp.llr_shift = rng.range(0, 1);
+      break;
+    default:
+      cp.mode      = cfy::RrMode::Shorten;
+      cp.e         = rng.range(n * 5 / 8, n);
+      cp.llr_shift = rng.range(0, 1);
+      break;
+  }
+}
+
+CandSpec styled_candidate(const cfy::CodeParams& cp, int style, Rng& rng) {
+  CandSpec cand;
+  cand.cp                   = cp;
+  cand.payload              = random_bits(rng, cp.k - cp.crc_len);
+  std::vector<uint8_t> code = cfy::encode(cp, cand.payload);
+  switch (style) {
+    case kNoisy: cand.llr = channel(code, 0.5 * rng.range(-2, 8), 2.0, rng); break;
+    case kNoiseless: cand.llr = channel(code, 100.0, 2.0, rng); break;
+    case kTies:
+      // Magnitudes of 0, 8, 16 and 24 only
+      cand.llr = channel(code, 0.5 * rng.range(0, 6), 2.0, rng);
+      for (int& value : cand.llr) {
+        int magnitude = 8 * std::min(3, (std::abs(value) + 7) / 16);
+        value         = value < 0 ? -magnitude : magnitude;
+      }
+      break;
+    case kNoiseOnly: cand.llr = noise_only(cp.e, rng); break;
+    default:
+      for (uint8_t bit : code) cand.llr.push_back(bit ? -128 : 127);
+      break;
+  }
+  return cand;
+}
+
+// Threshold that stops the candidate at the end of one of its nodes: the
+// offset before the node, for a node that raises it. Zero when there is none.
+uint32_t node_end_threshold(const CandSpec& cand, const JobParams& params, Rng& rng,
+                            bool inside = false) {
+  JobParams full = params;
+  full.et        = 0;
+  cfy::Trace trace;
+  model_run(cand, full, &trace);
+  std::vector<uint32_t> thresholds;
+  for (const auto& node : trace.nodes) {
+    if (node.offset_in == 0 || node.offset <= node.offset_in) continue;
+    if (inside && (node.steps.size() < 2 || node.steps.front().offset <= node.offset_in)) continue;
+    thresholds.push_back(node.offset_in);
+  }
+  return thresholds.empty() ? 0 : rng.pick(thresholds);
+}
+
+// ============================================================================
+// Cover points
+// ============================================================================
+
+// Each kind by list and symbol size, where a node of the kind can be fast.
+// Rate-1 and SPC nodes need Nv >= 8M at L = 8, above W = 16 at M = 4.
+std::vector<std::string> kind_config_points() {
+  std::vector<std::string> points;
+  for (int k = 0; k < 4; ++k) {
+    for (int l_log2 = 0; l_log2 <= 3; ++l_log2) {
+      for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+        cfy::ListParams lp = list_of(l_log2, m_log2, 1, cfy::kFastAll);
+        if (fit_sizes(kClasses[k], 1024, lp).empty()) continue;
+        points.push_back(std::string("fast ") + kClassNames[k] + " L" + std::to_string(1 << l_log2) + " M" +
+                         std::to_string(1 << m_log2));
+      }
+    }
+  }
+  return points;
+}
+
+const std::vector<std::string> kSweepPoints = {
+    "fast rate-0 narrower than the chunk", "fast rate-0 one chunk",  "fast rate-0 several chunks",
+    "fast REP narrower than the chunk",    "fast REP one chunk",     "fast REP several chunks",
+    "fast rate-1 narrower than the chunk", "fast rate-1 one chunk",  "fast SPC narrower than the chunk",
+    "fast SPC one chunk",                  "fast node narrower than the chunk L1",
+    "fast node narrower than the chunk L2", "fast node narrower than the chunk L4",
+    "fast node narrower than the chunk L8", "fast node of N/2 positions",
+    "fast node as the first subtree",      "fast node as the last subtree",
+    "fast split in list growth",           "fast REP decision in list growth",
+    "fast split tie",                      "fast magnitude tie",     "fast SPC parity fix",
+    "fast REP sum saturated"};
+
+// Cover points of a test, unless the kinds are masked off
+void require_fast(Env& env, const std::vector<std::string>& points) {
+  if (env.fw.fast_mask != cfy::kFastAll) {
+    std::printf("%s: fast-node cover points not required, the kinds are masked\n", g_test.c_str());
+    return;
+  }
+  env.sb.require_cover(points);
+}
+
+// Nodes the model decodes fast, by class, over the candidates of jobs
+struct NodeCount {
+  uint64_t by_class[4] = {};
+  uint64_t candidates  = 0;
+  void     add(const DecJob& job) {
+    cfy::ListParams lp = Scoreboard::list_params(job.effective);
+    for (const auto& cand : job.cands) {
+      ++candidates;
+      for (const auto& node : cfy::fast_nodes(Scoreboard::code_params(cand, job.effective), lp)) {
+        ++by_class[static_cast<int>(node.cls) - 1];
+      }
+    }
+  }
+  void print(const char* test) const {
+    std::printf("%s: %" PRIu64 " candidates, nodes decoded fast in the model: rate-0 %" PRIu64 ", rate-1 %" PRIu64
+                ", REP %" PRIu64 ", SPC %" PRIu64 "\n",
+                test, candidates, by_class[0], by_class[1], by_class[2], by_class[3]);
+  }
+};
+
+// ============================================================================
+// Sweep
+// ============================================================================
+
+// Job j takes the list and symbol size j mod 12, so that every 12 jobs hold
+// each pair once. The first 12 enable every kind, and later jobs one kind
+// or all of them.
+DecJob sweep_job(Rng& rng, int index) {
+  const uint8_t patterns[] = {cfy::kFastAll, cfy::kFastRate0, cfy::kFastRate1, cfy::kFastRep, cfy::kFastSpc};
+  const unsigned extras[]  = {kHalf | kSmall, kFirst | kLast, kHalf | kFirst, kLast | kSmall};
+
+  int     l_log2 = index % 4;
+  int     m_log2 = (index / 4) % 3;
+  int     hyps   = 1 << (1 << m_log2);
+  int     q      = rng.chance(25) ? hyps : (rng.chance(25) ? 1 : rng.range(1, hyps));
+  uint8_t kinds  = index < 12 ? cfy::kFastAll : patterns[(index / 12 + index) % 5];
+  if (index >= 60 && rng.chance(30)) kinds = static_cast<uint8_t>(rng.range(1, 15));
+  cfy::ListParams lp = list_of(l_log2, m_log2, q, kinds);
+
+  // Codes first, then a CRC that every K takes
+  int                          count = rng.chance(40) ? 2 : 1;
+  std::vector<cfy::CodeParams> codes;
+  std::vector<int>             styles;
+  int                          k_least = 1 << 10;
+  for (int c = 0; c < count; ++c) {
+    // Drawn again until a node of every enabled kind that can fit is fast,
+    // at a larger N after every 8 draws. Full-scale LLRs go with a large
+    // REP node, whose sums then saturate.
+    cfy::CodeParams cp;
+    int             style = (index + 2 * c) % kStyles;
+    unsigned        extra = extras[(index + c) % 4] | (style == kSaturating ? kRep : 0u);
+    cp.n_log2             = style == kSaturating ? rng.range(8, 10) : rng.range(5, 10);
+    for (int tries = 0; tries < 40; ++tries) {
+      if (tries % 8 == 7) cp.n_log2 = std::min(10, cp.n_log2 + 1);
+      cp.frozen     = draw_frozen(rng, cp.n_log2, lp, extra);
+      uint8_t found = 0, wanted = 0;
+      for (const auto& node : cfy::fast_nodes(cp, lp)) found |= cfy::fast_flag(node.cls);
+      for (NodeClass cls : kClasses) {
+        if (!fit_sizes(cls, 1 << cp.n_log2, lp).empty()) wanted |= cfy::fast_flag(cls) & kinds;
+      }
+      if ((found & wanted) == wanted) break;
+    }
+    cp.k = free_count(cp.frozen);
+    draw_rate(rng, cp, style == kSaturating);
+    k_least = std::min(k_least, cp.k);
+    codes.push_back(cp);
+    styles.push_back(style);
+  }
+  int      crc_len  = draw_crc(rng, k_least);
+  uint32_t crc_poly = crc_poly_for(crc_len, rng);
+  uint32_t crc_init = crc_len ? static_cast<uint32_t>(rng.bits(crc_len)) : 0;
+
+  std::vector<CandSpec> cands;
+  for (int c = 0; c < count; ++c) {
+    cfy::CodeParams& cp = codes[c];
+    cp.crc_len          = crc_len;
+    cp.crc_poly         = crc_poly;
+    cp.crc_init         = crc_init;
+    cp.id               = static_cast<uint16_t>(rng.bits(16));
+    cands.push_back(styled_candidate(cp, styles[c], rng));
+  }
+  DecJob job = fast_job(cands, l_log2, m_log2, q, kinds);
+
+  // Early termination on some later jobs, at a node end or below the final
+  // offset. The first 12 decode every node of each list and symbol size.
+  if (index >= 12 && rng.chance(25)) {
+    uint32_t threshold = node_end_threshold(cands[0], job.params, rng);
+    if (threshold == 0 || rng.chance(30)) {
+      uint32_t offset = model_run(cands[0], job.params).offset;
+      threshold       = std::max<uint32_t>(1, offset * static_cast<uint32_t>(rng.range(3, 9)) / 10);
+    }
+    job.params.et = threshold;
+  }
+  return job;
+}
+
+// ============================================================================
+// Directed cases (fast_cases)
+// ============================================================================
+
+bool split_class(NodeClass cls) { return cls == NodeClass::Rate1 || cls == NodeClass::Spc; }
+
+// A rate-1 or SPC node computed by the g right after a decided symbol
+bool node_after_decision(const cfy::Trace& trace) {
+  std::set<int> decided;
+  for (const auto& ts : trace.symbols) {
+    if (!ts.all_frozen) decided.insert(ts.symbol);
+  }
+  for (const auto& node : trace.nodes) {
+    if (split_class(node.cls) && (node.first / node.size) % 2 == 1 && decided.count(node.symbol - 1)) return true;
+  }
+  return false;
+}
+
+// Review F1: a walked mixed node ending in an information symbol, then a
+// rate-1 or SPC sibling, at L = 2 and 4. Only the node's own kind is
+// enabled, so that the nodes around it are walked.
+void add_after_decision(std::vector<DecJob>& jobs, Rng& rng) {
+  for (int l_log2 = 1; l_log2 <= 2; ++l_log2) {
+    for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+      for (NodeClass cls : {NodeClass::Rate1, NodeClass::Spc}) {
+        const int       n_log2 = 8;
+        const int       n      = 1 << n_log2;
+        uint8_t         kinds  = cfy::fast_flag(cls);
+        cfy::ListParams lp     = list_of(l_log2, m_log2, 1, kinds);
+        std::vector<int> sizes;
+        for (int size : fit_sizes(cls, n, lp)) {
+          if (size >= 4 && size <= n / 8) sizes.push_back(size);
+        }
+        TB_CHECK(!sizes.empty(), "fast_cases: no %s size at L %d M %d", kClassNames[static_cast<int>(cls) - 1],
+                 1 << l_log2, 1 << m_log2);
+        int     size  = rng.pick(sizes);
+        int     pairs = n / (2 * size);
+        int     first = 2 * size * static_cast<int>(rng.below(pairs));
+        Planter planter(n_log2, 1 << m_log2);
+        planter.set(first + size - 2, 1);
+        planter.set(first + size - 1, 0);
+        planter.plant(cls, first + size, size);
+        planter.grow(rng, 25);
+
+        cfy::CodeParams cp = plain_code(n_log2, planter.frozen());
+        cp.map             = cfy::bitrev_map();
+        set_crc(cp, std::min(11, cp.k - 1), rng);
+        int      q    = rng.range(1, 1 << (1 << m_log2));
+        DecJob   job  = fast_job({styled_candidate(cp, kNoisy, rng), styled_candidate(cp, kNoiseless, rng)},
+                                 l_log2, m_log2, q, kinds);
+        cfy::Trace trace;
+        model_run(job.cands[0], job.params, &trace);
+        TB_CHECK(node_after_decision(trace), "fast_cases: %s node of %d at %d, L %d M %d, not right after a "
+                 "decided symbol in the model", kClassNames[static_cast<int>(cls) - 1], size, first + size,
+                 1 << l_log2, 1 << m_log2);
+        jobs.push_back(job);
+      }
+    }
+  }
+
+  // The review's own case: N = 64, M = 2, L = 2, the mixed node u8 to u15
+  // walked and the rate-1 node u16 to u31 (N/4, read from level 1)
+  Planter planter(6, 2);
+  for (int i = 8; i < 16; ++i) planter.set(i, i % 2 == 0 && i != 14 ? 0 : 1);
+  planter.set(15, 0);
+  planter.plant(NodeClass::Rate1, 16, 16);
+  planter.grow(rng, 0);
+  cfy::CodeParams cp = plain_code(6, planter.frozen());
+  set_crc(cp, 6, rng);
+  DecJob     review = fast_job({styled_candidate(cp, kNoisy, rng), styled_candidate(cp, kNoiseless, rng)}, 1, 1,
+                               4, cfy::kFastRate1);
+  cfy::Trace trace;
+  model_run(review.cands[0], review.params, &trace);
+  TB_CHECK(node_after_decision(trace), "fast_cases: the rate-1 node u16 to u31 at N 64 is not right after a "
+           "decided symbol in the model");
+  jobs.push_back(review);
+
+  // The (1024, 480) code at L = 4, M = 4, q = 4 with every kind
+  CodeChoice choice;
+  choice.n_log2    = 10;
+  choice.k         = 480;
+  choice.e         = 1024;
+  choice.crc_len   = 32;
+  choice.crc_poly  = 0x1EDC6F41;
+  choice.design_db = 0.0;
+  cfy::CodeParams code = make_code(choice, rng);
+  jobs.push_back(fast_job({styled_candidate(code, kNoisy, rng), make_candidate(code, -2.24, rng)}, 2, 2, 4,
+                          cfy::kFastAll));
+}
+
+// Review F2: rate-1 and SPC nodes back to back over the last quarter of
+// N = 1,024, W wide, at L = 1 and 2, in a code whose frames pass the CRC
+void add_back_to_back(std::vector<DecJob>& jobs, Rng& rng) {
+  for (int l_log2 = 0; l_log2 <= 1; ++l_log2) {
+    for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+      const int            n     = 1024;
+      const int            width = kLanes >> l_log2;
+      std::vector<uint8_t> frozen =
+          cfy::design_frozen(10, 400, n, cfy::RrMode::Repeat, cfy::bitrev_map(), 2.0);
+      for (int first = 3 * n / 4; first < n; first += width) {
+        NodeClass cls = rng.chance(50) ? NodeClass::Rate1 : NodeClass::Spc;
+        for (int i = 0; i < width; ++i) frozen[first + i] = class_bit(cls, i, width);
+      }
+      cfy::CodeParams cp = plain_code(10, frozen);
+      cp.map             = cfy::bitrev_map();
+      set_crc(cp, 24, rng);
+      std::vector<CandSpec> cands = {styled_candidate(cp, kNoiseless, rng), make_candidate(cp, 4.0, rng),
+                                     make_candidate(cp, 3.0, rng)};
+      DecJob job = fast_job(cands, l_log2, m_log2, rng.range(1, 2), cfy::kFastAll);
+      cfy::Trace     trace;
+      cfy::DecResult dec = model_run(cands[0], job.params, &trace);
+      int            pairs = 0;
+      for (size_t k = 1; k < trace.nodes.size(); ++k) {
+        const auto& a = trace.nodes[k - 1];
+        const auto& b = trace.nodes[k];
+        if (split_class(a.cls) && split_class(b.cls) && a.first + a.size == b.first) ++pairs;
+      }
+      TB_CHECK(pairs > 0 && dec.crc_pass, "fast_cases: N 1024 L %d M %d, %d back-to-back nodes and CRC %s in "
+               "the model", 1 << l_log2, 1 << m_log2, pairs, dec.crc_pass ? "pass" : "fail");
+      jobs.push_back(job);
+    }
+  }
+}
+
+// Review F3: a rate-0 left half and a REP right half of N/2 positions, whose
+// messages are set through the level-1 store (b + a, as the left half
+// decides zero): sums past the symbol cost range, sums saturated at 4,095
+// and a decision cost saturated at 511
+void add_saturated(std::vector<DecJob>& jobs, Rng& rng) {
+  // log2 L and log2 M by node size, M = 4 and L = 1 at 32 as in the review
+  const int lists[]   = {0, 1, 2, 3, 0};
+  const int symbols[] = {2, 0, 1, 2, 1};
+  int       config    = 0;
+  for (int size = 32; size <= 512; size *= 2) {
+    const int            n_log2 = log2_floor(2 * size);
+    std::vector<uint8_t> frozen(2 * size, 1);
+    frozen[2 * size - 1] = 0;
+    cfy::CodeParams cp   = plain_code(n_log2, frozen);
+
+    std::vector<CandSpec> cands;
+    for (int pattern = 0; pattern < 4; ++pattern) {
+      // Left and right LLRs of each message, shuffled over the node
+      std::vector<std::pair<int, int>> pairs(size);
+      for (int i = 0; i < size; ++i) {
+        switch (pattern) {
+          case 0: pairs[i] = i < size * 14 / 32 ? std::make_pair(-25, -25) : std::make_pair(15, 15); break;
+          case 1: pairs[i] = i < size / 2 ? std::make_pair(-31, -31) : std::make_pair(31, 31); break;
+          case 2: pairs[i] = i < size / 16 ? std::make_pair(31, 31) : std::make_pair(-31, -31); break;
+          default: pairs[i] = i % 2 ? std::make_pair(-31, 31) : std::make_pair(31, -31); break;
+        }
+      }
+      for (int i = size - 1; i > 0; --i) std::swap(pairs[i], pairs[rng.below(i + 1)]);
+      std::vector<int> llr(2 * size);
+      for (int i = 0; i < size; ++i) {
+        llr[i]        = pairs[i].first;
+        llr[i + size] = pairs[i].second;
+      }
+      cands.push_back(llr_candidate(cp, llr));
+    }
+    int l_log2 = lists[config];
+    int m_log2 = symbols[config];
+    ++config;
+    jobs.push_back(fast_job(cands, l_log2, m_log2, 1 << (1 << m_log2), cfy::kFastRep | cfy::kFastRate0));
+  }
+
+  // A rate-0 last half entered by several paths, each of whose sums
+  // saturates
+  for (int l_log2 = 2; l_log2 <= 3; ++l_log2) {
+    const int            n = 1024;
+    std::vector<uint8_t> frozen =
+        cfy::design_frozen(10, 300, n, cfy::RrMode::Repeat, cfy::bitrev_map(), 2.0);
+    std::fill(frozen.begin() + n / 2, frozen.end(), 1);
+    cfy::CodeParams cp = plain_code(10, frozen);
+    cp.map             = cfy::bitrev_map();
+    set_crc(cp, std::min(16, cp.k - 1), rng);
+    jobs.push_back(fast_job({styled_candidate(cp, kNoiseOnly, rng), styled_candidate(cp, kNoisy, rng)}, l_log2,
+                            l_log2 - 1, 2, cfy::kFastAll));
+  }
+}
+
+// Review F4: nodes narrower than W and than the chunk at every L and M, and
+// an SPC node of N/2 in 16 of 128 lanes with odd and even parity
+void add_narrow(std::vector<DecJob>& jobs, Rng& rng) {
+  for (int l_log2 = 0; l_log2 <= 3; ++l_log2) {
+    for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
+      const int       n_log2 = 7;
+      const int       n      = 1 << n_log2;
+      cfy::ListParams lp     = list_of(l_log2, m_log2, 1, cfy::kFastAll);
+      const int       width  = kLanes >> l_log2;
+      Planter         planter(n_log2, 1 << m_log2);
+      for (NodeClass cls : kClasses) {
+        for (int size : fit_sizes(cls, n, lp)) {
+          int chunk = size >= n / 4 ? std::min(width, 32) : width;
+          if (size < chunk) planter.place(cls, size, rng);
+        }
+      }
+      planter.grow(rng, 20);
+      cfy::CodeParams cp = plain_code(n_log2, planter.frozen());
+      cp.map             = cfy::bitrev_map();
+      set_crc(cp, std::min(6, cp.k - 1), rng);
+      CandSpec noisy = styled_candidate(cp, kNoisy, rng);
+      for (int& value : noisy.llr) value = value == 0 ? 1 : value;
+      jobs.push_back(fast_job({noisy, styled_candidate(cp, kNoiseless, rng)}, l_log2, m_log2,
+                              rng.range(1, 1 << (1 << m_log2)), cfy::kFastAll));
+    }
+  }
+
+  // N = 32, M = 1: a rate-0 left half of zero LLRs, then an SPC (L = 1) or
+  // rate-1 (L = 2) right half whose messages are the right LLRs
+  for (int l_log2 = 0; l_log2 <= 1; ++l_log2) {
+    NodeClass            cls = l_log2 == 0 ? NodeClass::Spc : NodeClass::Rate1;
+    std::vector<uint8_t> frozen(32, 1);
+    for (int i = 0; i < 16; ++i) frozen[16 + i] = class_bit(cls, i, 16);
+    cfy::CodeParams cp = plain_code(5, frozen);
+    std::vector<CandSpec> cands;
+    for (int parity = 0; parity < 2; ++parity) {
+      std::vector<int> llr(32, 0);
+      int              negative = 0;
+      for (int i = 16; i < 32; ++i) {
+        llr[i] = rng.range(1, 31) * (rng.chance(40) ? -1 : 1);
+        negative += llr[i] < 0 ? 1 : 0;
+      }
+      if (negative % 2 != parity) llr[16 + rng.below(16)] *= -1;
+      cands.push_back(llr_candidate(cp, llr));
+    }
+    jobs.push_back(fast_job(cands, l_log2, 0, 2, cfy::kFastAll));
+  }
+}
+
+// Every node's frozen u bits are zero on every final position, and paths
+// that leave a node are distinct
+void check_nodes(const DecJob& job) {
+  for (size_t c = 0; c < job.cands.size(); ++c) {
+    cfy::Trace      trace;
+    cfy::CodeParams cp = Scoreboard::code_params(job.cands[c], job.params);
+    model_run(job.cands[c], job.params, &trace);
+    for (const auto& node : trace.nodes) {
+      std::set<std::pair<int, std::vector<uint8_t>>> paths;
+      for (size_t p = 0; p < node.u.size(); ++p) {
+        for (int i = 0; i < node.size; ++i) {
+          TB_CHECK(!cp.frozen[node.first + i] || node.u[p][i] == 0,
+                   "fast_cases: the model decides u%d = 1, frozen, in the %s node at %d", node.first + i,
+                   kClassNames[static_cast<int>(node.cls) - 1], node.first);
+        }
+        paths.insert({node.origin[p], node.x[p]});
+      }
+      TB_CHECK(paths.size() == node.x.size(), "fast_cases: the model leaves the %s node at %d with equal paths",
+               kClassNames[static_cast<int>(node.cls) - 1], node.first);
+    }
+  }
+}
+
+// ============================================================================
+// Bit-decision SCL (review F6)
+// ============================================================================
+
+// Message into u_i through the tree from the channel LLRs, for decisions u
+int bit_message(const std::vector<int>& y, const std::vector<uint8_t>& u, int i) {
+  std::vector<int> values = y;
+  int              base   = 0;
+  int              level  = 0;
+  while (values.size() > 1) {
+    int              half = static_cast<int>(values.size()) / 2;
+    std::vector<int> child(half);
+    ++level;
+    if (i - base < half) {
+      for (int j = 0; j < half; ++j) {
+        int a = values[j], b = values[j + half];
+        int magnitude = std::min(std::abs(a), std::abs(b));
+        child[j]      = (a < 0) != (b < 0) ? -magnitude : magnitude;
+      }
+    } else {
+      std::vector<uint8_t> left(u.begin() + base, u.begin() + base + half);
+      std::vector<uint8_t> beta = cfy::polar_transform(left);
+      for (int j = 0; j < half; ++j) {
+        int value = beta[j] ? values[j + half] - values[j] : values[j + half] + values[j];
+        child[j]  = level >= 2 ? std::clamp(value, -127, 127) : value;
+      }
+      base += half;
+    }
+    values.swap(child);
+  }
+  return values[0];
+}
+
+// The list decoder of the specification with one bit a step, every fast
+// kind off
+cfy::DecResult bit_scl(const cfy::CodeParams& cp, const cfy::ListParams& lp, const std::vector<int>& y) {
+  struct Path {
+    std::vector<uint8_t> u;
+    uint32_t             pm = 0;
+  };
+  struct Entry {
+    uint32_t sum;
+    int      position;
+    int      bit;
+  };
+  const int         n = 1 << cp.n_log2;
+  std::vector<Path> paths(1);
+  uint32_t          offset = 0;
+  cfy::DecResult    result;
+
+  for (int i = 0; i < n; ++i) {
+    std::vector<Entry> entries;
+    for (size_t p = 0; p < paths.size(); ++p) {
+      int      lambda = bit_message(y, paths[p].u, i);
+      int      hard   = lambda < 0 ? 1 : 0;
+      uint32_t cost   = static_cast<uint32_t>(std::abs(lambda));
+      int      pos    = static_cast<int>(p);
+      if (cp.frozen[i]) {
+        entries.push_back({paths[p].pm + (hard ? cost : 0u), pos, 0});
+        continue;
+      }
+      // First stage: ranked by (cost, bit), min(q, 2) kept
+      int best = hard == 1 && cost > 0 ? 1 : 0;
+      entries.push_back({paths[p].pm + (best != hard ? cost : 0u), pos, best});
+      if (lp.q >= 2) entries.push_back({paths[p].pm + (best == hard ? cost : 0u), pos, 1 - best});
+    }
+    if (!cp.frozen[i]) {
+      std::sort(entries.begin(), entries.end(), [](const Entry& a, const Entry& b) {
+        if (a.sum != b.sum) return a.sum < b.sum;
+        if (a.position != b.position) return a.position < b.position;
+        return a.bit < b.bit;
+      });
+      if (static_cast<int>(entries.size()) > lp.l) entries.resize(lp.l);
+    }
+    uint32_t least = entries[0].sum;
+    for (const Entry& entry : entries) least = std::min(least, entry.sum);
+    std::vector<Path> next;
+    for (const Entry& entry : entries) {
+      Path path = paths[entry.position];
+      path.u.push_back(static_cast<uint8_t>(entry.bit));
+      path.pm = std::min<uint32_t>(entry.sum - least, 4095);
+      next.push_back(std::move(path));
+    }
+    paths.swap(next);
+    offset = std::min<uint32_t>(offset + least, 1048575);
+    if (lp.et_threshold != 0 && offset > lp.et_threshold) {
+      result.status     = cfy::CandStatus::EarlyTerm;
+      result.early_term = true;
+      result.offset     = offset;
+      result.symbols    = i + 1;
+      return result;
+    }
+  }
+
+  // CRC over the information bits, the identifier on the last CRC bits
+  const int c      = cp.crc_len;
+  auto      info_of = [&](const Path& path) {
+    std::vector<uint8_t> info;
+    for (int i = 0; i < n; ++i) {
+      if (!cp.frozen[i]) info.push_back(path.u[i]);
+    }
+    return info;
+  };
+  auto passes = [&](const Path& path) {
+    if (c == 0) return true;
+    std::vector<uint8_t> info = info_of(path);
+    for (int j = 0; j < c; ++j) {
+      int t = c - 1 - j;
+      if (t < 16) info[cp.k - c + j] ^= static_cast<uint8_t>((cp.id >> t) & 1);
+    }
+    return cfy::crc_register(c, cp.crc_poly, cp.crc_init, info) == 0;
+  };
+  int chosen = -1;
+  for (size_t p = 0; p < paths.size(); ++p) {
+    if (passes(paths[p]) && (chosen < 0 || paths[p].pm < paths[chosen].pm)) chosen = static_cast<int>(p);
+  }
+  result.crc_pass = chosen >= 0;
+  if (chosen < 0) {
+    chosen = 0;
+    for (size_t p = 1; p < paths.size(); ++p) {
+      if (paths[p].pm < paths[chosen].pm) chosen = static_cast<int>(p);
+    }
+  }
+  result.status   = result.crc_pass ? cfy::CandStatus::CrcPass : cfy::CandStatus::CrcFail;
+  result.position = chosen;
+  result.best_pm  = paths[chosen].pm;
+  result.offset   = offset;
+  result.symbols  = n;
+  std::vector<uint8_t> info = info_of(paths[chosen]);
+  result.payload.assign(info.begin(), info.begin() + (cp.k - c));
+  return result;
+}
+
+bool same_decode(const cfy::DecResult& a, const cfy::DecResult& b) {
+  return a.status == b.status && a.position == b.position && a.best_pm == b.best_pm && a.offset == b.offset &&
+         a.payload == b.payload;
+}
+
+// M = 1 with every kind off over frozen sets full of nodes, the model
+// against the bit-decision SCL first. Returns the frames whose decode with
+// every kind on differs from the bit-decision SCL.
+int add_bit_decision(std::vector<DecJob>& jobs, Rng& rng) {
+  int differ = 0;
+  for (int trial = 0; trial < 12; ++trial) {
+    int             n_log2 = 5 + trial % 6;
+    int             l_log2 = trial % 4;
+    int             q      = 1 + trial % 2;
+    cfy::ListParams lp     = list_of(l_log2, 0, q, cfy::kFastAll);
+    std::vector<uint8_t> frozen = draw_frozen(rng, n_log2, lp, kHalf | kFirst | kLast | kSmall);
+    cfy::CodeParams cp = plain_code(n_log2, frozen);
+    cp.map             = cfy::bitrev_map();
+    set_crc(cp, std::min(16, cp.k - 1), rng);
+    std::vector<CandSpec> cands = {styled_candidate(cp, kNoisy, rng), styled_candidate(cp, kTies, rng)};
+    DecJob job = fast_job(cands, l_log2, 0, q, 0);
+    if (trial % 4 == 3) {
+      uint32_t offset = model_run(cands[0], job.params).offset;
+      job.params.et   = std::max<uint32_t>(1, offset / 2);
+    }
+    for (const auto& cand : cands) {
+      cfy::CodeParams code = Scoreboard::code_params(cand, job.params);
+      auto            y    = cfy::rate_recover(code, cand.llr, nullptr).llr;
+      cfy::ListParams off  = Scoreboard::list_params(job.params);
+      cfy::DecResult  bits = bit_scl(code, off, y);
+      cfy::DecResult  walk = cfy::decode_fixed(code, off, y);
+      TB_CHECK(same_decode(bits, walk), "fast_cases: M = 1 N %d L %d q %d: the model with every kind off "
+               "differs from the bit-decision SCL (PM %u/%u, offset %u/%u)", 1 << n_log2, 1 << l_log2, q,
+               walk.best_pm, bits.best_pm, walk.offset, bits.offset);
+      cfy::ListParams on = off;
+      on.fast            = cfy::kFastAll;
+      differ += same_decode(bits, cfy::decode_fixed(code, on, y)) ? 0 : 1;
+    }
+    jobs.push_back(job);
+  }
+  return differ;
+}
+
+// ============================================================================
+// Jobs around fast nodes (fast_jobs)
+// ============================================================================
+
+// Code with nodes of every kind, half of them planted
+cfy::CodeParams node_code(Rng& rng, int n_log2, int l_log2, int m_log2, int crc_len) {
+  cfy::ListParams lp = list_of(l_log2, m_log2, 1, cfy::kFastAll);
+  cfy::CodeParams cp = plain_code(n_log2, draw_frozen(rng, n_log2, lp, kHalf | kSmall));
+  cp.map             = cfy::bitrev_map();
+  set_crc(cp, std::min(crc_len, cp.k - 1), rng);
+  return cp;
+}
+
+// Fixed latencies and no stalls or gaps, so that a job run twice takes the
+// same cycles
+void steady_timing(Env& env) {
+  env.set_backpressure(0);
+  env.llr.gap_percent              = 0;
+  env.mem.config.read_latency_min  = 6;
+  env.mem.config.read_latency_max  = 6;
+  env.mem.config.write_latency_min = 6;
+  env.mem.config.write_latency_max = 6;
+  env.mem.config.interleave_reads  = false;
+}
+
+// First AW accept of the burst that holds a record, at or after since
+uint64_t record_cycle(const Env& env, uint64_t address, uint64_t since) {
+  for (const auto& event : env.mem.write_log) {
+    if (event.id != AxiMem::kIdResult || event.cycle_accept < since) continue;
+    if (event.address <= address && address < event.address + 16ULL * event.beats) return event.cycle_accept;
+  }
+  return 0;
+}
+
+// Last LLR beat of the job's first packet to its first record
+uint64_t decode_cycles(const Env& env, const DecJob& job) {
+  uint64_t last   = env.llr.packets[job.packet_ids.front()].last_accept;
+  uint64_t record = record_cycle(env, job.cands.front().result_addr, last);
+  TB_CHECK(record > last, "fast_jobs: no record of job %u after its last LLR", job.number);
+  return record - last;
+}
+
+uint64_t run_alone(Env& env, DecJob job) {
+  std::vector<DecJob> one = {job};
+  run_decode(env, one, 1);
+  return decode_cycles(env, one[0]);
+}
+
+// DEF_FAST at reset and read back, taken through descriptor bit 31 or not,
+// and captured when the descriptor is fetched
+void default_kinds(Env& env, Rng& rng) {
+  bring_up(env);
+  env.set_backpressure(10);
+  uint32_t reset_value = env.fw.read(CFY_REG_DEF_FAST);
+  TB_CHECK((reset_value & CFY_DEF_FAST_MASK) == 0, "fast_jobs: DEF_FAST reads 0x%08x after reset", reset_value);
+  for (uint32_t kinds : {0xFu, 0x5u, 0xAu, 0x0u}) {
+    env.fw.write(CFY_REG_DEF_FAST, kinds);
+    uint32_t got = env.fw.read(CFY_REG_DEF_FAST);
+    TB_CHECK((got & CFY_DEF_FAST_MASK) == kinds, "fast_jobs: DEF_FAST reads 0x%08x after a write of 0x%x", got,
+             kinds);
+  }
+
+  auto job_of = [&](uint8_t kinds, bool use_default) {
+    cfy::CodeParams cp  = node_code(rng, rng.range(7, 9), 2, 1, 16);
+    DecJob          job = fast_job({make_candidate(cp, 1.5, rng), make_candidate(cp, 100.0, rng)}, 2, 1, 3, kinds);
+    job.use_def_fast    = use_default;
+    return job;
+  };
+  JobParams defaults;
+  defaults.fast = cfy::kFastAll;
+  env.fw.write_defaults(defaults, Firmware::kDefFast);
+  std::vector<DecJob> jobs = {job_of(0, true), job_of(cfy::kFastRep, false), job_of(cfy::kFastAll, true)};
+  run_decode(env, jobs, 2);
+  defaults.fast = cfy::kFastRate1 | cfy::kFastSpc;
+  env.fw.write_defaults(defaults, Firmware::kDefFast);
+  jobs = {job_of(cfy::kFastAll, true), job_of(cfy::kFastRate0, false)};
+  run_decode(env, jobs, 2);
+
+  // A job queued behind a long one keeps the value of its fetch, and the
+  // job queued after the write takes the new one
+  defaults.fast = cfy::kFastRate0 | cfy::kFastRep;
+  env.fw.write_defaults(defaults, Firmware::kDefFast);
+  cfy::CodeParams long_code = node_code(rng, 10, 3, 0, 16);
+  DecJob front  = fast_job({make_candidate(long_code, 1.0, rng), make_candidate(long_code, 1.0, rng)}, 3, 0, 2, 0);
+  DecJob queued = job_of(0, true);
+  env.fw.submit(front);
+  env.fw.submit(queued);
+  env.fw.send_packets(front);
+  env.fw.send_packets(queued);
+  uint64_t start = g_cycle;
+  while (((get(env.fw.read(CFY_REG_DEC_FETCH), CFY_DEC_FETCH_INDEX_MASK, CFY_DEC_FETCH_INDEX_LSB) - front.slot) &
+          (env.fw.dec.size() - 1)) < 2) {
+    TB_CHECK(g_cycle - start < 200000, "fast_jobs: job %u not fetched after %" PRIu64 " cycles", queued.number,
+             g_cycle - start);
+    env.ticks(16);
+  }
+  defaults.fast = cfy::kFastAll;
+  env.fw.write_defaults(defaults, Firmware::kDefFast);
+  DecJob later = job_of(0, true);
+  env.fw.submit(later);
+  env.fw.send_packets(later);
+  finish_decode(env, front);
+  finish_decode(env, queued);
+  finish_decode(env, later);
+  check_counters(env);
+}
+
+// Jobs without fast nodes before and after jobs with them, alone, keep
+// their results and their cycles from the last LLR to the record. The same
+// jobs queued together keep their results.
+void neighbours(Env& env, Rng& rng) {
+  bring_up(env);
+  steady_timing(env);
+  cfy::CodeParams first_code  = node_code(rng, 9, 2, 1, 16);
+  cfy::CodeParams second_code = node_code(rng, 8, 3, 2, 11);
+  CandSpec        first_cand  = make_candidate(first_code, 2.0, rng);
+  CandSpec        second_cand = make_candidate(second_code, 1.0, rng);
+  auto            first       = [&](uint8_t kinds) { return fast_job({first_cand}, 2, 1, 4, kinds); };
+  auto            second      = [&](uint8_t kinds) { return fast_job({second_cand}, 3, 2, 4, kinds); };
+
+  uint64_t first_before  = run_alone(env, first(0));
+  uint64_t second_before = run_alone(env, second(0));
+  uint64_t fast_first    = run_alone(env, first(cfy::kFastAll));
+  uint64_t first_after   = run_alone(env, first(0));
+  uint64_t second_after  = run_alone(env, second(0));
+  uint64_t fast_second   = run_alone(env, second(cfy::kFastAll));
+  uint64_t first_last    = run_alone(env, first(0));
+  std::printf("fast_jobs: cycles from the last LLR to the record, N 512 L 4 M 2 without fast nodes %" PRIu64
+              ", %" PRIu64 " and %" PRIu64 ", with them %" PRIu64 "; N 256 L 8 M 4 without %" PRIu64 " and %" PRIu64
+              ", with %" PRIu64 "\n",
+              first_before, first_after, first_last, fast_first, second_before, second_after, fast_second);
+  TB_CHECK(first_after == first_before && first_last == first_before && second_after == second_before,
+           "fast_jobs: a job without fast nodes takes other cycles after a job with them (%" PRIu64 ", %" PRIu64
+           " and %" PRIu64 " for the first, %" PRIu64 " and %" PRIu64 " for the second)",
+           first_before, first_after, first_last, second_before, second_after);
+
+  std::vector<DecJob> queued = {first(0), second(cfy::kFastAll), second(0), first(cfy::kFastAll), first(0)};
+  run_decode(env, queued, 2);
+  check_counters(env);
+}
+
+// Early termination at the end of a node, some with the threshold passed
+// by a step inside the node
+void node_stops(Env& env, Rng& rng) {
+  bring_up(env);
+  env.set_backpressure(10);
+  std::vector<DecJob> jobs;
+  for (int i = 0; i < 8; ++i) {
+    int      l_log2 = i % 4;
+    int      m_log2 = i % 3;
+    bool     inside = i % 2 == 0;
+    uint32_t threshold = 0;
+    DecJob   job;
+    for (int tries = 0; threshold == 0; ++tries) {
+      TB_CHECK(tries < 40, "fast_jobs: no node end to stop at, L %d M %d", 1 << l_log2, 1 << m_log2);
+      cfy::CodeParams cp = node_code(rng, rng.range(7, 9), l_log2, m_log2, 11);
+      job                = fast_job({make_candidate(cp, 0.5 * rng.range(-2, 4), rng)}, l_log2, m_log2,
+                                    1 << (1 << m_log2), cfy::kFastAll);
+      threshold          = node_end_threshold(job.cands[0], job.params, rng, inside);
+    }
+    job.params.et = threshold;
+    cfy::Trace     trace;
+    cfy::DecResult dec = model_run(job.cands[0], job.params, &trace);
+    TB_CHECK(dec.early_term && !trace.nodes.empty() && trace.nodes.back().early_term,
+             "fast_jobs: threshold %u does not stop the model at a node end", threshold);
+    jobs.push_back(job);
+  }
+  run_decode(env, jobs, 2);
+  check_counters(env);
+}
+
+// Aborts while the second candidate of a job decodes, its code made of
+// rate-1 and SPC nodes of W positions at L = 8, timed from a run of the
+// same job without the abort. The job behind is exact.
+void abort_in_splits(Env& env, Rng& rng) {
+  bring_up(env);
+  steady_timing(env);
+  const int            width = kLanes >> 3;
+  std::vector<uint8_t> frozen(1024);
+  for (int first = 0; first < 1024; first += width) {
+    NodeClass cls = (first / width) % 2 ? NodeClass::Spc : NodeClass::Rate1;
+    for (int i = 0; i < width; ++i) frozen[first + i] = class_bit(cls, i, width);
+  }
+  cfy::CodeParams cp = plain_code(10, frozen);
+  cp.map             = cfy::bitrev_map();
+  set_crc(cp, 16, rng);
+  std::vector<CandSpec> cands;
+  for (int c = 0; c < 3; ++c) cands.push_back(make_candidate(cp, 3.0, rng));
+  cfy::CodeParams small = node_code(rng, 7, 1, 1, 6);
+
+  // Window of the second candidate's decode, from the doorbell
+  DecJob reference = fast_job(cands, 3, 0, 2, cfy::kFastAll);
+  env.fw.submit(reference);
+  uint64_t doorbell = g_cycle;
+  env.fw.send_packets(reference);
+  finish_decode(env, reference);
+  uint64_t begin = record_cycle(env, reference.cands[0].result_addr, doorbell) - doorbell;
+  uint64_t end   = record_cycle(env, reference.cands[1].result_addr, doorbell) - doorbell;
+  TB_CHECK(end > begin + 100, "fast_jobs: second candidate decoded in %" PRIu64 " cycles", end - begin);
+
+  for (int quarter = 1; quarter <= 3; ++quarter) {
+    DecJob job    = fast_job(cands, 3, 0, 2, cfy::kFastAll);
+    DecJob behind = fast_job({make_candidate(small, 2.0, rng)}, 1, 1, 2, cfy::kFastAll);
+    env.fw.submit(job);
+    uint64_t at = g_cycle + begin + (end - begin) * static_cast<uint64_t>(quarter) / 4;
+    env.fw.send_packets(job);
+    env.fw.submit(behind);
+    env.fw.send_packets(behind);
+    env.wait_until([&] { return g_cycle >= at; }, 1000000, "abort cycle");
+    env.fw.write(CFY_REG_ABORT, static_cast<uint32_t>(job.slot));
+    job.expect_job_status = kJobAborted;
+    job.abort_race        = true;
+    finish_decode(env, job);
+    finish_decode(env, behind);
+    auto status_of = [&](int c) {
+      return static_cast<int>(get(env.mem.read32(job.cands[c].result_addr), CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+    };
+    TB_CHECK(status_of(0) != kCandAborted && status_of(1) == kCandAborted,
+             "fast_jobs: abort %" PRIu64 " cycles into a window of %" PRIu64 " left candidate statuses %d and %d",
+             at - job.submit_cycle, end - begin, status_of(0), status_of(1));
+    ++env.sb.cover["fast abort during splits"];
+  }
+  check_counters(env);
+  std::printf("fast_jobs: three aborts in the second candidate's decode, %" PRIu64 " to %" PRIu64
+              " cycles after the doorbell\n", begin, end);
+}
+
+}  // namespace
+
+// ============================================================================
+// Sweep over codes, lists and LLRs
+// ============================================================================
+
+TB_TEST(fast_sweep) {
+  bring_up(env);
+  env.set_backpressure(20);
+  env.sb.keep_going = true;
+  int jobs_to_run   = options.frames > 0 ? options.frames : (options.large ? 1000 : 40);
+
+  // Points from the seed and job index alone, four jobs queued at a time
+  NodeCount          nodes;
+  std::map<int, int> styles;
+  for (int first = 0; first < jobs_to_run; first += 4) {
+    std::vector<DecJob> batch;
+    for (int j = first; j < std::min(first + 4, jobs_to_run); ++j) {
+      Rng stimulus = frame_rng(g_seed, static_cast<uint64_t>(j));
+      batch.push_back(sweep_job(stimulus, j));
+      for (size_t c = 0; c < batch.back().cands.size(); ++c) ++styles[(j + 2 * static_cast<int>(c)) % kStyles];
+    }
+    run_decode(env, batch, 2);
+    for (const auto& job : batch) nodes.add(job);
+  }
+  check_counters(env);
+  nodes.print("fast_sweep");
+  std::printf("fast_sweep: candidates by LLRs:");
+  for (const auto& [style, count] : styles) std::printf(" %s %d", kStyleNames[style], count);
+  std::printf("\n");
+  require_fast(env, kind_config_points());
+  require_fast(env, kSweepPoints);
+}
+
+// ============================================================================
+// Directed cases of the fast-node review
+// ============================================================================
+
+TB_TEST(fast_cases) {
+  bring_up(env);
+  env.set_backpressure(10);
+  env.sb.keep_going = true;
+  Rng stimulus      = frame_rng(g_seed, 0);
+
+  struct Group {
+    const char*         name;
+    std::vector<DecJob> jobs;
+  };
+  std::vector<Group> groups(5);
+  groups[0].name = "walked node then rate-1 or SPC sibling (F1)";
+  add_after_decision(groups[0].jobs, stimulus);
+  groups[1].name = "back-to-back rate-1 and SPC nodes at N 1024 (F2)";
+  add_back_to_back(groups[1].jobs, stimulus);
+  groups[2].name = "saturated REP and rate-0 sums (F3)";
+  add_saturated(groups[2].jobs, stimulus);
+  groups[3].name = "nodes narrower than W and than the chunk (F4)";
+  add_narrow(groups[3].jobs, stimulus);
+  groups[4].name = "M = 1 against the bit-decision SCL, every kind off (F6)";
+  int differ     = add_bit_decision(groups[4].jobs, stimulus);
+
+  NodeCount nodes;
+  for (auto& group : groups) {
+    for (const auto& job : group.jobs) check_nodes(job);
+    size_t before = env.sb.mismatches.size();
+    RunStats stats = run_decode(env, group.jobs, 2);
+    for (const auto& job : group.jobs) nodes.add(job);
+    std::printf("fast_cases: %s, %zu jobs, %" PRIu64 " candidates, %zu checks differ\n", group.name,
+                group.jobs.size(), stats.candidates, env.sb.mismatches.size() - before);
+  }
+  std::printf("fast_cases: %d of 24 M = 1 frames decode otherwise than the bit-decision SCL with every kind on\n",
+              differ);
+  check_counters(env);
+  nodes.print("fast_cases");
+  require_fast(env, {"fast rate-1 or SPC node after a decided symbol L2",
+                     "fast rate-1 or SPC node after a decided symbol L4",
+                     "fast back-to-back rate-1 and SPC nodes at N 1024 L1",
+                     "fast back-to-back rate-1 and SPC nodes at N 1024 L2", "fast rate-0 sum saturated",
+                     "fast REP sum saturated", "fast REP decision cost at its limit", "fast REP decision tie",
+                     "fast node narrower than W L1", "fast node narrower than W L2", "fast node narrower than W L4",
+                     "fast node narrower than W L8", "fast SPC parity fix"});
+}
+
+// ============================================================================
+// Jobs around fast nodes and the use cases with every kind
+// ============================================================================
+
+TB_TEST(fast_jobs) {
+  Rng stimulus      = frame_rng(g_seed, 0);
+  env.sb.keep_going = true;
+  for (auto& part : {default_kinds, neighbours, node_stops, abort_in_splits}) part(env, stimulus);
+  require_fast(env, {"fast kinds from DEF_FAST", "fast early termination right after a node",
+                     "fast threshold passed inside a node", "fast abort during splits"});
+
+  // Use cases 1 and 2, each list and frame decoded with every kind off and
+  // then on
+  Options use_case;
+  use_case.frames = 1;
+  registry().at("blind_rate_fast")(env, use_case);
+  use_case.frames = 2;
+  registry().at("long_codeword_fast")(env, use_case);
+}
+
+}  // namespace tb
