@@ -1053,11 +1053,11 @@ void neighbours(Env& env, Rng& rng) {
 
 // Early termination at the end of a node, some with the threshold passed
 // by a step inside the node
-void node_stops(Env& env, Rng& rng) {
+void node_stops(Env& env, Rng& rng, int count) {
   bring_up(env);
   env.set_backpressure(10);
   std::vector<DecJob> jobs;
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < count; ++i) {
     int      l_log2 = i % 4;
     int      m_log2 = i % 3;
     bool     inside = i % 2 == 0;
@@ -1084,7 +1084,7 @@ void node_stops(Env& env, Rng& rng) {
 // Aborts while the second candidate of a job decodes, its code made of
 // rate-1 and SPC nodes of W positions at L = 8, timed from a run of the
 // same job without the abort. The job behind is exact.
-void abort_in_splits(Env& env, Rng& rng) {
+void abort_in_splits(Env& env, Rng& rng, int steps) {
   bring_up(env);
   steady_timing(env);
   const int            width = kLanes >> 3;
@@ -1110,11 +1110,11 @@ void abort_in_splits(Env& env, Rng& rng) {
   uint64_t end   = record_cycle(env, reference.cands[1].result_addr, doorbell) - doorbell;
   TB_CHECK(end > begin + 100, "fast_jobs: second candidate decoded in %" PRIu64 " cycles", end - begin);
 
-  for (int quarter = 1; quarter <= 3; ++quarter) {
+  for (int step = 1; step < steps; ++step) {
     DecJob job    = fast_job(cands, 3, 0, 2, cfy::kFastAll);
     DecJob behind = fast_job({make_candidate(small, 2.0, rng)}, 1, 1, 2, cfy::kFastAll);
     env.fw.submit(job);
-    uint64_t at = g_cycle + begin + (end - begin) * static_cast<uint64_t>(quarter) / 4;
+    uint64_t at = g_cycle + begin + (end - begin) * static_cast<uint64_t>(step) / static_cast<uint64_t>(steps);
     env.fw.send_packets(job);
     env.fw.submit(behind);
     env.fw.send_packets(behind);
@@ -1133,8 +1133,8 @@ void abort_in_splits(Env& env, Rng& rng) {
     ++env.sb.cover["fast abort during splits"];
   }
   check_counters(env);
-  std::printf("fast_jobs: three aborts in the second candidate's decode, %" PRIu64 " to %" PRIu64
-              " cycles after the doorbell\n", begin, end);
+  std::printf("fast_jobs: %d aborts in the second candidate's decode, %" PRIu64 " to %" PRIu64
+              " cycles after the doorbell\n", steps - 1, begin, end);
 }
 
 }  // namespace
@@ -1181,21 +1181,26 @@ TB_TEST(fast_cases) {
   env.sb.keep_going = true;
   Rng stimulus      = frame_rng(g_seed, 0);
 
+  // The larger variant draws every group four times
   struct Group {
     const char*         name;
     std::vector<DecJob> jobs;
   };
   std::vector<Group> groups(5);
   groups[0].name = "walked node then rate-1 or SPC sibling (F1)";
-  add_after_decision(groups[0].jobs, stimulus);
   groups[1].name = "back-to-back rate-1 and SPC nodes at N 1024 (F2)";
-  add_back_to_back(groups[1].jobs, stimulus);
   groups[2].name = "saturated REP and rate-0 sums (F3)";
-  add_saturated(groups[2].jobs, stimulus);
   groups[3].name = "nodes narrower than W and than the chunk (F4)";
-  add_narrow(groups[3].jobs, stimulus);
   groups[4].name = "M = 1 against the bit-decision SCL, every kind off (F6)";
-  int differ     = add_bit_decision(groups[4].jobs, stimulus);
+  int differ = 0, frames = 0;
+  for (int round = 0; round < (options.large ? 4 : 1); ++round) {
+    add_after_decision(groups[0].jobs, stimulus);
+    add_back_to_back(groups[1].jobs, stimulus);
+    add_saturated(groups[2].jobs, stimulus);
+    add_narrow(groups[3].jobs, stimulus);
+    differ += add_bit_decision(groups[4].jobs, stimulus);
+    frames += 24;
+  }
 
   NodeCount nodes;
   for (auto& group : groups) {
@@ -1206,8 +1211,8 @@ TB_TEST(fast_cases) {
     std::printf("fast_cases: %s, %zu jobs, %" PRIu64 " candidates, %zu checks differ\n", group.name,
                 group.jobs.size(), stats.candidates, env.sb.mismatches.size() - before);
   }
-  std::printf("fast_cases: %d of 24 M = 1 frames decode otherwise than the bit-decision SCL with every kind on\n",
-              differ);
+  std::printf("fast_cases: %d of %d M = 1 frames decode otherwise than the bit-decision SCL with every kind on\n",
+              differ, frames);
   check_counters(env);
   nodes.print("fast_cases");
   require_fast(env, {"fast rate-1 or SPC node after a decided symbol L2",
@@ -1226,16 +1231,19 @@ TB_TEST(fast_cases) {
 TB_TEST(fast_jobs) {
   Rng stimulus      = frame_rng(g_seed, 0);
   env.sb.keep_going = true;
-  for (auto& part : {default_kinds, neighbours, node_stops, abort_in_splits}) part(env, stimulus);
+  default_kinds(env, stimulus);
+  neighbours(env, stimulus);
+  node_stops(env, stimulus, options.large ? 32 : 8);
+  abort_in_splits(env, stimulus, options.large ? 16 : 4);
   require_fast(env, {"fast kinds from DEF_FAST", "fast early termination right after a node",
                      "fast threshold passed inside a node", "fast abort during splits"});
 
   // Use cases 1 and 2, each list and frame decoded with every kind off and
   // then on
   Options use_case;
-  use_case.frames = 1;
+  use_case.frames = options.large ? 4 : 1;
   registry().at("blind_rate_fast")(env, use_case);
-  use_case.frames = 2;
+  use_case.frames = options.large ? 40 : 2;
   registry().at("long_codeword_fast")(env, use_case);
 }
 
