@@ -274,7 +274,53 @@ jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued   
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build
+fast_sweep            40 jobs through every (L, M) pair, the first 12 with every  F4
+                      fast-node kind and the others with one kind or all.
+                      N = 32 to 1,024, frozen sets with a node of every class
+                      at a size that fits, nodes of N/2 positions, first and
+                      last subtrees, REP and SPC nodes of 2^(M+1) positions
+                      and random nodes and symbols around them. Every
+                      rate-recovery mode, q, CRC lengths 0 to 32, noisy,
+                      noiseless, magnitude-tie, noise-only and 8x repeated
+                      full-scale LLRs, early termination at a node end on
+                      some jobs, four jobs queued at a time
+fast_cases            A walked mixed node ending in an information symbol and     F1, F2,
+                      a rate-1 or SPC sibling at L = 2 and 4 with M = 1, 2 and    F3, F4,
+                      4, the review's N = 64 case and the (1024, 480) code.        F6
+                      Back-to-back rate-1 and SPC nodes of W positions over
+                      the last quarter of N = 1,024 at L = 1 and 2, frames
+                      that pass the CRC. Rate-0 and REP halves of N = 64 to
+                      1,024 with messages set through the level-1 store, so
+                      that REP sums pass 511 or saturate at 4,095, tie, or
+                      give a decision cost of 511, and a rate-0 half entered
+                      by several paths. Nodes narrower than W and than the
+                      chunk at every L and M, an SPC half of N = 32 at L = 1
+                      with odd and even parity, the model's frozen u bits of
+                      every node and its distinct paths checked. M = 1 with
+                      every kind off, the model checked against a
+                      bit-decision SCL of the testbench first
+fast_jobs             DEF_FAST at reset and read back, kinds taken through        D5, R7
+                      descriptor bit 31 or from the descriptor, a DEF_FAST
+                      write after the fetch of a queued job. Jobs without fast
+                      nodes before and after jobs with them, each alone at
+                      fixed latency with equal results and equal cycles from
+                      the last LLR to the record, then all queued together.
+                      Early termination at node ends, with the threshold
+                      passed inside the node on some. Three aborts in the
+                      second candidate's decode of a job of rate-1 and SPC
+                      nodes at L = 8, timed from a run without the abort, the
+                      job behind exact. One blind-search list and two
+                      long-codeword frames, each decoded with the kinds off
+                      and then with every kind
 ====================  ==========================================================  ==========
+
+The fast-node tests go on past a record or counter that differs from the
+model. They print every such check and fail at their end, so that the cover
+points of all their candidates are counted from the model while the RTL
+lacks the fast path. A run with ``+fast_off`` clears the kinds in every
+descriptor and in DEF_FAST, and the expected values follow, which checks
+their stimulus on a design without fast nodes. Findings F1 to F6 are those
+of the fast-node review.
 
 Every test has a larger variant (``+size=large``) with more jobs or the full
 parameter cross, run outside CI. Finding D4 is covered by the pruning unit
@@ -326,6 +372,27 @@ Look-ahead, every M and L       lookahead                       symbol_loop, swe
 Look-ahead into the leaf        lookahead                       None
 Look-ahead forks                lookahead                       None
 Look-ahead early termination    lookahead                       None
+Each fast-node kind by L and M  fast_sweep                      fast_cases
+Each kind by size class         fast_sweep                      fast_cases
+Fast node narrower than the     fast_sweep                      fast_cases
+chunk, every L
+Fast node narrower than W,      fast_cases                      fast_sweep
+every L
+Fast node of N/2, first and     fast_sweep                      fast_cases
+last subtree
+Split in list growth, split     fast_sweep                      fast_cases
+tie, magnitude tie, SPC parity
+fix, REP sum saturated
+REP decision tie and cost at    fast_cases                      fast_sweep
+511, rate-0 sum saturated
+Rate-1 or SPC node after a      fast_cases                      fast_sweep
+decided symbol, L = 2 and 4
+Back-to-back rate-1 and SPC     fast_cases                      fast_sweep
+nodes, N = 1,024, L = 1 and 2
+Early termination at a node     fast_jobs                       fast_sweep
+end, threshold passed inside
+Kinds from DEF_FAST             fast_jobs                       None
+Abort during splits             fast_jobs                       None
 ==============================  ==============================  ========================
 
 The corner cases of the requirements (all-frozen symbols, a single
@@ -367,6 +434,8 @@ jobs_token_rate     Mean interval between the first beats the front     Below 8 
                     end takes, from packet 1 of each list on
 comb_ingest         Beats taken per cycle over the second and third     1
                     packets of combined candidates
+fast_jobs           Jobs without fast nodes run alone before and after  Equal cycles
+                    jobs with them, last LLR to the first record
 All decode tests    Cycles per candidate, printed                       None
 ==================  ==================================================  ================
 
@@ -446,6 +515,28 @@ None       comb_ingest      Full         Full         LLR beats per cycle throug
                                                       candidates, Section 7.2
 =========  ===============  ===========  ===========  ==================================================
 
+``make accept-fast`` runs the use cases with fast nodes, listed in the table
+below. Each list and frame of the first three is decoded with every kind
+off and then with every kind, each pass checked against the model, and the
+log gives the figures of both passes against the same targets. The valid
+frames of a blind-search list decode to their payload in the model both
+ways, and each pass has its own early-termination threshold, set as
+firmware would set it for that pass.
+
+=========  ====================  ============  ===========  =============================================
+Use case   Test                  CI size       Accept size  Stimulus and checks
+=========  ====================  ============  ===========  =============================================
+1          blind_rate_fast       1 list, in    20 lists     The lists of blind_rate
+                                 fast_jobs
+1          blind_rate_full_fast  None          20 lists     The lists of blind_rate_full
+2          long_codeword_fast    2 frames, in  2,000        The frames of long_codeword, 5% to 95% of
+                                 fast_jobs     frames       them failing the CRC with every kind
+4          param_sweep_fast      None          1,000 jobs   The points of param_sweep with every kind,
+                                                            every configuration within the budget with
+                                                            fast nodes (Section 7.1)
+None       fast_sweep            40 jobs       1,000 jobs   Section 3
+=========  ====================  ============  ===========  =============================================
+
 Use cases 3 (accuracy) and 6 (recovery) are not part of ``make accept``. The
 accuracy comparison runs on the model alone, and recovery is covered by the
 errors, framing, abort and reset tests of Section 3. A point of
@@ -483,6 +574,26 @@ Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first p
                                        stage 2, second stage (6, 3, 1, 0 at L = 8, 4,
                                        2, 1), normalization 1
 Selection and result                   100
+=====================================  ==============================================
+
+param_sweep_fast builds the budget of each candidate from the nodes that the
+model decodes fast, with the rows of the specification for fast nodes, as
+listed below. A symbol that no node holds keeps the steps above, and the
+test fails when any configuration misses its budget.
+
+=====================================  ==============================================
+Step                                   Cycles
+=====================================  ==============================================
+Ops down to a node                     As for a symbol, down to the node's level. A
+                                       node of N/2 positions reads the level-1 store
+                                       in chunks of min(W, 32)
+Rate-0 node                            0 beyond its ops
+REP node                               2 for the sums and one one-bit pruning
+Rate-1 or SPC node                     4 to the first split, one one-bit pruning for
+                                       each of the T splits (Specification, Section
+                                       4.9.1)
+One-bit pruning                        1, second stage (6, 3, 1, 0 at L = 8, 4, 2,
+                                       1), normalization 1
 =====================================  ==============================================
 
 The test prints every configuration (N, L, M) with the number of candidates
@@ -670,6 +781,18 @@ PM tie at the cut                The L-th and (L+1)-th smallest valid sums of
                                  a symbol are equal
 early termination, last symbol   The decode stops at the final symbol
 ===============================  ==============================================
+
+The fast-node points are counted from the nodes in the model's trace. Their
+names are listed in ``dv/coverage/cover_points.txt``. A node reads its
+messages in chunks of W = 128/L (64/L in the reduced build), or of
+min(W, 32) for the nodes of N/4 and N/2 positions that read the level-1
+store, and its size class is narrower than the chunk, one chunk or several
+chunks. A sum is saturated when the sum of the node's message magnitudes
+before saturation is above 4,095. The look-ahead points are not counted for
+a decode with fast nodes, and neither is the metric tie at selection,
+because both follow the walked symbols only. The abort point is counted by
+``fast_jobs`` when the abort, timed from a run without it, stops the second
+candidate.
 
 The look-ahead events of the scoreboard are also counted in the design, by
 the cover properties of ``cfy_seq_sched``. The report requires those of
