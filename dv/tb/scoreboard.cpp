@@ -264,7 +264,8 @@ void fast_points(const cfy::CodeParams& cp, const cfy::ListParams& lp, const cfy
       found.insert("fast rate-1 or SPC node after a decided symbol" + list);
     }
 
-    // Node right behind a node, as the codeword store drains
+    // Rate-1 or SPC node right behind another, while the first one's bits
+    // still drain into the CRC and the survivor memory
     if (split && k > 0) {
       const cfy::TraceNode& before = trace.nodes[k - 1];
       bool before_split = before.cls == cfy::NodeClass::Rate1 || before.cls == cfy::NodeClass::Spc;
