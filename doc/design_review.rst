@@ -18,7 +18,10 @@ the shared read buffer of the AXI read engine were reviewed in the same way
 when they changed the architecture, which gave the cases A1 to A5. The
 fetch-ahead of decode jobs across a job boundary was reviewed the same way
 from the interface alone, which gave the cases J1 to J10, and the cases
-J11 to J14 are the changes it was made for. Each finding below
+J11 to J14 are the changes it was made for. J15 was found while the queue
+was widened to eight jobs in flight. The plan of the fast nodes was reviewed
+before their design by a reviewer who had only the requirements and the
+plan, which gave the cases F1 to F6. Each finding below
 states the fix adopted and the test or run that covers it.
 
 2. Findings
@@ -264,9 +267,12 @@ another target is named.
        time. With at most two jobs in flight a job behind a job of one or two
        candidates waits the same way.
      - Medium
-     - The stall list states the wait of a job queued late and of a job behind
-       a short job, with the three reads (Interface, Section 7.4).
-     - unit_jobq_boundary_l1, unit_jobq_boundary_l12, jobs_back_to_back
+     - The stall list states the wait of a job queued late, after the last
+       token of the job ahead, with the three reads. Up to eight jobs are in
+       flight, so a job behind a short job no longer waits (Interface,
+       Sections 4.2 and 7.4).
+     - unit_jobq_boundary_l1, unit_jobq_boundary_l12, unit_jobq_flight_l1,
+       _l12 and _l30, jobs_back_to_back, jobs_short_chain
    * - J7
      - The interface still emptied the table cache at every job start, so
        fetching job B would drop the entries that job A still needs. The
@@ -305,7 +311,7 @@ another target is named.
        the job ahead was done with its reads.
      - High
      - The next job's descriptor, first entries and tables are read while
-       the job ahead still issues tokens, at most two jobs in flight
+       the job ahead still issues tokens, up to eight jobs in flight
        (Interface, Section 4.2).
      - stream_rate, jobs_back_to_back, unit_jobq_boundary_l1 and _l12
    * - J12
@@ -331,3 +337,66 @@ another target is named.
        hypotheses in the cycle the costs arrive (Microarchitecture, Section
        4.6).
      - make accept (param_sweep), m1_sweep, unit_lpn
+   * - J15
+     - Jobs of one candidate at N = 32 behind a job whose frozen set of 1,024
+       bits waits for a free table half. The next token was held behind that
+       load, so at 30 cycles of read latency a job's first token came one
+       cycle after its packet could have started.
+     - Low
+     - A pending register holds the load, so the token goes first.
+     - unit_jobq_flight_l30
+   * - F1
+     - N = 64, M = 2, L = 2. A walked mixed node ends in an information
+       symbol, and the g that computes the next rate-1 or SPC node is one
+       chunk, so the look-ahead computes it during pruning and the select
+       feeds it on. It never passes the PU output register, where cfy_node
+       captures, and the node decodes from stale values.
+     - High
+     - The op that computes a fast node's messages and the op after a fast
+       node issue without the look-ahead (Specification, Section 4.9).
+     - fast_cases (F1 group), fast_sweep, and a cover point for it
+   * - F2
+     - N = 1,024, M = 1, L = 1. Two rate-1 nodes of 128 back to back. The CRC
+       takes the first node's bits over 8 cycles, but the second capture
+       overwrites the codewords that feed it, so a correct frame fails its
+       CRC.
+     - High
+     - At node end u goes to a staging register that cfy_crc and cfy_path
+       drain. The next capture waits until it is free, and the next survivor
+       update waits for both.
+     - fast_cases (F2 group), unit_node, unit_path
+   * - F3
+     - M = 4, L = 1, a REP node of 32 with 14 messages at -50 and 18 at +30.
+       Both costs clip to the 9-bit cost and tie, so v = 0 wins where max-log
+       picks v = 1.
+     - Medium
+     - The node adds min(C0, C1) to the PM as an all-frozen update with a
+       12-bit cost, and the decision takes costs 0 and the difference,
+       saturated at 511. Rate-0 sums saturate at the PM width.
+     - fast_cases (F3 group), unit_node, model_check
+   * - F4
+     - N = 32, M = 1, L = 1. An SPC node of N/2 sits in lanes 0 to 15 of
+       128. With odd parity the least reliable search picks an idle lane, the
+       flip lands outside the node, and a frozen bit decodes to 1. At L = 2 a
+       rate-1 node of 16 in 64 lanes duplicates survivors the same way.
+     - Medium
+     - A lane mask from the node size and the chunk: lanes outside the node
+       count 0 in sums and parity and are never a least reliable position.
+     - fast_cases (F4 group), fast_sweep, unit_node
+   * - F5
+     - L = 8, M = 2, a rate-1 node of 8: the walk takes about 39 cycles and
+       the fast node 59 or more, so enabling the kind slows the decode.
+     - Medium
+     - Rate-1 and SPC nodes are fast only where the budget gives fewer
+       cycles than the walk, by the table of L, M and Nv in the
+       specification (Section 4.9), which the model follows.
+     - make accept-fast (param_sweep_fast), model_check
+   * - F6
+     - At M = 1 a rate-1 node of 128 needs 64 rows of survivor entries while
+       the CRC takes 8 cycles, so waiting on the CRC alone lets the next
+       decision meet unwritten entries. The M = 1 invariant fails with fast
+       nodes on, on magnitude ties.
+     - Low
+     - The wait covers the survivor memory too. The invariant is stated with
+       every kind off.
+     - fast_cases (F6 group), unit_path
