@@ -392,7 +392,7 @@ another target is named.
        specification (Section 4.9), which the model follows.
      - make accept-fast (param_sweep_fast), model_check
    * - F6
-     - At M = 1 a rate-1 node of 128 needs 8 rows of survivor entries while
+     - At M = 1 a rate-1 node of 128 fills 16 rows of survivor entries while
        the CRC takes 8 cycles, so waiting on the CRC alone lets the next
        decision meet unwritten entries. The M = 1 invariant fails with fast
        nodes on, on magnitude ties.
