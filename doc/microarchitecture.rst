@@ -195,8 +195,13 @@ survivors are released. For each input it pulses ``surv_valid`` with
 ``pm``, ``offset`` and ``pos_active`` hold their values between pulses.
 
 Normalization runs in the release cycle, beside the survivors, and its
-result is registered for the next input. The latency from ``cost_valid`` to
-``surv_valid`` is given in the table below.
+result is registered for the next input. For an all-frozen symbol the sums
+and the order of every pair of positions are registered in the cycle of the
+costs, so the release cycle only masks the inactive positions and selects.
+The offset is added in a low part of 13 bits, and its high part chooses
+between its registered value and that value plus one, which is registered
+beside it. The latency from ``cost_valid`` to ``surv_valid`` is given in the
+table below.
 
 =========================================  ================  ================
 Input                                      M = 2 or 4        M = 1
@@ -252,16 +257,16 @@ beats in end order.
 Each of the 128 PUs (``cfy_pu``) has four 9-bit adders, whose use in each
 mode is given in the table below. An f compares the magnitudes through a − b
 when the signs agree and a + b when they differ, then takes the operand of
-smaller magnitude and applies the other operand's sign. In f no adder
-output feeds another adder, and no fifth adder is needed. The
-negated sum of a g gives the magnitude of a leaf message for the bit costs.
-Only lanes 0 to 3 of each group of 16 can hold a leaf message, so the other
-lanes leave that adder free in g.
+smaller magnitude and applies the other operand's sign. The negated sum of
+a g gives the magnitude of a leaf message for the bit costs. It is formed as
+~a + ~b + 2 rather than from −a, so in neither mode does an adder output feed
+another adder, and no fifth adder is needed. Only lanes 0 to 3 of each group
+of 16 can hold a leaf message, so the other lanes leave that adder free in g.
 
 =====  ========================  ============================  ==================
 Adder  f                         g                             S-COMBS
 =====  ========================  ============================  ==================
-0      −a                        −a                            cost sum 0
+0      −a                        −a, not used                  cost sum 0
 1      −b                        free, b − a in a look-ahead   cost sum 1
 2      a − b or a + b            −(b ± a), leaf lanes only     cost sum 2
 3      free                      b ± a                         cost sum 3
@@ -337,37 +342,48 @@ from ``symbol_code_bits``.
 5.4 Symbol combination
 ----------------------
 
-S-COMBS runs on the PU adders. The lanes are counted in groups of 16 (the
-slot width at L = 8), and group s serves slot s at every L. Leaf messages
-sit in the first M lanes of a slot, so lanes 4 to 15 of every group are idle
-at the leaf op. The lanes used are listed in the table below.
+S-COMBS runs in two stages. The lanes are counted in groups of 16 (the slot
+width at L = 8), and group s serves slot s at every L. Leaf messages sit in
+the first M lanes of a slot.
+
+The first stage forms the pair costs of messages 0 and 1 and of messages 2
+and 3 in the leaf op's own cycle, on adders beside the PUs. The bit cost of
+a message is its magnitude where the bit differs from the hard decision, and
+zero otherwise. The four costs of a pair are therefore zero, either
+magnitude or the sum of both, so each pair takes one adder and the hard
+decisions choose among the four values. No PU lane takes part, so no path
+runs from a leaf message into a PU output register. A path at or beyond L
+has no slot and its costs are never screened, so it reads the leaf lanes of
+its own group instead of copying a lower path. That keeps every leaf lane to
+a few loads. A leaf op computed ahead (Section 5.5) takes its bit costs from
+the selected messages, and its first stage runs in the select cycle.
+
+The pair costs are registered after the leaf op. At M = 2 they are the
+symbol costs. At M = 4 the second stage runs on the PU adders in the next
+cycle, on the lanes listed in the table below.
 
 ==========  ==============  =====================================================
 Lanes       Cycle           Work
 ==========  ==============  =====================================================
-4           Leaf op         Pair costs of messages 0 and 1
-5           Leaf op         Pair costs of messages 2 and 3
 6           Next cycle      All-zero cost of an all-frozen symbol at M = 4, on
                             the adder that the current f or g leaves free
 8 to 11     Next cycle      The 16 symbol costs at M = 4, four per lane
 ==========  ==============  =====================================================
 
-A leaf op computed ahead (Section 5.5) takes its bit costs from the selected
-messages, and its first stage runs in the select cycle. The pair costs are
-registered after the leaf op. At M = 2 they are the symbol costs. At M = 1
-no stage runs, because a cost is the message magnitude or zero. The costs
-are then taken from the sign in the PU output register of the leaf lane and
-from a magnitude register beside it, so that no negate lies between the
-register and the ranking. At M = 4 the second stage is registered in
-``cfy_mpu`` as well, so that the shared adders and the slot select of
-``cfy_mask`` do not share a cycle with the first ranking stage of
-``cfy_lpn``. This costs one cycle per decided
-symbol at M = 4. No op is in the PUs in the second-stage cycle after a
-decided symbol, because the next op waits for the decision and the
-look-ahead op of the next symbol issues two cycles after the leaf at the
-earliest. After an all-frozen symbol the next ops issue at once, so its one
-sum uses a free adder instead. The two stages use different lanes, so that
-no path runs from a leaf message through both stages to ``cost_o``.
+The second stage is registered in ``cfy_mpu`` as well, so that the shared
+adders and the slot select of ``cfy_mask`` do not share a cycle with the
+first ranking stage of ``cfy_lpn``. This costs one cycle per decided symbol
+at M = 4. No op is in the PUs in the second-stage cycle after a decided
+symbol, because the next op waits for the decision and the look-ahead op of
+the next symbol issues two cycles after the leaf at the earliest. After an
+all-frozen symbol the next ops issue at once, so its one sum uses a free
+adder instead. The pair registers lie between the stages, so no path runs
+from a leaf message through both stages to ``cost_o``.
+
+At M = 1 no stage runs, because a cost is the message magnitude or zero.
+The sign and magnitude of each path's message are registered after the leaf
+op, selected by list size ahead of the register, so that neither a negate
+nor the lane select lies between the register and the ranking.
 
 5.5 g look-ahead
 ----------------

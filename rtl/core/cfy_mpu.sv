@@ -52,8 +52,6 @@ module cfy_mpu
 
   // Symbol combination lanes within each group of MIN_SLOT_LANES. Leaf
   // messages sit at the start of a slot and never reach these lanes.
-  localparam int unsigned PAIR_LO_LANE = MMAX;
-  localparam int unsigned PAIR_HI_LANE = MMAX + 1;
   localparam int unsigned ZERO_LANE = MMAX + 2;
   localparam int unsigned QUAD_LANE = 2 * MMAX;
   localparam int unsigned QUAD_LANES = HYP_MAX / PU_ADDERS;
@@ -131,15 +129,14 @@ module cfy_mpu
   // Symbol combination control
   // ==========================================================================
 
-  // Stage one runs on two lanes per path in the leaf op's own cycle. At
-  // M = 4, stage two runs in the next cycle on four other lanes, which no op
-  // uses because the next op waits for the decision. Keeping the two stages
-  // on separate lanes leaves no path from the leaf messages to cost_o. An
-  // all-frozen symbol needs the all-zero cost only, and the next symbol's
-  // ops may already be in the PUs, so that one sum goes to the adder that an
-  // f or a g leaves free, on a lane that stage one never takes. At M = 1 a
-  // cost is a magnitude or zero, so no stage runs and the costs come from
-  // the leaf lanes' output register.
+  // Stage one runs on adders of its own in the leaf op's cycle, so that no
+  // path runs from the leaf messages into a PU output register. At M = 4,
+  // stage two runs in the next cycle on four lanes per path, which no op
+  // uses because the next op waits for the decision. An all-frozen symbol
+  // needs the all-zero cost only, and the next symbol's ops may already be
+  // in the PUs, so that one sum goes to the adder that an f or a g leaves
+  // free. At M = 1 a cost is a magnitude or zero, so no stage runs and the
+  // costs come from a register of the leaf messages.
   logic                     leaf_done;
   logic                     stage_one;
   logic                     stage_two;
@@ -179,25 +176,27 @@ module cfy_mpu
   // Processing units
   // ==========================================================================
 
-  logic     [LANE_LOG2_W-1:0]                                        lane_shift;
-  logic     [ LANE_IDX_W-1:0]                                        lane_mask;
-  pu_mode_e                                                          op_mode;
-  logic     [    ADDER_W-1:0]                                        zero_adder;
-  msg_t     [      LANES-1:0]                                        pu_y;
-  logic     [      LANES-1:0][    MAG_W-1:0]                         pu_mag;
-  msg_t     [      LANES-1:0]                                        pu_diff;
-  msg_t     [      LANES-1:0]                                        select_y;
-  msg_t     [      LANES-1:0]                                        leaf_y;
-  logic     [      LANES-1:0][    MAG_W-1:0]                         leaf_mag;
-  cost_t    [      LANES-1:0][PU_ADDERS-1:0]                         pu_comb;
-  logic     [      LANES-1:0]                                        lane_en;
-  msg_t     [      LANES-1:0]                                        out_q;
-  logic     [       LMAX-1:0][    MAG_W-1:0]                         out_mag_q;
+  logic     [LANE_LOG2_W-1:0]                           lane_shift;
+  logic     [ LANE_IDX_W-1:0]                           lane_mask;
+  pu_mode_e                                             op_mode;
+  logic     [    ADDER_W-1:0]                           zero_adder;
+  msg_t     [      LANES-1:0]                           pu_y;
+  logic     [      LANES-1:0][    MAG_W-1:0]            pu_mag;
+  msg_t     [      LANES-1:0]                           pu_diff;
+  msg_t     [      LANES-1:0]                           select_y;
+  msg_t     [      LANES-1:0]                           leaf_y;
+  logic     [      LANES-1:0][    MAG_W-1:0]            leaf_mag;
+  cost_t    [      LANES-1:0][PU_ADDERS-1:0]            pu_comb;
+  logic     [      LANES-1:0]                           lane_en;
+  msg_t     [      LANES-1:0]                           out_q;
 
-  // Leaf bit costs and stage-one results per path
-  logic     [       LMAX-1:0][     MMAX-1:0][BIT_HYP-1:0][MAG_W-1:0] bit_cost;
-  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]                         pair_lo_q;
-  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]                         pair_hi_q;
+  // Leaf messages and stage-one results per path
+  logic     [       LMAX-1:0][     MMAX-1:0]            msg_hard;
+  logic     [       LMAX-1:0][     MMAX-1:0][MAG_W-1:0] msg_mag;
+  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]            pair_lo;
+  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]            pair_hi;
+  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]            pair_lo_q;
+  cost_t    [       LMAX-1:0][ PAIR_HYP-1:0]            pair_hi_q;
 
   assign lane_shift = LANE_LOG2_W'(LANE_IDX_W) - LANE_LOG2_W'(list_log2_q);
   assign lane_mask  = LANE_IDX_W'(((LANE_IDX_W + 1)'(1) << lane_shift) - (LANE_IDX_W + 1)'(1));
@@ -208,12 +207,9 @@ module cfy_mpu
     localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
     localparam int unsigned PATH = j / MIN_SLOT_LANES;
     localparam int unsigned OFFSET = j % MIN_SLOT_LANES;
-    localparam bit PAIR_LO = (OFFSET == PAIR_LO_LANE);
-    localparam bit PAIR_HI = (OFFSET == PAIR_HI_LANE);
     localparam bit ZERO = (OFFSET == ZERO_LANE);
     localparam bit QUAD = (OFFSET >= QUAD_LANE) && (OFFSET < QUAD_LANE + QUAD_LANES);
     localparam int unsigned QUAD_INDEX = QUAD ? OFFSET - QUAD_LANE : 0;
-    localparam int unsigned FIRST = PAIR_LO ? 0 : BIT_HYP;
 
     logic     [LANE_IDX_W-1:0] slot_lane;
     logic     [L1_GROUP_W-1:0] lane_group;
@@ -222,18 +218,12 @@ module cfy_mpu
     cost_t    [ PU_ADDERS-1:0] comb_b;
 
     // Lane mode and cost operands
-    if (PAIR_LO || PAIR_HI || ZERO || QUAD) begin : g_comb
+    if (ZERO || QUAD) begin : g_comb
       always_comb begin
         mode   = op_mode;
         comb_a = '0;
         comb_b = '0;
-        if (stage_one && (PAIR_LO || PAIR_HI)) begin
-          mode = PU_COMB;
-          for (int v = 0; v < PAIR_HYP; v++) begin
-            comb_a[v] = COST_W'(bit_cost[PATH][FIRST][(v%BIT_HYP)^(v/BIT_HYP)]);
-            comb_b[v] = COST_W'(bit_cost[PATH][FIRST+1][v/BIT_HYP]);
-          end
-        end else if (stage_two && QUAD) begin
+        if (stage_two && QUAD) begin
           mode = PU_COMB;
           for (int r = 0; r < PU_ADDERS; r++) begin
             comb_a[r] = pair_lo_q[PATH][r^QUAD_INDEX];
@@ -280,15 +270,6 @@ module cfy_mpu
       end
     end
 
-    // Leaf magnitude beside the message, so that no negate follows the
-    // register on the way to the ranking
-    if (OFFSET == 0) begin : g_out_mag
-      always_ff @(posedge clk_i) begin
-        if (leaf_done && bit_mode_q) begin
-          out_mag_q[PATH] <= leaf_mag[j];
-        end
-      end
-    end
   end
 
   assign pu_out_o = out_q;
@@ -349,47 +330,69 @@ module cfy_mpu
   end
 
   // ==========================================================================
-  // Leaf bit costs
+  // Leaf messages
   // ==========================================================================
 
-  // Message k of path s sits in lane k of the slot, whose width depends on L
+  // Message k of path s sits in lane k of the slot, whose width depends on L.
+  // A path at or beyond L has no slot, and its costs are never screened, so
+  // it keeps the lanes of the largest list instead of a copy of a lower path.
+  // That keeps each leaf lane to a few loads and most paths to one lane.
   function automatic int unsigned leaf_lane(int unsigned path, int unsigned l_log2, int unsigned k);
-    return ((path % (1 << l_log2)) << (LANE_IDX_W - l_log2)) + k;
+    int unsigned size_log2;
+    size_log2 = (path < (1 << l_log2)) ? l_log2 : LOG2_LMAX;
+    return (path << (LANE_IDX_W - size_log2)) + k;
   endfunction
 
   for (genvar s = 0; s < LMAX; s++) begin : g_leaf
     for (genvar k = 0; k < MMAX; k++) begin : g_msg
-      logic             hard;
-      logic [MAG_W-1:0] mag;
-
       always_comb begin
-        hard = leaf_y[leaf_lane(s, 0, k)][MSG_W-1];
-        mag  = leaf_mag[leaf_lane(s, 0, k)];
-        for (int l = 1; l <= LOG2_LMAX; l++) begin
+        msg_hard[s][k] = leaf_y[leaf_lane(s, LOG2_LMAX, k)][MSG_W-1];
+        msg_mag[s][k]  = leaf_mag[leaf_lane(s, LOG2_LMAX, k)];
+        for (int l = 0; l < LOG2_LMAX; l++) begin
           if (list_log2_q == L_LOG2_W'(l)) begin
-            hard = leaf_y[leaf_lane(s, l, k)][MSG_W-1];
-            mag  = leaf_mag[leaf_lane(s, l, k)];
+            msg_hard[s][k] = leaf_y[leaf_lane(s, l, k)][MSG_W-1];
+            msg_mag[s][k]  = leaf_mag[leaf_lane(s, l, k)];
           end
         end
       end
-
-      assign bit_cost[s][k][0] = hard ? mag : '0;
-      assign bit_cost[s][k][1] = hard ? '0 : mag;
     end
   end
 
   // ==========================================================================
-  // Stage-one registers
+  // Stage one
   // ==========================================================================
 
-  for (genvar s = 0; s < LMAX; s++) begin : g_pair_q
-    localparam int unsigned LO_LANE = s * MIN_SLOT_LANES + PAIR_LO_LANE;
-    localparam int unsigned HI_LANE = s * MIN_SLOT_LANES + PAIR_HI_LANE;
+  // A bit costs the message magnitude where it differs from the hard
+  // decision, and nothing otherwise. The four sums of a pair of messages
+  // are therefore zero, either magnitude, or the sum of both, chosen by the
+  // hard decisions, so a pair takes one adder.
+  function automatic cost_t pair_cost(input logic [1:0] hard, input logic [MAG_W-1:0] first_mag,
+                                      input logic [MAG_W-1:0] second_mag, input cost_t both_mag,
+                                      input int unsigned hyp);
+    logic take_first;
+    logic take_second;
+    take_first  = hard[0] ^ 1'((hyp % BIT_HYP) ^ (hyp / BIT_HYP));
+    take_second = hard[1] ^ 1'(hyp / BIT_HYP);
+    return take_first ? (take_second ? both_mag : COST_W'(first_mag))
+                      : (take_second ? COST_W'(second_mag) : '0);
+  endfunction
+
+  for (genvar s = 0; s < LMAX; s++) begin : g_pair
+    cost_t lo_both;
+    cost_t hi_both;
+
+    assign lo_both = COST_W'(msg_mag[s][0]) + COST_W'(msg_mag[s][1]);
+    assign hi_both = COST_W'(msg_mag[s][2]) + COST_W'(msg_mag[s][3]);
+
+    for (genvar v = 0; v < PAIR_HYP; v++) begin : g_hyp
+      assign pair_lo[s][v] = pair_cost(msg_hard[s][1:0], msg_mag[s][0], msg_mag[s][1], lo_both, v);
+      assign pair_hi[s][v] = pair_cost(msg_hard[s][3:2], msg_mag[s][2], msg_mag[s][3], hi_both, v);
+    end
 
     always_ff @(posedge clk_i) begin
       if (stage_one) begin
-        pair_lo_q[s] <= pu_comb[LO_LANE];
-        pair_hi_q[s] <= pu_comb[HI_LANE];
+        pair_lo_q[s] <= pair_lo[s];
+        pair_hi_q[s] <= pair_hi[s];
       end
     end
   end
@@ -412,18 +415,17 @@ module cfy_mpu
   // Bit costs at M = 1
   // ==========================================================================
 
-  logic [LMAX-1:0]            bit_hard;
-  logic [LMAX-1:0][MAG_W-1:0] bit_mag;
+  // The message of each path is registered as sign and magnitude after the
+  // lane select, so that neither a negate nor the select by list size lies
+  // between the register and the ranking.
+  logic [LMAX-1:0]            bit_hard_q;
+  logic [LMAX-1:0][MAG_W-1:0] bit_mag_q;
 
-  for (genvar s = 0; s < LMAX; s++) begin : g_bit
-    always_comb begin
-      bit_hard[s] = out_q[leaf_lane(s, 0, 0)][MSG_W-1];
-      bit_mag[s]  = out_mag_q[leaf_lane(s, 0, 0)/MIN_SLOT_LANES];
-      for (int l = 1; l <= LOG2_LMAX; l++) begin
-        if (list_log2_q == L_LOG2_W'(l)) begin
-          bit_hard[s] = out_q[leaf_lane(s, l, 0)][MSG_W-1];
-          bit_mag[s]  = out_mag_q[leaf_lane(s, l, 0)/MIN_SLOT_LANES];
-        end
+  always_ff @(posedge clk_i) begin
+    if (leaf_done && bit_mode_q) begin
+      for (int s = 0; s < LMAX; s++) begin
+        bit_hard_q[s] <= msg_hard[s][0];
+        bit_mag_q[s]  <= msg_mag[s][0];
       end
     end
   end
@@ -435,7 +437,7 @@ module cfy_mpu
   // At M = 4 the stage-two sums are registered, so that neither the shared
   // adders nor the slot select of cfy_mask share a cycle with the ranking in
   // cfy_lpn. At M = 2 the stage-one register is the output, and at M = 1
-  // the leaf lanes' output register.
+  // the register of the leaf messages.
   cost_t     [LMAX-1:0][HYP_MAX-1:0] quad_cost;
   cost_t     [LMAX-1:0][HYP_MAX-1:0] quad_cost_q;
   logic                              quad_valid_q;
@@ -475,8 +477,8 @@ module cfy_mpu
       if (quad_mode_q) begin
         cost_o[s] = quad_cost_q[s];
       end else if (bit_mode_q) begin
-        cost_o[s][0] = bit_hard[s] ? COST_W'(bit_mag[s]) : '0;
-        cost_o[s][1] = bit_hard[s] ? '0 : COST_W'(bit_mag[s]);
+        cost_o[s][0] = bit_hard_q[s] ? COST_W'(bit_mag_q[s]) : '0;
+        cost_o[s][1] = bit_hard_q[s] ? '0 : COST_W'(bit_mag_q[s]);
       end else begin
         for (int h = 0; h < PAIR_HYP; h++) begin
           cost_o[s][h] = pair_lo_q[s][h];
@@ -490,7 +492,7 @@ module cfy_mpu
   // ==========================================================================
 
   localparam bit LANES_FIT = (QUAD_LANE + QUAD_LANES <= MIN_SLOT_LANES) && (QUAD_LANES == PAIR_HYP);
-  localparam bit ZERO_FREE = (ZERO_LANE > PAIR_HI_LANE) && (ZERO_LANE < QUAD_LANE);
+  localparam bit ZERO_FREE = (ZERO_LANE >= MMAX) && (ZERO_LANE < QUAD_LANE);
 
   `CFY_ELAB_ASSERT(g_lanes_chk, LANES_FIT && ZERO_FREE,
                    "cfy_mpu: the combination lanes must fit a narrowest slot")

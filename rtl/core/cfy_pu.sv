@@ -62,7 +62,7 @@ module cfy_pu
   logic [MAG_W-1:0] mag_b;
   word_t cmp_x;
   word_t cmp_y;
-  logic cmp_c;
+  logic [1:0] cmp_c;
   word_t sum_x;
   word_t sum_y;
   logic sum_c;
@@ -94,32 +94,33 @@ module cfy_pu
   assign mag_b = sign_b ? MAG_W'(neg_b) : MAG_W'(b_w);
 
   // Comparison in f, the negated sum in g, or cost sum 2. The comparison
-  // works on a and b directly, a - b for equal signs and a + b otherwise, so
-  // that no adder output feeds another adder's input in f. The negated sum
-  // is needed for a leaf magnitude only, and lanes that never hold a leaf
-  // message leave the adder free in g.
+  // works on a and b directly, a - b for equal signs and a + b otherwise, and
+  // the negated sum -(b + a) is taken as ~a + ~b + 2, so that no adder output
+  // feeds another adder's input in f or g. The negated sum is needed for a
+  // leaf magnitude only, and lanes that never hold a leaf message leave the
+  // adder free in g.
   always_comb begin
     case (mode_i)
       PU_F: begin
         cmp_x = a_w;
         cmp_y = same_sign ? ~b_w : b_w;
-        cmp_c = same_sign;
+        cmp_c = {1'b0, same_sign};
       end
       PU_G: begin
         if (MAG_EN) begin
-          cmp_x = beta_i ? a_w : neg_a;
+          cmp_x = beta_i ? a_w : ~a_w;
           cmp_y = ~b_w;
-          cmp_c = 1'b1;
+          cmp_c = beta_i ? 2'd1 : 2'd2;
         end else begin
           cmp_x = word_t'(comb_a_i[ADD_CMP]);
           cmp_y = word_t'(comb_b_i[ADD_CMP]);
-          cmp_c = 1'b0;
+          cmp_c = '0;
         end
       end
       default: begin
         cmp_x = word_t'(comb_a_i[ADD_CMP]);
         cmp_y = word_t'(comb_b_i[ADD_CMP]);
-        cmp_c = 1'b0;
+        cmp_c = '0;
       end
     endcase
   end
@@ -154,10 +155,15 @@ module cfy_pu
   logic cmp_negative;
   logic cmp_positive;
   logic a_smaller;
+  logic mag_from_a;
 
   assign cmp_negative = cmp[ADD_W-1];
   assign cmp_positive = !cmp[ADD_W-1] && (cmp != '0);
   assign a_smaller    = sign_a ? cmp_positive : cmp_negative;
+
+  // Equal magnitudes give the same result either way, so the magnitude is
+  // picked by the sign of the compare alone, without its zero test
+  assign mag_from_a = sign_a ^ cmp_negative;
 
   always_comb begin
     if (mode_i == PU_G) begin
@@ -179,7 +185,7 @@ module cfy_pu
       end else begin
         y_o = msg_t'(sign_a ? neg_b : b_w);
       end
-      mag_o = a_smaller ? mag_a : mag_b;
+      mag_o = mag_from_a ? mag_a : mag_b;
     end
   end
 
