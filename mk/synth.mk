@@ -2,9 +2,11 @@
 # synth.mk : ASAP7 synthesis and pre-placement timing
 # ============================================================================
 
-SYNTH_DIR   ?= $(BUILD)/synth
-SYNTH_CORES ?= 3
-SYNTH_PATHS ?= 3
+SYNTH_DIR      ?= $(BUILD)/synth
+SYNTH_CORES    ?= 3
+SYNTH_PATHS    ?= 3
+SYNTH_PARALLEL ?= 4
+SYNTH_REUSE    ?= 1
 
 # SNAPSHOT=keep reuses the RTL copy of the previous run, for example to
 # synthesize a unit from the same RTL as a full run that is still going.
@@ -131,10 +133,30 @@ endef
 export CFY_STA_TCL
 
 # ----------------------------------------------------------------------------
+# Units of the bottom-up run
+# ----------------------------------------------------------------------------
+
+# Every module that cfy_top instantiates, except the common cells, which stay
+# in the top's own logic. Braces are used because the pattern holds an
+# unpaired parenthesis.
+SYNTH_UNITS ?= ${filter-out $(COMMON_CELLS),${shell sed -nE 's/^\s*(cfy_\w+)\s+(\#|u_\w+\s*\().*/\1/p' rtl/shell/cfy_top.sv}}
+
+SYNTH_TOP = $(SYNTH_DIR)/results/asap7/cfy_top/$(FLOW_VARIANT)
+SYNTH_RPT = $(SYNTH_DIR)/reports/asap7/cfy_top/$(FLOW_VARIANT)
+
+# $(call synth_part,NAME) selects a unit, or for cfy_top its own logic with
+# every unit as a black box
+synth_part = $(if $(filter cfy_top,$(1)),CFY_UNIT= FLOW_VARIANT=$(FLOW_VARIANT)-glue \
+  SYNTH_BLACKBOXES='$(SYNTH_UNITS)' SYNTH_CANONICALIZE_TCL=$(abspath syn/unit_ports.tcl),CFY_UNIT=$(1))
+
+# $(call synth_part_dir,NAME,results|reports|logs)
+synth_part_dir = $(SYNTH_DIR)/$(2)/asap7/$(1)/$(FLOW_VARIANT)$(if $(filter cfy_top,$(1)),-glue)
+
+# ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: synth synth-unit synth-snapshot
+.PHONY: synth synth-unit synth-snapshot synth-id synth-parts synth-assemble synth-timing synth-report
 
 synth-snapshot:
 	@$(call flow_snapshot,$(SYNTH_DIR),synth)
@@ -145,9 +167,78 @@ synth_run = \
   $(call flow_sta,$(SYNTH_FLOW),$(2),synth,$(SYNTH_PATHS)) && \
   $(PYTHON) syn/report.py $(SYNTH_DIR)/reports/asap7/$(1)/$(FLOW_VARIANT)
 
-synth: synth-snapshot
-	$(call synth_run,cfy_top,)
-
 synth-unit: synth-snapshot
 	@[[ -n "$(UNIT)" ]] || { echo "synth-unit: set UNIT=name (for example UNIT=cfy_mpu)" >&2; exit 1; }
 	$(call synth_run,$(UNIT),$(UNIT))
+
+# The whole design is synthesized bottom up: every unit alone, then the top's
+# own logic, all from one snapshot, then assembled and timed as one netlist.
+synth: synth-id
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j $(SYNTH_PARALLEL) synth-parts; \
+	echo "synth: units and top logic in $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory synth-timing
+	$(PYTHON) syn/report.py --top $(SYNTH_TOP) $(SYNTH_RPT)
+
+# The identity covers the RTL copy and the flow setup. The commit is named
+# only when rtl/ and the setup are clean and equal to the copy.
+synth-id: synth-snapshot
+	@mkdir -p $(SYNTH_TOP)/units
+	@sum=$$( { (cd $(SYNTH_DIR)/rtl_snapshot && find . -type f -print0 | sort -z | xargs -0 sha256sum); \
+	  sha256sum syn/config.mk syn/cfy_top.sdc; echo "$(FLOW_DEFINES)"; } | sha256sum | cut -d ' ' -f 1); \
+	commit=dirty; \
+	if [[ -z "$$(git status --porcelain -- rtl syn/config.mk syn/cfy_top.sdc 2>&1)" ]] && \
+	   diff -rq rtl $(SYNTH_DIR)/rtl_snapshot >/dev/null 2>&1; then \
+	  commit=$$(git rev-parse HEAD 2>/dev/null || echo dirty); \
+	fi; \
+	echo "snapshot $$sum commit $$commit variant $(FLOW_VARIANT)" > $(SYNTH_TOP)/snapshot.txt; \
+	echo "synth: $$(cat $(SYNTH_TOP)/snapshot.txt)"; \
+	echo "synth: units $(SYNTH_UNITS)"
+
+synth-parts: $(addprefix synth-part-,$(SYNTH_UNITS) cfy_top)
+
+# A netlist stamped with this snapshot is kept (SYNTH_REUSE=0 synthesizes
+# again). The stamp is written last, so that a stopped run leaves no stamp.
+synth-part-%:
+	@stamp=$$(cat $(SYNTH_TOP)/snapshot.txt); \
+	netlist=$(SYNTH_TOP)/units/$*.v; \
+	if [[ "$(SYNTH_REUSE)" == 1 && -f $$netlist && "$$(head -n 1 $$netlist)" == "// $$stamp" ]]; then \
+	  echo "synth: $* reused, its netlist is of this snapshot"; \
+	  exit 0; \
+	fi; \
+	rm -f $$netlist $(SYNTH_TOP)/units/$*.txt; \
+	echo "synth: $* started"; \
+	start=$$(date +%s); \
+	for goal in clean_synth do-yosys-canonicalize do-yosys; do \
+	  $(SYNTH_FLOW) $(call synth_part,$*) $$goal >> $(SYNTH_TOP)/units/$*.log 2>&1 || \
+	    { echo "synth: FAIL $* in $$goal (log $(SYNTH_TOP)/units/$*.log)" >&2; exit 1; }; \
+	done; \
+	$(if $(filter cfy_top,$*),{ echo "// $$stamp"; cat $(call synth_part_dir,$*,results)/cfy_unit_ports.v; } \
+	  > $(SYNTH_TOP)/unit_ports.v;) \
+	{ echo "$$stamp"; cat $(addprefix $(call synth_part_dir,$*,reports)/,synth_stat.txt synth_check.txt); \
+	  grep -h "Elapsed time" $(addprefix $(call synth_part_dir,$*,logs)/,1_1_yosys_canonicalize.log 1_2_yosys.log); } \
+	  > $(SYNTH_TOP)/units/$*.txt; \
+	{ echo "// $$stamp"; cat $(call synth_part_dir,$*,results)/1_2_yosys.v; } > $$netlist.new; \
+	mv $$netlist.new $$netlist; \
+	echo "synth: $* done in $$(( $$(date +%s) - start )) s"
+
+# Hierarchical netlist of cfy_top: its own logic, then one module per unit.
+# Yosys writes the parameters that slang gives a black box on its instance,
+# and the OpenSTA reader takes no parameters, so they are dropped.
+synth-assemble:
+	@{ awk '/^  [A-Za-z_][A-Za-z0-9_]* #\($$/ { module = $$1; skip = 1; next } \
+	        skip && /^  \) / { sub(/^  \)/, "  " module); skip = 0 } \
+	        !skip' $(SYNTH_TOP)/units/cfy_top.v; \
+	   for unit in $(SYNTH_UNITS); do cat $(SYNTH_TOP)/units/$$unit.v; done; } > $(SYNTH_TOP)/1_2_yosys.v
+	@echo "synth: assembled $(SYNTH_TOP)/1_2_yosys.v"
+
+# OpenSTA of the flow, on the netlist before placement, both corners
+synth-timing: synth-assemble
+	@rm -f $(SYNTH_RPT)/cfy_timing.rpt
+	@/usr/bin/time -f "synth: timing in %e s, peak %M KB" env \
+	  $(SYNTH_FLOW) CFY_UNIT= run RUN_SCRIPT=$(abspath syn/top_timing.tcl) RUN_LOG_NAME_STEM=cfy_timing \
+	    OPENROAD_EXE='$$(OPENSTA_EXE)' CFY_PATHS=$(SYNTH_PATHS) >/dev/null
+
+# Summary of the last bottom-up run, without running anything
+synth-report:
+	$(PYTHON) syn/report.py --top $(SYNTH_TOP) $(SYNTH_RPT)

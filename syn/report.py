@@ -121,20 +121,23 @@ def parse_path(block, where):
 
 
 def parse_timing(path):
+    """Returns the design, header, corners and cross sections of a timing report."""
     lines = read_lines(path)
     if not lines or not lines[0].startswith("design "):
         raise ReportError(f"{path}: design line missing")
     if lines[-1].strip() != "end":
         raise ReportError(f"{path}: report is truncated")
     design = lines[0].split()[1]
-    header = {}
+    header = {"instances": {}}
     corners = {}
+    cross = {}
     corner = None
+    target = None
     block = []
 
     def close_block(number):
         if block:
-            corners[corner]["paths"].append(parse_path(block, f"{path}:{number}"))
+            target.append(parse_path(block, f"{path}:{number}"))
             block.clear()
 
     for number, line in enumerate(lines[1:-1], start=2):
@@ -142,19 +145,33 @@ def parse_timing(path):
             close_block(number)
             corner = line.split()[1]
             corners[corner] = {"setup": None, "hold": None, "tns": None, "paths": []}
+            target = corners[corner]["paths"]
+            continue
+        match = re.match(r"^cross (\w+) (max|min) (\S+)\s*$", line)
+        if match:
+            close_block(number)
+            target = cross.setdefault(match.groups(), [])
+            corner = None
             continue
         match = re.match(rf"^(period|unrouted) ({NUMBER})\s*$", line)
-        if match and corner is None:
+        if match and target is None:
             header[match.group(1)] = float(match.group(2))
             continue
-        if corner is None:
+        if line.startswith("stamp ") and target is None:
+            header["stamp"] = line[len("stamp "):].strip()
+            continue
+        match = re.match(r"^instance (\S+) (\S+)\s*$", line)
+        if match and target is None:
+            header["instances"][match.group(1)] = match.group(2)
+            continue
+        if target is None:
             raise ReportError(f"{path}:{number}: line before the first corner")
         match = re.match(rf"^worst (setup|hold) ({NUMBER}|-?INF)\s*$", line, re.IGNORECASE)
-        if match:
+        if match and corner is not None:
             corners[corner][match.group(1)] = float(match.group(2))
             continue
         match = re.match(rf"^tns ({NUMBER})\s*$", line)
-        if match:
+        if match and corner is not None:
             corners[corner]["tns"] = float(match.group(1))
             continue
         if line.startswith("Startpoint:"):
@@ -171,7 +188,7 @@ def parse_timing(path):
     for name, data in corners.items():
         if None in (data["setup"], data["hold"], data["tns"]):
             raise ReportError(f"{path}: corner {name} lacks worst setup, worst hold or TNS")
-    return design, header, corners
+    return design, header, corners, cross
 
 
 # ----------------------------------------------------------------------------
@@ -227,7 +244,7 @@ def synth_main(folder):
     try:
         cells, area, types = parse_stat(folder / "synth_stat.txt")
         problems = parse_check(folder / "synth_check.txt")
-        design, _, corners = parse_timing(folder / "cfy_timing.rpt")
+        design, _, corners, _ = parse_timing(folder / "cfy_timing.rpt")
     except ReportError as error:
         print(f"report.py: FAIL {error}", file=sys.stderr)
         return 1
@@ -247,6 +264,199 @@ def synth_main(folder):
     failed = latches > 0 or problems > 0
     failed |= print_paths(design, corners, [("max", "setup")])
     if failed:
+        print("\nreport.py: FAIL negative setup slack, latches or check problems", file=sys.stderr)
+        return 2
+    return 0
+
+
+# ----------------------------------------------------------------------------
+# Bottom-up summary
+# ----------------------------------------------------------------------------
+
+PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(-?\d+):(-?\d+)\]\s+)?\\?(\S+?)\s*;\s*$")
+MODULE_LINE = re.compile(r"^module\s+\\?([^\s(]+)\s*\(")
+UNIT_CHECKS = (("WC", "max", "WC setup"), ("BC", "max", "BC setup"), ("BC", "min", "BC hold"))
+
+
+def read_stamp(path):
+    lines = read_lines(path)
+    first = lines[0] if lines else ""
+    return first[3:].strip() if first.startswith("// ") else first.strip()
+
+
+def module_ports(path):
+    """Returns {module: {port: (direction, width)}} of a Yosys netlist."""
+    modules = {}
+    ports = None
+    with path.open() as netlist:
+        for line in netlist:
+            match = MODULE_LINE.match(line)
+            if match:
+                ports = modules.setdefault(match.group(1), {})
+                continue
+            if line.startswith("endmodule"):
+                ports = None
+                continue
+            match = PORT_DECL.match(line) if ports is not None else None
+            if match:
+                direction, msb, lsb, name = match.groups()
+                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
+                ports[name] = (direction, width)
+    return modules
+
+
+def check_ports(unit, netlist, expected):
+    """Compares the ports of a unit netlist with the black box seen from cfy_top."""
+    modules = module_ports(netlist)
+    if unit not in modules:
+        raise ReportError(f"{netlist}: module {unit} not found")
+    found = modules[unit]
+    for name in sorted(set(expected) | set(found)):
+        if name not in found:
+            raise ReportError(f"{netlist}: port {name} of the cfy_top instance is missing")
+        if name not in expected:
+            raise ReportError(f"{netlist}: port {name} is not on the cfy_top instance")
+        if found[name] != expected[name]:
+            raise ReportError(f"{netlist}: port {name} is {found[name][0]} [{found[name][1]}], "
+                              f"the cfy_top instance has {expected[name][0]} [{expected[name][1]}]")
+
+
+def parse_record(path, stamp, exclude):
+    """Reads the stamped synthesis record of a unit: cells, area, flops, macros, time and memory."""
+    if read_stamp(path) != stamp:
+        raise ReportError(f"{path}: stamp {read_stamp(path)!r} is not of this snapshot")
+    cells, area, types = parse_stat(path)
+    problems = parse_check(path)
+    for line in read_lines(path):
+        match = re.match(rf"^\s*(\d+)\s+(?:-|{NUMBER})\s+(\w+)\s*$", line)
+        if match and match.group(2) in exclude:
+            cells -= int(match.group(1))
+    seconds = 0
+    peak_kb = 0
+    steps = 0
+    for line in read_lines(path):
+        match = ELAPSED.search(line)
+        if match:
+            hours, minutes, secs, kb = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + int(secs)
+            peak_kb = max(peak_kb, int(kb))
+            steps += 1
+    if steps != 2:
+        raise ReportError(f"{path}: {steps} elapsed time lines, not 2")
+    return {
+        "cells": cells,
+        "area": area,
+        "flops": sum(count for name, count in types.items() if FLOP_CELL.match(name)),
+        "latches": sum(count for name, count in types.items() if LATCH_CELL.match(name)),
+        "macros": sum(count for name, count in types.items() if name.startswith("fake")),
+        "problems": problems,
+        "seconds": seconds,
+        "peak_kb": peak_kb,
+    }
+
+
+def group_of(pin, instances):
+    head = pin.split("/", 1)[0] if "/" in pin else None
+    return head if head in instances else None
+
+
+def units_along(path, instances):
+    along = []
+    for pin, _ in path["stages"]:
+        group = group_of(pin, instances)
+        if group and (not along or along[-1] != group):
+            along.append(group)
+    return along
+
+
+def top_main(results, reports):
+    try:
+        stamp = read_stamp(results / "snapshot.txt")
+        ports = results / "unit_ports.v"
+        if read_stamp(ports) != stamp:
+            raise ReportError(f"{ports}: stamp is not of this snapshot")
+        expected = module_ports(ports)
+        if not expected:
+            raise ReportError(f"{ports}: no unit found")
+        design, header, corners, cross = parse_timing(reports / "cfy_timing.rpt")
+        instances = header["instances"]
+        if header.get("stamp") != stamp:
+            raise ReportError(f"{reports / 'cfy_timing.rpt'}: timed netlist stamp {header.get('stamp')!r} "
+                              "is not of this snapshot")
+        if sorted(instances.values()) != sorted(expected):
+            raise ReportError(f"{reports / 'cfy_timing.rpt'}: instances {sorted(instances.values())} "
+                              f"are not the units {sorted(expected)}")
+
+        records = {}
+        for unit in expected:
+            netlist = results / "units" / f"{unit}.v"
+            if not netlist.is_file():
+                raise ReportError(f"{netlist}: unit netlist missing")
+            if read_stamp(netlist) != stamp:
+                raise ReportError(f"{netlist}: stamp {read_stamp(netlist)!r} is not of this snapshot")
+            check_ports(unit, netlist, expected[unit])
+            records[unit] = parse_record(results / "units" / f"{unit}.txt", stamp, ())
+        if read_stamp(results / "units" / "cfy_top.v") != stamp:
+            raise ReportError(f"{results / 'units' / 'cfy_top.v'}: stamp is not of this snapshot")
+        records["cfy_top"] = parse_record(results / "units" / "cfy_top.txt", stamp, set(expected))
+
+        groups = {name: {} for name in list(instances) + ["cfy_top"]}
+        for corner, delay, check in UNIT_CHECKS:
+            if corner not in corners:
+                raise ReportError(f"{reports / 'cfy_timing.rpt'}: corner {corner} missing")
+            for path in corners[corner]["paths"]:
+                if path["type"] == delay and path["group"] in groups:
+                    worst = groups[path["group"]].get(check)
+                    if worst is None or path["slack"] < worst["slack"]:
+                        groups[path["group"]][check] = path
+            for name, found in groups.items():
+                if check not in found:
+                    raise ReportError(f"{reports / 'cfy_timing.rpt'}: no {check} path in group {name}")
+        crossing = {}
+        for corner, delay, _ in (UNIT_CHECKS[0], UNIT_CHECKS[2]):
+            for name in instances:
+                if (corner, delay, name) not in cross:
+                    raise ReportError(f"{reports / 'cfy_timing.rpt'}: cross section {corner} {delay} {name} missing")
+                for path in cross[(corner, delay, name)]:
+                    start = group_of(path["start"], instances)
+                    end = group_of(path["end"], instances)
+                    if start and end and start != end:
+                        crossing.setdefault((corner, delay), []).append(path)
+    except ReportError as error:
+        print(f"report.py: FAIL {error}", file=sys.stderr)
+        return 1
+
+    print(f"design   {design}, bottom up")
+    print(f"{stamp}")
+    rows = [(instances[name], name) for name in instances] + [("cfy_top", "cfy_top")]
+    rows.sort(key=lambda row: records[row[0]]["cells"])
+    print(f"\n{'unit':10} {'instance':9} {'cells':>9} {'area um2':>11} {'flops':>7} {'macros':>6}"
+          f" {'WC setup':>9} {'BC setup':>9} {'BC hold':>8} {'depth':>5} {'synth':>8} {'peak MB':>7}")
+    for unit, name in rows:
+        record = records[unit]
+        found = groups[name]
+        seconds = record["seconds"]
+        print(f"{unit:10} {name if name != unit else '(own)':9} {record['cells']:9,} {record['area']:11.1f}"
+              f" {record['flops']:7,} {record['macros']:6}"
+              f" {found['WC setup']['slack']:9.1f} {found['BC setup']['slack']:9.1f}"
+              f" {found['BC hold']['slack']:8.1f} {found['WC setup']['depth']:5}"
+              f" {seconds // 3600}:{seconds // 60 % 60:02}:{seconds % 60:02} {record['peak_kb'] / 1024:7.0f}")
+    total = {key: sum(record[key] for record in records.values())
+             for key in ("cells", "area", "flops", "macros", "latches", "problems")}
+    print(f"{'total':20} {total['cells']:9,} {total['area']:11.1f} {total['flops']:7,} {total['macros']:6}"
+          f" {corners['WC']['setup']:9.1f} {corners['BC']['setup']:9.1f} {corners['BC']['hold']:8.1f}")
+    print(f"latches {total['latches']}, yosys check problems {total['problems']}")
+    print_corners(corners)
+
+    for (corner, delay, check) in (UNIT_CHECKS[0], UNIT_CHECKS[2]):
+        paths = sorted(crossing.get((corner, delay), []), key=lambda path: path["slack"])
+        print(f"\nworst {check} across units, one per pair (slack ps, logic depth, units along, start -> end)")
+        for path in paths:
+            along = " > ".join(instances[name] for name in units_along(path, instances))
+            print(f"  {path['slack']:8.1f} {path['depth']:4}  {along}\n"
+                  f"                 {path['start']} -> {path['end']}")
+
+    if corners["WC"]["setup"] < 0 or total["latches"] or total["problems"]:
         print("\nreport.py: FAIL negative setup slack, latches or check problems", file=sys.stderr)
         return 2
     return 0
@@ -322,7 +532,7 @@ def parse_logs(folder):
 def pnr_main(reports, logs):
     try:
         cells, _, _ = parse_stat(reports / "synth_stat.txt")
-        design, header, corners = parse_timing(reports / "cfy_pnr.rpt")
+        design, header, corners, _ = parse_timing(reports / "cfy_pnr.rpt")
         drc = parse_drc(reports / "5_route_drc.rpt")
         metrics = parse_metrics(logs / "6_report.json")
         seconds, peak_kb = parse_logs(logs)
@@ -371,7 +581,10 @@ def main():
         return synth_main(Path(args[0]))
     if len(args) == 3 and args[0] == "--pnr":
         return pnr_main(Path(args[1]), Path(args[2]))
-    print("usage: report.py REPORTS_DIR | report.py --pnr REPORTS_DIR LOGS_DIR", file=sys.stderr)
+    if len(args) == 3 and args[0] == "--top":
+        return top_main(Path(args[1]), Path(args[2]))
+    print("usage: report.py REPORTS_DIR | report.py --pnr REPORTS_DIR LOGS_DIR"
+          " | report.py --top RESULTS_DIR REPORTS_DIR", file=sys.stderr)
     return 1
 
 
