@@ -180,8 +180,10 @@ synth: synth-id
 	@$(MAKE) --no-print-directory synth-timing
 	$(PYTHON) syn/report.py --top $(SYNTH_TOP) $(SYNTH_RPT)
 
-# The identity covers the RTL copy and the flow setup. The commit is named
-# only when rtl/ and the setup are clean and equal to the copy.
+# The stamp of the run is a SHA-256 over the RTL copy and the flow setup, so
+# that a commit that leaves them alone keeps the netlists. The commit is
+# recorded beside it, and only when rtl/ and the setup are clean and equal
+# to the copy.
 synth-id: synth-snapshot
 	@mkdir -p $(SYNTH_TOP)/units
 	@sum=$$( { (cd $(SYNTH_DIR)/rtl_snapshot && find . -type f -print0 | sort -z | xargs -0 sha256sum); \
@@ -191,8 +193,8 @@ synth-id: synth-snapshot
 	   diff -rq rtl $(SYNTH_DIR)/rtl_snapshot >/dev/null 2>&1; then \
 	  commit=$$(git rev-parse HEAD 2>/dev/null || echo dirty); \
 	fi; \
-	echo "snapshot $$sum commit $$commit variant $(FLOW_VARIANT)" > $(SYNTH_TOP)/snapshot.txt; \
-	echo "synth: $$(cat $(SYNTH_TOP)/snapshot.txt)"; \
+	printf 'snapshot %s variant %s\ncommit %s\n' $$sum $(FLOW_VARIANT) $$commit > $(SYNTH_TOP)/snapshot.txt; \
+	echo "synth: $$(paste -s -d ' ' $(SYNTH_TOP)/snapshot.txt)"; \
 	echo "synth: units $(SYNTH_UNITS)"
 
 synth-parts: $(addprefix synth-part-,$(SYNTH_UNITS) cfy_top)
@@ -200,7 +202,7 @@ synth-parts: $(addprefix synth-part-,$(SYNTH_UNITS) cfy_top)
 # A netlist stamped with this snapshot is kept (SYNTH_REUSE=0 synthesizes
 # again). The stamp is written last, so that a stopped run leaves no stamp.
 synth-part-%:
-	@stamp=$$(cat $(SYNTH_TOP)/snapshot.txt); \
+	@stamp=$$(head -n 1 $(SYNTH_TOP)/snapshot.txt); \
 	netlist=$(SYNTH_TOP)/units/$*.v; \
 	if [[ "$(SYNTH_REUSE)" == 1 && -f $$netlist && "$$(head -n 1 $$netlist)" == "// $$stamp" ]]; then \
 	  echo "synth: $* reused, its netlist is of this snapshot"; \

@@ -372,6 +372,9 @@ def units_along(path, instances):
 def top_main(results, reports):
     try:
         stamp = read_stamp(results / "snapshot.txt")
+        commit = read_lines(results / "snapshot.txt")[1:2]
+        if not commit or not commit[0].startswith("commit "):
+            raise ReportError(f"{results / 'snapshot.txt'}: commit line missing")
         ports = results / "unit_ports.v"
         if read_stamp(ports) != stamp:
             raise ReportError(f"{ports}: stamp is not of this snapshot")
@@ -427,7 +430,7 @@ def top_main(results, reports):
         return 1
 
     print(f"design   {design}, bottom up")
-    print(f"{stamp}")
+    print(f"{stamp}, {commit[0]}")
     rows = [(instances[name], name) for name in instances] + [("cfy_top", "cfy_top")]
     rows.sort(key=lambda row: records[row[0]]["cells"])
     print(f"\n{'unit':10} {'instance':9} {'cells':>9} {'area um2':>11} {'flops':>7} {'macros':>6}"
