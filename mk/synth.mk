@@ -5,7 +5,6 @@
 SYNTH_DIR      ?= $(BUILD)/synth
 SYNTH_CORES    ?= 3
 SYNTH_PATHS    ?= 3
-SYNTH_PARALLEL ?= 4
 SYNTH_REUSE    ?= 1
 
 # SNAPSHOT=keep reuses the RTL copy of the previous run, for example to
@@ -141,6 +140,13 @@ export CFY_STA_TCL
 # unpaired parenthesis.
 SYNTH_UNITS ?= ${filter-out $(COMMON_CELLS),${shell sed -nE 's/^\s*(cfy_\w+)\s+(\#|u_\w+\s*\().*/\1/p' rtl/shell/cfy_top.sv}}
 
+# Units synthesized at a time. Four kept the sum of the yosys and abc
+# processes near 4.5 GB on the release 1.1 RTL, and the run is as long as
+# cfy_path alone, so more would not shorten it on eight shared cores. The
+# longest units start first.
+SYNTH_PARALLEL ?= 4
+SYNTH_FIRST    ?= cfy_path cfy_llrin cfy_lpn cfy_mpu cfy_lmem
+
 SYNTH_TOP = $(SYNTH_DIR)/results/asap7/cfy_top/$(FLOW_VARIANT)
 SYNTH_RPT = $(SYNTH_DIR)/reports/asap7/cfy_top/$(FLOW_VARIANT)
 
@@ -197,7 +203,7 @@ synth-id: synth-snapshot
 	echo "synth: $$(paste -s -d ' ' $(SYNTH_TOP)/snapshot.txt)"; \
 	echo "synth: units $(SYNTH_UNITS)"
 
-synth-parts: $(addprefix synth-part-,$(SYNTH_UNITS) cfy_top)
+synth-parts: $(addprefix synth-part-,$(filter $(SYNTH_UNITS),$(SYNTH_FIRST)) $(filter-out $(SYNTH_FIRST),$(SYNTH_UNITS)) cfy_top)
 
 # A netlist stamped with this snapshot is kept (SYNTH_REUSE=0 synthesizes
 # again). The stamp is written last, so that a stopped run leaves no stamp.
