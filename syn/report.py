@@ -72,7 +72,7 @@ def instance_of(pin):
 
 
 def parse_path(block, where):
-    path = {"start": None, "end": None, "group": None, "type": None, "slack": None, "stages": []}
+    path = {"start": None, "end": None, "group": None, "type": None, "slack": None, "stages": [], "times": []}
     arrival = True
     for line in block:
         if line.startswith("Startpoint:"):
@@ -95,6 +95,7 @@ def parse_path(block, where):
             match = PATH_LINE.match(line)
             if match:
                 path["stages"].append((match.group(3), match.group(4)))
+                path["times"].append(float(match.group(2)))
             elif not re.match(rf"^\s*{NUMBER}\s+{NUMBER}\s+(?:[\^v]\s+)?(clock |input external delay)", line):
                 raise ReportError(f"{where}: unparsed path line: {line.strip()}")
         elif not re.match(rf"^\s*(?:{NUMBER}\s+)?{NUMBER}\s+[\^v]?\s*\S", line):
@@ -110,6 +111,7 @@ def parse_path(block, where):
     if not starts:
         raise ReportError(f"{where}: start point {path['start']} not on the path")
     path["stages"] = path["stages"][starts[0]:]
+    path["times"] = path["times"][starts[0]:]
     ends = {instance_of(path["stages"][0][0]), instance_of(path["stages"][-1][0])}
     cells = []
     for pin, cell in path["stages"]:
@@ -361,11 +363,17 @@ def group_of(pin, instances):
 
 
 def units_along(path, instances):
+    """Returns [(unit instance, ps spent in it)] along a path, in order."""
     along = []
-    for pin, _ in path["stages"]:
+    last = path["times"][0]
+    for (pin, _), time in zip(path["stages"], path["times"]):
         group = group_of(pin, instances)
-        if group and (not along or along[-1] != group):
-            along.append(group)
+        if group is None:
+            continue
+        if not along or along[-1][0] != group:
+            along.append([group, 0.0])
+        along[-1][1] += time - last
+        last = time
     return along
 
 
@@ -453,9 +461,10 @@ def top_main(results, reports):
 
     for (corner, delay, check) in (UNIT_CHECKS[0], UNIT_CHECKS[2]):
         paths = sorted(crossing.get((corner, delay), []), key=lambda path: path["slack"])
-        print(f"\nworst {check} across units, one per pair (slack ps, logic depth, units along, start -> end)")
+        print(f"\nworst {check} across units, one per pair"
+              " (slack ps, logic depth, units along with ps spent in each, start -> end)")
         for path in paths:
-            along = " > ".join(instances[name] for name in units_along(path, instances))
+            along = " > ".join(f"{instances[name]} {spent:.0f}" for name, spent in units_along(path, instances))
             print(f"  {path['slack']:8.1f} {path['depth']:4}  {along}\n"
                   f"                 {path['start']} -> {path['end']}")
 
