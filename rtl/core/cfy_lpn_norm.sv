@@ -36,7 +36,8 @@ module cfy_lpn_norm
 );
 
   localparam int unsigned DIFF_W = PM_SUM_W + 1;
-  localparam int unsigned OFFSET_SUM_W = OFFSET_W + 1;
+  localparam int unsigned LOW_W = PM_SUM_W;
+  localparam int unsigned HIGH_W = OFFSET_W - LOW_W;
 
   typedef struct packed {
     logic              invalid;
@@ -55,6 +56,7 @@ module cfy_lpn_norm
   logic      [OFFSET_W-1:0]               merge_offset;
 
   pm_sum_t   [    LMAX-1:0]               frozen_sum;
+  pm_sum_t   [    LMAX-1:0]               frozen_sum_d;
   logic      [    LMAX-1:0][    LMAX-1:0] frozen_ahead;
   logic      [    LMAX-1:0]               frozen_best;
   pm_t       [    LMAX-1:0]               frozen_pm;
@@ -63,11 +65,15 @@ module cfy_lpn_norm
 
   logic                                   frozen_valid_q;
   pm_sum_t   [    LMAX-1:0]               frozen_sum_q;
+  logic      [    LMAX-1:0][    LMAX-1:0] frozen_le_q;
   sym_info_t                              frozen_info_q;
   pm_t       [    LMAX-1:0]               pm_d;
   pm_t       [    LMAX-1:0]               pm_q;
   logic      [OFFSET_W-1:0]               offset_d;
   logic      [OFFSET_W-1:0]               offset_q;
+  logic      [    HIGH_W:0]               offset_high_inc_q;
+  logic      [   LOW_W-1:0]               offset_low;
+  logic      [  HIGH_W-1:0]               offset_high;
   logic      [    LMAX-1:0]               pos_active_q;
   logic      [    LMAX-1:0]               pm_zero;
   logic      [    LMAX-1:0]               limit_q;
@@ -76,8 +82,20 @@ module cfy_lpn_norm
     return (value > DIFF_W'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(value);
   endfunction
 
-  function automatic logic [OFFSET_W-1:0] sat_offset(input logic [OFFSET_SUM_W-1:0] value);
-    return value[OFFSET_W] ? OFFSET_W'(OFFSET_MAX) : value[OFFSET_W-1:0];
+  // The offset is added in two parts. The low part takes the sum, and the
+  // high part only selects between its registered value and that value plus
+  // one, so that no carry runs through it after the sum is known.
+  function automatic logic [LOW_W:0] offset_low_sum(input logic [LOW_W-1:0] base_low,
+                                                    input pm_sum_t sum);
+    return (LOW_W + 1)'(base_low) + (LOW_W + 1)'(sum);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] offset_carry(input logic [HIGH_W-1:0] base_high,
+                                                       input logic [HIGH_W:0] base_high_inc,
+                                                       input logic [LOW_W:0] low_sum);
+    logic [HIGH_W:0] high;
+    high = low_sum[LOW_W] ? base_high_inc : {1'b0, base_high};
+    return high[HIGH_W] ? OFFSET_W'(OFFSET_MAX) : {high[HIGH_W-1:0], low_sum[LOW_W-1:0]};
   endfunction
 
   // ==========================================================================
@@ -116,8 +134,9 @@ module cfy_lpn_norm
   always_comb begin
     for (int n = 0; n <= LOG2_LMAX; n++) begin
       pm_sum_t least;
-      least          = list_best[n].invalid ? '0 : list_best[n].sum;
-      list_offset[n] = sat_offset(OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(least));
+      least = list_best[n].invalid ? '0 : list_best[n].sum;
+      list_offset[n] =
+          offset_carry(offset_high, offset_high_inc_q, offset_low_sum(offset_low, least));
     end
 
     merge_offset = list_offset[0];
@@ -144,10 +163,21 @@ module cfy_lpn_norm
     end
   end
 
+  // The sums of every pair of positions are compared here as well, so that
+  // only the active flags are left to the release cycle.
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      frozen_sum_d[p] = pm_sum_t'(pm_d[p]) + pm_sum_t'(frozen_cost_i[p]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (frozen_valid_i) begin
       for (int p = 0; p < LMAX; p++) begin
-        frozen_sum_q[p] <= pm_sum_t'(pm_d[p]) + pm_sum_t'(frozen_cost_i[p]);
+        frozen_sum_q[p] <= frozen_sum_d[p];
+        for (int j = p + 1; j < LMAX; j++) begin
+          frozen_le_q[p][j] <= frozen_sum_d[p] <= frozen_sum_d[j];
+        end
       end
       frozen_info_q <= frozen_info_i;
     end
@@ -166,9 +196,9 @@ module cfy_lpn_norm
         if (j == p || !pos_active_q[j]) begin
           frozen_ahead[p][j] = 1'b1;
         end else if (j > p) begin
-          frozen_ahead[p][j] = frozen_sum[p] <= frozen_sum[j];
+          frozen_ahead[p][j] = frozen_le_q[p][j];
         end else begin
-          frozen_ahead[p][j] = frozen_sum[p] < frozen_sum[j];
+          frozen_ahead[p][j] = !frozen_le_q[j][p];
         end
       end
       frozen_best[p] = pos_active_q[p] && (&frozen_ahead[p]);
@@ -176,8 +206,8 @@ module cfy_lpn_norm
   end
 
   always_comb begin
-    logic [OFFSET_SUM_W-1:0] offset_sum;
-    offset_sum = '0;
+    logic [LOW_W:0] low_sum;
+    low_sum = '0;
     for (int p = 0; p < LMAX; p++) begin
       logic [DIFF_W-1:0] diff;
       diff = '0;
@@ -191,10 +221,10 @@ module cfy_lpn_norm
       frozen_surv[p].source = pos_active_q[p] ? SLOT_W'(p) : '0;
       frozen_surv[p].hyp    = '0;
       if (frozen_best[p]) begin
-        offset_sum = offset_sum | (OFFSET_SUM_W'(offset_q) + OFFSET_SUM_W'(frozen_sum[p]));
+        low_sum = low_sum | offset_low_sum(offset_low, frozen_sum[p]);
       end
     end
-    frozen_offset = sat_offset(offset_sum);
+    frozen_offset = offset_carry(offset_high, offset_high_inc_q, low_sum);
   end
 
   // ==========================================================================
@@ -229,9 +259,13 @@ module cfy_lpn_norm
     end
   end
 
+  assign offset_low  = offset_q[LOW_W-1:0];
+  assign offset_high = offset_q[OFFSET_W-1:LOW_W];
+
   always_ff @(posedge clk_i) begin
-    pm_q     <= pm_d;
-    offset_q <= offset_d;
+    pm_q              <= pm_d;
+    offset_q          <= offset_d;
+    offset_high_inc_q <= (HIGH_W + 1)'(offset_d[OFFSET_W-1:LOW_W]) + (HIGH_W + 1)'(1);
   end
 
   for (genvar i = 0; i < LMAX; i++) begin : g_pm_zero
@@ -270,6 +304,7 @@ module cfy_lpn_norm
                    "cfy_lpn_norm: KEY_W does not match the key layout")
 
   `CFY_ASSERT_NEVER(a_both_updates, merge_valid_i && frozen_valid_q)
+  `CFY_ASSERT(a_offset_high_inc, offset_high_inc_q == (HIGH_W + 1)'(offset_high) + (HIGH_W + 1)'(1))
   `CFY_ASSERT(a_merge_best_valid, merge_valid_i |-> !merge_key[0].invalid)
   `CFY_ASSERT(a_frozen_one_best, frozen_valid_q |-> $onehot(frozen_best))
   // Position 0 holds the best path after pruning; an all-frozen symbol keeps
@@ -283,8 +318,9 @@ module cfy_lpn_norm
     `CFY_ASSERT(a_merge_sorted,
                 merge_valid_i && !merge_key[i].invalid |-> merge_key[i-1] < merge_key[i])
     `CFY_ASSERT(a_prefix, surv_valid_o && surv_o[i].active |-> surv_o[i-1].active)
-    `CFY_ASSERT(a_pm_sorted,
-                surv_valid_o && surv_o[i].active && !surv_info_o.all_frozen |-> pm_o[i-1] <= pm_o[i])
+    `CFY_ASSERT(
+        a_pm_sorted,
+        surv_valid_o && surv_o[i].active && !surv_info_o.all_frozen |-> pm_o[i-1] <= pm_o[i])
   end
 
   for (genvar i = 0; i < LMAX; i++) begin : g_chk_distinct
