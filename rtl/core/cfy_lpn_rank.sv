@@ -45,6 +45,7 @@ module cfy_lpn_rank
   logic     [HYP_MAX-1:0]                 hyp_valid_q;
   logic                                   rank_valid_q;
   lpn_key_t [   LMAX-1:0]                 key_d;
+  pm_sum_t  [        1:0]                 bit_sum;
   lpn_key_t [   LMAX-1:0]                 bit_key;
   lpn_key_t [   LMAX-1:0]                 key_q;
   logic                                   key_valid_q;
@@ -148,16 +149,20 @@ module cfy_lpn_rank
 
   // Two hypotheses, ordered by one compare. The PM is taken with an
   // all-frozen update of the same cycle, because the costs of the previous
-  // symbol may have arrived only one cycle earlier.
+  // symbol may have arrived only one cycle earlier. Both sums are formed
+  // beside the compare, so that the adder does not follow it.
   always_comb begin
     logic             second_first;
     logic [HYP_W-1:0] pick_hyp;
+    for (int h = 0; h < 2; h++) begin
+      bit_sum[h] = pm_sum_t'(pm_now_i) + pm_sum_t'(cost_i[h]);
+    end
     second_first = !(cost_key[0] <= cost_key[1]);
     for (int r = 0; r < LMAX; r++) begin
       pick_hyp = HYP_W'((r == 0) ? second_first : !second_first);
       if (r < 2 && hyp_valid_i[pick_hyp] && (Q_W'(r) < q_i)) begin
         bit_key[r].invalid = 1'b0;
-        bit_key[r].sum     = pm_sum_t'(pm_now_i) + pm_sum_t'(cost_i[pick_hyp]);
+        bit_key[r].sum     = bit_sum[pick_hyp[0]];
         bit_key[r].source  = SLOT_W'(POSITION);
         bit_key[r].hyp     = pick_hyp;
       end else begin
