@@ -18,6 +18,10 @@ module cfy_lpn
     input  cost_t     [    LMAX-1:0][HYP_MAX-1:0] scr_cost_i,
     input  logic      [    LMAX-1:0][HYP_MAX-1:0] scr_hyp_valid_i,
     input  sym_info_t                             scr_info_i,
+    input  logic                                  node_valid_i,
+    input  sym_info_t                             node_info_i,
+    input  pm_t       [    LMAX-1:0]              node_upd_cost_i,
+    input  cost_t     [    LMAX-1:0][        1:0] node_cost_i,
     output logic      [    LMAX-1:0]              pos_active_o,
     output logic                                  surv_valid_o,
     output survivor_t [    LMAX-1:0]              surv_o,
@@ -30,14 +34,19 @@ module cfy_lpn
 
   typedef logic [KEY_W-1:0] key_t;
 
+  logic                                 symbol_valid;
+  logic                                 node_update;
+  logic                                 node_decision;
   logic                                 info_valid;
   logic                                 frozen_valid;
+  sym_info_t                            in_info;
   logic      [HYP_MAX-1:0]              hyp_in_range;
   logic      [   LMAX-1:0][HYP_MAX-1:0] hyp_valid;
   logic      [   LMAX-1:0]              pos_active;
   pm_t       [   LMAX-1:0]              pm;
   pm_t       [   LMAX-1:0]              pm_now;
-  cost_t     [   LMAX-1:0]              frozen_cost;
+  logic      [   LMAX-1:0]              pos_state;
+  pm_t       [   LMAX-1:0]              frozen_cost;
   sym_info_t                            info_q;
   logic                                 busy_q;
 
@@ -53,11 +62,15 @@ module cfy_lpn
   key_t      [LOG2_LMAX:0]              list_best;
 
   // ==========================================================================
-  // Input screening
+  // Inputs
   // ==========================================================================
 
-  assign info_valid   = scr_valid_i && !scr_info_i.all_frozen;
-  assign frozen_valid = scr_valid_i && scr_info_i.all_frozen;
+  assign symbol_valid  = scr_valid_i && !scr_info_i.all_frozen;
+  assign node_update   = node_valid_i && node_info_i.all_frozen;
+  assign node_decision = node_valid_i && !node_info_i.all_frozen;
+  assign info_valid    = symbol_valid || node_decision;
+  assign frozen_valid  = (scr_valid_i && scr_info_i.all_frozen) || node_update;
+  assign in_info       = node_valid_i ? node_info_i : scr_info_i;
 
   // The list size, the symbol size and q arrive late from cfy_seq, so what
   // the network takes from them is registered at candidate start.
@@ -89,12 +102,12 @@ module cfy_lpn
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
       hyp_valid[p]   = scr_hyp_valid_i[p] & hyp_in_range & {HYP_MAX{pos_active[p]}};
-      frozen_cost[p] = scr_cost_i[p][0];
+      frozen_cost[p] = node_valid_i ? node_upd_cost_i[p] : pm_t'(scr_cost_i[p][0]);
     end
   end
 
-  // Only one symbol with an information bit is in flight. The next input may
-  // arrive in the cycle its list is released.
+  // Only one symbol with an information bit or node decision is in flight.
+  // The next input may arrive in the cycle its list is released.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -107,7 +120,7 @@ module cfy_lpn
 
   always_ff @(posedge clk_i) begin
     if (info_valid) begin
-      info_q <= scr_info_i;
+      info_q <= in_info;
     end
   end
 
@@ -119,6 +132,39 @@ module cfy_lpn
   assign bit_fast = bit_symbol_q && !busy_q;
 
   // ==========================================================================
+  // One-bit decisions of fast nodes
+  // ==========================================================================
+
+  // A decision is ranked in the cycle of its costs at every symbol size. One
+  // that arrives in the release cycle of the input before is held for a
+  // cycle and ranked from the registered PMs, so it takes the latency of a
+  // wider symbol instead of going through the slow ranking.
+  logic                  node_late;
+  logic                  node_hold_q;
+  cost_t [LMAX-1:0][1:0] node_hold_cost_q;
+  logic                  node_rank_valid;
+  cost_t [LMAX-1:0][1:0] node_rank_cost;
+
+  assign node_late = node_decision && busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_hold_q <= 1'b0;
+    end else begin
+      node_hold_q <= node_late && !cand_start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_late) begin
+      node_hold_cost_q <= node_cost_i;
+    end
+  end
+
+  assign node_rank_valid = (node_decision && !busy_q) || node_hold_q;
+  assign node_rank_cost  = node_hold_q ? node_hold_cost_q : node_cost_i;
+
+  // ==========================================================================
   // First stage: rank within each position
   // ==========================================================================
 
@@ -127,18 +173,21 @@ module cfy_lpn
         .POSITION(p),
         .KEY_W   (KEY_W)
     ) u_rank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (cand_start_i),
-        .valid_i     (info_valid),
-        .cost_i      (scr_cost_i[p]),
-        .hyp_valid_i (hyp_valid[p]),
-        .q_i         (q_q),
-        .pm_i        (pm[p]),
-        .bit_symbol_i(bit_fast),
-        .pm_now_i    (pm_now[p]),
-        .valid_o     (rank_valid[p]),
-        .keys_o      (rank_keys[p])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (cand_start_i),
+        .valid_i      (symbol_valid),
+        .cost_i       (scr_cost_i[p]),
+        .hyp_valid_i  (hyp_valid[p]),
+        .q_i          (q_q),
+        .pm_i         (pm[p]),
+        .bit_symbol_i (bit_fast),
+        .pm_now_i     (pm_now[p]),
+        .node_valid_i (node_rank_valid),
+        .node_cost_i  (node_rank_cost[p]),
+        .node_active_i(pos_state[p]),
+        .valid_o      (rank_valid[p]),
+        .keys_o       (rank_keys[p])
     );
   end
 
@@ -248,7 +297,7 @@ module cfy_lpn
       .list_best_i   (list_best),
       .frozen_valid_i(frozen_valid),
       .frozen_cost_i (frozen_cost),
-      .frozen_info_i (scr_info_i),
+      .frozen_info_i (in_info),
       .surv_valid_o  (surv_valid_o),
       .surv_o        (surv_o),
       .surv_info_o   (surv_info_o),
@@ -256,7 +305,8 @@ module cfy_lpn
       .pm_state_o    (pm),
       .pm_now_o      (pm_now),
       .offset_o      (offset_o),
-      .pos_active_o  (pos_active)
+      .pos_active_o  (pos_active),
+      .pos_state_o   (pos_state)
   );
 
   assign pos_active_o = pos_active;
@@ -265,30 +315,36 @@ module cfy_lpn
   // Assertions
   // ==========================================================================
 
-  `CFY_ASSERT_NEVER(a_input_while_busy, scr_valid_i && busy_q && !merge_valid)
-  `CFY_ASSERT_NEVER(a_input_at_start, scr_valid_i && cand_start_i)
-  `CFY_ASSERT(a_cfg_q, scr_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
-  `CFY_ASSERT(a_cfg_m, scr_valid_i |-> cfg_i.m_log2 <= 2'd2)
+  `CFY_ASSERT_NEVER(a_input_while_busy, (scr_valid_i || node_valid_i) && busy_q && !merge_valid)
+  `CFY_ASSERT_NEVER(a_input_at_start, (scr_valid_i || node_valid_i) && cand_start_i)
+  `CFY_ASSERT_NEVER(a_node_with_symbol, node_valid_i && scr_valid_i)
+  `CFY_ASSERT(a_node_flag, node_valid_i |-> node_info_i.node)
+  `CFY_ASSERT(a_cfg_q, scr_valid_i || node_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
+  `CFY_ASSERT(a_cfg_m, scr_valid_i || node_valid_i |-> cfg_i.m_log2 <= 2'd2)
   `CFY_ASSERT(a_one_network, $onehot0(list_valid))
-  `CFY_ASSERT_NEVER(a_bit_at_merge, info_valid && bit_fast && merge_valid)
+  `CFY_ASSERT_NEVER(a_bit_at_merge, (symbol_valid && bit_fast || node_rank_valid) && merge_valid)
+  `CFY_ASSERT_NEVER(a_node_hold_input, node_hold_q && (scr_valid_i || node_valid_i))
   `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
   `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
 
   if (LOG2_LMAX < 3) begin : g_chk_list
-    `CFY_ASSERT(a_cfg_l, scr_valid_i |-> cfg_i.l_log2 <= L_LOG2_W'(LOG2_LMAX))
+    `CFY_ASSERT(a_cfg_l, scr_valid_i || node_valid_i |-> cfg_i.l_log2 <= L_LOG2_W'(LOG2_LMAX))
   end
 
   for (genvar p = 0; p < LMAX; p++) begin : g_chk_frozen
-    `CFY_ASSERT(a_frozen_valid_flag, frozen_valid |-> scr_hyp_valid_i[p][0] == pos_active[p])
+    `CFY_ASSERT(a_frozen_valid_flag,
+                scr_valid_i && scr_info_i.all_frozen |-> scr_hyp_valid_i[p][0] == pos_active[p])
   end
 
 `ifdef CFY_ASSERT_ENABLED
-  // Screening flags of the symbol in flight, for the survivor check only
+  // Screening flags of the input in flight, for the survivor check only
   logic [LMAX-1:0][HYP_MAX-1:0] check_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (info_valid) begin
-      check_valid_q <= hyp_valid;
+      for (int p = 0; p < LMAX; p++) begin
+        check_valid_q[p] <= node_decision ? HYP_MAX'({2{pos_active[p]}}) : hyp_valid[p];
+      end
     end
   end
 

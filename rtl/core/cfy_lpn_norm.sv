@@ -20,9 +20,9 @@ module cfy_lpn_norm
     // best key and valid flag of every list size's tree
     input  logic      [ LOG2_LMAX:0]            list_valid_i,
     input  logic      [ LOG2_LMAX:0][KEY_W-1:0] list_best_i,
-    // all-frozen symbol
+    // all-frozen symbol or node update
     input  logic                                frozen_valid_i,
-    input  cost_t     [    LMAX-1:0]            frozen_cost_i,
+    input  pm_t       [    LMAX-1:0]            frozen_cost_i,
     input  sym_info_t                           frozen_info_i,
     // list state
     output logic                                surv_valid_o,
@@ -32,7 +32,8 @@ module cfy_lpn_norm
     output pm_t       [    LMAX-1:0]            pm_state_o,
     output pm_t       [    LMAX-1:0]            pm_now_o,
     output logic      [OFFSET_W-1:0]            offset_o,
-    output logic      [    LMAX-1:0]            pos_active_o
+    output logic      [    LMAX-1:0]            pos_active_o,
+    output logic      [    LMAX-1:0]            pos_state_o
 );
 
   localparam int unsigned DIFF_W = PM_SUM_W + 1;
@@ -148,7 +149,7 @@ module cfy_lpn_norm
   end
 
   // ==========================================================================
-  // All-frozen symbol
+  // All-frozen symbol and node update
   // ==========================================================================
 
   // The sums are registered first, from the PMs being written in the same
@@ -164,7 +165,8 @@ module cfy_lpn_norm
   end
 
   // The sums of every pair of positions are compared here as well, so that
-  // only the active flags are left to the release cycle.
+  // only the active flags are left to the release cycle. A node update adds
+  // up to 4,095 to a PM of up to 4,095, and the sum of 8,190 still fits.
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
       frozen_sum_d[p] = pm_sum_t'(pm_d[p]) + pm_sum_t'(frozen_cost_i[p]);
@@ -273,10 +275,11 @@ module cfy_lpn_norm
   end
 
   assign pm_state_o = pm_q;
+  assign pos_state_o = pos_active_q;
 
-  // PMs with the all-frozen update of this cycle, for a symbol of one bit
-  // ranked in the cycle after an all-frozen one
-  assign pm_now_o   = frozen_valid_q ? frozen_pm : pm_q;
+  // PMs with the all-frozen update of this cycle, for a symbol of one bit or
+  // a node decision ranked in the cycle after an all-frozen update
+  assign pm_now_o = frozen_valid_q ? frozen_pm : pm_q;
 
   always_comb begin
     if (merge_valid_i) begin

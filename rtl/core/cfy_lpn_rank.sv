@@ -20,6 +20,9 @@ module cfy_lpn_rank
     input  pm_t                            pm_i,
     input  logic                           bit_symbol_i,
     input  pm_t                            pm_now_i,
+    input  logic                           node_valid_i,
+    input  cost_t [        1:0]            node_cost_i,
+    input  logic                           node_active_i,
     output logic                           valid_o,
     output logic  [   LMAX-1:0][KEY_W-1:0] keys_o
 );
@@ -47,6 +50,8 @@ module cfy_lpn_rank
   lpn_key_t [   LMAX-1:0]                 key_d;
   pm_sum_t  [        1:0]                 bit_sum;
   lpn_key_t [   LMAX-1:0]                 bit_key;
+  pm_sum_t  [        1:0]                 node_sum;
+  lpn_key_t [   LMAX-1:0]                 node_key;
   lpn_key_t [   LMAX-1:0]                 key_q;
   logic                                   key_valid_q;
   logic                                   bit_valid;
@@ -172,6 +177,32 @@ module cfy_lpn_rank
   end
 
   // ==========================================================================
+  // One-bit decision of a fast node
+  // ==========================================================================
+
+  // Hypotheses 0 and 1 of an active position are both valid, whatever the
+  // symbol size. The decision takes the same cycle as a symbol of one bit.
+  always_comb begin
+    logic             second_first;
+    logic [HYP_W-1:0] pick_hyp;
+    for (int h = 0; h < 2; h++) begin
+      node_sum[h] = pm_sum_t'(pm_now_i) + pm_sum_t'(node_cost_i[h]);
+    end
+    second_first = node_cost_i[1] < node_cost_i[0];
+    for (int r = 0; r < LMAX; r++) begin
+      pick_hyp = HYP_W'((r == 0) ? second_first : !second_first);
+      if (r < 2 && node_active_i && (Q_W'(r) < q_i)) begin
+        node_key[r].invalid = 1'b0;
+        node_key[r].sum     = node_sum[pick_hyp[0]];
+        node_key[r].source  = SLOT_W'(POSITION);
+        node_key[r].hyp     = pick_hyp;
+      end else begin
+        node_key[r] = '1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Key register
   // ==========================================================================
 
@@ -179,13 +210,15 @@ module cfy_lpn_rank
     if (!rst_ni) begin
       key_valid_q <= 1'b0;
     end else begin
-      key_valid_q <= (rank_valid_q || bit_valid) && !flush_i;
+      key_valid_q <= (rank_valid_q || bit_valid || node_valid_i) && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (bit_valid) begin
       key_q <= bit_key;
+    end else if (node_valid_i) begin
+      key_q <= node_key;
     end else if (rank_valid_q) begin
       key_q <= key_d;
     end
@@ -206,6 +239,7 @@ module cfy_lpn_rank
   end
 
   `CFY_ASSERT_NEVER(a_bit_overlap, bit_valid && rank_valid_q)
+  `CFY_ASSERT_NEVER(a_node_overlap, node_valid_i && (rank_valid_q || valid_i))
   `CFY_ASSERT(a_bit_range, bit_valid |-> hyp_valid_i[HYP_MAX-1:2] == '0)
 
 endmodule

@@ -20,6 +20,10 @@ module cfy_lpn_chk
     input cost_t     [    LMAX-1:0][HYP_MAX-1:0] scr_cost_i,
     input logic      [    LMAX-1:0][HYP_MAX-1:0] scr_hyp_valid_i,
     input logic                                  scr_all_frozen_i,
+    input logic                                  node_valid_i,
+    input logic                                  node_all_frozen_i,
+    input cost_t     [    LMAX-1:0][        1:0] node_cost_i,
+    input pm_t       [    LMAX-1:0]              node_upd_cost_i,
     input logic      [    LMAX-1:0]              pos_active_o,
     input logic                                  surv_valid_o,
     input survivor_t [    LMAX-1:0]              surv_o,
@@ -123,32 +127,69 @@ module cfy_lpn_chk
   endfunction
 
   // ==========================================================================
-  // Symbol in flight
+  // Input in flight
   // ==========================================================================
+
+  // A node decision is ranked as a symbol of one bit whose two hypotheses
+  // are valid on every active position, whatever the symbol size.
+  logic                              symbol_in;
+  logic                              decision_in;
+  logic                              frozen_in;
+  logic  [M_LOG2_W-1:0]              in_m_log2;
+  cost_t [    LMAX-1:0][HYP_MAX-1:0] in_cost;
+  logic  [    LMAX-1:0][HYP_MAX-1:0] in_hyp_valid;
+
+  assign symbol_in   = scr_valid_i && !scr_all_frozen_i;
+  assign decision_in = node_valid_i && !node_all_frozen_i;
+  assign frozen_in   = (scr_valid_i && scr_all_frozen_i) || (node_valid_i && node_all_frozen_i);
+
+  always_comb begin
+    in_m_log2    = m_log2_i;
+    in_cost      = scr_cost_i;
+    in_hyp_valid = scr_hyp_valid_i;
+    if (decision_in) begin
+      in_m_log2    = '0;
+      in_cost      = '0;
+      in_hyp_valid = '0;
+      for (int p = 0; p < LMAX; p++) begin
+        in_cost[p][1:0]      = node_cost_i[p];
+        in_hyp_valid[p][1:0] = 2'b11;
+      end
+    end
+  end
 
   expect_t                expect_q;
   logic    [OFFSET_W-1:0] offset_q;
   logic                   pending_q;
+  logic                   node_q;
   logic                   frozen_q;
   logic                   after_frozen_q;
+  logic                   released;
+  logic                   late_q;
   logic                   check;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frozen_q       <= 1'b0;
       after_frozen_q <= 1'b0;
+      late_q         <= 1'b0;
     end else begin
-      frozen_q <= scr_valid_i && scr_all_frozen_i;
-      if (scr_valid_i && !scr_all_frozen_i) after_frozen_q <= frozen_q;
+      frozen_q <= frozen_in;
+      if (symbol_in || decision_in) begin
+        after_frozen_q <= frozen_q;
+        late_q         <= released;
+      end
     end
   end
+
+  assign released = surv_valid_o && pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
     end else if (cand_start_i) begin
       pending_q <= 1'b0;
-    end else if (scr_valid_i && !scr_all_frozen_i) begin
+    end else if (symbol_in || decision_in) begin
       pending_q <= 1'b1;
     end else if (surv_valid_o) begin
       pending_q <= 1'b0;
@@ -156,11 +197,10 @@ module cfy_lpn_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (scr_valid_i && !scr_all_frozen_i) begin
-      expect_q <= rank_symbol(
-          l_log2_i, m_log2_i, q_i, scr_cost_i, scr_hyp_valid_i, pos_active_o, pm_o
-      );
+    if (symbol_in || decision_in) begin
+      expect_q <= rank_symbol(l_log2_i, in_m_log2, q_i, in_cost, in_hyp_valid, pos_active_o, pm_o);
       offset_q <= offset_o;
+      node_q   <= decision_in;
     end
   end
 
@@ -169,10 +209,63 @@ module cfy_lpn_chk
   // Reachability
   `CFY_FV_COVER(c_two_survivors, check && surv_o[1].active)
   `CFY_FV_COVER(c_after_frozen, check && after_frozen_q && surv_o[1].active)
+  `CFY_FV_COVER(c_node_decision, check && node_q && surv_o[1].active)
+  `CFY_FV_COVER(c_node_late, check && node_q && late_q && surv_o[1].active)
+
+  // ==========================================================================
+  // All-frozen update in flight
+  // ==========================================================================
+
+  // Every active position keeps its place, with a sum of up to 8,190
+  logic    [         POS-1:0] frozen_active_q;
+  pm_sum_t [         POS-1:0] frozen_sum_q;
+  logic    [    OFFSET_W-1:0] frozen_offset_q;
+  pm_sum_t                    frozen_least;
+  logic    [OFFSET_SUM_W-1:0] frozen_total;
+
+  always_ff @(posedge clk_i) begin
+    if (frozen_in) begin
+      for (int p = 0; p < POS; p++) begin
+        frozen_active_q[p] <= pos_active_o[p];
+        frozen_sum_q[p] <= pm_sum_t'(pm_o[p]) +
+            (node_valid_i ? pm_sum_t'(node_upd_cost_i[p]) : pm_sum_t'(scr_cost_i[p][0]));
+      end
+      frozen_offset_q <= offset_o;
+    end
+  end
+
+  always_comb begin
+    frozen_least = '1;
+    for (int p = 0; p < POS; p++) begin
+      if (frozen_active_q[p] && frozen_sum_q[p] < frozen_least) frozen_least = frozen_sum_q[p];
+    end
+    frozen_total = OFFSET_SUM_W'(frozen_offset_q) + OFFSET_SUM_W'(frozen_least);
+  end
+
+  `CFY_FV_COVER(c_frozen_wide_sum, frozen_q && frozen_sum_q[1] > pm_sum_t'(8000))
 
   // ==========================================================================
   // Properties
   // ==========================================================================
+
+  `CFY_FV_ASSERT(a_frozen_release, !frozen_q || surv_valid_o)
+  `CFY_FV_ASSERT(
+      a_frozen_offset,
+      !frozen_q || offset_o == ((frozen_total > OFFSET_SUM_W'(OFFSET_MAX)) ? OFFSET_W'(OFFSET_MAX) : OFFSET_W'(frozen_total)))
+
+  for (genvar i = 0; i < POS; i++) begin : g_frozen
+    pm_sum_t diff;
+
+    assign diff = frozen_sum_q[i] - frozen_least;
+
+    `CFY_FV_ASSERT(a_frozen_place,
+                   !frozen_q || (surv_o[i].active == frozen_active_q[i] &&
+                                 (!frozen_active_q[i] ||
+                                  (surv_o[i].source == SLOT_W'(i) && surv_o[i].hyp == '0))))
+    `CFY_FV_ASSERT(a_frozen_pm,
+                   !frozen_q || !frozen_active_q[i] ||
+                       pm_o[i] == ((diff > pm_sum_t'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(diff)))
+  end
 
   for (genvar i = 0; i < POS; i++) begin : g_pos
     logic active;

@@ -27,6 +27,14 @@ module cfy_lpn_tb
     input  logic                           cost_all_frozen_i,
     input  logic                           cost_last_i,
     input  logic [        LMAX*SLOT_W-1:0] slot_of_pos_i,
+    input  logic                           node_valid_i,
+    input  logic [              SYM_W-1:0] node_symbol_i,
+    input  logic [               MMAX-1:0] node_frozen_i,
+    input  logic                           node_all_frozen_i,
+    input  logic                           node_end_i,
+    input  logic                           node_last_i,
+    input  logic [          LMAX*PM_W-1:0] node_upd_cost_i,
+    input  logic [      LMAX*2*COST_W-1:0] node_cost_i,
     output logic                           scr_valid_o,
     output logic                           surv_valid_o,
     output logic [               LMAX-1:0] surv_active_o,
@@ -36,6 +44,8 @@ module cfy_lpn_tb
     output logic [               MMAX-1:0] surv_frozen_o,
     output logic                           surv_all_frozen_o,
     output logic                           surv_last_o,
+    output logic                           surv_node_o,
+    output logic                           surv_node_end_o,
     output logic [          LMAX*PM_W-1:0] pm_o,
     output logic [           OFFSET_W-1:0] offset_o,
     output logic [               LMAX-1:0] pos_active_o
@@ -50,18 +60,36 @@ module cfy_lpn_tb
   sym_info_t                         surv_info;
   pm_t       [LMAX-1:0]              pm;
 
-  // Screening outputs are defined only with scr_valid, so +scramble_side
-  // inverts them in every other cycle to show that cfy_lpn ignores them there
+  // Screening outputs and node steps are defined only with their valid, so
+  // +scramble_side inverts them in every other cycle to show that cfy_lpn
+  // ignores them there
   logic                              scramble_side;
   cost_t     [LMAX-1:0][HYP_MAX-1:0] lpn_cost;
   logic      [LMAX-1:0][HYP_MAX-1:0] lpn_hyp_valid;
   sym_info_t                         lpn_info;
+  sym_info_t                         node_info;
+  sym_info_t                         lpn_node_info;
+  pm_t       [LMAX-1:0]              lpn_node_upd_cost;
+  cost_t     [LMAX-1:0][        1:0] lpn_node_cost;
 
   initial scramble_side = $test$plusargs("scramble_side");
 
-  assign lpn_cost      = (scramble_side && !scr_valid_o) ? ~scr_cost : scr_cost;
-  assign lpn_hyp_valid = (scramble_side && !scr_valid_o) ? ~scr_hyp_valid : scr_hyp_valid;
-  assign lpn_info      = (scramble_side && !scr_valid_o) ? ~scr_info : scr_info;
+  assign lpn_cost          = (scramble_side && !scr_valid_o) ? ~scr_cost : scr_cost;
+  assign lpn_hyp_valid     = (scramble_side && !scr_valid_o) ? ~scr_hyp_valid : scr_hyp_valid;
+  assign lpn_info          = (scramble_side && !scr_valid_o) ? ~scr_info : scr_info;
+  assign lpn_node_info     = (scramble_side && !node_valid_i) ? ~node_info : node_info;
+  assign lpn_node_upd_cost = (scramble_side && !node_valid_i) ? ~node_upd_cost_i : node_upd_cost_i;
+  assign lpn_node_cost     = (scramble_side && !node_valid_i) ? ~node_cost_i : node_cost_i;
+
+  always_comb begin
+    node_info            = '0;
+    node_info.node       = 1'b1;
+    node_info.node_end   = node_end_i;
+    node_info.symbol     = node_symbol_i;
+    node_info.frozen     = node_frozen_i;
+    node_info.all_frozen = node_all_frozen_i;
+    node_info.last       = node_last_i;
+  end
 
   always_comb begin
     cfg            = '0;
@@ -111,6 +139,10 @@ module cfy_lpn_tb
       .scr_cost_i     (lpn_cost),
       .scr_hyp_valid_i(lpn_hyp_valid),
       .scr_info_i     (lpn_info),
+      .node_valid_i   (node_valid_i),
+      .node_info_i    (lpn_node_info),
+      .node_upd_cost_i(lpn_node_upd_cost),
+      .node_cost_i    (lpn_node_cost),
       .pos_active_o   (pos_active_o),
       .surv_valid_o   (surv_valid_o),
       .surv_o         (surv),
@@ -129,10 +161,8 @@ module cfy_lpn_tb
   assign surv_frozen_o     = surv_info.frozen;
   assign surv_all_frozen_o = surv_info.all_frozen;
   assign surv_last_o       = surv_info.last;
-
-  logic unused_node;
-
-  assign unused_node = ^{surv_info.node, surv_info.node_end};
+  assign surv_node_o       = surv_info.node;
+  assign surv_node_end_o   = surv_info.node_end;
   assign pm_o              = pm;
 
 endmodule

@@ -37,12 +37,14 @@ constexpr int kLog2Nmax = 10;
 constexpr int kLmax = 1 << kLog2Lmax;
 constexpr int kHypMax = 16;
 constexpr int kCostMax = 508;
+constexpr int kNodeCostMax = 511;
 constexpr int kPmMax = 4095;
 constexpr uint32_t kOffsetMax = 1048575;
 constexpr int kCostW = 9;
 constexpr int kSlotW = kLog2Lmax;
 constexpr int kHypW = 4;
 constexpr int kPmW = 12;
+constexpr int kWideSum = 8000;
 constexpr int kTableBits = 1 << kLog2Nmax;
 constexpr int kTableBeats = kTableBits / 128;
 constexpr uint64_t kWatchdog = 64;
@@ -74,6 +76,7 @@ struct Outcome {
   bool saturated = false;
   bool sum_tie = false;
   bool growing = false;
+  int max_sum = 0;
 };
 
 struct Entry {
@@ -167,6 +170,7 @@ Outcome prune_all_frozen(ListState& state, const CostTable& cost) {
                     })->sum;
   for (int p = 0; p < state.active; ++p) {
     const int relative = sums[p].sum - least;
+    out.max_sum = std::max(out.max_sum, sums[p].sum);
     out.active[p] = true;
     out.source[p] = p;
     out.hyp[p] = 0;
@@ -221,6 +225,8 @@ struct Expected {
   unsigned frozen;
   bool all_frozen;
   bool last;
+  bool node;
+  bool node_end;
   uint64_t start_cycle;
   bool in_release;
   bool check_exact;
@@ -246,6 +252,20 @@ struct Stats {
   std::map<std::pair<int, int>, std::pair<uint64_t, uint64_t>> latency;  // (l, m) -> min, max
   std::map<int, uint64_t> frozen_latency;
   std::map<std::tuple<int, int, int>, uint64_t> combos;  // (l, m, q)
+  // Fast-node steps
+  uint64_t node_updates = 0;
+  uint64_t node_decisions = 0;
+  uint64_t node_exact_checks = 0;
+  uint64_t node_wide_sums = 0;
+  uint64_t node_saturated = 0;
+  uint64_t node_decision_saturated = 0;
+  uint64_t node_late = 0;             // decision in the release cycle of a decision
+  uint64_t node_after_update = 0;     // decision in the release cycle of an update
+  uint64_t node_after_symbol = 0;     // step in the release cycle of a symbol
+  uint64_t symbol_after_node = 0;     // symbol in the release cycle of a decision
+  uint64_t update_after_decision = 0; // update in the release cycle of a decision
+  std::map<std::pair<int, int>, std::pair<uint64_t, uint64_t>> node_latency;  // (l, late)
+  std::map<std::tuple<int, int, int>, uint64_t> node_combos;  // (l, m, q) of decisions
 };
 
 class Bench {
@@ -270,8 +290,14 @@ class Bench {
   void check_survivors();
   void error(const char* what);
   void run_candidate(int l_log2, int m_log2, int q, int cost_mode, double frozen_density,
-                     bool directed_frozen, bool long_run = false);
+                     bool directed_frozen, bool long_run = false, int node_mode = 0);
   void make_costs(CostTable& by_slot, int cost_mode, const std::array<int, kLmax>& bad_slot);
+  void wait_for_release();
+  void idle(int cycles);
+  void send_node(int l_log2, int m_log2, int q, int node_mode, int symbol, bool last);
+  void send_node_step(bool update, const CostTable& by_pos, int l_log2, int m_log2, int q,
+                      int symbol, bool node_end, bool last);
+  void make_node_costs(CostTable& by_pos, bool update, int node_mode);
 
   std::mt19937_64 rng_;
   VerilatedContext* context_;
@@ -289,6 +315,10 @@ class Bench {
   std::deque<Expected> expected_;
   uint64_t last_surv_cycle_ = 0;
   uint64_t last_info_release_ = UINT64_MAX;
+  bool last_release_node_ = false;
+  bool previous_frozen_ = false;
+  bool previous_node_ = false;
+  uint64_t previous_start_ = 0;
   bool surv_seen_ = false;
   ListState state_;
   Stats stats_;
@@ -327,6 +357,7 @@ void Bench::idle_inputs() {
   dut_->ftab_wr_valid_i = 0;
   dut_->sym_req_valid_i = 0;
   dut_->cost_valid_i = 0;
+  dut_->node_valid_i = 0;
 }
 
 void Bench::reset(int cycles) {
@@ -392,10 +423,13 @@ void Bench::check_survivors() {
   expected_.pop_front();
   const uint64_t latency = cycle_ - exp.start_cycle;
   last_surv_cycle_ = cycle_;
-  if (!exp.all_frozen) last_info_release_ = cycle_;
-  // A symbol of one bit arriving in the release cycle of the one before is
-  // ranked in two cycles, like a wider symbol
-  const bool bit_fast = exp.m == 0 && !exp.in_release;
+  if (!exp.all_frozen) {
+    last_info_release_ = cycle_;
+    last_release_node_ = exp.node;
+  }
+  // A symbol of one bit or a node decision arriving in the release cycle of
+  // the input before takes the latency of a wider symbol
+  const bool bit_fast = (exp.m == 0 || exp.node) && !exp.in_release;
   const uint64_t want = exp.all_frozen ? kFrozenLatency
                         : bit_fast     ? kBitLatency[exp.l]
                                        : kInfoLatency[exp.l];
@@ -408,6 +442,15 @@ void Bench::check_survivors() {
   if (exp.all_frozen) {
     uint64_t& slot = stats_.frozen_latency[1 << exp.l];
     slot = std::max(slot, latency);
+  } else if (exp.node) {
+    auto key = std::make_pair(1 << exp.l, exp.in_release ? 1 : 0);
+    auto found = stats_.node_latency.find(key);
+    if (found == stats_.node_latency.end()) {
+      stats_.node_latency[key] = {latency, latency};
+    } else {
+      found->second.first = std::min(found->second.first, latency);
+      found->second.second = std::max(found->second.second, latency);
+    }
   } else {
     auto key = std::make_pair(1 << exp.l, 1 << exp.m);
     auto found = stats_.latency.find(key);
@@ -422,7 +465,8 @@ void Bench::check_survivors() {
   char text[256];
   if (dut_->surv_symbol_o != static_cast<uint32_t>(exp.symbol) ||
       dut_->surv_frozen_o != exp.frozen || dut_->surv_all_frozen_o != exp.all_frozen ||
-      dut_->surv_last_o != exp.last) {
+      dut_->surv_last_o != exp.last || dut_->surv_node_o != exp.node ||
+      dut_->surv_node_end_o != exp.node_end) {
     std::snprintf(text, sizeof text, "symbol information %u, expected %d", dut_->surv_symbol_o,
                   exp.symbol);
     error(text);
@@ -455,6 +499,7 @@ void Bench::check_survivors() {
   }
   if (exp.check_exact) {
     ++stats_.exact_checks;
+    stats_.node_exact_checks += exp.node;
     for (int i = 0; i < kLmax; ++i) {
       const bool active = (dut_->surv_active_o >> i) & 1u;
       const bool want = i < static_cast<int>(exp.exact.size());
@@ -498,8 +543,165 @@ void Bench::make_costs(CostTable& by_slot, int cost_mode, const std::array<int, 
   }
 }
 
+// Cycles up to the release of the input with an information bit in flight
+void Bench::wait_for_release() {
+  while (!expected_.empty() && !expected_.back().all_frozen) {
+    drive_lookup();
+    step();
+  }
+}
+
+void Bench::idle(int cycles) {
+  for (int g = 0; g < cycles; ++g) {
+    drive_lookup();
+    step();
+  }
+}
+
+void Bench::make_node_costs(CostTable& by_pos, bool update, int node_mode) {
+  // Inactive positions get costs too, which the pruning must ignore
+  for (int p = 0; p < kLmax; ++p) {
+    for (int h = 0; h < 2; ++h) {
+      int value = 0;
+      if (update) {
+        switch (node_mode == 2 ? 2 : static_cast<int>(rand_below(4))) {
+          case 0:  // uniform over the 12-bit update cost
+            value = static_cast<int>(rand_below(kPmMax + 1));
+            break;
+          case 1:  // sums of a REP or rate-0 node of moderate size
+            value = static_cast<int>(rand_below(600));
+            break;
+          case 2:  // near the PM maximum, so that sums approach 8,190
+            value = chance(0.3) ? static_cast<int>(rand_below(8))
+                                : kPmMax - static_cast<int>(rand_below(chance(0.5) ? 1 : 64));
+            break;
+          default:  // ties
+            value = 100 * static_cast<int>(rand_below(3));
+            break;
+        }
+      } else {
+        switch (static_cast<int>(rand_below(4))) {
+          case 0:  // uniform over the 9-bit split cost
+            value = static_cast<int>(rand_below(kNodeCostMax + 1));
+            break;
+          case 1:  // keep at 0, flip at a magnitude
+            value = h == 0 ? 0 : static_cast<int>(rand_below(kNodeCostMax + 1));
+            break;
+          case 2:  // ties
+            value = 7 * static_cast<int>(rand_below(3));
+            break;
+          default:  // extremes
+            value = chance(0.5) ? kNodeCostMax : 0;
+            break;
+        }
+      }
+      by_pos[p][h] = value;
+    }
+  }
+}
+
+void Bench::send_node_step(bool update, const CostTable& by_pos, int l_log2, int m_log2, int q,
+                           int symbol, bool node_end, bool last) {
+  const int l = 1 << l_log2;
+  Expected exp{};
+  exp.symbol = symbol;
+  exp.frozen = update ? 0xfu : 0xeu;
+  exp.all_frozen = update;
+  exp.last = last;
+  exp.node = true;
+  exp.node_end = node_end;
+  exp.start_cycle = cycle_;
+  exp.in_release = cycle_ == last_info_release_;
+  exp.l = l_log2;
+  exp.m = m_log2;
+  const bool after_decision = exp.in_release;
+  const bool after_update = previous_frozen_ && previous_start_ + 1 == cycle_;
+  if (update) {
+    exp.out = prune_all_frozen(state_, by_pos);
+    ++stats_.node_updates;
+    stats_.node_wide_sums += exp.out.max_sum > kWideSum;
+    stats_.node_saturated += exp.out.saturated;
+    stats_.update_after_decision += after_decision && last_release_node_;
+  } else {
+    // Both hypotheses valid, first stage keeping min(q, 2)
+    if (std::min(q, 2) >= std::min(l, 2)) {
+      exp.check_exact = true;
+      exp.exact = brute_force(state_, by_pos, 0, 1, l);
+    }
+    exp.out = prune_symbol(state_, by_pos, 0, 1, q, l);
+    ++stats_.node_decisions;
+    ++stats_.node_combos[{l, 1 << m_log2, q}];
+    stats_.node_decision_saturated += exp.out.saturated;
+    stats_.node_late += after_decision && last_release_node_;
+    stats_.node_after_update += after_update;
+  }
+  stats_.node_after_symbol += after_decision && !last_release_node_;
+  stats_.sum_ties += exp.out.sum_tie;
+  stats_.growing += exp.out.growing;
+  stats_.offset_saturated += exp.out.offset == kOffsetMax;
+  expected_.push_back(exp);
+
+  dut_->node_valid_i = 1;
+  dut_->node_symbol_i = symbol;
+  dut_->node_frozen_i = exp.frozen;
+  dut_->node_all_frozen_i = update;
+  dut_->node_end_i = node_end;
+  dut_->node_last_i = last;
+  for (int p = 0; p < kLmax; ++p) {
+    put_bits(dut_->node_upd_cost_i, p * kPmW, kPmW, static_cast<uint32_t>(by_pos[p][0]));
+    for (int h = 0; h < 2; ++h) {
+      put_bits(dut_->node_cost_i, (p * 2 + h) * kCostW, kCostW,
+               static_cast<uint32_t>(by_pos[p][h] & kNodeCostMax));
+    }
+  }
+  previous_start_ = cycle_;
+  previous_frozen_ = update;
+  previous_node_ = true;
+  drive_lookup();
+  step();
+  dut_->node_valid_i = 0;
+}
+
+// The steps of one fast node, in the order of the four classes: rate-0 an
+// update, REP an update and a decision, rate-1 up to L decisions (or one
+// update of cost 0), SPC an update and then up to L - 1 decisions.
+void Bench::send_node(int l_log2, int m_log2, int q, int node_mode, int symbol, bool last) {
+  const int l = 1 << l_log2;
+  std::vector<bool> steps;
+  switch (static_cast<int>(rand_below(4))) {
+    case 0:
+      steps = {true};
+      break;
+    case 1:
+      steps = {true, false};
+      break;
+    case 2: {
+      const int splits = static_cast<int>(rand_below(static_cast<uint32_t>(l)));
+      if (splits == 0) {
+        steps = {true};
+      } else {
+        steps.assign(static_cast<size_t>(splits), false);
+      }
+      break;
+    }
+    default:
+      steps = {true};
+      steps.resize(static_cast<size_t>(1 + rand_below(static_cast<uint32_t>(l))), false);
+      break;
+  }
+  for (size_t k = 0; k < steps.size(); ++k) {
+    // Mostly the earliest cycle, else the one after it, as cfy_node sends
+    wait_for_release();
+    idle(chance(0.5) ? 0 : chance(0.7) ? 1 : static_cast<int>(rand_below(4)));
+    CostTable by_pos{};
+    make_node_costs(by_pos, steps[k], node_mode);
+    const bool node_end = k + 1 == steps.size();
+    send_node_step(steps[k], by_pos, l_log2, m_log2, q, symbol, node_end, last && node_end);
+  }
+}
+
 void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double frozen_density,
-                          bool directed_frozen, bool long_run) {
+                          bool directed_frozen, bool long_run, int node_mode) {
   const int l = 1 << l_log2;
   const int m = 1 << m_log2;
 
@@ -523,6 +725,9 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
   step();
   dut_->cand_start_i = 0;
   state_ = ListState{};
+  last_info_release_ = UINT64_MAX;
+  previous_frozen_ = false;
+  previous_node_ = false;
   ++stats_.candidates;
   ++stats_.combos[{l, m, q}];
 
@@ -537,11 +742,22 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
   const int length = long_run ? 2200 : std::min(symbols, 24 + static_cast<int>(rand_below(24)));
   const int first =
       long_run ? 0 : static_cast<int>(rand_below(static_cast<uint32_t>(symbols - length + 1)));
-  bool previous_frozen = false;
-  uint64_t previous_start = 0;
+  // Fast nodes between the symbols, up to three in a row: some in mode 1,
+  // most in mode 2
+  const double node_chance = node_mode == 1 ? 0.3 : 0.6;
 
   for (int index = first; index < first + length; ++index) {
     const int s = index % symbols;
+    const bool last = index == first + length - 1;
+    bool node_last = false;
+    for (int k = 0; k < 3 && node_mode != 0 && chance(node_chance); ++k) {
+      // A node that ends the codeword takes the place of the last symbol
+      node_last = last && chance(0.5);
+      send_node(l_log2, m_log2, q, node_mode, s, node_last);
+      if (node_last) break;
+    }
+    if (node_last) break;
+
     unsigned frozen = 0;
     for (int j = 0; j < m; ++j) frozen |= table_[half_][s * m + j] << j;
     bool all_frozen = frozen == (1u << m) - 1;
@@ -550,20 +766,11 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
       all_frozen = (index - first) % 5 != 4;
       frozen = all_frozen ? (1u << m) - 1 : frozen & ((1u << m) - 2);
     }
-    const bool last = index == first + length - 1;
 
-    // Wait for the survivors of a symbol with an information bit
-    while (!expected_.empty() && !expected_.back().all_frozen) {
-      drive_lookup();
-      step();
-    }
     // Random spacing, mostly none after an all-frozen symbol
-    int gap = previous_frozen ? (chance(0.7) ? 0 : static_cast<int>(rand_below(3)))
-                              : static_cast<int>(rand_below(3));
-    for (int g = 0; g < gap; ++g) {
-      drive_lookup();
-      step();
-    }
+    wait_for_release();
+    idle(previous_frozen_ ? (chance(0.7) ? 0 : static_cast<int>(rand_below(3)))
+                          : static_cast<int>(rand_below(3)));
 
     // Slot table moves only at symbols with an information bit
     if (!all_frozen && cost_mode != 2) std::shuffle(slot_of_pos.begin(), slot_of_pos.end(), rng_);
@@ -581,10 +788,11 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
     exp.in_release = cycle_ == last_info_release_;
     exp.l = l_log2;
     exp.m = m_log2;
+    const bool next_cycle = previous_frozen_ && previous_start_ + 1 == cycle_;
     if (all_frozen) {
       exp.out = prune_all_frozen(state_, by_pos);
       ++stats_.frozen_symbols;
-      if (previous_frozen && previous_start + 1 == cycle_) ++stats_.frozen_back_to_back;
+      if (next_cycle && !previous_node_) ++stats_.frozen_back_to_back;
     } else {
       if (q >= l) {
         exp.check_exact = true;
@@ -592,7 +800,8 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
       }
       exp.out = prune_symbol(state_, by_pos, frozen, m, q, l);
       ++stats_.info_symbols;
-      if (previous_frozen && previous_start + 1 == cycle_) ++stats_.info_after_frozen_next;
+      if (next_cycle && !previous_node_) ++stats_.info_after_frozen_next;
+      stats_.symbol_after_node += exp.in_release && last_release_node_;
     }
     stats_.sum_over_pm_max += exp.out.sum_over_pm_max;
     stats_.saturated += exp.out.saturated;
@@ -615,8 +824,9 @@ void Bench::run_candidate(int l_log2, int m_log2, int q, int cost_mode, double f
     uint32_t slots = 0;
     for (int p = 0; p < kLmax; ++p) slots |= static_cast<uint32_t>(slot_of_pos[p]) << (p * kSlotW);
     dut_->slot_of_pos_i = slots;
-    previous_start = cycle_;
-    previous_frozen = all_frozen;
+    previous_start_ = cycle_;
+    previous_frozen_ = all_frozen;
+    previous_node_ = false;
     drive_lookup();
     step();
     dut_->cost_valid_i = 0;
@@ -669,6 +879,39 @@ int Bench::run(int candidates) {
     const double density = 0.1 * static_cast<double>(rand_below(10));
     run_candidate(l_log2, m_log2, q, static_cast<int>(rand_below(4)), density, chance(0.2));
   }
+  // The inputs above do not depend on the node steps below, so this count
+  // stays the same as long as symbols alone keep their results and cycles
+  std::printf("symbols alone: %" PRIu64 " cycles\n", cycle_);
+
+  // Fast-node steps between symbols: every configuration once
+  for (int l_log2 = 0; l_log2 <= kLog2Lmax; ++l_log2) {
+    for (int m_log2 = 0; m_log2 < 3; ++m_log2) {
+      for (int q = 1; q <= (1 << (1 << m_log2)); ++q) {
+        run_candidate(l_log2, m_log2, q, static_cast<int>(rand_below(4)), 0.5, chance(0.3),
+                      false, 1);
+      }
+    }
+  }
+
+  // Large update costs, towards sums of 8,190 and saturated PMs
+  for (int l_log2 = 0; l_log2 <= kLog2Lmax; ++l_log2) {
+    for (int m_log2 = 0; m_log2 < 3; ++m_log2) {
+      run_candidate(l_log2, m_log2, 2, 2, 0.5, false, false, 2);
+    }
+  }
+
+  // Offset saturation through node updates
+  run_candidate(kLog2Lmax, 1, 4, 4, 0.5, true, true, 2);
+
+  // Random with fast nodes
+  for (int c = 0; c < candidates / 4; ++c) {
+    const int l_log2 = static_cast<int>(rand_below(kLog2Lmax + 1));
+    const int m_log2 = static_cast<int>(rand_below(3));
+    const int q = 1 + static_cast<int>(rand_below(1u << (1 << m_log2)));
+    const double density = 0.1 * static_cast<double>(rand_below(10));
+    run_candidate(l_log2, m_log2, q, static_cast<int>(rand_below(4)), density, chance(0.2),
+                  false, 1 + static_cast<int>(rand_below(2)));
+  }
 
   std::printf("cycles per prune, cost_valid to surv_valid\n");
   std::printf("  %-4s %-4s %-8s %-8s\n", "L", "M", "min", "max");
@@ -692,6 +935,24 @@ int Bench::run(int candidates) {
               stats_.exact_checks, stats_.sum_over_pm_max, stats_.saturated, stats_.sum_ties,
               stats_.growing, stats_.offset_saturated, stats_.lookups, stats_.resets);
 
+  std::printf("node steps, cost_valid to surv_valid\n");
+  std::printf("  %-4s %-12s %-8s %-8s\n", "L", "decision", "min", "max");
+  for (const auto& [key, range] : stats_.node_latency) {
+    std::printf("  %-4d %-12s %-8" PRIu64 " %-8" PRIu64 "\n", key.first,
+                key.second ? "in release" : "later", range.first, range.second);
+  }
+  std::printf("node updates %" PRIu64 ", node decisions %" PRIu64 ", configurations %zu"
+              ", exact L best checks %" PRIu64 ", sums above %d %" PRIu64
+              ", saturated PMs %" PRIu64 " / %" PRIu64 "\n",
+              stats_.node_updates, stats_.node_decisions, stats_.node_combos.size(),
+              stats_.node_exact_checks, kWideSum, stats_.node_wide_sums, stats_.node_saturated,
+              stats_.node_decision_saturated);
+  std::printf("in the release cycle: decision after decision %" PRIu64
+              ", update after decision %" PRIu64 ", step after symbol %" PRIu64
+              ", symbol after decision %" PRIu64 ", decision after update %" PRIu64 "\n",
+              stats_.node_late, stats_.update_after_decision, stats_.node_after_symbol,
+              stats_.symbol_after_node, stats_.node_after_update);
+
   // Every corner must have been reached, or the run proves nothing about it
   // Each list size with every (M, q) pair: 2 + 4 + 16 of them
   const size_t combos = static_cast<size_t>(kLog2Lmax + 1) * 22;
@@ -700,9 +961,16 @@ int Bench::run(int candidates) {
                        stats_.sum_over_pm_max > 0 && stats_.saturated > 0 &&
                        stats_.sum_ties > 0 && stats_.growing > 0 && stats_.lookups > 0 &&
                        stats_.offset_saturated > 0;
+  const bool node_covered =
+      stats_.node_combos.size() == combos && stats_.node_exact_checks > 0 &&
+      stats_.node_wide_sums > 0 && stats_.node_saturated > 0 &&
+      stats_.node_decision_saturated > 0 && stats_.node_late > 0 &&
+      stats_.update_after_decision > 0 && stats_.node_after_symbol > 0 &&
+      stats_.symbol_after_node > 0 && stats_.node_after_update > 0;
   if (!covered) error("coverage goals not met");
-  std::printf("%s: %d errors in %" PRIu64 " cycles\n", errors_ || !covered ? "FAIL" : "PASS",
-              errors_, cycle_);
+  if (!node_covered) error("node coverage goals not met");
+  std::printf("%s: %d errors in %" PRIu64 " cycles\n",
+              errors_ || !covered || !node_covered ? "FAIL" : "PASS", errors_, cycle_);
   return errors_ ? 1 : 0;
 }
 
