@@ -261,31 +261,60 @@ in the same cycle (``scr_valid``). Screening has no register of its own, so
 -----------
 
 ``cfy_lpn`` accepts one input per cycle, keeps inputs in order, and makes
-each input see the PMs left by every earlier input. After an input with an
-information bit, the next input may arrive from the cycle in which its
-survivors are released. For each input it pulses ``surv_valid`` with
-``surv[position]`` (active, source position, hypothesis), the
-``sym_info_t``, the new ``pm[position]``, the new ``offset`` and the new
-``pos_active``. An all-frozen symbol gives ``surv[i] = {active_i, i, 0}``.
-``pm``, ``offset`` and ``pos_active`` hold their values between pulses.
+each input see the PMs left by every earlier input. An input comes either
+from screening (``scr_valid``) or from ``cfy_node`` as a fast-node step
+(``node_valid``), and the two never arrive in one cycle. After an input
+with an information bit or a node decision, the next input may arrive from
+the cycle in which its survivors are released. For each input it pulses
+``surv_valid`` with ``surv[position]`` (active, source position,
+hypothesis), the ``sym_info_t``, the new ``pm[position]``, the new
+``offset`` and the new ``pos_active``. An all-frozen symbol and a node
+update give ``surv[i] = {active_i, i, 0}``. ``pm``, ``offset`` and
+``pos_active`` hold their values between pulses.
+
+The node step inputs are listed in the table below, by list position.
+
+=====================  =====================  ===============================================
+Port                   Type                   Use
+=====================  =====================  ===============================================
+``node_valid_i``       ``logic``              Step valid, never with ``scr_valid_i``
+``node_info_i``        ``sym_info_t``         ``node`` set, passed through to ``surv_info_o``
+``node_upd_cost_i``    ``pm_t [LMAX]``        Update cost, with ``all_frozen`` set
+``node_cost_i``        ``cost_t [LMAX][2]``   Costs of the values 0 and 1 of a decision
+=====================  =====================  ===============================================
+
+A node update adds its cost of up to 4,095 to each active PM in the 13-bit
+pruning sum, which reaches at most 8,190, and is then normalized as an
+all-frozen symbol. A node decision is pruned as a symbol of one bit whose
+two hypotheses are valid on every active position, at every M. Its first
+stage keeps min(q, 2) of them and its second stage is the network of the
+list size.
 
 Normalization runs in the release cycle, beside the survivors, and its
-result is registered for the next input. The latency from ``cost_valid`` to
-``surv_valid`` is given in the table below.
+result is registered for the next input. The latency from ``cost_valid`` or
+``node_valid`` to ``surv_valid`` is given in the table below.
 
 =========================================  ================  ================
 Input                                      M = 2 or 4        M = 1
 =========================================  ================  ================
-All-frozen symbol                          1                 1
+All-frozen symbol or node update           1                 1
 Information bit, L = 1 / 2 / 4 / 8         2 / 3 / 5 / 8     1 / 2 / 4 / 7
+Node decision, L = 1 / 2 / 4 / 8           1 / 2 / 4 / 7     1 / 2 / 4 / 7
 =========================================  ================  ================
 
 At M = 1 the two hypotheses of a position are ordered by one compare, and
 the keys are formed in the cycle of the costs with the PMs of an all-frozen
-update released in that cycle. A symbol of one bit that arrives in the
-release cycle of the symbol before it takes the latency of a wider symbol,
-because those PMs are registered only at the end of that cycle. The decode
-core never sends a symbol that early.
+symbol or node update released in that cycle. A node decision is ranked in
+the same way at every M, by its own compare and adders beside those of the
+symbol. A symbol of one bit or a node decision that arrives in the release
+cycle of a symbol with an information bit or of a node decision takes the
+latency of a wider symbol (2, 3, 5 or 8), because those PMs are registered
+only at the end of that cycle. The symbol then takes the two-cycle ranking,
+and the decision is held for one cycle and ranked from the registered PMs,
+with the same survivors as in a later cycle. The decode core never sends a
+symbol that early, and ``cfy_node`` sends a step no earlier than the cycle
+after the survivors of the step before it (Section 6.4), so every split of
+a node takes the latency of the M = 1 column.
 
 4.7 Decisions
 -------------
