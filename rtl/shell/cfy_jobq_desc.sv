@@ -68,6 +68,25 @@ module cfy_jobq_desc
     logic [PLACE_W-1:0]    place;
   } read_kind_t;
 
+  // Fields of an entry's first two beats, in the order of cand_entry_t, which
+  // ends with the result address of the third
+  typedef struct packed {
+    logic [N_LOG2_W-1:0]   n_log2;
+    logic [K_W-1:0]        k;
+    logic [E_W-1:0]        e;
+    rr_mode_e              mode;
+    logic [SHIFT_W-1:0]    llr_shift;
+    logic                  comb_read;
+    logic                  comb_write;
+    logic [ID_W-1:0]       id;
+    logic [AXI_ADDR_W-1:0] frozen_addr;
+    logic [AXI_ADDR_W-1:0] map_addr;
+    logic [AXI_ADDR_W-1:0] comb_addr;
+  } entry_head_t;
+
+  `CFY_ELAB_ASSERT(g_entry_chk, $bits(entry_head_t) + AXI_ADDR_W == $bits(cand_entry_t),
+                   "cfy_jobq_desc: entry_head_t must be cand_entry_t less its result address")
+
   // One job from its descriptor read to its last token. The configuration
   // holds the defaults until the descriptor is checked, and the job's own
   // values after that.
@@ -86,7 +105,10 @@ module cfy_jobq_desc
   localparam int unsigned FLAG_ET = 26;
   localparam int unsigned FAST_LSB = 27;
   localparam int unsigned FLAG_FAST = 31;
-  localparam int unsigned ENTRY_BEATS = CAND_ENTRY_BYTES / BEAT_BYTES;
+  // Bytes 48 to 63 of an entry are reserved and never read, so each entry
+  // moves three beats over the read data channel instead of four.
+  localparam int unsigned ENTRY_READ_BYTES = 48;
+  localparam int unsigned ENTRY_BEATS = ENTRY_READ_BYTES / BEAT_BYTES;
   localparam int unsigned KIND_DEPTH = 16;
 
   // ==========================================================================
@@ -429,8 +451,8 @@ module cfy_jobq_desc
   logic              ent_full_q;
   logic              ent_error_q;
   logic              entry_end;
-  cand_entry_t       ent_q;
-  logic        [3:0] high_q;
+  entry_head_t       ent_q;
+  logic        [2:0] high_q;
 
   assign desc_beat = rd_valid_i && kind_valid && kind.desc;
   assign list_beat = rd_valid_i && rd_ready_o && kind_valid && !kind.desc;
@@ -449,7 +471,7 @@ module cfy_jobq_desc
       ent_full_q  <= 1'b0;
     end else begin
       if (list_beat) begin
-        beat_q <= beat_q + 1'b1;
+        beat_q <= entry_end ? '0 : beat_q + 1'b1;
         if (entry_end) begin
           ent_error_q <= 1'b0;
           ended_q     <= ended || ent_error_q || rd_error_i;
@@ -462,7 +484,8 @@ module cfy_jobq_desc
     end
   end
 
-  // entry fields, bytes 0 to 47
+  // Entry fields of the first two beats. The third beat goes straight to
+  // the output register with them.
   always_ff @(posedge clk_i) begin
     if (list_beat && !ended) begin
       case (beat_q)
@@ -483,10 +506,6 @@ module cfy_jobq_desc
           high_q[1]       <= |rd_data_i[63:40];
           ent_q.comb_addr <= rd_data_i[103:64];
           high_q[2]       <= |rd_data_i[127:104];
-        end
-        2'd2: begin
-          ent_q.result_addr <= rd_data_i[39:0];
-          high_q[3]         <= |rd_data_i[63:40];
         end
         default: ;
       endcase
@@ -519,8 +538,8 @@ module cfy_jobq_desc
 
   always_ff @(posedge clk_i) begin
     if (ent_load) begin
-      ent_hold_q   <= ent_q;
-      high_hold_q  <= high_q;
+      ent_hold_q   <= cand_entry_t'({ent_q, rd_data_i[AXI_ADDR_W-1:0]});
+      high_hold_q  <= {|rd_data_i[63:40], high_q};
       slot_hold_q  <= place_q[kind.place].slot;
       tag_hold_q   <= place_q[kind.place].tag;
       job_hold_q   <= place_q[kind.place].cfg;

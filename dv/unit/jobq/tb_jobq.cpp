@@ -376,8 +376,11 @@ void build_job(Job& j, bool allow_errors) {
     mem.wr64(ea + 16, c.map_addr | c.map_hi << 40);
     mem.wr64(ea + 24, c.comb_addr | c.comb_hi << 40);
     mem.wr64(ea + 32, c.result_addr | c.result_hi << 40);
+    // Bytes 48 to 63 are reserved and never read, so an error there has no
+    // effect on the candidate.
+    if (allow_errors && rng->chance(10)) mem.rd_error.insert(ea + 48);
     if ((int)i == list_error_at) {
-      mem.rd_error.insert(ea + 16 * rng->below(4));
+      mem.rd_error.insert(ea + 16 * rng->below(3));
       c.list_error = true;
       c.status = BUS_ERROR;
       c.writes = false;
@@ -1126,6 +1129,9 @@ int main(int argc, char** argv) {
       TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AR crosses 4 KB at %llx",
                (unsigned long long)b.addr);
       TB_CHECK(b.id <= 3, "AR id %u", b.id);
+      if (b.id == 0 && b.addr >= LIST_BASE && b.addr < TABLE_BASE)
+        TB_CHECK((b.addr & 63) + 16 * (b.len + 1) <= 48, "list read of %u beats at %llx reaches "
+                 "the reserved bytes of an entry", b.len + 1, (unsigned long long)b.addr);
       rq[b.id].push_back(b);
     }
     if (r_fire) r_beat_cycles.push_back(cycle);
