@@ -156,13 +156,13 @@ module cfy_jobq
   logic [WR_PORTS-1:0]                 wr_done_error;
 
   // Buffer entries and bursts in flight per read port (descriptor, table,
-  // combining buffer, encoder). The descriptor and table ports keep eight
-  // bursts in flight, so that the reads of several jobs and of four
-  // candidates overlap at the memory latency.
+  // combining buffer, encoder). The descriptor port keeps eight bursts in
+  // flight and the table port sixteen, so that the reads of several jobs
+  // and of five candidates overlap at the memory latency.
   cfy_axi_rd #(
       .PORTS(RD_PORTS),
       .DEPTHS('{16, 32, 32, 16}),
-      .PORT_BURSTS('{8, 8, 4, 4})
+      .PORT_BURSTS('{8, 16, 4, 4})
   ) u_axi_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -8,7 +8,7 @@ module cfy_jobq_tab
   import cfy_pkg::*;
 #(
     parameter  int unsigned JOBS        = 8,
-    parameter  int unsigned MAP_ENTRIES = 4,
+    parameter  int unsigned MAP_ENTRIES = 8,
     parameter  int unsigned FRZ_ENTRIES = 8,
     localparam int unsigned PLACE_W     = $clog2(JOBS),
     localparam int unsigned MAP_W       = $clog2(MAP_ENTRIES),
@@ -169,10 +169,10 @@ module cfy_jobq_tab
   // Table cache
   // ==========================================================================
 
-  // Evaluate, wait and load stage pins. The wait stage holds two
-  // candidates, so the map cache has at most three entries pinned and the
-  // frozen-set cache five.
-  localparam int unsigned WAITS = 2;
+  // Evaluate, wait and load stage pins. The wait stage holds three
+  // candidates, so the map cache has at most four entries pinned and the
+  // frozen-set cache six.
+  localparam int unsigned WAITS = 3;
 
   logic                              b_valid_q;
   logic [      MAP_W-1:0]            b_map_sel_q;
@@ -364,8 +364,8 @@ module cfy_jobq_tab
   // Evaluate stage
   // ==========================================================================
 
-  // Candidates whose reads are out wait in two registers while the one ahead
-  // is evaluated, so the tables of four candidates are in flight.
+  // Candidates whose reads are out wait in three registers while the one
+  // ahead is evaluated, so the tables of five candidates are in flight.
   eval_e                    b_state_q;
   cand_info_t               b_q;
   cand_status_e             status_q;
@@ -706,8 +706,7 @@ module cfy_jobq_tab
   `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, w_valid_q, load_q, cand_valid_o,
                                    table_valid_o, ftab_wr_valid_o})
   `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)
-  `CFY_COVER(c_four_in_flight,
-             rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q[WAITS-1])
+  `CFY_COVER(c_all_in_flight, rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q[WAITS-1])
   `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q[WAITS-1] && !b_from_w)
   `CFY_ASSERT_NEVER(a_wait_order, w_valid_q[WAITS-1] && !w_valid_q[0])
   `CFY_ASSERT_NEVER(a_drop_token, out_issue && b_q.ahead && b_q.first && aborted_now)

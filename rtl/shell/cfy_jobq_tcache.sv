@@ -7,7 +7,7 @@
 module cfy_jobq_tcache
   import cfy_pkg::*;
 #(
-    parameter  int unsigned MAP_ENTRIES = 4,
+    parameter  int unsigned MAP_ENTRIES = 8,
     parameter  int unsigned FRZ_ENTRIES = 8,
     localparam int unsigned MAP_W       = $clog2(MAP_ENTRIES),
     localparam int unsigned FRZ_W       = $clog2(FRZ_ENTRIES),
@@ -156,7 +156,7 @@ module cfy_jobq_tcache
   read_tag_t             track_head;
   logic                  track_valid;
   logic                  track_pop;
-  logic      [      3:0] track_count;
+  logic      [      4:0] track_count;
   logic      [MAP_W-1:0] map_head;
   logic      [FRZ_W-1:0] frz_head;
 
@@ -167,9 +167,9 @@ module cfy_jobq_tcache
   assign map_head        = track_head.entry[MAP_W-1:0];
   assign frz_head        = track_head.entry[FRZ_W-1:0];
 
-  // Two reads for each of the four candidates in lookup, wait and evaluate
+  // Two reads for each of the five candidates in lookup, wait and evaluate
   cfy_fifo #(
-      .DEPTH        (8),
+      .DEPTH        (16),
       .T            (read_tag_t),
       .CHECK_PUSH_HS(1'b0)
   ) u_track (
