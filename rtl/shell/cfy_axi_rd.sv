@@ -75,10 +75,9 @@ module cfy_axi_rd
   // ==========================================================================
 
   logic [     PORTS-1:0]                 busy_q;
-  logic [     PORTS-1:0]                 fresh_q;
   logic [     PORTS-1:0][AXI_ADDR_W-1:0] addr_q;
   logic [     PORTS-1:0][   BEATS_W-1:0] left_q;
-  logic [     PORTS-1:0][   BURST_W-1:0] blen_q;
+  logic [     PORTS-1:0][   BURST_W-1:0] blen;
   logic [     PORTS-1:0][  CREDIT_W-1:0] credit_q;
   logic [     PORTS-1:0]                 track_ready;
   logic [     PORTS-1:0]                 arb_req;
@@ -112,32 +111,31 @@ module cfy_axi_rd
     assign len_next = (left_q[p] < len_cap) ? BURST_W'(left_q[p]) : BURST_W'(len_cap);
     assign granted = ar_accept && arb_gnt[p];
 
+    // The burst is sized from the registered address and count in the cycle
+    // it asks for the bus, so that a new request, and each further burst of
+    // a request, can be granted in the cycle after the one before.
+    assign blen[p] = len_next;
     assign req_ready_o[p] = !busy_q[p];
-    assign arb_req[p]     = busy_q[p] && fresh_q[p] && track_ready[p] &&
-                            (credit_q[p] >= CREDIT_W'(blen_q[p]));
+    assign arb_req[p] = busy_q[p] && track_ready[p] && (credit_q[p] >= CREDIT_W'(blen[p]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        busy_q[p]  <= 1'b0;
-        fresh_q[p] <= 1'b0;
-        left_q[p]  <= '0;
-        blen_q[p]  <= '0;
+        busy_q[p] <= 1'b0;
+        left_q[p] <= '0;
       end else begin
-        fresh_q[p] <= busy_q[p] && !granted;
-        blen_q[p]  <= len_next;
         if (req_valid_i[p] && req_ready_o[p]) begin
           busy_q[p] <= 1'b1;
           left_q[p] <= req_beats_i[p];
         end else if (granted) begin
-          busy_q[p] <= left_q[p] != BEATS_W'(blen_q[p]);
-          left_q[p] <= left_q[p] - BEATS_W'(blen_q[p]);
+          busy_q[p] <= left_q[p] != BEATS_W'(blen[p]);
+          left_q[p] <= left_q[p] - BEATS_W'(blen[p]);
         end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (req_valid_i[p] && req_ready_o[p]) addr_q[p] <= req_addr_i[p];
-      else if (granted) addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen_q[p], 4'b0000});
+      else if (granted) addr_q[p] <= addr_q[p] + AXI_ADDR_W'({blen[p], 4'b0000});
     end
 
     // Credits count free entries of the port's region and are taken before
@@ -147,7 +145,7 @@ module cfy_axi_rd
       if (!rst_ni) begin
         credit_q[p] <= CREDIT_W'(DEPTHS[p]);
       end else begin
-        credit_q[p] <= credit_q[p] - (granted ? CREDIT_W'(blen_q[p]) : '0) +
+        credit_q[p] <= credit_q[p] - (granted ? CREDIT_W'(blen[p]) : '0) +
                        CREDIT_W'(ram_rd_gnt[p]) + CREDIT_W'(bypass[p]);
       end
     end
@@ -184,7 +182,7 @@ module cfy_axi_rd
     if (ar_load && |arb_gnt) begin
       arid_q   <= AXI_ID_W'(arb_idx);
       araddr_q <= addr_q[arb_idx];
-      arlen_q  <= AXI_LEN_W'(blen_q[arb_idx] - 1'b1);
+      arlen_q  <= AXI_LEN_W'(blen[arb_idx] - 1'b1);
     end
   end
 
@@ -288,7 +286,7 @@ module cfy_axi_rd
         .rst_ni      (rst_ni),
         .push_valid_i(ar_accept && arb_gnt[p]),
         .push_ready_o(track_ready[p]),
-        .push_data_i (left_q[p] == BEATS_W'(blen_q[p])),
+        .push_data_i (left_q[p] == BEATS_W'(blen[p])),
         .pop_valid_o (track_valid),
         .pop_ready_i (hit[p] && rlast_q),
         .pop_data_o  (track_last[p]),
