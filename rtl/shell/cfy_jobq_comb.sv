@@ -56,6 +56,10 @@ module cfy_jobq_comb
   // A combining read is held while an earlier write-back to an overlapping
   // range awaits its response, because AXI does not order a read after a
   // write. The pending ranges are kept in request order and compared at once.
+  // The read request is taken at once and waits here for the write-backs
+  // that were pending when it was taken. Its ready therefore does not depend
+  // on the range compare, which would otherwise run from the requested
+  // address to the ready port in one cycle.
   localparam int unsigned COMB_PEND = 4;
   localparam int unsigned COMB_PEND_W = $clog2(COMB_PEND);
 
@@ -64,31 +68,28 @@ module cfy_jobq_comb
   logic [  COMB_PEND-1:0][AXI_ADDR_W:0] pend_end_q;
   logic [COMB_PEND_W-1:0]               pend_head_q;
   logic [COMB_PEND_W-1:0]               pend_tail_q;
+  logic [  COMB_PEND-1:0]               pend_done;
+  logic [  COMB_PEND-1:0]               hold_mask_q;
   logic [  COMB_PEND-1:0]               pend_hit;
-  logic [   AXI_ADDR_W:0]               comb_rd_end;
+  logic [   AXI_ADDR_W:0]               read_end_q;
+  logic                                 comb_rd_take;
   logic                                 comb_rd_hold;
   logic                                 comb_wr_full;
   logic                                 comb_wr_take;
   logic                                 comb_wr_done;
 
+  assign comb_rd_take = comb_rd_req_valid_i && comb_rd_req_ready_o;
   assign comb_wr_take = comb_wr_req_valid_i && comb_wr_req_ready_o;
   assign comb_wr_done = wr_done_valid_i;
   assign comb_wr_full = &pend_valid_q;
-  assign comb_rd_end  = (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) +
-                        (AXI_ADDR_W + 1)'({comb_rd_req_beats_i, 4'b0000});
-
-  for (genvar i = 0; i < COMB_PEND; i++) begin : g_comb_pend
-    assign pend_hit[i] = pend_valid_q[i] && (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) < pend_end_q[i] &&
-                         pend_base_q[i] < comb_rd_end;
-  end
-
-  assign comb_rd_hold = |pend_hit;
+  assign pend_done    = comb_wr_done ? COMB_PEND'(1) << pend_head_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_valid_q <= '0;
       pend_head_q  <= '0;
       pend_tail_q  <= '0;
+      hold_mask_q  <= '0;
     end else begin
       if (comb_wr_done) begin
         pend_valid_q[pend_head_q] <= 1'b0;
@@ -98,6 +99,14 @@ module cfy_jobq_comb
         pend_valid_q[pend_tail_q] <= 1'b1;
         pend_tail_q               <= pend_tail_q + 1'b1;
       end
+      hold_mask_q <= (comb_rd_take ? pend_valid_q : hold_mask_q) & ~pend_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (comb_rd_take) begin
+      read_end_q <= (AXI_ADDR_W + 1)'(comb_rd_req_addr_i) +
+                    (AXI_ADDR_W + 1)'({comb_rd_req_beats_i, 4'b0000});
     end
   end
 
@@ -135,7 +144,7 @@ module cfy_jobq_comb
     if (!rst_ni) begin
       piece_busy_q <= 1'b0;
       piece_left_q <= '0;
-    end else if (comb_rd_req_valid_i && comb_rd_req_ready_o) begin
+    end else if (comb_rd_take) begin
       piece_busy_q <= 1'b1;
       piece_left_q <= comb_rd_req_beats_i;
     end else if (piece_issue) begin
@@ -145,12 +154,20 @@ module cfy_jobq_comb
   end
 
   always_ff @(posedge clk_i) begin
-    if (comb_rd_req_valid_i && comb_rd_req_ready_o) begin
+    if (comb_rd_take) begin
       piece_addr_q <= comb_rd_req_addr_i;
     end else if (piece_issue) begin
       piece_addr_q <= piece_addr_q + AXI_ADDR_W'({piece_beats, 4'b0000});
     end
   end
+
+  // The held read against the write-backs it waits for
+  for (genvar i = 0; i < COMB_PEND; i++) begin : g_comb_pend
+    assign pend_hit[i] = hold_mask_q[i] && (AXI_ADDR_W + 1)'(piece_addr_q) < pend_end_q[i] &&
+                         pend_base_q[i] < read_end_q;
+  end
+
+  assign comb_rd_hold = |pend_hit;
 
   // Which pieces end a buffer, in request order
   cfy_fifo #(
@@ -171,10 +188,10 @@ module cfy_jobq_comb
   logic unused_piece_count;
   assign unused_piece_count   = ^piece_flag_count;
 
-  assign rd_req_valid_o       = piece_busy_q && piece_flag_ready;
+  assign rd_req_valid_o       = piece_busy_q && piece_flag_ready && !comb_rd_hold;
   assign rd_req_addr_o        = piece_addr_q;
   assign rd_req_beats_o       = {1'b0, piece_beats};
-  assign comb_rd_req_ready_o  = !piece_busy_q && !comb_rd_hold;
+  assign comb_rd_req_ready_o  = !piece_busy_q;
   assign comb_rd_valid_o      = rd_valid_i;
   assign rd_ready_o           = comb_rd_ready_i;
   assign comb_rd_data_o       = rd_data_i;
@@ -201,6 +218,8 @@ module cfy_jobq_comb
   `CFY_ASSERT_NEVER(a_comb_pend_wrap, comb_wr_take && pend_valid_q[pend_tail_q])
   `CFY_ASSERT_NEVER(a_comb_done_extra, comb_wr_done && !pend_valid_q[pend_head_q])
   `CFY_ASSERT_NEVER(a_comb_piece_stray, piece_end && !piece_flag_valid)
+  `CFY_ASSERT_NEVER(a_comb_hold_pending, (hold_mask_q & ~pend_valid_q) != '0)
   `CFY_COVER(c_comb_read_beside_write, rd_req_valid_o && rd_req_ready_i && (|pend_valid_q))
+  `CFY_COVER(c_comb_read_held, piece_busy_q && comb_rd_hold)
 
 endmodule

@@ -623,7 +623,8 @@ int main(int argc, char** argv) {
   unsigned cw_beats = 0;
   std::deque<std::vector<uint8_t>> cw_data;
   bool cw_expect_error = false;
-  unsigned cw_ops = 0, cr_ops = 0, cr_errors = 0, cr_beside_cw = 0;
+  unsigned cw_ops = 0, cr_ops = 0, cr_errors = 0, cr_beside_cw = 0, cr_held_ops = 0;
+  bool cr_held = false;  // the read waits for an overlapping write-back
   bool cr_req = false, cr_active = false;
   u64 cr_addr = 0;
   unsigned cr_beats = 0, cr_beat = 0;
@@ -1129,6 +1130,8 @@ int main(int argc, char** argv) {
       TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AR crosses 4 KB at %llx",
                (unsigned long long)b.addr);
       TB_CHECK(b.id <= 3, "AR id %u", b.id);
+      TB_CHECK(!(b.id == 2 && cr_held),
+               "combining read issued before the response of an overlapping write-back");
       if (b.id == 0 && b.addr >= LIST_BASE && b.addr < TABLE_BASE)
         TB_CHECK((b.addr & 63) + 16 * (b.len + 1) <= 48, "list read of %u beats at %llx reaches "
                  "the reserved bytes of an entry", b.len + 1, (unsigned long long)b.addr);
@@ -1306,16 +1309,18 @@ int main(int argc, char** argv) {
     if (top->comb_wr_valid_i && top->comb_wr_ready_o) cw_data.pop_front();
     if (top->comb_wr_done_valid_o) {
       TB_CHECK(cw_done_wait && cw_data.empty(), "write-back done without a write-back");
+      cr_held = false;
       TB_CHECK(top->comb_wr_done_error_o == cw_expect_error, "write-back error %u expected %u",
                top->comb_wr_done_error_o, cw_expect_error);
       cw_done_wait = false;
       cw_ops++;
     }
     if (top->comb_rd_req_valid_i && top->comb_rd_req_ready_o) {
-      // Only a write-back to an overlapping range holds the read.
+      // Only a write-back to an overlapping range holds the read, which is
+      // taken and then waits in the job queue for the write response.
       bool overlap = cr_addr < cw_addr + 16ULL * cw_beats && cw_addr < cr_addr + 16ULL * cr_beats;
-      TB_CHECK(!(cw_done_wait && overlap),
-               "combining read taken before the response of an overlapping write-back");
+      cr_held = cw_done_wait && overlap;
+      if (cr_held) cr_held_ops++;
       if (cw_done_wait) cr_beside_cw++;
       cr_req = false;
       cr_active = true;
@@ -1673,7 +1678,8 @@ int main(int argc, char** argv) {
     TB_CHECK(fast_flag_jobs[0] && fast_flag_jobs[1] && fast_flag_jobs[2] && fast_flag_jobs[3] &&
              fast_default_jobs, "a fast-node flag or the default was not exercised");
   }
-  if (comb) std::printf("combining reads taken beside a write-back: %u\n", cr_beside_cw);
+  if (comb) std::printf("combining reads taken beside a write-back: %u, held for an overlapping "
+                        "one: %u\n", cr_beside_cw, cr_held_ops);
   unsigned silent_jobs = 0;
   for (auto& j : jobs) silent_jobs += j.aborted && j.tokens == 0 && has_tokens(j);
   std::printf("jobs fetched ahead and aborted before their first token: %u\n", silent_jobs);
