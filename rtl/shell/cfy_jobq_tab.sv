@@ -95,13 +95,6 @@ module cfy_jobq_tab
     B_OUT
   } eval_e;
 
-  typedef enum logic [1:0] {
-    L_IDLE,
-    L_WAIT,
-    L_COPY,
-    L_TOKEN
-  } load_e;
-
   typedef struct packed {
     cand_entry_t           entry;
     logic [3:0]            high;
@@ -473,14 +466,11 @@ module cfy_jobq_tab
 
   logic         cand_valid_q;
   cand_token_t  cand_q;
-  load_e        load_q;
   cand_status_e out_status;
 
   assign out_status = aborted_now ? CST_ABORTED : status_q;
   logic load_free;
-  logic load_accept;
-  logic pend_valid_q;
-  logic table_valid_q;
+  logic load_busy;
   logic out_drop;
   logic out_issue;
   logic drop_q;
@@ -491,16 +481,9 @@ module cfy_jobq_tab
   // A job fetched ahead that is aborted before its first token leaves issues
   // no token and no table. Its candidates still pass to the result unit,
   // which writes their aborted records itself.
-  assign out_drop = drop_q || (b_q.first && b_q.ahead && aborted_now);
+  assign out_drop  = drop_q || (b_q.first && b_q.ahead && aborted_now);
   assign out_issue = out_take && !out_drop;
 
-  // The next candidate enters the load stage in the cycle its table token
-  // leaves.
-  // A candidate whose frozen-set load cannot start yet waits in the pending
-  // register, so that its token does not wait for the table half that the
-  // load ahead of it needs.
-  assign load_accept = load_q == L_IDLE || (load_q == L_TOKEN && (!table_valid_q || table_ready_i));
-  assign load_free = !pend_valid_q || load_accept;
   assign out_ready = (!cand_valid_q || cand_ready_i) && load_free && res_push_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -570,141 +553,46 @@ module cfy_jobq_tab
   // Frozen-set load
   // ==========================================================================
 
-  logic         [           1:0] half_free_q;
-  cand_status_e                  ld_status_q;
-  logic         [     FRZ_W-1:0] ld_entry_q;
-  logic         [           3:0] ld_beats_q;
-  logic         [RING_IDX_W-1:0] ld_slot_q;
-  logic         [FTAB_ROW_W-1:0] ld_row_q;
-  logic                          ld_half_q;
-  logic                          ld_loaded_q;
-  logic                          wr_valid_q;
-  logic         [FTAB_ROW_W-1:0] wr_addr_q;
-  table_token_t                  table_q;
-  logic                          half_pick;
-  cand_status_e                  pend_status_q;
-  logic         [     FRZ_W-1:0] pend_entry_q;
-  logic         [           3:0] pend_beats_q;
-  logic         [RING_IDX_W-1:0] pend_slot_q;
-  logic                          load_start;
-  logic                          load_from_pend;
+  cfy_jobq_fload #(
+      .FRZ_ENTRIES(FRZ_ENTRIES)
+  ) u_fload (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .issue_i             (out_issue),
+      .status_i            (out_status),
+      .entry_i             (b_frz_sel_q),
+      .beats_i             (frozen_beats(b_q.entry.n_log2)),
+      .slot_i              (b_q.slot),
+      .free_o              (load_free),
+      .aborted_i           (aborted_i),
+      .pin_valid_o         (pin_valid),
+      .pin_idx_o           (pin_idx),
+      .pend_pin_valid_o    (pend_pin_valid),
+      .pend_pin_idx_o      (pend_pin_idx),
+      .stage_re_o          (stage_re),
+      .stage_raddr_o       (stage_raddr),
+      .stage_rdata_i       (stage_rdata),
+      .ftab_wr_valid_o     (ftab_wr_valid_o),
+      .ftab_wr_half_o      (ftab_wr_half_o),
+      .ftab_wr_addr_o      (ftab_wr_addr_o),
+      .ftab_wr_data_o      (ftab_wr_data_o),
+      .table_valid_o       (table_valid_o),
+      .table_ready_i       (table_ready_i),
+      .table_o             (table_o),
+      .table_release_i     (table_release_i),
+      .table_release_half_i(table_release_half_i),
+      .busy_o              (load_busy)
+  );
 
-  assign pin_valid      = load_q != L_IDLE && ld_status_q == CST_CRC_PASS;
-  assign pin_idx        = ld_entry_q;
-  assign pend_pin_valid = pend_valid_q && pend_status_q == CST_CRC_PASS;
-  assign pend_pin_idx   = pend_entry_q;
-  assign load_from_pend = pend_valid_q && load_accept;
-  assign load_start     = load_from_pend || (out_issue && load_accept);
-  assign half_pick      = !half_free_q[0];
-  assign stage_re       = load_q == L_COPY;
-  assign stage_raddr    = {ld_entry_q, ld_row_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_q        <= L_IDLE;
-      half_free_q   <= 2'b11;
-      ld_status_q   <= CST_CRC_PASS;
-      ld_entry_q    <= '0;
-      ld_beats_q    <= '0;
-      ld_slot_q     <= '0;
-      ld_row_q      <= '0;
-      ld_half_q     <= 1'b0;
-      ld_loaded_q   <= 1'b0;
-      wr_valid_q    <= 1'b0;
-      wr_addr_q     <= '0;
-      table_valid_q <= 1'b0;
-      table_q       <= '0;
-    end else begin
-      wr_valid_q <= stage_re;
-      wr_addr_q  <= ld_row_q;
-      if (table_valid_q && table_ready_i) table_valid_q <= 1'b0;
-      if (table_release_i) half_free_q[table_release_half_i] <= 1'b1;
-
-      case (load_q)
-        L_IDLE:  ;
-        L_WAIT: begin
-          if (ld_status_q != CST_CRC_PASS) begin
-            load_q <= L_TOKEN;
-          end else if (aborted_i[ld_slot_q]) begin
-            ld_status_q <= CST_ABORTED;
-            load_q      <= L_TOKEN;
-          end else if (|half_free_q) begin
-            ld_half_q              <= half_pick;
-            half_free_q[half_pick] <= 1'b0;
-            ld_loaded_q            <= 1'b1;
-            load_q                 <= L_COPY;
-          end
-        end
-        L_COPY: begin
-          ld_row_q <= ld_row_q + 1'b1;
-          if (4'(ld_row_q) == ld_beats_q - 1'b1) load_q <= L_TOKEN;
-        end
-        L_TOKEN: begin
-          // last table write
-          if (!table_valid_q || table_ready_i) begin
-            table_valid_q  <= 1'b1;
-            table_q.half   <= ld_loaded_q ? ld_half_q : 1'b0;
-            table_q.loaded <= ld_loaded_q;
-            table_q.status <= ld_status_q;
-            load_q         <= L_IDLE;
-          end
-        end
-        default: load_q <= L_IDLE;
-      endcase
-
-      if (load_start) begin
-        ld_status_q <= load_from_pend ? pend_status_q : out_status;
-        ld_entry_q  <= load_from_pend ? pend_entry_q : b_frz_sel_q;
-        ld_beats_q  <= load_from_pend ? pend_beats_q : frozen_beats(b_q.entry.n_log2);
-        ld_slot_q   <= load_from_pend ? pend_slot_q : b_q.slot;
-        ld_row_q    <= '0;
-        ld_loaded_q <= 1'b0;
-        load_q      <= L_WAIT;
-      end
-    end
-  end
-
-  // Pending load
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_valid_q  <= 1'b0;
-      pend_status_q <= CST_CRC_PASS;
-      pend_entry_q  <= '0;
-      pend_beats_q  <= '0;
-      pend_slot_q   <= '0;
-    end else begin
-      if (load_from_pend) pend_valid_q <= 1'b0;
-      if (out_issue && !(load_accept && !pend_valid_q)) begin
-        pend_valid_q  <= 1'b1;
-        pend_status_q <= out_status;
-        pend_entry_q  <= b_frz_sel_q;
-        pend_beats_q  <= frozen_beats(b_q.entry.n_log2);
-        pend_slot_q   <= b_q.slot;
-      end
-    end
-  end
-
-  assign ftab_wr_valid_o = wr_valid_q;
-  assign ftab_wr_half_o = ld_half_q;
-  assign ftab_wr_addr_o = wr_addr_q;
-  assign ftab_wr_data_o = stage_rdata;
-  assign table_valid_o = table_valid_q;
-  assign table_o = table_q;
-
-  assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q != '0 || load_q != L_IDLE ||
-                  pend_valid_q ||
-                  cand_valid_q || table_valid_q;
+  assign busy_o = a_state_q != A_IDLE || b_valid_q || w_valid_q != '0 || load_busy || cand_valid_q;
 
   // ==========================================================================
   // Checks
   // ==========================================================================
 
   `CFY_ASSERT_STABLE_HS(a_cand_hs, cand_valid_o, cand_ready_i, cand_o)
-  `CFY_ASSERT_STABLE_HS(a_table_hs, table_valid_o, table_ready_i, table_o)
-  `CFY_ASSERT_NEVER(a_release_free, table_release_i && half_free_q[table_release_half_i])
-  `CFY_ASSERT_NEVER(a_write_free, ftab_wr_valid_o && half_free_q[ftab_wr_half_o])
-  `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, w_valid_q, load_q, cand_valid_o,
-                                   table_valid_o, ftab_wr_valid_o})
+  `CFY_ASSERT_KNOWN(a_ctrl_known, {a_state_q, b_valid_q, w_valid_q, cand_valid_o, table_valid_o,
+                                   ftab_wr_valid_o})
   `CFY_COVER(c_lookup_beside_wait, rd_req_take && b_valid_q && b_state_q == B_WAIT)
   `CFY_COVER(c_all_in_flight, rd_req_take && b_valid_q && b_state_q == B_WAIT && w_valid_q[WAITS-1])
   `CFY_ASSERT_NEVER(a_hand_lost, a_hand && w_valid_q[WAITS-1] && !b_from_w)
@@ -712,7 +600,6 @@ module cfy_jobq_tab
   `CFY_ASSERT_NEVER(a_drop_token, out_issue && b_q.ahead && b_q.first && aborted_now)
   `CFY_ASSERT_NEVER(a_drop_job, out_take && drop_q && (b_q.first || b_q.slot != drop_slot_q))
   `CFY_COVER(c_drop_job, out_take && out_drop && b_q.last)
-  `CFY_COVER(c_load_pending, out_issue && !load_accept)
   // The token register frees in the cycle its token is taken, so a first
   // token can follow the last token of the job ahead without an idle cycle
   // but never while that token is still held.

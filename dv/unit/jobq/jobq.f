@@ -10,6 +10,7 @@ rtl/shell/cfy_axi_rd.sv
 rtl/shell/cfy_axi_wr.sv
 rtl/shell/cfy_jobq_desc.sv
 rtl/shell/cfy_jobq_tcache.sv
+rtl/shell/cfy_jobq_fload.sv
 rtl/shell/cfy_jobq_tab.sv
 rtl/shell/cfy_jobq_res.sv
 rtl/shell/cfy_jobq_done.sv
