@@ -308,6 +308,11 @@ Byte        Bits     Field
 40 to 63             Reserved
 ==========  =======  ======================================================
 
+The block reads bytes 0 to 47 of each entry, in three beats, and never
+reads bytes 48 to 63. Their contents, and a bus error on that part of the
+list buffer, have no effect on the candidate. A bus error on a beat of bytes
+0 to 47 fails the list read (Section 9).
+
 5.3 Tables
 ----------
 
@@ -543,11 +548,12 @@ beat per cycle.
   candidate whose write-back has no response yet. The read waits for that
   response and then for its N/8 beats.
 - The memory read latency is above 12 cycles. The job queue fetches the
-  entries and tables of up to four candidates at once, which keeps the mean
-  interval between tokens below 8 cycles for candidates of N = 128 that each
-  fetch their own frozen set and map while the latency is at most 12 cycles
-  (``unit_jobq_token_rate``). Above that latency, packets shorter than the
-  token interval wait for their tokens.
+  entries and tables of up to five candidates at once. A candidate of
+  N = 128 that fetches its own frozen set and map reads six beats, three of
+  its list entry (Section 5.2), two of its map and one of its frozen set,
+  and the mean interval between such tokens stays below 8 cycles while the
+  latency is at most 12 cycles (``unit_jobq_token_rate``). Above that
+  latency, packets shorter than the token interval wait for their tokens.
 - The job was queued late, so that the reads for its first token, started
   at its TAIL write, end after its first packet could start. These are its
   descriptor, one list entry and its tables, read one after another behind
@@ -634,12 +640,14 @@ descriptor fails its checks, or whose descriptor or list read fails, is
 reported after the job ahead of it completes, and the job ahead of it is
 not affected.
 
-When a candidate list read fails, the candidates whose entries arrived before
-the failing beat are processed normally and get their records. The
-candidate of the failing entry consumes and discards its packet and gets no
-record, because its result address is unknown. Later candidates are not
-processed, and their packets are discarded at the next job start. The job
-status word counts the records written.
+A candidate list read fails on a SLVERR or DECERR response to a beat of
+bytes 0 to 47 of an entry. Bytes 48 to 63 are not read (Section 5.2), so an
+error there fails nothing. When a candidate list read fails, the candidates
+whose entries arrived before the failing beat are processed normally and get
+their records. The candidate of the failing entry consumes and discards its
+packet and gets no record, because its result address is unknown. Later
+candidates are not processed, and their packets are discarded at the next
+job start. The job status word counts the records written.
 
 A candidate entry fails its checks when log2 N is outside 5 to 10, K is not
 in CRC length + 1 to N, E is 0 or above 8,192, the mode is 3, E < N in

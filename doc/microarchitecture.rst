@@ -113,23 +113,25 @@ Assertion               Check
 ======================  ==========================================================
 
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
-its cache in ``cfy_jobq_tcache``). The lookup stage checks a candidate and
-requests its missing map and frozen set, and hands it on with its last
-request to one of two wait registers or to the evaluate stage, which checks
-the tables in the cycle both are ready. Four candidates, one in lookup, two
-waiting and one in evaluate, can have their reads outstanding together. The
-candidate list is read one entry per request, so the entries stream through
-the descriptor port. An entry can be found in a table cache from the cycle
-its read is requested, and a miss never evicts an entry that a later stage
-still holds. The map cache has four entries, of which the wait and evaluate
-stages hold at most three. The frozen-set cache has eight, of which those
-stages and the two frozen-set loads described below hold at most five, so a
-victim always exists. The cache is emptied when the first candidate of a job
-enters the lookup stage. The last read of the job ahead can claim an entry
-in that cycle, so every entry also keeps the low bit of its job's tag and
-hits only for the same job. Candidates enter the lookup stage in list order,
-so entries of at most two jobs are in the cache at once, however many jobs
-are in flight, and one bit tells them apart.
+its cache in ``cfy_jobq_tcache`` and its frozen-set load in
+``cfy_jobq_fload``). The lookup stage checks a candidate and requests its
+missing map and frozen set, and hands it on with its last request to one of
+three wait registers or to the evaluate stage, which checks the tables in the
+cycle both are ready. Five candidates, one in lookup, three waiting and one
+in evaluate, can have their reads outstanding together. The candidate list is
+read one entry per request, and only the first 48 bytes (three beats) of each
+entry are read, so the entries stream through the descriptor port. An entry
+can be found in a table cache from the cycle its read is requested, and a
+miss never evicts an entry that a later stage still holds. The map cache has
+eight entries, of which the wait and evaluate stages hold at most four. The
+frozen-set cache has eight, of which those stages and the two frozen-set
+loads described below hold at most six, so a victim always exists. The cache
+is emptied when the first candidate of a job enters the lookup stage. The
+last read of the job ahead can claim an entry in that cycle, so every entry
+also keeps the low bit of its job's tag and hits only for the same job.
+Candidates enter the lookup stage in list order, so entries of at most two
+jobs are in the cache at once, however many jobs are in flight, and one bit
+tells them apart.
 
 A candidate's token and its frozen-set load leave the evaluate stage
 together. The load waits for a free half of the ``cfy_mask`` table, copies
@@ -190,17 +192,28 @@ first packet of the fifth job of a burst queued while the block is idle
 waited 14 to 16 cycles for its token at a latency of 30 cycles in the job
 queue bench (three seeds), and with eight none did.
 
-The descriptor and table ports of the read engine allow eight bursts in
-flight each, which covers the reads of four candidates on the table port. A
-candidate of N = 128 that reads its own tables still moves seven beats over
-the read data channel (its list entry, map and frozen set), so the channel
-rather than the latency sets its token interval. The combining port has a
-region of 32 beats in the shared read buffer (Timing, Section 4.5) and tracks
-four bursts, and ``cfy_jobq`` requests a buffer in pieces of four beats, so
-at most 16 beats are in flight. A burst's tracker entry is freed one cycle
-after its last beat and the next piece is granted in the cycle after that,
-so the port delivers 16 beats every L + 6 cycles at a read latency of L
-cycles, which is one beat per cycle up to 10 cycles and 0.89 at 12.
+The descriptor port of the read engine allows eight bursts in flight and the
+table port sixteen, which covers the reads of five candidates. Each port
+sizes its next burst from its registered address and beat count in the cycle
+it asks for the bus, so a port takes a new request every second cycle and
+the bursts of one request are granted in consecutive cycles. A candidate of
+N = 128 that reads its own tables moves six beats over the read data channel
+(three of its list entry, two of its map and one of its frozen set), and the
+descriptor adds two beats per job, so up to a read latency of 12 cycles the
+channel rather than the latency sets its token interval.
+
+The combining port has a region of 32 beats in the shared read buffer
+(Timing, Section 4.5) and tracks four bursts, and ``cfy_jobq`` requests a
+buffer in pieces of four beats, so at most 16 beats are in flight. A burst's
+tracker entry is freed one cycle after its last beat and the next piece is
+granted in the cycle after that, so the port delivers 16 beats every L + 6
+cycles at a read latency of L cycles, which is one beat per cycle up to 10
+cycles and 0.89 at 12. A combining read request is taken once the read ahead
+has requested its last piece, whatever write-backs are pending, and
+``cfy_jobq_comb`` then holds its first piece until every write-back that was
+pending when it was taken and overlaps it has its response. Its ready
+therefore does not depend on the compare of its address with the pending
+ranges.
 
 4. Decode core contracts
 ========================
