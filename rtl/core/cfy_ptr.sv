@@ -21,6 +21,7 @@ module cfy_ptr
     input  logic                                                 level_written_i,
     input  logic      [LEVEL_W-1:0]                              level_written_level_i,
     output logic      [  SLOTS-1:0][     SLOT_W-1:0]             slot_of_pos_o,
+    output logic      [  SLOTS-1:0][     SLOT_W-1:0]             pos_of_slot_o,
     output logic      [  SLOTS-1:0][LEVEL_COUNT-1:0][SLOT_W-1:0] rd_ptr_o,
     output logic                                                 apply_valid_o,
     output logic      [  SLOTS-1:0][     SLOT_W-1:0]             apply_source_o,
@@ -180,6 +181,7 @@ module cfy_ptr
   end
 
   assign slot_of_pos_o = slot_of_pos_q;
+  assign pos_of_slot_o = pos_of_slot_q;
 
   // ==========================================================================
   // Read pointers

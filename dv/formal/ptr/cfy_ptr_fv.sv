@@ -23,6 +23,7 @@ module cfy_ptr_fv
   typedef logic [SLOT_W-1:0] slot_t;
 
   logic [SLOTS-1:0][     SLOT_W-1:0]             slot_of_pos;
+  logic [SLOTS-1:0][     SLOT_W-1:0]             pos_of_slot;
   logic [SLOTS-1:0][LEVEL_COUNT-1:0][SLOT_W-1:0] rd_ptr;
   logic                                          apply_valid;
   logic [SLOTS-1:0][     SLOT_W-1:0]             apply_source;
@@ -42,6 +43,7 @@ module cfy_ptr_fv
       .level_written_i      (level_written_i),
       .level_written_level_i(level_written_level_i),
       .slot_of_pos_o        (slot_of_pos),
+      .pos_of_slot_o        (pos_of_slot),
       .rd_ptr_o             (rd_ptr),
       .apply_valid_o        (apply_valid),
       .apply_source_o       (apply_source),
@@ -135,6 +137,9 @@ module cfy_ptr_fv
         assert (u_dut.pos_of_slot_q[slot_of_pos[p][$clog2(SLOTS)-1:0]] == SLOT_W'(p));
       end
       assert (u_dut.apply_q == u_chk.decision_q);
+      for (int s = 0; s < SLOTS; s++) begin
+        assert (slot_of_pos[pos_of_slot[s][$clog2(SLOTS)-1:0]] == SLOT_W'(s));
+      end
       if (u_chk.written_q) begin
         for (int s = 0; s < SLOTS; s++) assert (rd_ptr[s][watch_level_i] == SLOT_W'(s));
       end
@@ -143,6 +148,6 @@ module cfy_ptr_fv
 
   logic unused_apply;
 
-  assign unused_apply = ^{apply_valid, apply_source, apply_hyp, apply_active};
+  assign unused_apply = ^{apply_valid, apply_source, apply_hyp, apply_active, pos_of_slot};
 
 endmodule
