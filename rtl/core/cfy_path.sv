@@ -34,9 +34,13 @@ module cfy_path
     output logic         [    LMAX-1:0][SLOT_W-1:0]             slot_of_pos_o,
     output logic         [    LMAX-1:0][LEVELS-1:0][SLOT_W-1:0] rd_ptr_o,
     output logic                                                apply_valid_o,
-    output logic         [    LMAX-1:0][  SLOT_W-1:0]             apply_source_o,
-    output logic         [    LMAX-1:0][   HYP_W-1:0]             apply_hyp_o,
+    output logic         [    LMAX-1:0][SLOT_W-1:0]             apply_source_o,
+    output logic         [    LMAX-1:0][ HYP_W-1:0]             apply_hyp_o,
     output logic         [    LMAX-1:0]                         apply_active_o,
+    input  logic                                                stage_valid_i,
+    input  node_stage_t                                         stage_i,
+    output logic                                                stage_path_taken_o,
+    output logic                                                node_psum_done_o,
     input  logic                                                sel_valid_i,
     input  logic         [  SLOT_W-1:0]                         sel_position_i,
     input  logic                                                sel_pass_i,
@@ -78,6 +82,7 @@ module cfy_path
   // ==========================================================================
 
   logic                        apply_valid;
+  logic [LMAX-1:0][SLOT_W-1:0] pos_of_slot;
   logic [LMAX-1:0][SLOT_W-1:0] apply_source;
   logic [LMAX-1:0][ HYP_W-1:0] apply_hyp;
   logic [LMAX-1:0]             apply_active;
@@ -95,6 +100,7 @@ module cfy_path
       .level_written_i      (level_written_i),
       .level_written_level_i(level_written_level_i),
       .slot_of_pos_o        (slot_of_pos_o),
+      .pos_of_slot_o        (pos_of_slot),
       .rd_ptr_o             (rd_ptr_o),
       .apply_valid_o        (apply_valid),
       .apply_source_o       (apply_source),
@@ -111,20 +117,25 @@ module cfy_path
   // Partial sums
   // ==========================================================================
 
-  // Decisions and all-frozen symbols share one pipeline stage, so both reach
-  // the partial sums in the second cycle after their pulse. Look-ups select
-  // their lanes a cycle after the request, so a request from the first
-  // cycle after the pulse already sees the update. An all-frozen symbol
-  // can be announced in the same cycle as the decision before it only when
-  // its index is odd, and such a symbol changes no partial sum, so the
-  // decision takes the stage.
-  logic                         frozen_q;
-  logic [SYM_W-1:0]             frozen_symbol_q;
-  logic [SYM_W-1:0]             info_symbol_q;
-  logic                         upd_valid;
-  logic [SYM_W-1:0]             upd_symbol;
-  logic [ LMAX-1:0][SLOT_W-1:0] upd_source;
-  logic [ LMAX-1:0][ HYP_W-1:0] upd_hyp;
+  // Decisions, all-frozen symbols and node ends share one update stage. A
+  // decision or all-frozen symbol reaches the partial sums in the second
+  // cycle after its pulse, and look-ups select their lanes a cycle after the
+  // request, so a request from the first cycle after the pulse already sees
+  // the update. An all-frozen symbol can be announced in the same cycle as
+  // the decision before it only when its index is odd, and such a symbol
+  // changes no partial sum, so the decision takes the stage. A node step
+  // only moves the sums of forked paths.
+  logic                               frozen_q;
+  logic [      POS_W-1:0]             frozen_base_q;
+  logic [      POS_W-1:0]             info_base_q;
+  logic                               info_node_q;
+  logic                               upd_valid;
+  logic                               upd_write;
+  logic [      POS_W-1:0]             upd_base;
+  logic [NODE_SIZE_W-1:0]             upd_size_log2;
+  logic [       LMAX-1:0][SLOT_W-1:0] upd_source;
+  logic [       LMAX-1:0][ LANES-1:0] upd_code;
+  logic [       LMAX-1:0][ LANES-1:0] symbol_code;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,16 +146,93 @@ module cfy_path
   end
 
   always_ff @(posedge clk_i) begin
-    if (frozen_valid_i) frozen_symbol_q <= frozen_symbol_i;
-    if (surv_valid_i && !surv_info_i.all_frozen) info_symbol_q <= surv_info_i.symbol;
+    if (frozen_valid_i) frozen_base_q <= POS_W'(frozen_symbol_i) << cfg_i.m_log2;
+    if (surv_valid_i && !surv_info_i.all_frozen) begin
+      info_base_q <= POS_W'(surv_info_i.symbol) << cfg_i.m_log2;
+      info_node_q <= surv_info_i.node;
+    end
   end
 
+  // Code bits of each slot's decided symbol, repeated over the lanes
   always_comb begin
-    upd_valid  = apply_valid || frozen_q;
-    upd_symbol = apply_valid ? info_symbol_q : frozen_symbol_q;
     for (int s = 0; s < LMAX; s++) begin
-      upd_source[s] = apply_valid ? apply_source[s] : SLOT_W'(s);
-      upd_hyp[s]    = (apply_valid && apply_active[s]) ? apply_hyp[s] : '0;
+      logic [MMAX-1:0] bits;
+      logic [MMAX-1:0] repeated;
+      bits = symbol_code_bits(apply_active[s] ? apply_hyp[s] : '0, cfg_i.m_log2);
+      case (cfg_i.m_log2)
+        2'd0:    repeated = {MMAX{bits[0]}};
+        2'd1:    repeated = {2{bits[1:0]}};
+        default: repeated = bits;
+      endcase
+      for (int j = 0; j < LANES; j++) symbol_code[s][j] = repeated[j%MMAX];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Node end
+  // --------------------------------------------------------------------------
+
+  // The node's codewords go in by slot, through the slot table left by its
+  // last step. A REP node's codeword is its decision v on every element and
+  // a rate-0 node's is zero, so both repeat bit 0.
+  logic                             node_psum_write;
+  logic                             node_psum_written_q;
+  logic                             node_psum_done_q;
+  logic [LANE_IDX_W-1:0]            node_code_mask;
+  logic [      LMAX-1:0][LANES-1:0] node_code;
+
+  assign node_psum_write = stage_valid_i && !node_psum_written_q && !apply_valid && !cand_start_i;
+
+  always_comb begin
+    node_code_mask = '0;
+    if (stage_i.kind == NODE_RATE1 || stage_i.kind == NODE_SPC) begin
+      node_code_mask = LANE_IDX_W'((LANES'(1) << stage_i.size_log2) - LANES'(1));
+    end
+    for (int s = 0; s < LMAX; s++) begin
+      logic [LANES-1:0] codeword;
+      codeword = stage_i.x[pos_of_slot[s]];
+      for (int j = 0; j < LANES; j++) begin
+        node_code[s][j] = codeword[LANE_IDX_W'(j)&node_code_mask];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_psum_written_q <= 1'b0;
+      node_psum_done_q    <= 1'b0;
+    end else if (cand_start_i) begin
+      node_psum_written_q <= 1'b0;
+      node_psum_done_q    <= 1'b0;
+    end else begin
+      node_psum_done_q <= node_psum_write;
+      if (!stage_valid_i) node_psum_written_q <= 1'b0;
+      else if (node_psum_write) node_psum_written_q <= 1'b1;
+    end
+  end
+
+  assign node_psum_done_o = node_psum_done_q;
+
+  // --------------------------------------------------------------------------
+  // Update select
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    upd_valid     = apply_valid || node_psum_write || frozen_q;
+    upd_write     = 1'b1;
+    upd_base      = frozen_base_q;
+    upd_size_log2 = NODE_SIZE_W'(cfg_i.m_log2);
+    upd_code      = '0;
+    for (int s = 0; s < LMAX; s++) upd_source[s] = SLOT_W'(s);
+    if (apply_valid) begin
+      upd_write  = !info_node_q;
+      upd_base   = info_base_q;
+      upd_code   = symbol_code;
+      upd_source = apply_source;
+    end else if (node_psum_write) begin
+      upd_base      = stage_i.base;
+      upd_size_log2 = stage_i.size_log2;
+      upd_code      = node_code;
     end
   end
 
@@ -154,9 +242,11 @@ module cfy_path
       .cand_start_i       (cand_start_i),
       .cfg_i              (cfg_i),
       .upd_valid_i        (upd_valid),
-      .upd_symbol_i       (upd_symbol),
+      .upd_write_i        (upd_write),
+      .upd_base_i         (upd_base),
+      .upd_size_log2_i    (upd_size_log2),
       .upd_source_i       (upd_source),
-      .upd_hyp_i          (upd_hyp),
+      .upd_code_i         (upd_code),
       .psum_req_valid_i   (psum_req_valid_i),
       .psum_req_level_i   (psum_req_level_i),
       .psum_req_base_i    (psum_req_base_i),
@@ -203,14 +293,14 @@ module cfy_path
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q         <= 1'b0;
-      cur_buf_q      <= 1'b0;
-      busy_q         <= '0;
-      info_q         <= '0;
-      await_sel_q    <= 1'b0;
-      await_buf_q    <= 1'b0;
-      sel_done_q     <= '0;
-      sel_pass_q     <= '0;
+      open_q      <= 1'b0;
+      cur_buf_q   <= 1'b0;
+      busy_q      <= '0;
+      info_q      <= '0;
+      await_sel_q <= 1'b0;
+      await_buf_q <= 1'b0;
+      sel_done_q  <= '0;
+      sel_pass_q  <= '0;
     end else begin
       if (release_buf) busy_q[release_id] <= 1'b0;
 
@@ -378,6 +468,37 @@ module cfy_path
     end
   end
 
+  // ==========================================================================
+  // Node staging handshake
+  // ==========================================================================
+
+  // The staging register is released once the partial sums are written and
+  // the survivor memory holds the node's entries. The two may finish in
+  // either order.
+  logic node_trace_taken;
+  logic node_trace_done_q;
+  logic node_path_taken_q;
+  logic node_psum_ok;
+  logic node_trace_ok;
+
+  assign node_psum_ok = node_psum_written_q || node_psum_write;
+  assign node_trace_ok = node_trace_done_q || node_trace_taken;
+  assign stage_path_taken_o = stage_valid_i && !cand_start_i && !node_path_taken_q
+                              && node_psum_ok && node_trace_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_trace_done_q <= 1'b0;
+      node_path_taken_q <= 1'b0;
+    end else if (cand_start_i || !stage_valid_i) begin
+      node_trace_done_q <= 1'b0;
+      node_path_taken_q <= 1'b0;
+    end else begin
+      if (node_trace_taken) node_trace_done_q <= 1'b1;
+      if (stage_path_taken_o) node_path_taken_q <= 1'b1;
+    end
+  end
+
   cfy_trace u_trace (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -387,6 +508,9 @@ module cfy_path
       .surv_valid_i     (surv_valid_i && open_q),
       .surv_i           (surv_i),
       .surv_info_i      (surv_info_i),
+      .stage_valid_i    (stage_valid_i),
+      .stage_i          (stage_i),
+      .node_taken_o     (node_trace_taken),
       .tb_start_i       (tb_start),
       .tb_buf_i         (head.buf_id),
       .tb_position_i    (sel_position_q[head.buf_id]),
@@ -438,7 +562,23 @@ module cfy_path
   `CFY_ASSERT(
       a_decoded_has_selection,
       end_valid_i && end_kind_i == END_DECODED |-> await_sel_q || sel_done_q[cur_buf_q] || sel_valid_i)
-  `CFY_ASSERT(a_frozen_with_decision_odd, apply_valid && frozen_q |-> frozen_symbol_q[0])
+  `CFY_ASSERT(a_frozen_with_decision_odd,
+              apply_valid && frozen_q |-> ((frozen_base_q >> cfg_i.m_log2) & POS_W'(1)) != '0)
+  `CFY_ASSERT_NEVER(a_frozen_with_node_step, apply_valid && info_node_q && frozen_q)
+  `CFY_ASSERT_NEVER(a_frozen_with_node_end, node_psum_write && frozen_q)
+  `CFY_ASSERT(a_node_taken_once, stage_path_taken_o |=> !stage_path_taken_o)
+  `CFY_ASSERT(a_node_psum_once, node_psum_write |=> !node_psum_write)
+  `CFY_ASSERT(
+      a_stage_held,
+      stage_valid_i && !stage_path_taken_o && !node_path_taken_q && !cand_start_i |=> stage_valid_i)
+  `CFY_ASSERT(a_stage_stable, stage_valid_i && !cand_start_i ##1 stage_valid_i |-> $stable(stage_i))
+  `CFY_ASSERT(
+      a_stage_geometry,
+      stage_valid_i && !cand_start_i |-> 32'(stage_i.level) + 32'(stage_i.size_log2) == 32'(cfg_i.n_log2) && 32'(stage_i.size_log2) > 32'(cfg_i.m_log2))
+  `CFY_ASSERT(
+      a_stage_fits,
+      stage_valid_i && !cand_start_i && (stage_i.kind == NODE_RATE1 || stage_i.kind == NODE_SPC) |-> (32'(1) << stage_i.size_log2) <= LANES)
+  `CFY_ASSERT(a_no_survivors_beside_node, surv_valid_i |-> !(stage_valid_i && !node_path_taken_q))
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, surv_valid_i, end_valid_i, res_valid_o,
                                    path_ready_o})
 

@@ -7,23 +7,25 @@
 module cfy_psum
   import cfy_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                cand_start_i,
-    input  core_cfg_t                           cfg_i,
-    input  logic                                upd_valid_i,
-    input  logic      [  SYM_W-1:0]             upd_symbol_i,
-    input  logic      [   LMAX-1:0][SLOT_W-1:0] upd_source_i,
-    input  logic      [   LMAX-1:0][ HYP_W-1:0] upd_hyp_i,
-    input  logic                                psum_req_valid_i,
-    input  logic      [LEVEL_W-1:0]             psum_req_level_i,
-    input  logic      [  POS_W-1:0]             psum_req_base_i,
-    output logic      [  LANES-1:0]             psum_lanes_o,
-    input  logic                                psum_l1_req_valid_i,
-    input  logic      [  POS_W-1:0]             psum_l1_lo_base_i,
-    input  logic      [  POS_W-1:0]             psum_l1_hi_base_i,
-    output logic      [  LANES-1:0]             psum_l1_lo_o,
-    output logic      [  LANES-1:0]             psum_l1_hi_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    cand_start_i,
+    input  core_cfg_t                               cfg_i,
+    input  logic                                    upd_valid_i,
+    input  logic                                    upd_write_i,
+    input  logic      [      POS_W-1:0]             upd_base_i,
+    input  logic      [NODE_SIZE_W-1:0]             upd_size_log2_i,
+    input  logic      [       LMAX-1:0][SLOT_W-1:0] upd_source_i,
+    input  logic      [       LMAX-1:0][ LANES-1:0] upd_code_i,
+    input  logic                                    psum_req_valid_i,
+    input  logic      [    LEVEL_W-1:0]             psum_req_level_i,
+    input  logic      [      POS_W-1:0]             psum_req_base_i,
+    output logic      [      LANES-1:0]             psum_lanes_o,
+    input  logic                                    psum_l1_req_valid_i,
+    input  logic      [      POS_W-1:0]             psum_l1_lo_base_i,
+    input  logic      [      POS_W-1:0]             psum_l1_hi_base_i,
+    output logic      [      LANES-1:0]             psum_l1_lo_o,
+    output logic      [      LANES-1:0]             psum_l1_hi_o
 );
 
   // Level l (1 to LOG2_NMAX) holds NMAX >> l elements, element b at bit
@@ -32,7 +34,7 @@ module cfy_psum
   localparam int unsigned BLOCK_W = $clog2(BLOCK);
   localparam int unsigned GROUPS = LANES / BLOCK;
   localparam int unsigned DEPTH_W = LOG2_NMAX + 1;
-  localparam int unsigned SYM_IDX_W = $clog2(SYM_W);
+  localparam int unsigned POS_IDX_W = $clog2(POS_W);
   localparam int unsigned LIST_SIZES = LOG2_LMAX + 1;
 
   // Element, block and block address widths are fixed at the full NMAX
@@ -43,34 +45,37 @@ module cfy_psum
   typedef logic [NMAX-1:0] slot_vec_t;
 
   // ==========================================================================
-  // Symbol geometry
+  // Block geometry
   // ==========================================================================
 
-  // A decided symbol s adds x = u F^m to every level l at or above the leaf
-  // whose node at that level is a left child (bit d = n - m - l of s clear).
-  // The symbol covers block r = s mod 2^d of that node and reaches element b
-  // when the bits of b >> m are a subset of r. A node starts afresh at r = 0.
-  logic signed [  DEPTH_W:0]           leaf_level;
-  logic        [LOG2_NMAX:1]           level_on;
-  logic        [LOG2_NMAX:1]           level_clear;
-  logic        [   LMAX-1:0][MMAX-1:0] x_bits;
+  // A decided block of 2^k positions from position a (a symbol, or a fast
+  // node at its end) adds its codeword to every level l at or above its own
+  // level n - k whose node is a left child (bit n - l of a clear). In that
+  // node the block sits at offset a mod 2^(n-l) and reaches element b when
+  // the bits of b are a subset of that offset with the low k bits set. The
+  // node starts afresh when the offset is zero. A copy (upd_write_i low)
+  // only moves each slot's sums to the slot that takes them.
+  localparam int unsigned REACH_ELEMS = NMAX / 2;
 
-  assign leaf_level = (DEPTH_W + 1)'(cfg_i.n_log2) - (DEPTH_W + 1)'(cfg_i.m_log2);
+  logic [    LOG2_NMAX:1] level_on;
+  logic [    LOG2_NMAX:1] level_clear;
+  logic [      POS_W-1:0] reach_mask;
+  logic [REACH_ELEMS-1:0] reached;
 
   always_comb begin
+    reach_mask = upd_base_i | POS_W'((POS_W'(1) << upd_size_log2_i) - POS_W'(1));
     for (int l = 1; l <= LOG2_NMAX; l++) begin
-      logic signed [DEPTH_W:0] depth;
-      depth          = leaf_level - (DEPTH_W + 1)'(l);
+      logic signed [DEPTH_W:0] span;
+      span           = (DEPTH_W + 1)'(cfg_i.n_log2) - (DEPTH_W + 1)'(l);
       level_on[l]    = 1'b0;
       level_clear[l] = 1'b0;
-      if (depth >= 0) begin
-        level_on[l]    = !upd_symbol_i[depth[SYM_IDX_W-1:0]];
-        level_clear[l] = (upd_symbol_i & ((SYM_W'(1) << depth[SYM_IDX_W-1:0]) - SYM_W'(1))) == '0;
+      if (upd_write_i && span >= (DEPTH_W + 1)'(upd_size_log2_i)) begin
+        level_on[l]    = !upd_base_i[span[POS_IDX_W-1:0]];
+        level_clear[l] = (upd_base_i & ((POS_W'(1) << span[POS_IDX_W-1:0]) - POS_W'(1))) == '0;
       end
     end
-
-    for (int s = 0; s < LMAX; s++) begin
-      x_bits[s] = symbol_code_bits(upd_hyp_i[s], cfg_i.m_log2);
+    for (int b = 0; b < REACH_ELEMS; b++) begin
+      reached[b] = (POS_W'(b) & ~reach_mask) == '0;
     end
   end
 
@@ -84,15 +89,6 @@ module cfy_psum
   for (genvar l = 1; l <= LOG2_NMAX; l++) begin : g_level
     for (genvar b = 0; b < (NMAX >> l); b++) begin : g_elem
       localparam int unsigned ADDR = (NMAX >> l) + b;
-      logic reach_m1;
-      logic reach_m2;
-      logic reach_m4;
-      logic reached;
-
-      assign reach_m1 = (SYM_W'(b) & ~upd_symbol_i) == '0;
-      assign reach_m2 = (SYM_W'(b >> 1) & ~upd_symbol_i) == '0;
-      assign reach_m4 = (SYM_W'(b >> 2) & ~upd_symbol_i) == '0;
-      assign reached = (cfg_i.m_log2 == 2'd0) ? reach_m1 : (cfg_i.m_log2 == 2'd1) ? reach_m2 : reach_m4;
 
       logic [LMAX-1:0] column;
 
@@ -102,12 +98,11 @@ module cfy_psum
 
       for (genvar s = 0; s < LMAX; s++) begin : g_slot
         logic source_bit;
-        logic x_bit;
+        logic code_bit;
 
         assign source_bit = column[upd_source_i[s]];
-        assign x_bit = (cfg_i.m_log2 == 2'd0) ? x_bits[s][0]
-                     : (cfg_i.m_log2 == 2'd1) ? x_bits[s][b%2] : x_bits[s][b%4];
-        assign psum_d[s][ADDR] = level_on[l] ? ((source_bit && !level_clear[l]) ^ (reached && x_bit))
+        assign code_bit = upd_code_i[s][b%LANES];
+        assign psum_d[s][ADDR] = level_on[l] ? ((source_bit && !level_clear[l]) ^ (reached[b] && code_bit))
                                              : source_bit;
       end
     end
@@ -246,7 +241,7 @@ module cfy_psum
 
   logic unused_cfg;
 
-  assign unused_cfg = ^{cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly, cfg_i.crc_init, cfg_i.id,
+  assign unused_cfg = ^{cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly, cfg_i.crc_init, cfg_i.id,
                         cfg_i.et_threshold, cfg_i.table_half, cfg_i.tag, cfg_i.index,
                         cfg_i.comb_updated, cfg_i.fast};
 
@@ -259,8 +254,12 @@ module cfy_psum
   `CFY_ASSERT(
       a_l1_base_aligned,
       psum_l1_req_valid_i |-> psum_l1_lo_base_i[BLOCK_W-1:0] == '0 && psum_l1_hi_base_i[BLOCK_W-1:0] == '0)
-  `CFY_ASSERT(a_leaf_level_range, upd_valid_i |-> leaf_level >= 0)
+  `CFY_ASSERT(a_block_size_range, upd_valid_i |-> 32'(upd_size_log2_i) < 32'(cfg_i.n_log2))
+  `CFY_ASSERT(
+      a_block_aligned,
+      upd_valid_i |-> (upd_base_i & POS_W'((POS_W'(1) << upd_size_log2_i) - POS_W'(1))) == '0)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, upd_valid_i})
+  `CFY_ASSERT(a_upd_known, upd_valid_i |-> !$isunknown({upd_write_i, upd_base_i, upd_size_log2_i}))
   `CFY_ASSERT_KNOWN(a_req_known, {psum_req_valid_i, psum_l1_req_valid_i})
 
 endmodule

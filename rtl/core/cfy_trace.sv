@@ -7,23 +7,26 @@
 module cfy_trace
   import cfy_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       cand_start_i,
-    input  logic                       wr_buf_i,
-    input  logic      [  M_LOG2_W-1:0] m_log2_i,
-    input  logic                       surv_valid_i,
-    input  survivor_t [      LMAX-1:0] surv_i,
-    input  sym_info_t                  surv_info_i,
-    input  logic                       tb_start_i,
-    input  logic                       tb_buf_i,
-    input  logic      [    SLOT_W-1:0] tb_position_i,
-    input  logic      [       K_W-1:0] tb_payload_bits_i,
-    output logic                       tb_busy_o,
-    output logic                       beat_valid_o,
-    input  logic                       beat_ready_i,
-    output logic      [AXI_DATA_W-1:0] beat_data_o,
-    output logic                       beat_last_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         cand_start_i,
+    input  logic                         wr_buf_i,
+    input  logic        [  M_LOG2_W-1:0] m_log2_i,
+    input  logic                         surv_valid_i,
+    input  survivor_t   [      LMAX-1:0] surv_i,
+    input  sym_info_t                    surv_info_i,
+    input  logic                         stage_valid_i,
+    input  node_stage_t                  stage_i,
+    output logic                         node_taken_o,
+    input  logic                         tb_start_i,
+    input  logic                         tb_buf_i,
+    input  logic        [    SLOT_W-1:0] tb_position_i,
+    input  logic        [       K_W-1:0] tb_payload_bits_i,
+    output logic                         tb_busy_o,
+    output logic                         beat_valid_o,
+    input  logic                         beat_ready_i,
+    output logic        [AXI_DATA_W-1:0] beat_data_o,
+    output logic                         beat_last_o
 );
 
   localparam int unsigned BUFFERS = 2;
@@ -74,9 +77,14 @@ module cfy_trace
   logic        [    ROW_W:0]              row_waddr;
   surv_row_t                              row_wdata;
   logic        [   MMAX-1:0]              beyond_m;
+  logic                                   node_run;
+  logic                                   node_row_we;
+  logic        [  ENTRY_W:0]              node_count;
+  surv_row_t                              node_row;
 
-  assign info_symbol = surv_valid_i && !surv_info_i.all_frozen;
-  assign frozen_last = surv_valid_i && surv_info_i.all_frozen && surv_info_i.last;
+  assign info_symbol = surv_valid_i && !surv_info_i.all_frozen && !surv_info_i.node;
+  assign frozen_last = surv_valid_i && surv_info_i.all_frozen && surv_info_i.last
+                       && !surv_info_i.node;
   assign entry_index = count_q[wr_buf_q][ENTRY_W-1:0];
 
   always_comb begin
@@ -94,9 +102,14 @@ module cfy_trace
   // A row is written when it fills and at the last symbol, whose row may be
   // partly filled
   assign row_we    = (info_symbol && (entry_index == LAST_ENTRY || surv_info_i.last))
-                   || (frozen_last && entry_index != '0);
+                   || (frozen_last && entry_index != '0) || node_row_we;
   assign row_waddr = {wr_buf_q, count_q[wr_buf_q][COUNT_W-2:ENTRY_W]};
-  assign row_wdata = info_symbol ? staging_d : staging_q;
+
+  always_comb begin
+    if (node_run) row_wdata = node_row;
+    else if (info_symbol) row_wdata = staging_d;
+    else row_wdata = staging_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,14 +118,136 @@ module cfy_trace
     end else if (cand_start_i) begin
       wr_buf_q          <= wr_buf_i;
       count_q[wr_buf_i] <= '0;
+    end else if (node_run) begin
+      count_q[wr_buf_q] <= count_q[wr_buf_q] + COUNT_W'(node_count);
     end else if (info_symbol) begin
       count_q[wr_buf_q] <= count_q[wr_buf_q] + COUNT_W'(1);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (info_symbol) staging_q <= staging_d;
+    if (node_run) staging_q <= node_row;
+    else if (info_symbol) staging_q <= staging_d;
   end
+
+  // ==========================================================================
+  // Node entries
+  // ==========================================================================
+
+  // A fast node at its end stands for the symbols that hold its information
+  // bits, written up to one row per cycle from the current entry on. The
+  // first entry names the node-start position as the source and every later
+  // one the position itself, so that the traceback passes through the node
+  // unchanged. The u bits of entry j start at element j * M + lo of the
+  // node (lo = 1 for the first frozen position of an SPC node at M = 1).
+  localparam int unsigned WINDOW_W = ROW_SYMBOLS * MMAX;
+  localparam int unsigned WINDOW_PAD = WINDOW_W;
+  localparam int unsigned WINDOW_SHIFT_W = $clog2(LANES + 2 * WINDOW_PAD);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  logic                                      node_taken_q;
+  count_t                                    node_entries;
+  count_t                                    node_written_q;
+  count_t                                    node_left;
+  logic   [         ENTRY_W:0]               node_room;
+  logic                                      node_final;
+  logic   [         SYM_W-1:0]               node_first_symbol;
+  logic   [          MMAX-1:0]               node_first_frozen;
+  logic                                      node_skip_first;
+  logic                                      node_rep;
+  logic   [WINDOW_SHIFT_W-1:0]               node_shift;
+  logic   [          LMAX-1:0][WINDOW_W-1:0] node_window;
+  logic   [   ROW_SYMBOLS-1:0]               slot_in_node;
+  logic   [   ROW_SYMBOLS-1:0]               slot_first;
+  logic   [   NODE_SIZE_W-1:0]               node_symbols_log2;
+
+  assign node_run = stage_valid_i && !node_taken_q && !cand_start_i;
+
+  // Entry count, first symbol and first frozen vector by class
+  always_comb begin
+    node_symbols_log2 = stage_i.size_log2 - NODE_SIZE_W'(m_log2_i);
+    node_skip_first   = stage_i.kind == NODE_SPC && m_log2_i == '0;
+    node_rep          = stage_i.kind == NODE_REP;
+    node_first_symbol = SYM_W'(stage_i.base >> m_log2_i);
+    node_first_frozen = '0;
+    case (stage_i.kind)
+      NODE_RATE1: node_entries = count_t'(1) << node_symbols_log2;
+      NODE_SPC: begin
+        node_entries = (count_t'(1) << node_symbols_log2) - count_t'(node_skip_first);
+        node_first_symbol = node_first_symbol + SYM_W'(node_skip_first);
+        node_first_frozen = node_skip_first ? '0 : MMAX'(1);
+      end
+      NODE_REP: begin
+        node_entries      = count_t'(1);
+        node_first_symbol = node_first_symbol + (SYM_W'(1) << node_symbols_log2) - SYM_W'(1);
+        node_first_frozen = ~(MMAX'(1) << ((1 << m_log2_i) - 1));
+      end
+      default:    node_entries = '0;
+    endcase
+  end
+
+  // Entries of this cycle
+  always_comb begin
+    node_left = node_entries - node_written_q;
+    node_room = (ENTRY_W + 1)'(ROW_SYMBOLS) - (ENTRY_W + 1)'(entry_index);
+    node_count = (count_t'(node_room) < node_left) ? node_room : (ENTRY_W + 1)'(node_left);
+    node_final = count_t'(node_count) == node_left;
+    node_row_we = node_run && ((ENTRY_W + 1)'(entry_index) + node_count == (ENTRY_W + 1)'(ROW_SYMBOLS)
+                               || (stage_i.last && node_final && (entry_index != '0 || node_count != '0)));
+    for (int r = 0; r < ROW_SYMBOLS; r++) begin
+      slot_in_node[r] = ENTRY_W'(r) >= entry_index
+                        && (ENTRY_W + 1)'(r) < (ENTRY_W + 1)'(entry_index) + node_count;
+      slot_first[r] = node_written_q == '0 && ENTRY_W'(r) == entry_index;
+    end
+  end
+
+  // The u bits of the row's slots, entry j at bits j * M of a window that
+  // starts at element (written - index) * M + lo. The pad keeps the start
+  // positive in the first row of a node.
+  always_comb begin
+    node_shift = WINDOW_SHIFT_W'(WINDOW_PAD) + WINDOW_SHIFT_W'(node_skip_first)
+                 + WINDOW_SHIFT_W'((WINDOW_SHIFT_W'(node_written_q) - WINDOW_SHIFT_W'(entry_index)) << m_log2_i);
+    for (int p = 0; p < LMAX; p++) begin
+      logic [LANES+WINDOW_PAD-1:0] padded;
+      padded         = {stage_i.u[p], WINDOW_PAD'(0)};
+      node_window[p] = WINDOW_W'(padded >> node_shift);
+    end
+  end
+
+  always_comb begin
+    node_row = staging_q;
+    for (int r = 0; r < ROW_SYMBOLS; r++) begin
+      if (slot_in_node[r]) begin
+        node_row[r].symbol = node_first_symbol + SYM_W'(node_written_q)
+                             + SYM_W'(ENTRY_W'(r) - entry_index);
+        node_row[r].frozen = (slot_first[r] ? node_first_frozen : '0) | beyond_m;
+        for (int p = 0; p < LMAX; p++) begin
+          node_row[r].source[p] = slot_first[r] ? stage_i.origin[p] : SLOT_W'(p);
+          node_row[r].hyp[p]    = '0;
+          for (int k = 0; k < MMAX; k++) begin
+            if (k < (1 << m_log2_i)) node_row[r].hyp[p][k] = node_window[p][(r<<m_log2_i)+k];
+          end
+          if (node_rep) node_row[r].hyp[p] = HYP_W'(stage_i.u[p][0]) << ((1 << m_log2_i) - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_taken_q   <= 1'b0;
+      node_written_q <= '0;
+    end else if (cand_start_i || !stage_valid_i) begin
+      node_taken_q   <= 1'b0;
+      node_written_q <= '0;
+    end else if (node_run) begin
+      node_taken_q   <= node_final;
+      node_written_q <= node_written_q + count_t'(node_count);
+    end
+  end
+
+  assign node_taken_o = node_run && node_final;
 
   surv_row_t           row_rdata;
   logic                row_re;
@@ -423,18 +558,22 @@ module cfy_trace
 
   assign tb_busy_o = state_q != TB_IDLE;
 
-  // ==========================================================================
-  // Assertions
   logic unused_node;
 
-  assign unused_node = ^{surv_info_i.node, surv_info_i.node_end};
+  assign unused_node = ^{surv_info_i.node_end, stage_i.level, stage_i.active, stage_i.x};
 
+  // ==========================================================================
+  // Assertions
   // ==========================================================================
 
   `CFY_ASSERT(a_start_when_idle, tb_start_i |-> state_q == TB_IDLE)
   `CFY_ASSERT(a_count_range, info_symbol |-> 32'(count_q[wr_buf_q]) < SYM_MAX)
   `CFY_ASSERT(a_fill_range, 32'(fill_q) < ACC_BITS)
-  `CFY_ASSERT(a_no_trace_of_open_buffer, tb_start_i |-> !(tb_buf_i == wr_buf_q && surv_valid_i))
+  `CFY_ASSERT(a_no_trace_of_open_buffer,
+              tb_start_i |-> !(tb_buf_i == wr_buf_q && (surv_valid_i || node_run)))
+  `CFY_ASSERT_NEVER(a_node_beside_symbol, node_run && (info_symbol || frozen_last))
+  `CFY_ASSERT(a_node_entries_fit, node_run |-> 32'(count_q[wr_buf_q]) + 32'(node_left) <= SYM_MAX)
+  `CFY_ASSERT(a_node_taken_once, node_taken_o |=> !node_run)
   `CFY_ASSERT_STABLE_HS(a_beat_stable, beat_valid_o, beat_ready_i, {beat_data_o, beat_last_o})
   `CFY_ASSERT_KNOWN(a_ctrl_known, {tb_start_i, surv_valid_i, beat_valid_o})
 
