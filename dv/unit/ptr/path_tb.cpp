@@ -61,6 +61,16 @@ void set_port_bit(VlWide<N>& word, int bit) {
 void set_port_bit(uint64_t& word, int bit) { word |= 1ull << bit; }
 constexpr int kPmW = 12;
 constexpr uint64_t kWaitLimit = 200000;
+constexpr int kCrcW = 32;
+
+// Fast-node classes, as node_class_e
+enum NodeKind { kRate0 = 1, kRate1 = 2, kRep = 3, kSpc = 4 };
+
+struct Node {
+  int kind = kRate0;
+  int base = 0;
+  int log2 = 1;
+};
 
 enum EndKind { kDecoded = 0, kEarlyTerm = 1, kAborted = 2, kSkipped = 3 };
 enum Status { kCrcPass = 0, kCrcFail = 1, kStEarlyTerm = 2, kMalformed = 3, kStAborted = 7 };
@@ -127,6 +137,24 @@ uint32_t crc_check(const Config& c, const std::vector<uint8_t>& info) {
   return static_cast<uint32_t>(r);
 }
 
+// MSB-aligned CRC register after the first bits of the K information bits,
+// as the RTL keeps it
+uint32_t crc_prefix(const Config& c, const std::vector<uint8_t>& bits) {
+  if (c.crc_len == 0) return 0;
+  uint64_t mask = (1ull << c.crc_len) - 1;
+  uint64_t r = c.init & mask;
+  uint64_t poly = c.poly & mask;
+  for (size_t i = 0; i < bits.size(); i++) {
+    int b = bits[i];
+    int a = static_cast<int>(i);
+    if (a >= c.k - c.crc_len) b ^= id_bit(c.id, c.k - 1 - a);
+    int t = b ^ static_cast<int>((r >> (c.crc_len - 1)) & 1u);
+    r = (r << 1) & mask;
+    if (t) r ^= poly;
+  }
+  return static_cast<uint32_t>(r << (kCrcW - c.crc_len));
+}
+
 // Information bits of a valid frame: payload, then the CRC with the identifier
 std::vector<uint8_t> make_frame(const Config& c, std::mt19937_64& gen) {
   int p = c.k - c.crc_len;
@@ -185,6 +213,7 @@ class Bench {
     dut_->rst_ni = 0;
     clear_pulses();
     dut_->res_ready_i = 0;
+    dut_->stage_valid_i = 0;
     dut_->eval();
     for (int i = 0; i < 3; i++) {
       dut_->clk_i = 1;
@@ -199,6 +228,8 @@ class Bench {
   void clear_pulses() {
     dut_->cand_start_i = 0;
     dut_->surv_valid_i = 0;
+    dut_->surv_node_i = 0;
+    dut_->surv_node_end_i = 0;
     dut_->frozen_valid_i = 0;
     dut_->level_written_i = 0;
     dut_->psum_req_valid_i = 0;
@@ -220,17 +251,103 @@ class Bench {
     psum_pending_ = dut_->psum_req_valid_i;
     l1_pending_ = dut_->psum_l1_req_valid_i;
     pend_ = req_;
-    if (dut_->early_term_o) early_term_cycle_ = cycle_;
+    if (dut_->early_term_o) {
+      early_term_cycle_ = cycle_;
+      early_term_count_++;
+    }
     if (dut_->sel_valid_o) sel_count_++;
     if (dut_->res_valid_o && dut_->res_ready_i) collect_beat();
+    bool release = watch_stage();
 
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
     dut_->eval();
     cycle_++;
+    if (release) {
+      dut_->stage_valid_i = 0;
+      stage_on_ = false;
+    }
     clear_pulses();
   }
+
+  // --------------------------------------------------------------------------
+  // Node staging register, held as cfy_node holds it
+  // --------------------------------------------------------------------------
+
+  // Samples the handshake of the current cycle. Returns whether the staging
+  // register is free from the next cycle: both units have taken it, or a
+  // candidate start clears it.
+  bool watch_stage() {
+    bool path = dut_->stage_path_taken_o;
+    bool crc = dut_->stage_crc_taken_o;
+    if (dut_->node_psum_done_o) {
+      if (!psum_done_due_) fail("node_psum_done_o without a node end");
+      psum_done_due_ = false;
+      psum_done_cycle_ = cycle_;
+      psum_done_count_++;
+    }
+    if (!stage_on_) {
+      if (path || crc) fail("stage taken while no stage is held", path, crc);
+      return false;
+    }
+    if (path) {
+      if (path_taken_) fail("stage_path_taken_o twice");
+      path_taken_ = true;
+      path_cycle_ = cycle_;
+    }
+    if (crc) {
+      if (crc_taken_) fail("stage_crc_taken_o twice");
+      crc_taken_ = true;
+      crc_cycle_ = cycle_;
+    }
+    if (dut_->cand_start_i) {
+      psum_done_due_ = false;
+      return true;
+    }
+    return path_taken_ && crc_taken_;
+  }
+
+  template <size_t N>
+  static void set_wide_bit(VlWide<N>& word, int bit, int value) {
+    if (value) word[bit / 32] |= 1u << (bit % 32);
+  }
+
+  // Drives the staging register from the next edge on
+  void start_stage(const Node& nd, bool last, const std::vector<uint8_t>& active,
+                   const std::vector<int>& origin, const std::vector<std::vector<uint8_t>>& u,
+                   const std::vector<std::vector<uint8_t>>& x) {
+    dut_->stage_valid_i = 1;
+    dut_->stage_kind_i = static_cast<uint8_t>(nd.kind);
+    dut_->stage_level_i = static_cast<uint8_t>(cfg_.n_log2 - nd.log2);
+    dut_->stage_size_log2_i = static_cast<uint8_t>(nd.log2);
+    dut_->stage_base_i = static_cast<uint16_t>(nd.base);
+    dut_->stage_last_i = last;
+    uint32_t act = 0;
+    uint32_t org = 0;
+    for (int p = 0; p < kLmax; p++) {
+      act |= static_cast<uint32_t>(active[p] ? 1 : 0) << p;
+      org |= static_cast<uint32_t>(origin[p]) << (p * kSlotW);
+    }
+    dut_->stage_active_i = act;
+    dut_->stage_origin_i = org;
+    clear_port(dut_->stage_u_i);
+    clear_port(dut_->stage_x_i);
+    for (int p = 0; p < kLmax; p++) {
+      for (int e = 0; e < kLanes; e++) {
+        set_wide_bit(dut_->stage_u_i, p * kLanes + e, u[p][e]);
+        set_wide_bit(dut_->stage_x_i, p * kLanes + e, x[p][e]);
+      }
+    }
+    stage_on_ = true;
+    path_taken_ = false;
+    crc_taken_ = false;
+    psum_done_due_ = true;
+    psum_done_count_ = 0;
+    stage_cycle_ = cycle_;
+  }
+
+  uint32_t dut_crc(int p) const { return dut_->crc_state_o[p]; }
 
   void wait_ready() {
     uint64_t n = 0;
@@ -423,6 +540,84 @@ class Bench {
   }
 
   // --------------------------------------------------------------------------
+  // Fast nodes
+  // --------------------------------------------------------------------------
+
+  // Disjoint nodes of 2M to N/2 positions on their aligned grid, with the
+  // frozen set forced to their class
+  std::vector<Node> plan_nodes(const Config& c, std::vector<uint8_t>& frozen) {
+    std::vector<Node> nodes;
+    int n = 1 << c.n_log2;
+    int lo = c.m_log2 + 1;
+    int hi = c.n_log2 - 1;
+    if (lo > hi) return nodes;
+    std::vector<uint8_t> used(n, 0);
+    int want = 1 + below(4);
+    for (int t = 0; t < 4 * want && static_cast<int>(nodes.size()) < want; t++) {
+      Node nd;
+      nd.log2 = lo + below(hi - lo + 1);
+      int size = 1 << nd.log2;
+      nd.base = size * below(n / size);
+      bool clash = false;
+      for (int i = 0; i < size; i++) clash = clash || used[nd.base + i];
+      if (clash) continue;
+      nd.kind = 1 + below(4);
+      if ((nd.kind == kRate1 || nd.kind == kSpc) && size > kLanes) nd.kind = chance(50) ? kRate0 : kRep;
+      if (nd.kind == kSpc && size < 4) nd.kind = kRate1;
+      for (int i = 0; i < size; i++) {
+        used[nd.base + i] = 1;
+        int f = 0;
+        if (nd.kind == kRate0) f = 1;
+        if (nd.kind == kRep) f = i != size - 1;
+        if (nd.kind == kSpc) f = i == 0;
+        frozen[nd.base + i] = static_cast<uint8_t>(f);
+      }
+      nodes.push_back(nd);
+    }
+    return nodes;
+  }
+
+  // CRC registers of the live paths against the bit-serial reference over
+  // their information bits before position end
+  void check_crc(const std::vector<uint8_t>& frozen, int end) {
+    for (int p = 0; p < kLmax; p++) {
+      if (!active_[p]) continue;
+      std::vector<uint8_t> bits;
+      for (int i = 0; i < end; i++) {
+        if (!frozen[i]) bits.push_back(u_[p][i]);
+      }
+      uint32_t want = crc_prefix(cfg_, bits);
+      if (dut_crc(p) != want) {
+        fail("CRC register", p, static_cast<long>(bits.size()));
+        std::printf("  got %08x expected %08x\n", dut_crc(p), want);
+      }
+    }
+    crc_checks_++;
+  }
+
+  void wait_stage_free() {
+    uint64_t n = 0;
+    while (stage_on_ && ok_) {
+      tick();
+      if (++n > kWaitLimit) {
+        fail("staging register never taken", path_taken_, crc_taken_);
+        return;
+      }
+    }
+  }
+
+  struct NodeFigure {
+    int kind = 0;
+    int size = 0;
+    int m = 0;
+    int l = 0;
+    int first_entry = 0;
+    int path = 0;
+    int crc = 0;
+    int psum = 0;
+  };
+
+  // --------------------------------------------------------------------------
   // Candidates
   // --------------------------------------------------------------------------
 
@@ -480,28 +675,54 @@ class Bench {
     tick();
   }
 
-  void candidate(int plan) {
-    Config c = random_config();
+  void candidate(int plan, const Config* forced = nullptr, const std::vector<uint8_t>* forced_frozen = nullptr,
+                 const std::vector<Node>* forced_nodes = nullptr) {
+    Config c = forced ? *forced : random_config();
     cfg_ = c;
     int n = 1 << c.n_log2;
     int m = 1 << c.m_log2;
     int symbols = n / m;
     int lsize = 1 << c.l_log2;
 
-    // Frozen set and the transmitted frame
-    std::vector<int> positions(n);
-    for (int i = 0; i < n; i++) positions[i] = i;
-    std::shuffle(positions.begin(), positions.end(), gen_);
+    // Frozen set, fast nodes and the transmitted frame
     std::vector<uint8_t> frozen(n, 1);
-    for (int i = 0; i < c.k; i++) frozen[positions[i]] = 0;
+    std::vector<Node> nodes;
+    if (forced_frozen) {
+      frozen = *forced_frozen;
+      nodes = *forced_nodes;
+    } else {
+      std::vector<int> positions(n);
+      for (int i = 0; i < n; i++) positions[i] = i;
+      std::shuffle(positions.begin(), positions.end(), gen_);
+      for (int i = 0; i < c.k; i++) frozen[positions[i]] = 0;
+      if (nodes_enabled_ && chance(60)) {
+        std::vector<uint8_t> kept = frozen;
+        nodes = plan_nodes(c, frozen);
+        int k = static_cast<int>(std::count(frozen.begin(), frozen.end(), 0));
+        if (k < 2) {
+          frozen = kept;
+          nodes.clear();
+        } else {
+          c.k = k;
+          c.crc_len = std::min(c.crc_len, k - 1);
+        }
+      }
+    }
     std::vector<uint8_t> info = make_frame(c, gen_);
     std::vector<uint8_t> truth(n, 0);
     for (int i = 0, a = 0; i < n; i++) {
       if (!frozen[i]) truth[i] = info[a++];
     }
+    std::vector<int> node_at(n, -1);
+    for (size_t i = 0; i < nodes.size(); i++) node_at[nodes[i].base] = static_cast<int>(i);
 
-    // Offset growth and early termination
+    // Offset growth and early termination. Most aborts of a candidate with
+    // nodes come inside one.
     int abort_at = plan == kAborted ? below(symbols) : -1;
+    if (plan == kAborted && !nodes.empty() && chance(75)) {
+      const Node& nd = nodes[below(static_cast<int>(nodes.size()))];
+      abort_at = nd.base / m;
+    }
     if (plan == kEarlyTerm) c.et = 1 + below(2 * symbols);
     cfg_ = c;
 
@@ -510,6 +731,12 @@ class Bench {
     dut_->cand_start_i = 1;
     tick();
     cand_count_++;
+
+    // The level-1 pre-computation keeps the first survivors at least N/32 + 4
+    // cycles from the start
+    if (nodes_enabled_) {
+      for (int g = 0; g < (n >> 5) + 4; g++) tick();
+    }
 
     u_.assign(kLmax, std::vector<uint8_t>(n, 0));
     active_.assign(kLmax, 0);
@@ -521,8 +748,249 @@ class Bench {
     bool check_all = n <= 128 || chance(20);
     bool keep_truth = chance(70);
     int end_kind = kDecoded;
+    int entries = 0;
+
+    auto drive_pm = [&]() {
+      for (int i = 0; i < kLmax; i++) pm[i] = chance(10) ? 4095 : below(6);
+      offset += static_cast<uint32_t>(below(4));
+      clear_port(dut_->pm_i);
+      for (int i = 0; i < kLmax; i++) {
+        for (int b = 0; b < kPmW; b++) {
+          int bit = i * kPmW + b;
+          if ((pm[i] >> b) & 1) set_port_bit(dut_->pm_i, bit);
+        }
+      }
+      dut_->offset_i = offset;
+    };
+
+    // A fast node: its steps, then its staging register. Returns true when
+    // the candidate ends inside the node.
+    auto run_node = [&](const Node& nd) -> bool {
+      int size = 1 << nd.log2;
+      int first = nd.base / m;
+      int next = (nd.base + size) / m;
+      bool node_last = next == symbols;
+
+      // Steps: 0 for an all-frozen update, 1 for a one-bit split
+      std::vector<int> steps;
+      if (nd.kind == kRate0) steps = {0};
+      if (nd.kind == kRep) steps = {0, 1};
+      if (nd.kind == kRate1) {
+        int splits = std::min(lsize - 1, size);
+        if (splits == 0) steps = {0};
+        else steps.assign(splits, 1);
+      }
+      if (nd.kind == kSpc) {
+        steps.assign(1, 0);
+        for (int t = std::min(lsize, size) - 1; t > 0; t--) steps.push_back(1);
+      }
+      int nsteps = static_cast<int>(steps.size());
+
+      // An abort inside the node comes before a step, while the staging
+      // register is held, or after it
+      int cut = (abort_at >= first && abort_at < next) ? below(nsteps + 2) : -1;
+
+      std::vector<int> origin(kLmax);
+      std::vector<int> decision(kLmax, 0);
+      for (int p = 0; p < kLmax; p++) origin[p] = p;
+      int et_before = early_term_count_;
+      uint64_t end_cycle = 0;
+      bool et_due = false;
+
+      for (int k = 0; k < nsteps; k++) {
+        if (k == cut) {
+          end_kind = kAborted;
+          node_cut_++;
+          return true;
+        }
+        bool end = k == nsteps - 1;
+        uint64_t surv_bits = 0;
+        if (steps[k] == 0) {
+          for (int i = 0; i < kLmax; i++) {
+            uint64_t e = (active_[i] ? kEntryActive : 0u) | (static_cast<unsigned>(i) << 4);
+            surv_bits |= e << (kEntryW * i);
+          }
+        } else {
+          int true_hyp = nd.kind == kRep ? truth[nd.base + size - 1] : below(2);
+          std::vector<std::pair<int, int>> pool;
+          for (int p = 0; p < kLmax; p++) {
+            if (!active_[p]) continue;
+            for (int h = 0; h < 2; h++) {
+              if (!(keep_truth && p == true_pos && h == true_hyp)) pool.emplace_back(p, h);
+            }
+          }
+          std::shuffle(pool.begin(), pool.end(), gen_);
+          int extra = keep_truth ? 1 : 0;
+          int count = 1 + below(std::min<int>(lsize, static_cast<int>(pool.size()) + extra));
+          if (chance(50)) count = std::min<int>(lsize, static_cast<int>(pool.size()) + extra);
+          int true_rank = keep_truth ? below(count) : -1;
+          std::vector<std::pair<int, int>> chosen;
+          for (int i = 0, q = 0; i < count; i++) {
+            chosen.push_back(i == true_rank ? std::make_pair(true_pos, true_hyp) : pool[q++]);
+          }
+          std::vector<std::vector<uint8_t>> next_u(kLmax, std::vector<uint8_t>(n, 0));
+          std::vector<uint8_t> next_active(kLmax, 0);
+          std::vector<int> next_origin(kLmax, 0);
+          std::vector<int> next_decision(kLmax, 0);
+          for (int i = 0; i < count; i++) {
+            next_u[i] = u_[chosen[i].first];
+            next_active[i] = 1;
+            next_origin[i] = origin[chosen[i].first];
+            next_decision[i] = chosen[i].second;
+            uint64_t e = kEntryActive | (static_cast<unsigned>(chosen[i].first) << 4) |
+                         static_cast<unsigned>(chosen[i].second);
+            surv_bits |= e << (kEntryW * i);
+          }
+          for (int i = count; i < kLmax; i++) {
+            uint64_t e = (static_cast<unsigned>(below(kLmax)) << 4) | static_cast<unsigned>(below(16));
+            surv_bits |= e << (kEntryW * i);
+          }
+          u_ = next_u;
+          active_ = next_active;
+          origin = next_origin;
+          decision = next_decision;
+          true_pos = true_rank;
+          node_splits_++;
+        }
+
+        drive_pm();
+        dut_->surv_valid_i = 1;
+        dut_->surv_i = surv_bits;
+        dut_->surv_symbol_i = static_cast<uint16_t>(first);
+        dut_->surv_frozen_i = static_cast<uint8_t>(steps[k] == 0 ? 0xf : 0xe);
+        dut_->surv_all_frozen_i = steps[k] == 0;
+        dut_->surv_last_i = node_last && end;
+        dut_->surv_node_i = 1;
+        dut_->surv_node_end_i = end;
+        uint64_t surv_cycle = cycle_;
+        tick();
+        if (end) {
+          end_cycle = surv_cycle;
+          et_due = c.et != 0 && offset > c.et && !et_fired;
+        }
+
+        // A look-up from the cycle after a split sees its forks. Steps may
+        // follow back to back.
+        if (steps[k] == 1 && check_all && chance(30)) {
+          check_psums(first);
+        } else {
+          for (int g = below(3); g > 0; g--) tick();
+        }
+      }
+
+      // Codewords and u bits of the final positions
+      std::vector<std::vector<uint8_t>> stage_u(kLmax, std::vector<uint8_t>(kLanes, 0));
+      std::vector<std::vector<uint8_t>> stage_x(kLmax, std::vector<uint8_t>(kLanes, 0));
+      for (int p = 0; p < kLmax; p++) {
+        std::vector<uint8_t> nu(size, 0);
+        if (nd.kind == kRep) nu[size - 1] = static_cast<uint8_t>(decision[p]);
+        if (nd.kind == kRate1 || nd.kind == kSpc) {
+          for (int i = 0; i < size; i++) nu[i] = gen_() & 1u;
+          if (keep_truth && p == true_pos) {
+            for (int i = 0; i < size; i++) nu[i] = truth[nd.base + i];
+          }
+          if (nd.kind == kSpc) nu[0] = 0;
+        }
+        std::vector<uint8_t> nx = polar(nu);
+        if (nd.kind == kRate1 || nd.kind == kSpc) {
+          for (int i = 0; i < size; i++) {
+            stage_u[p][i] = nu[i];
+            stage_x[p][i] = nx[i];
+          }
+        }
+        if (nd.kind == kRep) {
+          stage_u[p][0] = static_cast<uint8_t>(decision[p]);
+          stage_x[p][0] = static_cast<uint8_t>(decision[p]);
+        }
+        if (active_[p]) {
+          for (int i = 0; i < size; i++) u_[p][nd.base + i] = nu[i];
+        } else {
+          origin[p] = below(kLmax);
+          for (int i = 0; i < kLanes; i++) {
+            stage_u[p][i] = gen_() & 1u;
+            stage_x[p][i] = gen_() & 1u;
+          }
+        }
+      }
+      int node_entries = 0;
+      if (nd.kind == kRate1) node_entries = size / m;
+      if (nd.kind == kSpc) node_entries = size / m - (m == 1 ? 1 : 0);
+      if (nd.kind == kRep) node_entries = 1;
+
+      // The staging register from the cycle after the last survivors on, or
+      // two cycles after them as cfy_node writes it
+      if (stage_timing_) {
+        while (cycle_ < end_cycle + 2) tick();
+      } else {
+        for (int g = below(4); g > 0; g--) tick();
+      }
+      NodeFigure figure;
+      figure.kind = nd.kind;
+      figure.size = size;
+      figure.m = m;
+      figure.l = lsize;
+      figure.first_entry = entries % 8;
+      start_stage(nd, node_last, active_, origin, stage_u, stage_x);
+      entries += node_entries;
+      while (cycle_ <= end_cycle + 1) tick();
+      if (early_term_count_ - et_before != (et_due ? 1 : 0) ||
+          (et_due && early_term_cycle_ != end_cycle + 1)) {
+        fail("early_term_o at a node", early_term_count_ - et_before, et_due);
+      }
+      if (et_due) {
+        et_fired = true;
+        end_kind = kEarlyTerm;
+        return true;
+      }
+      if (cut == nsteps) {
+        for (int g = below(6); g > 0; g--) tick();
+        end_kind = kAborted;
+        node_cut_++;
+        return true;
+      }
+
+      // Look-ups as soon as node_psum_done_o is seen, beside the rest of
+      // the node end
+      if (!node_last && (check_all || chance(10))) {
+        uint64_t w = 0;
+        while (psum_done_count_ == 0 && !dut_->node_psum_done_o && ok_) {
+          tick();
+          if (++w > kWaitLimit) fail("node_psum_done_o never rose");
+        }
+        check_psums(next);
+      }
+      wait_stage_free();
+      tick();
+      tick();
+      if (psum_done_count_ != 1) fail("node_psum_done_o pulses", psum_done_count_, 1);
+      check_crc(frozen, nd.base + size);
+      figure.path = static_cast<int>(path_cycle_ - stage_cycle_ + 1);
+      figure.crc = static_cast<int>(crc_cycle_ - stage_cycle_ + 1);
+      figure.psum = static_cast<int>(psum_done_cycle_ - stage_cycle_);
+      figures_.push_back(figure);
+      if (verbose_) {
+        std::printf("node kind=%d Nv=%d M=%d L=%d first_entry=%d: path %d, CRC %d, psum_done %d\n",
+                    figure.kind, figure.size, figure.m, figure.l, figure.first_entry, figure.path,
+                    figure.crc, figure.psum);
+      }
+      nodes_done_++;
+      node_kinds_[nd.kind]++;
+      if (cut == nsteps + 1) {
+        end_kind = kAborted;
+        node_cut_++;
+        return true;
+      }
+      return false;
+    };
 
     for (int s = 0; s < symbols; s++) {
+      int node_index = node_at[s * m];
+      if (node_index >= 0) {
+        const Node& nd = nodes[node_index];
+        if (run_node(nd)) break;
+        s = (nd.base + (1 << nd.log2)) / m - 1;
+        continue;
+      }
       if (s == abort_at) {
         end_kind = kAborted;
         break;
@@ -581,6 +1049,7 @@ class Bench {
         u_ = next_u;
         active_ = next_active;
         true_pos = true_rank;
+        entries++;
       }
 
       // Path metrics with frequent ties, and a growing offset
@@ -621,6 +1090,7 @@ class Bench {
       }
       tick();
       if (look) check_psums(s + 1);
+      if (nodes_enabled_ && chance(5)) check_crc(frozen, (s + 1) * m);
     }
 
     // Candidate end
@@ -670,6 +1140,10 @@ class Bench {
     }
     expected_.push_back(r);
     tick();
+
+    // A node end that meets the candidate end is still taken, unless the
+    // next candidate start clears it first
+    if (stage_on_ && chance(50)) wait_stage_free();
   }
 
   void drain() {
@@ -690,6 +1164,65 @@ class Bench {
     std::printf("candidates %d, decoded %d (CRC pass %d, fail %d), early terminated %d, aborted %d, records %d, "
                 "psum requests %" PRIu64 ", cycles %" PRIu64 "\n",
                 cand_count_, decoded_, passes_, fails_, early_terms_, aborts_, records_, requests_, cycle_);
+    if (nodes_enabled_) {
+      std::printf("nodes %d (rate-0 %d, rate-1 %d, REP %d, SPC %d), splits %d, ended inside a node %d, "
+                  "CRC register checks %d\n",
+                  nodes_done_, node_kinds_[kRate0], node_kinds_[kRate1], node_kinds_[kRep], node_kinds_[kSpc],
+                  node_splits_, node_cut_, crc_checks_);
+    }
+  }
+
+  bool node_coverage() const {
+    return !nodes_enabled_ || (node_kinds_[kRate0] > 0 && node_kinds_[kRate1] > 0 && node_kinds_[kRep] > 0 &&
+                               node_kinds_[kSpc] > 0 && node_splits_ > 0 && node_cut_ > 0);
+  }
+
+  void set_nodes(bool on) { nodes_enabled_ = on; }
+  void set_verbose(bool on) { verbose_ = on; }
+
+  // Rate-1 node of the full lane width closing a codeword of twice its size,
+  // after a walked first half, at each M and L = 1, 2, with the survivor
+  // memory row empty or part full at the node
+  void measure() {
+    stage_timing_ = true;
+    int size = std::min(128, kLanes);
+    int nu = size == 128 ? 7 : 6;
+    for (int l_log2 = 0; l_log2 <= 1; l_log2++) {
+      for (int m_log2 = 0; m_log2 <= 2; m_log2++) {
+        for (int part : {0, 3}) {
+          Config c = random_config();
+          c.n_log2 = nu + 1;
+          c.l_log2 = l_log2;
+          c.m_log2 = m_log2;
+          int n = 1 << c.n_log2;
+          int m = 1 << m_log2;
+          std::vector<uint8_t> frozen(n, 1);
+          std::vector<int> lead(size / m);
+          for (int i = 0; i < size / m; i++) lead[i] = i;
+          std::shuffle(lead.begin(), lead.end(), gen_);
+          int walked = 8 * (1 + below(2)) + part;
+          for (int i = 0; i < walked; i++) {
+            for (int j = 0; j < m; j++) frozen[lead[i] * m + j] = 0;
+          }
+          for (int i = size; i < n; i++) frozen[i] = 0;
+          c.k = static_cast<int>(std::count(frozen.begin(), frozen.end(), 0));
+          c.crc_len = 16;
+          c.et = 0;
+          std::vector<Node> nodes = {Node{kRate1, size, nu}};
+          size_t before = figures_.size();
+          candidate(kDecoded, &c, &frozen, &nodes);
+          if (figures_.size() != before + 1) {
+            fail("measured node missing");
+            return;
+          }
+        }
+      }
+    }
+    for (const NodeFigure& f : figures_) {
+      std::printf("rate-1 node of %d, M=%d L=%d, survivor row at entry %d: path %d cycles, CRC %d cycles, "
+                  "node_psum_done %d cycles after the staging register\n",
+                  f.size, f.m, f.l, f.first_entry, f.path, f.crc, f.psum);
+    }
   }
 
   void set_ready(unsigned pct) { ready_pct_ = pct; }
@@ -718,7 +1251,28 @@ class Bench {
   std::array<Lookup, 3> pend_;
 
   uint64_t early_term_cycle_ = 0;
+  int early_term_count_ = 0;
   uint64_t sel_count_ = 0;
+
+  bool stage_on_ = false;
+  bool path_taken_ = false;
+  bool crc_taken_ = false;
+  bool psum_done_due_ = false;
+  int psum_done_count_ = 0;
+  uint64_t stage_cycle_ = 0;
+  uint64_t path_cycle_ = 0;
+  uint64_t crc_cycle_ = 0;
+  uint64_t psum_done_cycle_ = 0;
+
+  bool nodes_enabled_ = true;
+  bool stage_timing_ = false;
+  bool verbose_ = false;
+  int nodes_done_ = 0;
+  int node_kinds_[5] = {0, 0, 0, 0, 0};
+  int node_splits_ = 0;
+  int node_cut_ = 0;
+  int crc_checks_ = 0;
+  std::vector<NodeFigure> figures_;
 
   bool in_payload_ = false;
   Record current_;
@@ -739,14 +1293,30 @@ class Bench {
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   int count = 80;
+  bool nodes = true;
+  bool verbose = false;
+  bool measure = false;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (std::strncmp(argv[i], "+candidates=", 12) == 0) count = std::atoi(argv[i] + 12);
+    if (std::strncmp(argv[i], "+nodes=", 7) == 0) nodes = std::atoi(argv[i] + 7) != 0;
+    if (std::strcmp(argv[i], "+verbose") == 0) verbose = true;
+    if (std::strcmp(argv[i], "+measure") == 0) measure = true;
   }
   std::printf("SEED=%" PRIu64 "\n", seed);
 
   Bench bench(seed);
+  bench.set_nodes(nodes);
+  bench.set_verbose(verbose);
   bench.reset();
+  if (measure) {
+    bench.measure();
+    bench.drain();
+    bool ok = bench.ok();
+    bench.finish();
+    std::printf("%s\n", ok ? "PASS" : "FAIL");
+    return ok ? 0 : 1;
+  }
   for (int i = 0; i < count && bench.ok(); i++) {
     bench.set_ready(i % 4 == 3 ? 20 : 85);
     int roll = bench.below(20);
@@ -760,6 +1330,10 @@ int main(int argc, char** argv) {
   bool ok = bench.ok();
   if (ok && (bench.passes() == 0 || bench.fails() == 0 || bench.early_terms() == 0)) {
     std::printf("FAIL coverage: no CRC pass, no CRC failure or no early termination\n");
+    ok = false;
+  }
+  if (ok && !bench.node_coverage()) {
+    std::printf("FAIL coverage: a node kind, a split or a candidate end inside a node never seen\n");
     ok = false;
   }
   bench.finish();

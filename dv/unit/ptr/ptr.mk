@@ -3,7 +3,8 @@
 # ============================================================================
 #
 #   make -f dv/unit/ptr/ptr.mk ptr-test [SEED=n]    simulation, from the repository root
-#   make -f dv/unit/ptr/ptr.mk path-test [SEED=n]   partial sums, CRC and results
+#   make -f dv/unit/ptr/ptr.mk path-test [SEED=n]   partial sums, CRC and results, with fast nodes
+#   make -f dv/unit/ptr/ptr.mk path-measure          node end cycles
 #   make -f dv/unit/ptr/ptr.mk ptr-formal           SymbiYosys proof
 #   make -f dv/unit/ptr/ptr.mk ptr-lint             lint of the path units
 
@@ -46,7 +47,7 @@ VFLAGS     := --cc --exe --build -j 2 --assert --x-assign unique --x-initial uni
               $(LINT_FLAGS) --top-module cfy_ptr \
               -CFLAGS "$(SIM_CFLAGS)" -Mdir $(BUILD)/ptr_obj
 
-.PHONY: ptr-test path-test ptr-formal ptr-lint
+.PHONY: ptr-test path-test path-measure ptr-formal ptr-lint
 
 $(SIM): $(RTL) $(CPP)
 	mkdir -p $(BUILD)
@@ -61,8 +62,14 @@ $(PATH_SIM): $(PATH_RTL) $(PATH_TOP) $(PATH_CPP)
 	  $(LINT_FLAGS) --top-module path_tb_top -CFLAGS "$(SIM_CFLAGS)" -Mdir $(BUILD)/path_obj \
 	  $(PATH_RTL) $(PATH_TOP) $(PATH_CPP)
 
+# Without fast nodes (the walk alone), then with them
 path-test: $(PATH_SIM)
-	$(PATH_SIM) +seed=$(SEED)
+	$(PATH_SIM) +seed=$(SEED) +nodes=0
+	$(PATH_SIM) +seed=$(SEED) +candidates=200
+
+# Node end cycles of a rate-1 node of the full lane width
+path-measure: $(PATH_SIM)
+	$(PATH_SIM) +seed=$(SEED) +measure
 
 ptr-lint:
 	for top in cfy_ptr cfy_psum cfy_trace cfy_path cfy_crc; do \
