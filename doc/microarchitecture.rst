@@ -232,6 +232,7 @@ drops a frozen update that meets a decision in one cycle. That is safe
 because such a symbol always has an odd index and its all-zero symbol
 changes no partial sum. The next
 symbol's ops therefore never wait for an all-frozen symbol's PM update.
+Node steps and node ends are taken as described in Section 4.9.
 
 4.8 Candidate end
 -----------------
@@ -242,6 +243,107 @@ terminated (``cfy_crc`` raised ``early_term``), aborted, or skipped with a
 status from its tokens. ``cfy_path`` then runs selection through ``cfy_crc``
 and the traceback for a decoded candidate, and emits the record and payload
 beats in end order.
+
+4.9 Fast-node steps and node end
+--------------------------------
+
+A fast node (Specification, Section 4.9) reaches ``cfy_path`` and
+``cfy_crc`` twice: as node steps, which come through pruning like symbols,
+and once at its end as the staging register of ``cfy_node``.
+
+A node step is a ``surv_valid`` pulse whose ``sym_info_t`` has ``node`` set.
+A split is applied to the slot table, the forks and the read pointers as a
+decision is, and the partial sums of a forked path move to its new slot
+with no codeword added. No survivor memory entry is written, and ``cfy_crc``
+moves its registers to the new list positions without adding a bit. An
+all-frozen node update changes nothing in these units. Early termination is
+checked at the step that has ``node_end`` set, with the offset of that step,
+and at no other step of the node.
+
+At node end ``cfy_node`` holds ``stage_valid`` and ``stage`` (a
+``node_stage_t`` by final list position) until ``stage_path_taken`` and
+``stage_crc_taken`` have each pulsed once. The work is done beside the next
+ops, as listed in the table below.
+
+================  ==============================================  ==============================
+Work              Content                                         Rate
+================  ==============================================  ==============================
+Partial sums      Codeword of each final position, for its slot   One cycle, the first one in
+(``cfy_path``)    at the node's level and merged into the levels  which no decision is applied
+                  above
+Survivor memory   One entry per symbol that holds information     One row of 8 entries per
+(``cfy_path``)    bits of the node                                cycle
+CRC               Information bits of the node in index order     One chunk of up to 16 bits
+(``cfy_crc``)                                                     per position per cycle
+================  ==============================================  ==============================
+
+``cfy_psum`` updates a block of 2^k positions from position a, a symbol or a
+node at its end, by one rule. At every level from the block's own level up
+to the root whose node is a left child, the block's codeword is added to the
+elements that the block reaches, and a node in which the block sits at
+offset zero starts afresh. A node's codeword is selected by slot through the
+slot table left by its last step. A REP node's codeword is its decision on
+every element and a rate-0 node's is zero, so both repeat bit 0 of the
+record. ``node_psum_done`` is asserted in the cycle after the write, and a
+look-up requested from that cycle on sees the sums. ``cfy_node`` writes the
+staging register two cycles after the last survivors, when their decision
+has been applied, so the write is never delayed.
+
+The survivor memory entries written for each class are listed in the table
+below. The decided symbol of an entry is the node's u bits of that symbol.
+The first entry names the node-start position that the path descends from
+(``origin``) as its source and every later entry the position itself, so
+the traceback reads the node as it reads walked symbols.
+
+=============  ============================  ==========================
+Class          Symbols written               Frozen bits
+=============  ============================  ==========================
+Rate-0         None                          None
+Rate-1         Every symbol of the node      None
+SPC, M = 1     Every symbol but the first    None
+SPC, M ≥ 2     Every symbol                  Bit 0 of the first
+REP            The last symbol               Every bit but the last
+=============  ============================  ==========================
+
+Entries are written from the current entry of the survivor memory, one row
+per cycle, so E entries that start at entry e of a row take
+⌈(e + E) / 8⌉ cycles. A node that ends the codeword also writes its last,
+partly filled row.
+
+``cfy_crc`` registers one chunk per cycle: for every position the next bits
+of its u vector (chunk k from element 16k, without element 0 of an SPC node,
+and a REP node's decision alone), with the identifier bits of Section 4.7
+already applied. It updates every register from that chunk in the next
+cycle. An update of n bits adds the chunk at the top of the register,
+shifts the register by n and adds, for each of its top n bits that is set,
+one entry of a table of 16 zero-input powers of the generator. The table is
+built one chain of four steps per cycle and is ready six cycles after
+candidate start, well before the first node end, which follows the level-1
+pre-computation. ``stage_crc_taken`` pulses with the register of the last
+chunk.
+
+The cycles measured for a rate-1 node of 128 positions
+(``make -f dv/unit/ptr/ptr.mk path-measure``) are listed in the table
+below, from the first cycle of ``stage_valid`` to the taken pulse, both
+counted. They are the same at L = 1 and L = 2. ``node_psum_done`` comes one
+cycle after the first cycle of ``stage_valid``.
+
+=====  ============================================  ==============
+M      ``stage_path_taken``, row at entry 0 / 3      CRC
+=====  ============================================  ==============
+1      16 / 17                                       8
+2      8 / 9                                         8
+4      4 / 5                                         8
+=====  ============================================  ==============
+
+A node that ends the codeword carries ``last`` on its last step, so
+``cfy_path`` waits for the selection as after any last symbol, and
+``cfy_crc`` ranks the paths after the update of the node's last chunk. A
+staged node is taken whatever the state of its candidate. After an early
+termination at its ``node_end`` step or an abort, both units still take it
+and pulse, and ``cand_start`` clears a take in progress. The scheduler
+issues no survivor update while the staging register is held
+(``a_no_survivors_beside_node`` in both units).
 
 5. Processing units and LL memory
 =================================
