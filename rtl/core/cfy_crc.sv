@@ -459,9 +459,9 @@ module cfy_crc
   `CFY_ASSERT(a_no_survivors_beside_node, surv_valid_i |-> !(stage_valid_i && !node_taken_q))
   `CFY_ASSERT(a_table_ready_at_node, stage_valid_i && !cand_start_i |-> table_ready)
   `CFY_ASSERT(a_node_taken_once, stage_crc_taken_o |=> !node_run)
-  `CFY_ASSERT(a_node_chunks_fit,
-              stage_valid_i && !cand_start_i && (stage_i.kind == NODE_RATE1 || stage_i.kind == NODE_SPC)
-              |-> (32'(1) << stage_i.size_log2) <= LANES)
+  `CFY_ASSERT(
+      a_node_chunks_fit,
+      stage_valid_i && !cand_start_i && (stage_i.kind == NODE_RATE1 || stage_i.kind == NODE_SPC) |-> (32'(1) << stage_i.size_log2) <= LANES)
   `CFY_ASSERT(a_node_bits_counted, node_run |-> remaining_q >= rem_t'(chunk_bits) - rem_t'(1))
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, surv_valid_i, sel_valid_o, early_term_o})
 

@@ -99,11 +99,12 @@ module cfy_psum
       for (genvar s = 0; s < LMAX; s++) begin : g_slot
         logic source_bit;
         logic code_bit;
+        logic updated_bit;
 
         assign source_bit = column[upd_source_i[s]];
         assign code_bit = upd_code_i[s][b%LANES];
-        assign psum_d[s][ADDR] = level_on[l] ? ((source_bit && !level_clear[l]) ^ (reached[b] && code_bit))
-                                             : source_bit;
+        assign updated_bit = (source_bit && !level_clear[l]) ^ (reached[b] && code_bit);
+        assign psum_d[s][ADDR] = level_on[l] ? updated_bit : source_bit;
       end
     end
   end
@@ -241,9 +242,9 @@ module cfy_psum
 
   logic unused_cfg;
 
-  assign unused_cfg = ^{cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly, cfg_i.crc_init, cfg_i.id,
-                        cfg_i.et_threshold, cfg_i.table_half, cfg_i.tag, cfg_i.index,
-                        cfg_i.comb_updated, cfg_i.fast};
+  assign unused_cfg = ^{cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,
+                        cfg_i.crc_init, cfg_i.id, cfg_i.et_threshold, cfg_i.table_half, cfg_i.tag,
+                        cfg_i.index, cfg_i.comb_updated, cfg_i.fast};
 
   // ==========================================================================
   // Assertions

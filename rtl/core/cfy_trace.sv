@@ -156,7 +156,10 @@ module cfy_trace
   logic   [          MMAX-1:0]               node_first_frozen;
   logic                                      node_skip_first;
   logic                                      node_rep;
+  logic   [WINDOW_SHIFT_W-1:0]               node_offset;
   logic   [WINDOW_SHIFT_W-1:0]               node_shift;
+  logic                                      node_row_full;
+  logic                                      node_row_last;
   logic   [          LMAX-1:0][WINDOW_W-1:0] node_window;
   logic   [   ROW_SYMBOLS-1:0]               slot_in_node;
   logic   [   ROW_SYMBOLS-1:0]               slot_first;
@@ -193,8 +196,9 @@ module cfy_trace
     node_room = (ENTRY_W + 1)'(ROW_SYMBOLS) - (ENTRY_W + 1)'(entry_index);
     node_count = (count_t'(node_room) < node_left) ? node_room : (ENTRY_W + 1)'(node_left);
     node_final = count_t'(node_count) == node_left;
-    node_row_we = node_run && ((ENTRY_W + 1)'(entry_index) + node_count == (ENTRY_W + 1)'(ROW_SYMBOLS)
-                               || (stage_i.last && node_final && (entry_index != '0 || node_count != '0)));
+    node_row_full = (ENTRY_W + 1)'(entry_index) + node_count == (ENTRY_W + 1)'(ROW_SYMBOLS);
+    node_row_last = stage_i.last && node_final && (entry_index != '0 || node_count != '0);
+    node_row_we = node_run && (node_row_full || node_row_last);
     for (int r = 0; r < ROW_SYMBOLS; r++) begin
       slot_in_node[r] = ENTRY_W'(r) >= entry_index
                         && (ENTRY_W + 1)'(r) < (ENTRY_W + 1)'(entry_index) + node_count;
@@ -206,8 +210,9 @@ module cfy_trace
   // starts at element (written - index) * M + lo. The pad keeps the start
   // positive in the first row of a node.
   always_comb begin
+    node_offset = WINDOW_SHIFT_W'(node_written_q) - WINDOW_SHIFT_W'(entry_index);
     node_shift = WINDOW_SHIFT_W'(WINDOW_PAD) + WINDOW_SHIFT_W'(node_skip_first)
-                 + WINDOW_SHIFT_W'((WINDOW_SHIFT_W'(node_written_q) - WINDOW_SHIFT_W'(entry_index)) << m_log2_i);
+                 + (node_offset << m_log2_i);
     for (int p = 0; p < LMAX; p++) begin
       logic [LANES+WINDOW_PAD-1:0] padded;
       padded         = {stage_i.u[p], WINDOW_PAD'(0)};
