@@ -34,16 +34,18 @@ module cfy_seq
     input  logic      path_ready_i,
 
     // symbol and partial-sum look-ups
-    output logic               sym_req_valid_o,
-    output logic [  SYM_W-1:0] sym_req_symbol_o,
-    input  logic [   MMAX-1:0] sym_frozen_i,
-    input  logic               sym_all_frozen_i,
-    output logic               psum_req_valid_o,
-    output logic [LEVEL_W-1:0] psum_req_level_o,
-    output logic [  POS_W-1:0] psum_req_base_o,
-    output logic               psum_l1_req_valid_o,
-    output logic [  POS_W-1:0] psum_l1_lo_base_o,
-    output logic [  POS_W-1:0] psum_l1_hi_base_o,
+    output logic                      sym_req_valid_o,
+    output logic        [  SYM_W-1:0] sym_req_symbol_o,
+    input  logic        [   MMAX-1:0] sym_frozen_i,
+    input  logic                      sym_all_frozen_i,
+    input  logic        [ LEVELS-1:0] sym_node_fast_i,
+    input  node_class_e [ LEVELS-1:0] sym_node_class_i,
+    output logic                      psum_req_valid_o,
+    output logic        [LEVEL_W-1:0] psum_req_level_o,
+    output logic        [  POS_W-1:0] psum_req_base_o,
+    output logic                      psum_l1_req_valid_o,
+    output logic        [  POS_W-1:0] psum_l1_lo_base_o,
+    output logic        [  POS_W-1:0] psum_l1_hi_base_o,
 
     // read pointers and frozen decisions
     output logic               level_written_o,
@@ -81,6 +83,7 @@ module cfy_seq
     output logic                        op_wr_bank_o,
     output logic      [   LL_ROW_W-1:0] op_wr_row_o,
     output logic                        op_pre_o,
+    output logic                        op_pass_o,
 
     // look-ahead select
     output logic                        sel_valid_o,
@@ -89,7 +92,23 @@ module cfy_seq
     output logic      [   LL_ROW_W-1:0] sel_wr_row_o,
     output logic                        sel_leaf_o,
     output sym_info_t                   sel_info_o,
-    output logic      [LANE_LOG2_W-1:0] sel_size_log2_o
+    output logic      [LANE_LOG2_W-1:0] sel_size_log2_o,
+
+    // fast nodes
+    output logic                          node_start_o,
+    output node_class_e                   node_kind_o,
+    output logic        [    LEVEL_W-1:0] node_level_o,
+    output logic        [NODE_SIZE_W-1:0] node_size_log2_o,
+    output logic        [      POS_W-1:0] node_base_o,
+    output logic                          node_last_o,
+    output logic                          cap_valid_o,
+    output logic                          cap_last_o,
+    output logic        [      POS_W-1:0] cap_elem_o,
+    output logic        [ LANE_IDX_W-1:0] cap_lane_lo_o,
+    output logic        [LANE_LOG2_W-1:0] cap_width_log2_o,
+    input  logic                          node_done_i,
+    input  logic                          node_psum_done_i,
+    input  logic                          node_busy_i
 );
 
   // ==========================================================================
@@ -234,6 +253,8 @@ module cfy_seq
   logic                  run;
   logic                  leaf_issue;
   logic                  sched_done;
+  logic                  symbol_surv;
+  logic                  node_open;
   logic [OUTSTAND_W-1:0] outstanding_q;
   logic [           1:0] settle_q;
   logic [   CYCLE_W-1:0] cycles_q;
@@ -243,6 +264,9 @@ module cfy_seq
   assign stop_early = early_term_i && (job_q == JOB_RUN);
   assign stop = abort_q || early_q || abort_hit || stop_early;
   assign run = (job_q == JOB_RUN);
+
+  // Survivors of fast-node steps are cfy_node's, and never count here
+  assign symbol_surv = surv_valid_i && !surv_info_i.node;
 
   cfy_seq_sched u_sched (
       .clk_i                (clk_i),
@@ -260,6 +284,8 @@ module cfy_seq
       .sym_req_symbol_o     (sym_req_symbol_o),
       .sym_frozen_i         (sym_frozen_i),
       .sym_all_frozen_i     (sym_all_frozen_i),
+      .sym_node_fast_i      (sym_node_fast_i),
+      .sym_node_class_i     (sym_node_class_i),
       .psum_req_valid_o     (psum_req_valid_o),
       .psum_req_level_o     (psum_req_level_o),
       .psum_req_base_o      (psum_req_base_o),
@@ -270,7 +296,7 @@ module cfy_seq
       .level_written_level_o(level_written_level_o),
       .frozen_valid_o       (frozen_valid_o),
       .frozen_symbol_o      (frozen_symbol_o),
-      .surv_valid_i         (surv_valid_i),
+      .surv_valid_i         (symbol_surv),
       .surv_symbol_i        (surv_info_i.symbol),
       .surv_all_frozen_i    (surv_info_i.all_frozen),
       .surv_last_i          (surv_info_i.last),
@@ -295,13 +321,29 @@ module cfy_seq
       .op_wr_bank_o         (op_wr_bank_o),
       .op_wr_row_o          (op_wr_row_o),
       .op_pre_o             (op_pre_o),
+      .op_pass_o            (op_pass_o),
       .sel_valid_o          (sel_valid_o),
       .sel_wr_o             (sel_wr_o),
       .sel_wr_bank_o        (sel_wr_bank_o),
       .sel_wr_row_o         (sel_wr_row_o),
       .sel_leaf_o           (sel_leaf_o),
       .sel_info_o           (sel_info_o),
-      .sel_size_log2_o      (sel_size_log2_o)
+      .sel_size_log2_o      (sel_size_log2_o),
+      .node_start_o         (node_start_o),
+      .node_kind_o          (node_kind_o),
+      .node_level_o         (node_level_o),
+      .node_size_log2_o     (node_size_log2_o),
+      .node_base_o          (node_base_o),
+      .node_last_o          (node_last_o),
+      .cap_valid_o          (cap_valid_o),
+      .cap_last_o           (cap_last_o),
+      .cap_elem_o           (cap_elem_o),
+      .cap_lane_lo_o        (cap_lane_lo_o),
+      .cap_width_log2_o     (cap_width_log2_o),
+      .node_done_i          (node_done_i),
+      .node_psum_done_i     (node_psum_done_i),
+      .node_busy_i          (node_busy_i),
+      .node_open_o          (node_open)
   );
   // ==========================================================================
   // Job sequencer
@@ -332,8 +374,11 @@ module cfy_seq
           job_d = JOB_SETTLE;
         end
       end
+      // A node whose last capture has issued runs its steps to the end, and
+      // its staging register drains, before the candidate ends
       JOB_DRAIN: begin
-        if (outstanding_q == '0 || (outstanding_q == OUTSTAND_W'(1) && surv_valid_i)) begin
+        if ((outstanding_q == '0 || (outstanding_q == OUTSTAND_W'(1) && symbol_surv)) &&
+            !node_open && !node_busy_i) begin
           job_d = JOB_END;
         end
       end
@@ -374,9 +419,9 @@ module cfy_seq
         end
       end
 
-      if (leaf_issue && !surv_valid_i) begin
+      if (leaf_issue && !symbol_surv) begin
         outstanding_q <= outstanding_q + OUTSTAND_W'(1);
-      end else if (!leaf_issue && surv_valid_i && outstanding_q != '0) begin
+      end else if (!leaf_issue && symbol_surv && outstanding_q != '0) begin
         outstanding_q <= outstanding_q - OUTSTAND_W'(1);
       end
 
@@ -422,13 +467,14 @@ module cfy_seq
   `CFY_ASSERT_STABLE_HS(a_table_stable, table_valid_i, table_ready_o, table_i)
   `CFY_ASSERT(a_start_ready, cand_start_o |-> path_ready_i)
   `CFY_ASSERT(a_surv_known_state, surv_valid_i |-> job_q inside {JOB_RUN, JOB_DRAIN, JOB_SETTLE})
-  `CFY_ASSERT(a_surv_outstanding, surv_valid_i |-> outstanding_q != '0 || leaf_issue)
+  `CFY_ASSERT(a_surv_outstanding, symbol_surv |-> outstanding_q != '0 || leaf_issue)
+  `CFY_ASSERT(a_node_surv_open, surv_valid_i && surv_info_i.node |-> node_open)
   `CFY_ASSERT(a_pcms_done_busy, pcms_done_i |-> pcms_busy_q)
   `CFY_ASSERT_NEVER(a_pcms_overlap, pcms_start_o && pcms_busy_q)
   `CFY_ASSERT(a_end_once, end_valid_o |=> !end_valid_o)
   `CFY_ASSERT_NEVER(a_outstanding_wrap, leaf_issue && outstanding_q == '1)
 
   logic unused_inputs;
-  assign unused_inputs = ^{surv_i, surv_info_i.frozen, surv_info_i.node, surv_info_i.node_end, cycles_q};
+  assign unused_inputs = ^{surv_i, surv_info_i.frozen, surv_info_i.node_end, cycles_q};
 
 endmodule

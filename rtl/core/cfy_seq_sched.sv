@@ -1,5 +1,5 @@
 // ============================================================================
-// cfy_seq_sched.sv : stage scheduler of the symbol loop
+// cfy_seq_sched.sv : stage scheduler of the symbol and node loop
 // ============================================================================
 
 `include "cfy_assert.svh"
@@ -22,16 +22,18 @@ module cfy_seq_sched
     output logic                done_o,
 
     // symbol and partial-sum look-ups
-    output logic               sym_req_valid_o,
-    output logic [  SYM_W-1:0] sym_req_symbol_o,
-    input  logic [   MMAX-1:0] sym_frozen_i,
-    input  logic               sym_all_frozen_i,
-    output logic               psum_req_valid_o,
-    output logic [LEVEL_W-1:0] psum_req_level_o,
-    output logic [  POS_W-1:0] psum_req_base_o,
-    output logic               psum_l1_req_valid_o,
-    output logic [  POS_W-1:0] psum_l1_lo_base_o,
-    output logic [  POS_W-1:0] psum_l1_hi_base_o,
+    output logic                      sym_req_valid_o,
+    output logic        [  SYM_W-1:0] sym_req_symbol_o,
+    input  logic        [   MMAX-1:0] sym_frozen_i,
+    input  logic                      sym_all_frozen_i,
+    input  logic        [ LEVELS-1:0] sym_node_fast_i,
+    input  node_class_e [ LEVELS-1:0] sym_node_class_i,
+    output logic                      psum_req_valid_o,
+    output logic        [LEVEL_W-1:0] psum_req_level_o,
+    output logic        [  POS_W-1:0] psum_req_base_o,
+    output logic                      psum_l1_req_valid_o,
+    output logic        [  POS_W-1:0] psum_l1_lo_base_o,
+    output logic        [  POS_W-1:0] psum_l1_hi_base_o,
 
     // read pointers and frozen decisions
     output logic               level_written_o,
@@ -67,6 +69,7 @@ module cfy_seq_sched
     output logic                        op_wr_bank_o,
     output logic      [   LL_ROW_W-1:0] op_wr_row_o,
     output logic                        op_pre_o,
+    output logic                        op_pass_o,
 
     // look-ahead select of the g after a decided symbol
     output logic                        sel_valid_o,
@@ -75,7 +78,24 @@ module cfy_seq_sched
     output logic      [   LL_ROW_W-1:0] sel_wr_row_o,
     output logic                        sel_leaf_o,
     output sym_info_t                   sel_info_o,
-    output logic      [LANE_LOG2_W-1:0] sel_size_log2_o
+    output logic      [LANE_LOG2_W-1:0] sel_size_log2_o,
+
+    // fast nodes
+    output logic                          node_start_o,
+    output node_class_e                   node_kind_o,
+    output logic        [    LEVEL_W-1:0] node_level_o,
+    output logic        [NODE_SIZE_W-1:0] node_size_log2_o,
+    output logic        [      POS_W-1:0] node_base_o,
+    output logic                          node_last_o,
+    output logic                          cap_valid_o,
+    output logic                          cap_last_o,
+    output logic        [      POS_W-1:0] cap_elem_o,
+    output logic        [ LANE_IDX_W-1:0] cap_lane_lo_o,
+    output logic        [LANE_LOG2_W-1:0] cap_width_log2_o,
+    input  logic                          node_done_i,
+    input  logic                          node_psum_done_i,
+    input  logic                          node_busy_i,
+    output logic                          node_open_o
 );
 
   // ==========================================================================
@@ -85,6 +105,7 @@ module cfy_seq_sched
   localparam int unsigned CHUNK_W = LL_ROW_W;
   localparam int unsigned L1_ROW_LOG2 = L1_LANE_LOG2;
   localparam int unsigned SINGLE_ROWS = LL_SINGLE_ROWS;
+  localparam int unsigned CAP_STAGES = 3;
 
   typedef enum logic [2:0] {
     SCH_LOOKUP,
@@ -93,6 +114,7 @@ module cfy_seq_sched
     SCH_WAIT,
     SCH_PRE,
     SCH_AHEAD,
+    SCH_NODE,
     SCH_DONE
   } sched_state_e;
 
@@ -139,6 +161,26 @@ module cfy_seq_sched
   logic                           next_all;
   logic                           next_single;
 
+  // Fast node of the current symbol, and of the next one as looked up
+  logic                           fast_q;
+  logic                           fast_d;
+  logic         [    LEVEL_W-1:0] fast_level_q;
+  logic         [    LEVEL_W-1:0] fast_level_d;
+  node_class_e                    fast_class_q;
+  node_class_e                    fast_class_d;
+  logic                           pass_q;
+  logic                           pass_d;
+  logic         [      SYM_W-1:0] span_q;
+  logic         [      SYM_W-1:0] span_d;
+  logic         [     LEVELS-1:0] next_fast_bits_q;
+  node_class_e  [     LEVELS-1:0] next_fast_classes_q;
+  logic         [     LEVELS-1:0] next_fast_bits;
+  node_class_e  [     LEVELS-1:0] next_fast_classes;
+  logic                           next_fast;
+  logic         [    LEVEL_W-1:0] next_fast_level;
+  node_class_e                    next_fast_class;
+  logic         [      SYM_W-1:0] next_span;
+
   // g computed ahead of the decision
   logic                           ahead_state;
   logic                           ahead_leaf_q;
@@ -148,8 +190,27 @@ module cfy_seq_sched
   logic         [   LL_ROW_W-1:0] ahead_wr_row_q;
   logic         [LANE_LOG2_W-1:0] ahead_size_log2_q;
 
-  assign next_frozen = next_fresh_q ? sym_frozen_i : next_frozen_q;
-  assign next_all    = next_fresh_q ? sym_all_frozen_i : next_all_q;
+  assign next_frozen       = next_fresh_q ? sym_frozen_i : next_frozen_q;
+  assign next_all          = next_fresh_q ? sym_all_frozen_i : next_all_q;
+  assign next_fast_bits    = next_fresh_q ? sym_node_fast_i : next_fast_bits_q;
+  assign next_fast_classes = next_fresh_q ? sym_node_class_i : next_fast_classes_q;
+
+  // The walk of the next symbol stops at its shallowest fast node. The
+  // look-up sets only the levels of nodes that start at the symbol.
+  always_comb begin
+    next_fast       = 1'b0;
+    next_fast_level = '0;
+    next_fast_class = NODE_MIXED;
+    for (int l = LEVELS - 1; l >= 1; l--) begin
+      if (next_fast_bits[l]) begin
+        next_fast       = 1'b1;
+        next_fast_level = LEVEL_W'(l);
+        next_fast_class = next_fast_classes[l];
+      end
+    end
+  end
+
+  assign next_span = next_fast ? SYM_W'(SYM_W'(1) << (leaf_level - next_fast_level)) : SYM_W'(1);
 
   // ==========================================================================
   // Current op
@@ -168,7 +229,11 @@ module cfy_seq_sched
   logic [  POS_W-1:0] row_mask;
   logic               last_symbol;
 
-  assign size_log2 = n_level - level_q;
+  logic               fast_here;
+
+  // A pass op reads the level-1 store for a node of level 1
+  assign size_log2 = pass_q ? n_level - LEVEL_W'(1) : n_level - level_q;
+  assign fast_here = fast_q && (pass_q || level_q == fast_level_q);
   assign chunk_log2  = (level_q == LEVEL_W'(2) && lane_log2 > LANE_LOG2_W'(L1_ROW_LOG2)) ?
                        LEVEL_W'(L1_ROW_LOG2) : LEVEL_W'(lane_log2);
   assign count_log2 = (size_log2 > chunk_log2) ? size_log2 - chunk_log2 : '0;
@@ -180,14 +245,15 @@ module cfy_seq_sched
   assign row_base = (element >> lane_log2) << lane_log2;
   assign row_index = element >> lane_log2;
   assign row_mask = (POS_W'(1) << lane_log2) - POS_W'(1);
-  assign last_symbol = (32'(sym_q) == 32'(sym_count) - 32'd1);
+  assign last_symbol = ((SYM_W + 1)'(sym_q) + (SYM_W + 1)'(span_q) == sym_count);
 
-  // Start of the next symbol: g at the common ancestor, then f to the leaf
+  // Start of the next symbol, the first after a node: g at the common
+  // ancestor, then f to the leaf or to its fast node
   logic [  SYM_W-1:0] sym_next;
   logic [LEVEL_W-1:0] trail;
   logic [LEVEL_W-1:0] start_level;
 
-  assign sym_next = sym_q + SYM_W'(1);
+  assign sym_next = sym_q + span_q;
 
   always_comb begin
     trail = '0;
@@ -203,13 +269,15 @@ module cfy_seq_sched
   // The g after a decided symbol is computed ahead for both partial sums
   // when it is one chunk wide and reads an LL level. A multi-op all-frozen
   // symbol is excluded, because its partial sums must reach the next
-  // symbol's look-up after the decision and before its first op.
+  // symbol's look-up after the decision and before its first op. So is a g
+  // that computes a fast node, whose capture needs the op itself.
   logic [LEVEL_W-1:0] start_size_log2;
   logic               ahead_ok;
 
   assign start_size_log2 = n_level - start_level;
   assign ahead_ok = !current_all_q && !last_symbol && (start_level >= LEVEL_W'(3)) &&
-                    (start_size_log2 <= LEVEL_W'(lane_log2)) && (!next_all || next_single);
+                    (start_size_log2 <= LEVEL_W'(lane_log2)) && (!next_all || next_single) &&
+                    !(next_fast && next_fast_level == start_level);
 
   // ==========================================================================
   // LL read row, one cycle ahead
@@ -257,19 +325,33 @@ module cfy_seq_sched
   logic surv_prev;
   logic pre_issue;
   logic sel_issue;
+  logic issue_hold;
+  logic node_finished;
+  logic psum_wait_q;
+  logic node_done_q;
 
   // In SCH_PRE and SCH_AHEAD the state already holds the next symbol, and
   // the decision awaited is that of the symbol before
-  assign surv_mine    = surv_valid_i && (surv_symbol_i == sym_q);
-  assign surv_prev    = surv_valid_i && (surv_symbol_i == sym_q - SYM_W'(1));
-  assign ahead_state  = run_i && (sched_q == SCH_AHEAD) && surv_prev;
-  assign issue_state  = (run_i && (sched_q == SCH_ISSUE)) || ahead_state;
-  assign issue_slot   = issue_state && !stop_i;
-  assign do_issue     = issue_slot;
-  assign pre_issue    = run_i && (sched_q == SCH_PRE) && (!first_cycle_q || pre_early_q) && !stop_i;
-  assign sel_issue    = ahead_state && !stop_i;
+  assign surv_mine = surv_valid_i && (surv_symbol_i == sym_q);
+  assign surv_prev = surv_valid_i && (surv_symbol_i == sym_q - SYM_W'(1));
+  assign ahead_state = run_i && (sched_q == SCH_AHEAD) && surv_prev;
+  assign issue_state = (run_i && (sched_q == SCH_ISSUE)) || ahead_state;
+  assign issue_slot = issue_state && !stop_i;
+  assign do_issue = issue_slot && !issue_hold;
+  assign pre_issue = run_i && (sched_q == SCH_PRE) && (!first_cycle_q || pre_early_q) && !stop_i;
+  assign sel_issue = ahead_state && !stop_i;
   assign leaf_issue_o = do_issue && is_leaf;
-  assign done_o       = run_i && (sched_q == SCH_DONE) && surv_valid_i && surv_last_i;
+  assign done_o       = run_i && (((sched_q == SCH_DONE) && surv_valid_i && surv_last_i) ||
+                                  ((sched_q == SCH_NODE) && node_finished && last_symbol &&
+                                   !node_busy_i));
+
+  // After a node, the first op waits until the node's partial sums can be
+  // looked up. Costs reaching pruning and the next node's capture wait
+  // while the staging register of the node before still holds its bits.
+  assign node_finished = node_done_i || node_done_q;
+  assign issue_hold    = (sched_q == SCH_ISSUE) &&
+                         (((is_leaf || fast_here) && node_busy_i) ||
+                          (psum_wait_q && !node_psum_done_i));
 
   // Symbol look-ups run one symbol ahead. A one-op symbol has no spare
   // cycle, so its successor is looked up when the one-op symbol is loaded.
@@ -281,9 +363,10 @@ module cfy_seq_sched
 
   // Look-ups ignore stop_i, which arrives late in the cycle. A look-up has
   // no side effect, and a stopped candidate starts over at SCH_LOOKUP.
-  assign lookup_load = (issue_state && last_chunk && is_leaf && !last_symbol &&
+  assign lookup_load = (issue_state && !issue_hold && last_chunk && is_leaf && !last_symbol &&
                         (current_all_q || ahead_ok)) ||
-                       (run_i && (sched_q == SCH_WAIT) && surv_mine);
+                       (run_i && (sched_q == SCH_WAIT) && surv_mine) ||
+                       (run_i && (sched_q == SCH_NODE) && node_finished && !last_symbol);
 
   always_comb begin
     sym_req_valid_o  = 1'b0;
@@ -304,7 +387,7 @@ module cfy_seq_sched
   // element 8, so it is read from base 0 and cfy_lmem shifts it into place.
   logic [POS_W-1:0] psum_hi_base;
 
-  assign psum_hi_base        = (size_log2 < LEVEL_W'(4)) ? row_base : row_base + quarter;
+  assign psum_hi_base        = (size_log2 < LEVEL_W'(4) || pass_q) ? row_base : row_base + quarter;
 
   // Partial sums: the op's own level, and both level-1 halves in the same
   // cycle for an op below the right level-1 node
@@ -331,6 +414,7 @@ module cfy_seq_sched
   always_comb begin
     op_valid_o = (do_issue && !(ahead_state && ahead_leaf_q)) || pre_issue;
     op_pre_o = (sched_q == SCH_PRE);
+    op_pass_o = pass_q;
     op_func_o = g_op_q;
     op_leaf_o = is_leaf;
     op_info_o = '{
@@ -348,12 +432,12 @@ module cfy_seq_sched
     op_l1_right_o = l1_right;
     op_l1_hi16_o = chunk_q[0];
     op_l1_lo_row_o = L1_ROW_W'(element >> L1_ROW_LOG2);
-    op_l1_hi_row_o = L1_ROW_W'(element_hi >> L1_ROW_LOG2);
+    op_l1_hi_row_o = pass_q ? op_l1_lo_row_o : L1_ROW_W'(element_hi >> L1_ROW_LOG2);
     op_rd_level_o = parent_level;
     op_rd_lo_row_o = rd_row_q;
     op_fold_o = 1'b0;
     op_fold_log2_o = LANE_LOG2_W'(size_log2);
-    op_wr_o = !is_leaf && (sched_q != SCH_PRE);
+    op_wr_o = !is_leaf && (sched_q != SCH_PRE) && !pass_q;
     op_wr_bank_o = 1'b0;
     op_wr_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(level_q) - LL_ROW_W'(2);
 
@@ -395,7 +479,7 @@ module cfy_seq_sched
   assign surv_next = (sched_q == SCH_WAIT) && surv_mine;
 
   assign next_single_frozen = next_all && next_single && !last_symbol;
-  assign frozen_now         = do_issue && current_all_q && last_chunk && !is_leaf &&
+  assign frozen_now         = do_issue && current_all_q && last_chunk && !is_leaf && !fast_q &&
                               (level_q == leaf_level - LEVEL_W'(1));
   assign frozen_early       = next_single_frozen && !stop_i && run_i &&
                               ((do_issue && is_leaf && current_all_q) || surv_next);
@@ -414,7 +498,7 @@ module cfy_seq_sched
   logic               written_pending_q;
   logic [LEVEL_W-1:0] written_pending_level_q;
 
-  assign written_now = do_issue && last_chunk && !is_leaf;
+  assign written_now = do_issue && last_chunk && !is_leaf && !pass_q;
   assign written_pending = written_pending_q || (sel_issue && !ahead_leaf_q);
   assign written_pending_level = written_pending_q ? written_pending_level_q : ahead_level_q;
 
@@ -495,6 +579,11 @@ module cfy_seq_sched
     current_frozen_d = current_frozen_q;
     current_all_d    = current_all_q;
     rd_row_d         = rd_row_q;
+    fast_d           = fast_q;
+    fast_level_d     = fast_level_q;
+    fast_class_d     = fast_class_q;
+    pass_d           = pass_q;
+    span_d           = span_q;
     load_next        = 1'b0;
     load_ahead       = 1'b0;
 
@@ -515,6 +604,11 @@ module cfy_seq_sched
           current_frozen_d = next_frozen;
           current_all_d    = next_all;
           rd_row_d         = row_first;
+          fast_d           = next_fast;
+          fast_level_d     = next_fast_level;
+          fast_class_d     = next_fast_class;
+          pass_d           = next_fast && (next_fast_level == LEVEL_W'(1));
+          span_d           = next_span;
         end
         SCH_ISSUE, SCH_AHEAD: begin
           if (issue_slot) begin
@@ -525,6 +619,8 @@ module cfy_seq_sched
             if (!last_chunk) begin
               chunk_d  = chunk_q + CHUNK_W'(1);
               rd_row_d = row_next_chunk;
+            end else if (fast_here) begin
+              sched_d = SCH_NODE;
             end else if (!is_leaf) begin
               level_d  = level_q + LEVEL_W'(1);
               chunk_d  = '0;
@@ -558,6 +654,11 @@ module cfy_seq_sched
             end
           end
         end
+        SCH_NODE: begin
+          if (node_finished && !last_symbol) begin
+            load_next = 1'b1;
+          end
+        end
         SCH_DONE: begin
         end
         default: begin
@@ -575,39 +676,135 @@ module cfy_seq_sched
         first_cycle_d    = 1'b1;
         current_frozen_d = next_frozen;
         current_all_d    = next_all;
+        fast_d           = next_fast;
+        fast_level_d     = next_fast_level;
+        fast_class_d     = next_fast_class;
+        pass_d           = next_fast && (next_fast_level == LEVEL_W'(1));
+        span_d           = next_span;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sched_q          <= SCH_LOOKUP;
-      sym_q            <= '0;
-      level_q          <= LEVEL_W'(2);
-      chunk_q          <= '0;
-      g_op_q           <= 1'b0;
-      first_cycle_q    <= 1'b0;
-      current_frozen_q <= '0;
-      current_all_q    <= 1'b0;
-      next_frozen_q    <= '0;
-      next_all_q       <= 1'b0;
-      next_fresh_q     <= 1'b0;
-      rd_row_q         <= '0;
+      sched_q             <= SCH_LOOKUP;
+      sym_q               <= '0;
+      level_q             <= LEVEL_W'(2);
+      chunk_q             <= '0;
+      g_op_q              <= 1'b0;
+      first_cycle_q       <= 1'b0;
+      current_frozen_q    <= '0;
+      current_all_q       <= 1'b0;
+      next_frozen_q       <= '0;
+      next_all_q          <= 1'b0;
+      next_fresh_q        <= 1'b0;
+      rd_row_q            <= '0;
+      fast_q              <= 1'b0;
+      fast_level_q        <= '0;
+      fast_class_q        <= NODE_MIXED;
+      pass_q              <= 1'b0;
+      span_q              <= SYM_W'(1);
+      next_fast_bits_q    <= '0;
+      next_fast_classes_q <= {LEVELS{NODE_MIXED}};
     end else begin
-      sched_q          <= sched_d;
-      sym_q            <= sym_d;
-      level_q          <= level_d;
-      chunk_q          <= chunk_d;
-      g_op_q           <= g_op_d;
-      first_cycle_q    <= first_cycle_d;
-      current_frozen_q <= current_frozen_d;
-      current_all_q    <= current_all_d;
-      next_frozen_q    <= next_frozen;
-      next_all_q       <= next_all;
-      next_fresh_q     <= sym_req_valid_o;
-      rd_row_q         <= rd_row_d;
+      sched_q             <= sched_d;
+      sym_q               <= sym_d;
+      level_q             <= level_d;
+      chunk_q             <= chunk_d;
+      g_op_q              <= g_op_d;
+      first_cycle_q       <= first_cycle_d;
+      current_frozen_q    <= current_frozen_d;
+      current_all_q       <= current_all_d;
+      next_frozen_q       <= next_frozen;
+      next_all_q          <= next_all;
+      next_fresh_q        <= sym_req_valid_o;
+      rd_row_q            <= rd_row_d;
+      fast_q              <= fast_d;
+      fast_level_q        <= fast_level_d;
+      fast_class_q        <= fast_class_d;
+      pass_q              <= pass_d;
+      span_q              <= span_d;
+      next_fast_bits_q    <= next_fast_bits;
+      next_fast_classes_q <= next_fast_classes;
     end
   end
+
+  // ==========================================================================
+  // Fast nodes
+  // ==========================================================================
+
+  // Node waits. The partial sums are awaited from the node's last op to the
+  // first op after it. The node stays open from its last capture op to
+  // node_done, so that a stopped candidate ends only once its steps are out.
+  logic node_last_op;
+  logic node_open_q;
+
+  assign node_last_op = do_issue && fast_here && last_chunk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_done_q <= 1'b0;
+      psum_wait_q <= 1'b0;
+      node_open_q <= 1'b0;
+    end else begin
+      node_done_q <= run_i && (sched_q == SCH_NODE) && node_finished && !load_next;
+      psum_wait_q <= run_i && ((psum_wait_q && !node_psum_done_i) || (node_last_op && !last_symbol));
+      node_open_q <= !cand_start_i && ((node_open_q && !node_done_i) || node_last_op);
+    end
+  end
+
+  assign node_open_o = node_open_q;
+
+  // Capture. The PU output register holds an op's chunk three cycles after
+  // its issue. Level-1 ops of a slot wider than a level-1 row fill one lane
+  // group of the slot per chunk.
+  typedef struct packed {
+    logic                   first;
+    logic                   last;
+    logic [POS_W-1:0]       elem;
+    logic [LANE_IDX_W-1:0]  lane_lo;
+    logic [LANE_LOG2_W-1:0] width_log2;
+  } capture_t;
+
+  capture_t                  cap_issue;
+  capture_t [CAP_STAGES-1:0] cap_q;
+  logic     [CAP_STAGES-1:0] cap_valid_q;
+
+  always_comb begin
+    cap_issue.first = (chunk_q == '0);
+    cap_issue.last = last_chunk;
+    cap_issue.elem = element;
+    cap_issue.lane_lo = op_group_en_o ? LANE_IDX_W'(LANE_IDX_W'(op_group_o) << L1_ROW_LOG2) : '0;
+    cap_issue.width_log2 = (size_log2 < chunk_log2) ? LANE_LOG2_W'(size_log2) :
+                                                      LANE_LOG2_W'(chunk_log2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_valid_q <= '0;
+    end else begin
+      cap_valid_q <= {cap_valid_q[CAP_STAGES-2:0], do_issue && fast_here};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cap_q <= {cap_q[CAP_STAGES-2:0], cap_issue};
+  end
+
+  assign cap_valid_o      = cap_valid_q[CAP_STAGES-1];
+  assign cap_last_o       = cap_q[CAP_STAGES-1].last;
+  assign cap_elem_o       = cap_q[CAP_STAGES-1].elem;
+  assign cap_lane_lo_o    = cap_q[CAP_STAGES-1].lane_lo;
+  assign cap_width_log2_o = cap_q[CAP_STAGES-1].width_log2;
+
+  // The node starts with its first capture, by when the decision before it
+  // has reached the slot table
+  assign node_start_o     = cap_valid_o && cap_q[CAP_STAGES-1].first;
+  assign node_kind_o      = fast_class_q;
+  assign node_level_o     = fast_level_q;
+  assign node_size_log2_o = NODE_SIZE_W'(n_level - fast_level_q);
+  assign node_base_o      = POS_W'(POS_W'(sym_q) << m_log2_i);
+  assign node_last_o      = last_symbol;
 
 
   // ==========================================================================
@@ -632,6 +829,24 @@ module cfy_seq_sched
   `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
   `CFY_ASSERT(a_lookup_load, load_next || load_ahead |-> lookup_load)
   `CFY_ASSERT(a_row_ahead, issue_slot || pre_issue |-> rd_row_q == read_row(level_q, chunk_q))
+
+  // Fast nodes. The select and the op issued with it are never held, so no
+  // staging register may be full and no partial sums awaited by then.
+  `CFY_ASSERT_NEVER(a_node_leaf, issue_slot && fast_here && is_leaf)
+  `CFY_ASSERT_NEVER(a_node_ahead, (pre_issue || ahead_state) && (node_busy_i || psum_wait_q))
+  `CFY_ASSERT_NEVER(a_node_pre, pre_issue && fast_here)
+  `CFY_ASSERT(
+      a_node_level,
+      fast_q && issue_slot |-> fast_level_q >= LEVEL_W'(1) && fast_level_q < leaf_level && level_q <= fast_level_q + 1)
+  `CFY_ASSERT(a_pass_shape,
+              pass_q && issue_slot |-> is_l1 && !g_op_q && fast_level_q == LEVEL_W'(1))
+  `CFY_ASSERT(a_node_done_wait, run_i && node_done_i |-> sched_q == SCH_NODE)
+  `CFY_ASSERT(a_psum_done_wait, node_psum_done_i |-> psum_wait_q || !run_i || last_symbol)
+  `CFY_ASSERT_NEVER(a_node_capture_busy, cap_valid_o && cap_q[CAP_STAGES-1].first && node_busy_i)
+  `CFY_ASSERT(
+      a_capture_lanes,
+      cap_valid_o |-> 32'(cap_lane_lo_o) + (32'd1 << cap_width_log2_o) <= (32'd1 << lane_log2))
+  `CFY_ASSERT(a_node_span, fast_q |-> (32'(sym_q) & (32'(span_q) - 32'd1)) == 0)
 
   // ==========================================================================
   // Cover points
@@ -687,6 +902,17 @@ module cfy_seq_sched
     `CFY_COVER(c_ahead_fallback, ahead_fallback && l_log2_i == L_LOG2_W'(l))
   end
 
+  for (genvar c = 1; c <= 4; c++) begin : g_cover_node
+    `CFY_COVER(c_node_kind, node_start_o && node_kind_o == node_class_e'(c))
+  end
+
+  `CFY_COVER(c_node_pass, node_start_o && node_level_o == LEVEL_W'(1))
+  `CFY_COVER(c_node_chunks, cap_valid_o && !cap_last_o)
+  `CFY_COVER(c_node_after_node, do_issue && fast_here && psum_wait_q)
+  `CFY_COVER(c_node_hold_busy, issue_slot && issue_hold && node_busy_i)
+  `CFY_COVER(c_node_hold_psum, issue_slot && issue_hold && psum_wait_q)
+  `CFY_COVER(c_node_last, done_o && sched_q == SCH_NODE)
+  `CFY_COVER(c_node_stopped, run_i && stop_i && sched_q == SCH_NODE)
   `CFY_COVER(c_ahead_stopped, run_i && stop_i && (sched_q == SCH_PRE || sched_q == SCH_AHEAD))
   `CFY_COVER(c_ahead_chunks, ahead_chunks)
   `CFY_COVER(c_ahead_source_dies, sel_issue && source_dies)
@@ -710,7 +936,7 @@ module cfy_seq_sched
       node_q       <= '0;
     end else if (cand_start_i) begin
       node_known_q <= '0;
-    end else if ((do_issue || pre_issue) && last_chunk && !is_leaf) begin
+    end else if ((do_issue || pre_issue) && last_chunk && !is_leaf && !pass_q) begin
       node_known_q[level_q] <= 1'b1;
       node_q[level_q]       <= sym_q >> (leaf_level - level_q);
     end
@@ -723,6 +949,6 @@ module cfy_seq_sched
 `endif
 
   logic unused_surv;
-  assign unused_surv = ^{surv_all_frozen_i, cand_start_i, surv_i, early_term_i};
+  assign unused_surv = ^{surv_all_frozen_i, surv_i, early_term_i};
 
 endmodule

@@ -189,6 +189,8 @@ module cfy_top
   logic [SYM_W-1:0]                 sym_req_symbol;
   logic [MMAX-1:0]                  sym_frozen;
   logic                             sym_all_frozen;
+  logic [LEVELS-1:0]                sym_node_fast;
+  node_class_e [LEVELS-1:0]         sym_node_class;
   logic                             psum_req_valid;
   logic [LEVEL_W-1:0]               psum_req_level;
   logic [POS_W-1:0]                 psum_req_base;
@@ -229,6 +231,7 @@ module cfy_top
   logic                             op_wr_bank;
   logic [LL_ROW_W-1:0]              op_wr_row;
   logic                             op_pre;
+  logic                             op_pass;
   logic                             ahead_valid;
   logic                             ahead_wr;
   logic                             ahead_wr_bank;
@@ -261,6 +264,23 @@ module cfy_top
   logic                             sel_valid;
   logic [SLOT_W-1:0]                sel_position;
   logic                             sel_pass;
+
+  // fast nodes
+  core_cfg_t                        mask_cfg;
+  logic                             node_start;
+  node_class_e                      node_kind;
+  logic [LEVEL_W-1:0]               node_level;
+  logic [NODE_SIZE_W-1:0]           node_size_log2;
+  logic [POS_W-1:0]                 node_base;
+  logic                             node_last;
+  logic                             cap_valid;
+  logic                             cap_last;
+  logic [POS_W-1:0]                 cap_elem;
+  logic [LANE_IDX_W-1:0]            cap_lane_lo;
+  logic [LANE_LOG2_W-1:0]           cap_width_log2;
+  logic                             node_done;
+  logic                             node_psum_done;
+  logic                             node_busy;
 
   // screening to pruning
   logic                             scr_valid;
@@ -488,6 +508,8 @@ module cfy_top
     .sym_req_symbol_o      (sym_req_symbol),
     .sym_frozen_i          (sym_frozen),
     .sym_all_frozen_i      (sym_all_frozen),
+    .sym_node_fast_i       (sym_node_fast),
+    .sym_node_class_i      (sym_node_class),
     .psum_req_valid_o      (psum_req_valid),
     .psum_req_level_o      (psum_req_level),
     .psum_req_base_o       (psum_req_base),
@@ -525,13 +547,28 @@ module cfy_top
     .op_wr_bank_o          (op_wr_bank),
     .op_wr_row_o           (op_wr_row),
     .op_pre_o              (op_pre),
+    .op_pass_o             (op_pass),
     .sel_valid_o           (ahead_valid),
     .sel_wr_o              (ahead_wr),
     .sel_wr_bank_o         (ahead_wr_bank),
     .sel_wr_row_o          (ahead_wr_row),
     .sel_leaf_o            (ahead_leaf),
     .sel_info_o            (ahead_info),
-    .sel_size_log2_o       (ahead_size_log2)
+    .sel_size_log2_o       (ahead_size_log2),
+    .node_start_o          (node_start),
+    .node_kind_o           (node_kind),
+    .node_level_o          (node_level),
+    .node_size_log2_o      (node_size_log2),
+    .node_base_o           (node_base),
+    .node_last_o           (node_last),
+    .cap_valid_o           (cap_valid),
+    .cap_last_o            (cap_last),
+    .cap_elem_o            (cap_elem),
+    .cap_lane_lo_o         (cap_lane_lo),
+    .cap_width_log2_o      (cap_width_log2),
+    .node_done_i           (node_done),
+    .node_psum_done_i      (node_psum_done),
+    .node_busy_i           (node_busy)
   );
 
   cfy_lmem u_lmem (
@@ -596,11 +633,26 @@ module cfy_top
     .cost_info_o     (cost_info)
   );
 
+  // Fast-node kinds stay off at the node look-up until the node datapath is
+  // instantiated, so that no node is ever started
+  always_comb begin
+    mask_cfg      = core_cfg;
+    mask_cfg.fast = '0;
+  end
+
+  assign node_done      = 1'b0;
+  assign node_psum_done = 1'b0;
+  assign node_busy      = 1'b0;
+
+  logic unused_node;
+  assign unused_node = ^{op_pass, node_start, node_kind, node_level, node_size_log2, node_base,
+                         node_last, cap_valid, cap_last, cap_elem, cap_lane_lo, cap_width_log2};
+
   cfy_mask u_mask (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .cand_start_i      (cand_start),
-    .cfg_i             (core_cfg),
+    .cfg_i             (mask_cfg),
     .ftab_wr_valid_i   (ftab_wr_valid),
     .ftab_wr_half_i    (ftab_wr_half),
     .ftab_wr_addr_i    (ftab_wr_addr),
@@ -609,6 +661,8 @@ module cfy_top
     .sym_req_symbol_i  (sym_req_symbol),
     .sym_frozen_o      (sym_frozen),
     .sym_all_frozen_o  (sym_all_frozen),
+    .sym_node_fast_o   (sym_node_fast),
+    .sym_node_class_o  (sym_node_class),
     .cost_valid_i      (cost_valid),
     .cost_i            (cost),
     .cost_info_i       (cost_info),

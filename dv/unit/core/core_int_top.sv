@@ -152,6 +152,8 @@ module core_int_top
   logic         [   SYM_W-1:0]                          sym_req_symbol;
   logic         [    MMAX-1:0]                          sym_frozen;
   logic                                                 sym_all_frozen;
+  logic         [  LEVELS-1:0]                          sym_node_fast;
+  node_class_e  [  LEVELS-1:0]                          sym_node_class;
   logic                                                 psum_req_valid;
   logic         [ LEVEL_W-1:0]                          psum_req_level;
   logic         [   POS_W-1:0]                          psum_req_base;
@@ -256,6 +258,8 @@ module core_int_top
       .sym_req_symbol_o     (sym_req_symbol),
       .sym_frozen_i         (sym_frozen),
       .sym_all_frozen_i     (sym_all_frozen),
+      .sym_node_fast_i      (sym_node_fast),
+      .sym_node_class_i     (sym_node_class),
       .psum_req_valid_o     (psum_req_valid),
       .psum_req_level_o     (psum_req_level),
       .psum_req_base_o      (psum_req_base),
@@ -299,7 +303,22 @@ module core_int_top
       .sel_wr_row_o         (ahead_wr_row),
       .sel_leaf_o           (ahead_leaf),
       .sel_info_o           (ahead_info),
-      .sel_size_log2_o      (ahead_size_log2)
+      .sel_size_log2_o      (ahead_size_log2),
+      .op_pass_o            (),
+      .node_start_o         (),
+      .node_kind_o          (),
+      .node_level_o         (),
+      .node_size_log2_o     (),
+      .node_base_o          (),
+      .node_last_o          (),
+      .cap_valid_o          (),
+      .cap_last_o           (),
+      .cap_elem_o           (),
+      .cap_lane_lo_o        (),
+      .cap_width_log2_o     (),
+      .node_done_i          (1'b0),
+      .node_psum_done_i     (1'b0),
+      .node_busy_i          (1'b0)
   );
 
   cfy_lmem u_lmem (
@@ -377,6 +396,8 @@ module core_int_top
       .sym_req_symbol_i(sym_req_symbol),
       .sym_frozen_o    (sym_frozen),
       .sym_all_frozen_o(sym_all_frozen),
+      .sym_node_fast_o (sym_node_fast),
+      .sym_node_class_o(sym_node_class),
       .cost_valid_i    (cost_valid),
       .cost_i          (cost),
       .cost_info_i     (cost_info),

@@ -397,6 +397,13 @@ class Bench {
     top_->surv_last_i = 0;
     top_->early_term_i = 0;
     top_->path_ready_i = 1;
+    top_->sym_node_fast_i = 0;
+    top_->sym_node_class_i = 0;
+    top_->surv_node_i = 0;
+    top_->surv_node_end_i = 0;
+    top_->node_done_i = 0;
+    top_->node_psum_done_i = 0;
+    top_->node_busy_i = 0;
     for (int w = 0; w < 4; w++) {
       top_->psum_lanes_i[w] = 0;
       top_->psum_l1_lo_i[w] = 0;

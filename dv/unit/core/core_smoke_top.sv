@@ -52,6 +52,8 @@ module core_smoke_top
     output logic [   SYM_W-1:0]                          sym_req_symbol_o,
     input  logic [    MMAX-1:0]                          sym_frozen_i,
     input  logic                                         sym_all_frozen_i,
+    input  logic [  LEVELS-1:0]                          sym_node_fast_i,
+    input  logic [  LEVELS-1:0][        2:0]             sym_node_class_i,
     output logic                                         psum_req_valid_o,
     output logic [ LEVEL_W-1:0]                          psum_req_level_o,
     output logic [   POS_W-1:0]                          psum_req_base_o,
@@ -86,27 +88,50 @@ module core_smoke_top
     input  logic [   SYM_W-1:0]                          surv_symbol_i,
     input  logic                                         surv_all_frozen_i,
     input  logic                                         surv_last_i,
+    input  logic                                         surv_node_i,
+    input  logic                                         surv_node_end_i,
     input  logic                                         early_term_i,
     output logic                                         end_valid_o,
     output logic [         1:0]                          end_kind_o,
     output logic [         3:0]                          end_status_o,
-    output logic [        23:0]                          cycles_o
+    output logic [        23:0]                          cycles_o,
+
+    // fast-node stand-in
+    output logic                              op_pass_o,
+    output logic                              node_start_o,
+    output logic [            2:0]            node_kind_o,
+    output logic [    LEVEL_W-1:0]            node_level_o,
+    output logic [NODE_SIZE_W-1:0]            node_size_log2_o,
+    output logic [      POS_W-1:0]            node_base_o,
+    output logic                              node_last_o,
+    output logic                              cap_valid_o,
+    output logic                              cap_last_o,
+    output logic [      POS_W-1:0]            cap_elem_o,
+    output logic [ LANE_IDX_W-1:0]            cap_lane_lo_o,
+    output logic [LANE_LOG2_W-1:0]            cap_width_log2_o,
+    output logic [      LANES-1:0][MSG_W-1:0] pu_out_o,
+    input  logic                              node_done_i,
+    input  logic                              node_psum_done_i,
+    input  logic                              node_busy_i
 );
 
   // ==========================================================================
   // Token and survivor packing
   // ==========================================================================
 
-  bank_token_t                          bank;
-  table_token_t                         table_token;
-  l1_write_t                            l1_wr;
-  survivor_t    [LMAX-1:0]              surv;
-  sym_info_t                            surv_info;
-  core_cfg_t                            core_cfg;
-  cost_t        [LMAX-1:0][HYP_MAX-1:0] cost;
-  sym_info_t                            cost_info;
-  end_kind_e                            end_kind;
-  cand_status_e                         end_status;
+  bank_token_t                            bank;
+  table_token_t                           table_token;
+  l1_write_t                              l1_wr;
+  survivor_t    [  LMAX-1:0]              surv;
+  sym_info_t                              surv_info;
+  core_cfg_t                              core_cfg;
+  cost_t        [  LMAX-1:0][HYP_MAX-1:0] cost;
+  sym_info_t                              cost_info;
+  node_class_e  [LEVELS-1:0]              sym_node_class;
+  node_class_e                            node_kind;
+  logic                                   op_pass;
+  end_kind_e                              end_kind;
+  cand_status_e                           end_status;
 
   always_comb begin
     bank                       = '0;
@@ -134,6 +159,11 @@ module core_smoke_top
     surv_info.symbol     = surv_symbol_i;
     surv_info.all_frozen = surv_all_frozen_i;
     surv_info.last       = surv_last_i;
+    surv_info.node       = surv_node_i;
+    surv_info.node_end   = surv_node_end_i;
+    for (int l = 0; l < LEVELS; l++) begin
+      sym_node_class[l] = node_class_e'(sym_node_class_i[l]);
+    end
   end
 
   assign cfg_n_log2_o      = core_cfg.n_log2;
@@ -148,6 +178,9 @@ module core_smoke_top
   assign end_kind_o        = end_kind;
   assign end_status_o      = end_status;
   assign cycles_o          = u_seq.cycles_q;
+  assign op_pass_o         = op_valid && op_pass;
+  assign node_kind_o       = 3'(node_kind);
+  assign pu_out_o          = pu_out;
 
   // ==========================================================================
   // Units under test
@@ -212,6 +245,8 @@ module core_smoke_top
       .sym_req_symbol_o     (sym_req_symbol_o),
       .sym_frozen_i         (sym_frozen_i),
       .sym_all_frozen_i     (sym_all_frozen_i),
+      .sym_node_fast_i      (sym_node_fast_i),
+      .sym_node_class_i     (sym_node_class),
       .psum_req_valid_o     (psum_req_valid_o),
       .psum_req_level_o     (psum_req_level_o),
       .psum_req_base_o      (psum_req_base_o),
@@ -255,7 +290,22 @@ module core_smoke_top
       .sel_wr_row_o         (ahead_wr_row),
       .sel_leaf_o           (ahead_leaf),
       .sel_info_o           (ahead_info),
-      .sel_size_log2_o      (ahead_size_log2)
+      .sel_size_log2_o      (ahead_size_log2),
+      .op_pass_o            (op_pass),
+      .node_start_o         (node_start_o),
+      .node_kind_o          (node_kind),
+      .node_level_o         (node_level_o),
+      .node_size_log2_o     (node_size_log2_o),
+      .node_base_o          (node_base_o),
+      .node_last_o          (node_last_o),
+      .cap_valid_o          (cap_valid_o),
+      .cap_last_o           (cap_last_o),
+      .cap_elem_o           (cap_elem_o),
+      .cap_lane_lo_o        (cap_lane_lo_o),
+      .cap_width_log2_o     (cap_width_log2_o),
+      .node_done_i          (node_done_i),
+      .node_psum_done_i     (node_psum_done_i),
+      .node_busy_i          (node_busy_i)
   );
 
   cfy_lmem u_lmem (
