@@ -6,6 +6,7 @@ ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/core_d1/smoke
 SEED      ?= 1
 COUNT     ?= 60
+FAST      ?= 60
 
 RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(ROOT)/rtl/common/cfy_lane_ram.sv \
@@ -18,10 +19,17 @@ RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(ROOT)/rtl/core/cfy_seq.sv \
        $(ROOT)/dv/unit/core/core_smoke_top.sv
 
-.PHONY: run build
+.PHONY: run build mask
 
-run: build
-	$(BUILD)/Vcore_smoke_top --seed=$(SEED) --count=$(COUNT) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# The node classes and fit of cfy_mask are checked first, on their own, in
+# both configurations
+run: build mask
+	$(BUILD)/Vcore_smoke_top --seed=$(SEED) --count=$(COUNT) --fast-count=$(FAST) +verilator+rand+reset+2 \
+	  +verilator+seed+$(SEED)
+
+mask:
+	$(MAKE) -f $(ROOT)/dv/unit/core/core_mask.mk run SEED=$(SEED)
+	$(MAKE) -f $(ROOT)/dv/unit/core/core_mask.mk run SEED=$(SEED) REDUCED=1
 
 build: $(BUILD)/Vcore_smoke_top
 

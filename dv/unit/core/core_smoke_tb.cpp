@@ -108,6 +108,84 @@ int symbol_cost(const std::vector<int>& lambda, int m, int h) {
 }
 
 // ============================================================================
+// Fast nodes
+// ============================================================================
+
+enum NodeClass { kMixed = 0, kRate0 = 1, kRate1 = 2, kRep = 3, kSpc = 4 };
+
+struct NodeRef {
+  int first = 0;  // u index a
+  int size = 0;   // Nv
+  int level = 0;
+  int cls = kMixed;
+};
+
+// Class of u_first .. u_first+size-1 by its frozen bits
+int classify(const std::vector<int>& frozen, int first, int size) {
+  int count = 0;
+  for (int i = 0; i < size; i++) count += frozen[first + i];
+  if (count == size) return kRate0;
+  if (count == 0) return kRate1;
+  if (count == size - 1 && !frozen[first + size - 1]) return kRep;
+  if (size >= 4 && count == 1 && frozen[first]) return kSpc;
+  return kMixed;
+}
+
+// Whether an enabled node is decoded fast: rate-0 and REP always, rate-1
+// and SPC within one op of one position's lanes, at most one level-1 row
+// next to the root, and no smaller than max(2, L) M
+bool node_fits(int cls, int size, int n, int l, int m, int fast) {
+  static const int kind_bit[] = {0, 0, 1, 2, 3};
+  int N = 1 << n, L = 1 << l, M = 1 << m;
+  if (cls == kMixed || size < 2 * M || size > N / 2) return false;
+  if (!((fast >> kind_bit[cls]) & 1)) return false;
+  if (cls == kRate0 || cls == kRep) return true;
+  if (size > kLanes / L) return false;
+  if (size >= N / 4 && size > 32) return false;
+  return size >= std::max(2, L) * M;
+}
+
+// The walk from the root, stopping at every fast node
+void fast_walk(const std::vector<int>& frozen, int n, int l, int m, int fast, int level, int first,
+               std::vector<NodeRef>* nodes) {
+  int size = (1 << n) >> level;
+  if (size <= (1 << m)) return;
+  if (level >= 1) {
+    int cls = classify(frozen, first, size);
+    if (node_fits(cls, size, n, l, m, fast)) {
+      nodes->push_back({first, size, level, cls});
+      return;
+    }
+  }
+  fast_walk(frozen, n, l, m, fast, level + 1, first, nodes);
+  fast_walk(frozen, n, l, m, fast, level + 1, first + size / 2, nodes);
+}
+
+// Messages of the node of the given level that holds position first, along
+// a path with decided bits u
+std::vector<int> node_llrs(const std::vector<int>& y, const std::vector<int>& u, int n, int level,
+                           int first) {
+  int N = 1 << n;
+  std::vector<int> vec = y;
+  for (int lvl = 1; lvl <= level; lvl++) {
+    int S = N >> lvl;
+    int j = first >> (n - lvl);
+    std::vector<int> child(S);
+    if ((j & 1) == 0) {
+      for (int i = 0; i < S; i++) child[i] = f_node(vec[i], vec[i + S]);
+    } else {
+      std::vector<int> beta = encode(u, (j - 1) * S, S);
+      for (int i = 0; i < S; i++) {
+        int v = beta[i] ? vec[i + S] - vec[i] : vec[i + S] + vec[i];
+        child[i] = (lvl >= 2) ? sat127(v) : v;
+      }
+    }
+    vec.swap(child);
+  }
+  return vec;
+}
+
+// ============================================================================
 // Candidate description
 // ============================================================================
 
@@ -123,6 +201,7 @@ struct Candidate {
   bool table_loaded = true;
   Event event = Event::kNone;
   int event_symbol = 0;
+  int fast = 0;
   std::vector<int> y;
   std::vector<int> frozen;
 };
@@ -140,6 +219,11 @@ struct PendingSurv {
   bool last;
   std::vector<Survivor> surv;
   bool early_term;
+  // fast-node step: an all-frozen update or a one-bit decision, the last
+  // with node_end
+  bool node = false;
+  bool node_end = false;
+  int split = -1;  // node element flipped by decision 1, -1 for REP
 };
 
 // ============================================================================
@@ -154,6 +238,20 @@ class Bench {
   void set_timing(int latency) { fixed_latency_ = latency; }
 
   int failures() const { return failures_; }
+  size_t last_nodes() const { return nodes_.size(); }
+
+  // Cycles from a node's first capture to node_done, by class
+  void print_node_cycles() const {
+    static const char* names[] = {"mixed", "rate-0", "rate-1", "REP", "SPC"};
+    for (int c = 1; c <= 4; c++) {
+      if (node_count_[c] == 0) continue;
+      std::printf("  perf %s nodes: %llu, %.1f cycles from the first capture to node_done, "
+                  "sizes %d to %d\n",
+                  names[c], (unsigned long long)node_count_[c],
+                  double(node_cycles_[c]) / double(node_count_[c]), node_min_size_[c],
+                  node_max_size_[c]);
+    }
+  }
 
   void reset() {
     top_->clk_i = 0;
@@ -172,6 +270,7 @@ class Bench {
     nsym_ = N_ >> cand.m;
     W_ = kLanes / L_;
     setup_path();
+    setup_nodes();
     bool bank_sent = false;
     bool table_sent = false;
     bool started = false;
@@ -201,6 +300,7 @@ class Bench {
         top_->rst_ni = 1;
         tick_raw();
         events_.clear();
+        setup_nodes();
         pcms_left = -1;
         *cycles_out = 0;
         *end_kind_out = -1;
@@ -246,7 +346,9 @@ class Bench {
         for (int j = 0; j < M_; j++) frozen |= cand.frozen[sym_symbol * M_ + j] << j;
         top_->sym_frozen_i = frozen;
         top_->sym_all_frozen_i = (frozen == (1 << M_) - 1);
+        if (cand.fast) drive_node_lookup(sym_symbol);
       }
+
       if (psum_pending) drive_psum(top_->psum_lanes_i, psum_level, psum_base, psum_pre);
       if (l1_pending) {
         drive_psum(top_->psum_l1_lo_i, 1, l1_lo_base);
@@ -272,8 +374,17 @@ class Bench {
         top_->surv_symbol_i = emit->symbol;
         top_->surv_all_frozen_i = emit->all_frozen;
         top_->surv_last_i = emit->last;
+        top_->surv_node_i = emit->node;
+        top_->surv_node_end_i = emit->node_end;
         top_->early_term_i = emit->early_term;
       }
+      // cfy_node writes the staging register after the last survivors
+      if (emit && emit->node_end) {
+        node_done_at_ = cycle_ + 1 + (fixed_latency_ > 0 ? 0 : rng_() % 3);
+        start_busy();
+        if (psum_done_at_ < cycle_ + 3) psum_done_at_ = cycle_ + 3;
+      }
+      drive_node_flags();
       if (cand.event == Event::kAbort && started && abort_symbol_reached_) {
         top_->abort_valid_i = 1;
         top_->abort_tag_i = cand.tag;
@@ -333,11 +444,15 @@ class Bench {
         int s = top_->frozen_symbol_o;
         frozen_pulses++;
         if (!all_frozen(s)) fail("frozen pulse on symbol " + std::to_string(s));
+        if (node_of_symbol_[s] >= 0) fail("frozen pulse inside a node, symbol " + std::to_string(s));
         schedule(2, [this]() { decided_ += M_; });
+      }
+      if (top_->cap_valid_o) {
+        on_capture(&lpn_queue, &last_emit, &reset_now);
       }
       if (top_->cost_valid_o) {
         int s = top_->cost_symbol_o;
-        if (s != cost_count) fail("cost order");
+        if (cost_count >= int(walked_.size()) || s != walked_[cost_count]) fail("cost order");
         cost_count++;
         if (cand.event == Event::kAbort && s >= cand.event_symbol) abort_symbol_reached_ = true;
         if (cand.event == Event::kReset && s >= cand.event_symbol) reset_now = true;
@@ -348,14 +463,18 @@ class Bench {
         ps.last = top_->cost_last_o;
         if (ps.all_frozen != all_frozen(s)) fail("all-frozen flag");
         if (ps.last != (s == nsym_ - 1)) fail("last flag");
-        ps.early_term = cand.event == Event::kEarlyTerm && s == cand.event_symbol;
+        ps.early_term = cand.event == Event::kEarlyTerm && !et_fired_ && s >= cand.event_symbol;
+        et_fired_ = et_fired_ || ps.early_term;
         uint64_t at = cycle_ + (fixed_latency_ > 0 ? fixed_latency_ : 2 + rng_() % 5);
         if (at <= last_emit) at = last_emit + 1;
         last_emit = at;
         ps.cycle = at;
         lpn_queue.push_back(ps);
       }
-      if (emit) {
+      if (emit && emit->node) {
+        node_emitted(*emit);
+        lpn_queue.pop_front();
+      } else if (emit) {
         if (!emit->all_frozen) {
           PendingSurv copy = *emit;
           schedule(1, [this, copy]() { apply_next_ = copy; apply_now_ = true; });
@@ -404,6 +523,8 @@ class Bench {
     top_->node_done_i = 0;
     top_->node_psum_done_i = 0;
     top_->node_busy_i = 0;
+    top_->surv_node_i = 0;
+    top_->surv_node_end_i = 0;
     for (int w = 0; w < 4; w++) {
       top_->psum_lanes_i[w] = 0;
       top_->psum_l1_lo_i[w] = 0;
@@ -434,9 +555,224 @@ class Bench {
     return true;
   }
 
+
+  // ------------------------------------------------------------ fast nodes
+  void setup_nodes() {
+    nodes_.clear();
+    if (cand_.fast) fast_walk(cand_.frozen, cand_.n, cand_.l, cand_.m, cand_.fast, 0, 0, &nodes_);
+    node_of_symbol_.assign(nsym_, -1);
+    walked_.clear();
+    for (size_t k = 0; k < nodes_.size(); k++) {
+      for (int s = nodes_[k].first / M_; s < (nodes_[k].first + nodes_[k].size) / M_; s++) {
+        node_of_symbol_[s] = int(k);
+      }
+    }
+    for (int s = 0; s < nsym_; s++) {
+      if (node_of_symbol_[s] < 0) walked_.push_back(s);
+    }
+    node_next_ = 0;
+    node_live_ = false;
+    node_done_at_ = 0;
+    psum_done_at_ = 0;
+    busy_from_ = 0;
+    busy_until_ = 0;
+    et_fired_ = false;
+    for (int p = 0; p < kLmax; p++) node_x_[p].clear();
+  }
+
+  // Node look-up as cfy_mask answers it: every level whose node starts at
+  // the symbol, is enabled and fits
+  void drive_node_lookup(int s) {
+    uint32_t bits = 0;
+    uint64_t classes = 0;
+    for (int level = 1; level < cand_.n; level++) {
+      int size = N_ >> level;
+      if ((s * M_) % size != 0) continue;
+      int cls = classify(cand_.frozen, s * M_, size);
+      if (!node_fits(cls, size, cand_.n, cand_.l, cand_.m, cand_.fast)) continue;
+      bits |= 1u << level;
+      classes |= uint64_t(cls) << (3 * level);
+    }
+    top_->sym_node_fast_i = bits;
+    top_->sym_node_class_i = classes;
+  }
+
+  void drive_node_flags() {
+    if (node_done_at_ != 0 && cycle_ == node_done_at_) {
+      top_->node_done_i = 1;
+      node_count_[node_.cls]++;
+      node_cycles_[node_.cls] += cycle_ - node_cap_first_;
+      node_min_size_[node_.cls] = std::min(node_min_size_[node_.cls], node_.size);
+      node_max_size_[node_.cls] = std::max(node_max_size_[node_.cls], node_.size);
+      if (node_steps_ == 0) finish_node();
+    }
+    if (psum_done_at_ != 0 && cycle_ == psum_done_at_) {
+      top_->node_psum_done_i = 1;
+      decided_ += node_.size;
+    }
+    top_->node_busy_i = busy_from_ != 0 && cycle_ >= busy_from_ && cycle_ < busy_until_;
+  }
+
+  // Captured chunk: every element of the node exactly once, from the lanes
+  // of every active position's slot
+  void on_capture(std::deque<PendingSurv>* queue, uint64_t* last_emit, bool* reset_now) {
+    if (top_->node_start_o) {
+      if (node_live_ || node_next_ >= nodes_.size()) {
+        fail("node start without an expected node");
+        return;
+      }
+      node_ = nodes_[node_next_++];
+      node_live_ = true;
+      node_seen_.assign(node_.size, 0);
+      node_cap_first_ = cycle_;
+      int size_log2 = 0;
+      while ((1 << size_log2) < node_.size) size_log2++;
+      bool last = node_.first + node_.size == N_;
+      if (int(top_->node_kind_o) != node_.cls || int(top_->node_level_o) != node_.level ||
+          int(top_->node_size_log2_o) != size_log2 || int(top_->node_base_o) != node_.first ||
+          int(top_->node_last_o) != int(last)) {
+        fail("node descriptor at " + std::to_string(node_.first) + ": kind " +
+             std::to_string(top_->node_kind_o) + " level " + std::to_string(top_->node_level_o) +
+             " base " + std::to_string(top_->node_base_o));
+      }
+      int first_symbol = node_.first / M_;
+      int last_symbol = first_symbol + node_.size / M_ - 1;
+      if (cand_.event == Event::kAbort && last_symbol >= cand_.event_symbol) {
+        abort_symbol_reached_ = true;
+      }
+      if (cand_.event == Event::kReset && last_symbol >= cand_.event_symbol) *reset_now = true;
+      // Starting codewords: rate-1 any, SPC of even parity, zero otherwise
+      for (int p = 0; p < kLmax; p++) {
+        node_x_[p].assign(node_.size, 0);
+        if (p >= active_ || (node_.cls != kRate1 && node_.cls != kSpc)) continue;
+        int parity = 0;
+        for (int& b : node_x_[p]) parity ^= (b = rng_() % 2);
+        if (node_.cls == kSpc && parity) node_x_[p][0] ^= 1;
+      }
+      node_least_ = rng_() % node_.size;
+    }
+    if (!node_live_) {
+      fail("capture outside a node");
+      return;
+    }
+    int elem = top_->cap_elem_o;
+    int lane_lo = top_->cap_lane_lo_o;
+    int width = 1 << top_->cap_width_log2_o;
+    if (lane_lo + width > W_) fail("capture lanes beyond the slot");
+    for (int k = 0; k < width; k++) {
+      int e = elem + k;
+      if (e >= node_.size) continue;
+      if (node_seen_[e]++) fail("node element " + std::to_string(e) + " captured twice");
+    }
+    if (node_.level == 1) {
+      node_pass_caps_++;
+    } else {
+      for (int p = 0; p < active_; p++) {
+        int slot = slot_of_pos_[p];
+        std::vector<int> alpha = node_llrs(cand_.y, u_[p], cand_.n, node_.level, node_.first);
+        for (int k = 0; k < width; k++) {
+          int e = elem + k;
+          if (e >= node_.size) continue;
+          int got = int(int8_t(get_bits(top_->pu_out_o, (slot * W_ + lane_lo + k) * 8, 8)));
+          if (got != alpha[e]) {
+            fail("node at " + std::to_string(node_.first) + " element " + std::to_string(e) +
+                 " position " + std::to_string(p) + ": captured " + std::to_string(got) +
+                 ", expected " + std::to_string(alpha[e]));
+            return;
+          }
+        }
+      }
+      node_caps_++;
+    }
+    if (!top_->cap_last_o) return;
+    for (int e = 0; e < node_.size; e++) {
+      if (!node_seen_[e]) fail("node element " + std::to_string(e) + " never captured");
+    }
+    schedule_steps(queue, last_emit);
+  }
+
+  // Steps as cfy_node and cfy_lpn would deliver them: rate-0 one update,
+  // REP an update and one decision, rate-1 T splits, SPC the parity update
+  // and T splits
+  void schedule_steps(std::deque<PendingSurv>* queue, uint64_t* last_emit) {
+    std::vector<int> splits;
+    bool update = node_.cls != kRate1;
+    if (node_.cls == kRep) splits.push_back(-1);
+    int t = node_.cls == kRate1 ? std::min(L_ - 1, node_.size)
+                                : node_.cls == kSpc ? std::min(L_, node_.size) - 1 : 0;
+    std::vector<int> order(node_.size);
+    for (int i = 0; i < node_.size; i++) order[i] = i;
+    std::shuffle(order.begin(), order.end(), rng_);
+    order.erase(std::remove(order.begin(), order.end(), node_least_), order.end());
+    for (int i = 0; i < t; i++) splits.push_back(order[i]);
+    node_steps_ = int(splits.size()) + (update ? 1 : 0);
+    bool last = node_.first + node_.size == N_;
+    int first_symbol = node_.first / M_;
+    int last_symbol = first_symbol + node_.size / M_ - 1;
+    static const int kBitLatency[] = {1, 2, 4, 7};
+    uint64_t at = cycle_ + 2;
+    bool released = false;
+    for (int k = 0; k < node_steps_; k++) {
+      PendingSurv ps;
+      ps.node = true;
+      ps.symbol = first_symbol;
+      ps.all_frozen = update && k == 0;
+      ps.split = ps.all_frozen ? -1 : splits[k - (update ? 1 : 0)];
+      ps.node_end = k == node_steps_ - 1;
+      ps.last = last && ps.node_end;
+      ps.early_term = ps.node_end && cand_.event == Event::kEarlyTerm && !et_fired_ &&
+                      last_symbol >= cand_.event_symbol;
+      et_fired_ = et_fired_ || ps.early_term;
+      if (fixed_latency_ > 0) {
+        at += ps.all_frozen ? 1 : kBitLatency[cand_.l] + (released ? 1 : 0);
+        released = true;
+      } else {
+        at += 1 + rng_() % 6;
+      }
+      if (at <= *last_emit) at = *last_emit + 1;
+      *last_emit = at;
+      ps.cycle = at;
+      queue->push_back(ps);
+    }
+    if (node_steps_ == 0) {
+      node_done_at_ = cycle_ + 2 + (fixed_latency_ > 0 ? 0 : rng_() % 3);
+      start_busy();
+    }
+  }
+
+  void start_busy() {
+    bool perf = fixed_latency_ > 0;
+    psum_done_at_ = node_done_at_ + 1 + (perf ? 0 : rng_() % 5);
+    busy_from_ = node_done_at_;
+    busy_until_ = node_done_at_ + (perf ? 0 : rng_() % 13);
+  }
+
+  void node_emitted(const PendingSurv& ps) {
+    if (!ps.all_frozen) {
+      PendingSurv copy = ps;
+      schedule(2, [this, copy]() { apply_survivors(copy); });
+    }
+    if (!ps.node_end) return;
+    schedule(2, [this]() { finish_node(); });
+  }
+
+  // The node's codeword becomes the u bits of every final position
+  void finish_node() {
+    if (!node_live_) return;
+    for (int p = 0; p < active_; p++) {
+      std::vector<int> u = encode(node_x_[p], 0, node_.size);
+      for (int i = 0; i < node_.size; i++) u_[p][node_.first + i] = u[i];
+    }
+    node_live_ = false;
+    nodes_done_++;
+  }
+
   // ---------------------------------------------------------------- path model
+  // Pruning sees the positions left by every earlier input at once, while
+  // the slot table follows two cycles after each release
   void setup_path() {
     active_ = 1;
+    lpn_active_ = 1;
     decided_ = 0;
     abort_symbol_reached_ = false;
     events_.clear();
@@ -569,21 +905,22 @@ class Bench {
   void choose_survivors(PendingSurv* ps) {
     ps->surv.assign(kLmax, {0, 0, 0});
     if (ps->all_frozen) {
-      for (int p = 0; p < kLmax; p++) ps->surv[p] = {p < active_ ? 1 : 0, p, 0};
+      for (int p = 0; p < kLmax; p++) ps->surv[p] = {p < lpn_active_ ? 1 : 0, p, 0};
       return;
     }
     int frozen = 0;
     for (int j = 0; j < M_; j++) frozen |= cand_.frozen[ps->symbol * M_ + j] << j;
     std::vector<std::pair<int, int>> pool;
-    for (int p = 0; p < active_; p++) {
+    for (int p = 0; p < lpn_active_; p++) {
       for (int h = 0; h < M_ * 0 + (1 << M_); h++) {
-        if ((h & frozen) == 0) pool.push_back({p, h});
+        if (ps->node ? h < 2 : (h & frozen) == 0) pool.push_back({p, h});
       }
     }
     std::shuffle(pool.begin(), pool.end(), rng_);
     int count = std::min<int>(L_, pool.size());
     if (count > 1 && rng_() % 4 == 0) count = 1 + rng_() % count;
     for (int i = 0; i < count; i++) ps->surv[i] = {1, pool[i].first, pool[i].second};
+    lpn_active_ = count;
   }
 
   void apply_survivors(const PendingSurv& ps) {
@@ -608,15 +945,30 @@ class Bench {
         for (int l = 0; l < kLevels; l++) rd_ptr_[new_slot[i]][l] = old_ptr[src_slot][l];
       }
     }
+    std::vector<int> old_x[kLmax];
+    for (int p = 0; p < kLmax; p++) old_x[p] = node_x_[p];
     for (int i = 0; i < kLmax; i++) {
       slot_of_pos_[i] = new_slot[i];
       if (ps.surv[i].active) {
         u_[i] = old_u[ps.surv[i].source];
-        for (int j = 0; j < M_; j++) u_[i][ps.symbol * M_ + j] = (ps.surv[i].hyp >> j) & 1;
+        if (!ps.node) {
+          for (int j = 0; j < M_; j++) u_[i][ps.symbol * M_ + j] = (ps.surv[i].hyp >> j) & 1;
+          continue;
+        }
+        // A REP decision repeats v, a split flips its element, and an SPC
+        // split flips the least reliable element too
+        node_x_[i] = old_x[ps.surv[i].source];
+        int v = ps.surv[i].hyp & 1;
+        if (ps.split < 0) {
+          std::fill(node_x_[i].begin(), node_x_[i].end(), v);
+        } else if (v) {
+          node_x_[i][ps.split] ^= 1;
+          if (node_.cls == kSpc) node_x_[i][node_least_] ^= 1;
+        }
       }
     }
     active_ = count;
-    decided_ += M_;
+    if (!ps.node) decided_ += M_;
   }
 
   void check_costs(int s) {
@@ -647,7 +999,7 @@ class Bench {
       if (cost_count != 0) fail("skipped candidate decoded");
       return;
     }
-    if (cand_.event == Event::kEarlyTerm) {
+    if (cand_.event == Event::kEarlyTerm && et_fired_) {
       if (kind != 1) fail("expected early-termination end, got " + std::to_string(kind));
       return;
     }
@@ -656,9 +1008,10 @@ class Bench {
       return;
     }
     if (kind != 0) fail("expected decoded end, got " + std::to_string(kind));
-    if (cost_count != nsym_) fail("symbol count");
+    if (cost_count != int(walked_.size())) fail("symbol count");
+    if (node_next_ != nodes_.size()) fail("node count");
     int frozen_symbols = 0;
-    for (int s = 0; s < nsym_; s++) frozen_symbols += all_frozen(s);
+    for (int s : walked_) frozen_symbols += all_frozen(s);
     if (frozen_pulses != frozen_symbols) fail("frozen pulse count");
   }
 
@@ -674,6 +1027,7 @@ class Bench {
   Candidate cand_;
   int N_ = 32, L_ = 1, M_ = 1, nsym_ = 32, W_ = 128;
   int active_ = 1;
+  int lpn_active_ = 1;
   int decided_ = 0;
   bool abort_symbol_reached_ = false;
   int slot_of_pos_[kLmax];
@@ -683,6 +1037,33 @@ class Bench {
   PendingSurv apply_next_;
   std::vector<std::pair<uint64_t, std::function<void()>>> events_;
   int fixed_latency_ = 0;
+  std::vector<NodeRef> nodes_;
+  std::vector<int> node_of_symbol_;
+  std::vector<int> walked_;
+  size_t node_next_ = 0;
+  bool node_live_ = false;
+  NodeRef node_;
+  std::vector<int> node_seen_;
+  std::vector<int> node_x_[kLmax];
+  int node_least_ = 0;
+  int node_steps_ = 0;
+  uint64_t node_cap_first_ = 0;
+  uint64_t node_done_at_ = 0;
+  uint64_t psum_done_at_ = 0;
+  uint64_t busy_from_ = 0;
+  uint64_t busy_until_ = 0;
+  bool et_fired_ = false;
+  uint64_t node_count_[5] = {};
+  uint64_t node_cycles_[5] = {};
+  int node_min_size_[5] = {1 << 20, 1 << 20, 1 << 20, 1 << 20, 1 << 20};
+  int node_max_size_[5] = {};
+
+ public:
+  uint64_t node_caps_ = 0;
+  uint64_t node_pass_caps_ = 0;
+  uint64_t nodes_done_ = 0;
+
+ private:
   int pcms_left = -1;
   int pcms_base = 0;
   int pcms_delay = 0;
@@ -728,17 +1109,83 @@ std::vector<int> polar_frozen(int n, int k) {
   return frozen;
 }
 
+// Frozen set built node by node, so that every class appears at every size
+void node_frozen(std::vector<int>& frozen, int first, int size, std::mt19937_64& rng) {
+  int pick = rng() % 8;
+  if (size == 1 || pick == 0) {
+    for (int i = 0; i < size; i++) frozen[first + i] = rng() % 2;
+  } else if (pick == 1) {
+    for (int i = 0; i < size; i++) frozen[first + i] = 1;
+  } else if (pick == 2) {
+    for (int i = 0; i < size; i++) frozen[first + i] = 0;
+  } else if (pick == 3) {
+    for (int i = 0; i < size; i++) frozen[first + i] = i != size - 1;
+  } else if (pick == 4) {
+    for (int i = 0; i < size; i++) frozen[first + i] = i == 0;
+  } else {
+    node_frozen(frozen, first, size / 2, rng);
+    node_frozen(frozen, first + size / 2, size / 2, rng);
+  }
+}
+
+// Fast-node candidates, drawn from their own generator so that the list
+// with every kind off stays as it was
+std::vector<Candidate> fast_candidates(uint64_t seed, int count, int tag) {
+  std::mt19937_64 rng(seed ^ 0xfa57ULL);
+  std::vector<Candidate> list;
+  // Every shape with every kind on, a frozen set built from nodes
+  for (int m = 0; m <= 2; m++) {
+    for (int l = 0; l <= 3; l++) {
+      for (int n : {5, 6, 7, 8, 10}) {
+        Candidate c = make_candidate(rng, n, l, m, tag++ % 256);
+        node_frozen(c.frozen, 0, 1 << n, rng);
+        c.fast = 0xF;
+        list.push_back(c);
+      }
+    }
+  }
+  // Codes built from channel reliabilities, and random kinds and events
+  for (int i = 0; i < count; i++) {
+    int n = 5 + rng() % 6;
+    Candidate c = make_candidate(rng, n, rng() % 4, rng() % 3, tag++ % 256);
+    if (rng() % 2) {
+      c.frozen = polar_frozen(n, 1 + rng() % (1 << n));
+    } else {
+      node_frozen(c.frozen, 0, 1 << n, rng);
+    }
+    c.fast = rng() % 3 ? 0xF : 1 + rng() % 15;
+    int kind = rng() % 8;
+    int symbols = (1 << c.n) >> c.m;
+    if (kind == 0) {
+      c.event = Event::kAbort;
+      c.event_symbol = rng() % symbols;
+    }
+    if (kind == 1) {
+      c.event = Event::kEarlyTerm;
+      c.event_symbol = rng() % symbols;
+    }
+    if (kind == 2) {
+      c.event = Event::kReset;
+      c.event_symbol = rng() % symbols;
+    }
+    list.push_back(c);
+  }
+  return list;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   int count = 60;
+  int fast_count = 60;
   int perf_latency = 0;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
     if (arg.rfind("--count=", 0) == 0) count = std::stoi(arg.substr(8));
+    if (arg.rfind("--fast-count=", 0) == 0) fast_count = std::stoi(arg.substr(13));
     if (arg.rfind("--perf=", 0) == 0) perf_latency = std::stoi(arg.substr(7));
   }
   if (perf_latency > 0) {
@@ -753,8 +1200,10 @@ int main(int argc, char** argv) {
     int failures = 0;
     for (Shape sh : {Shape{10, 2, 2, 480}, Shape{9, 3, 2, 140}, Shape{8, 3, 2, 80},
                      Shape{7, 3, 2, 40}, Shape{10, 0, 0, 512}}) {
+     for (int fast : {0, 0xF}) {
       Candidate c = make_candidate(prng, sh.n, sh.l, sh.m, 1);
       c.frozen = polar_frozen(sh.n, sh.k);
+      c.fast = fast;
       int frozen_symbols = 0;
       for (int s = 0; s < ((1 << sh.n) >> sh.m); s++) {
         bool all = true;
@@ -764,11 +1213,13 @@ int main(int argc, char** argv) {
       int cycles = 0, kind = 0;
       bool ok = perf.run(c, &cycles, &kind);
       failures += !ok;
-      std::printf("  perf N=%4d K=%3d L=%d M=%d latency %d: %d symbols (%d all-frozen), %d cycles "
-                  "from start to end %s\n",
-                  1 << sh.n, sh.k, 1 << sh.l, 1 << sh.m, perf_latency, (1 << sh.n) >> sh.m,
+      std::printf("  perf N=%4d K=%3d L=%d M=%d fast %x latency %d: %d symbols (%d all-frozen), "
+                  "%d cycles from start to end %s\n",
+                  1 << sh.n, sh.k, 1 << sh.l, 1 << sh.m, fast, perf_latency, (1 << sh.n) >> sh.m,
                   frozen_symbols, cycles, ok ? "ok" : "FAIL");
+     }
     }
+    perf.print_node_cycles();
     std::printf(failures == 0 ? "PASS\n" : "FAIL\n");
     return failures == 0 ? 0 : 1;
   }
@@ -817,23 +1268,29 @@ int main(int argc, char** argv) {
     }
     list.push_back(c);
   }
+  size_t walked_only = list.size();
+  for (const Candidate& c : fast_candidates(seed, fast_count, tag)) list.push_back(c);
 
   int index = 0;
   for (const Candidate& c : list) {
     int cycles = 0;
     int kind = 0;
     bool ok = bench.run(c, &cycles, &kind);
-    if (index < 73 || !ok || c.event != Event::kNone) {
-      std::printf("  cand %3d N=%4d L=%d M=%d event %d/%d status %d/%d end %d cycles %6d %s\n", index,
+    if (index < 73 || !ok || c.event != Event::kNone || size_t(index) >= walked_only) {
+      std::printf("  cand %3d N=%4d L=%d M=%d event %d/%d status %d/%d end %d cycles %6d %s", index,
                   1 << c.n, 1 << c.l, 1 << c.m, int(c.event), c.event_symbol, c.table_status,
                   c.bank_status, kind, cycles, ok ? "ok" : "FAIL");
+      if (c.fast) std::printf(" fast %x, %zu nodes", c.fast, bench.last_nodes());
+      std::printf("\n");
     }
     index++;
     if (!ok) break;
   }
-  std::printf("core smoke: %llu symbol cost checks, %llu look-ahead selects, %d failures\n",
+  std::printf("core smoke: %llu symbol cost checks, %llu look-ahead selects, %llu nodes, %llu "
+              "node captures checked, %llu level-1 captures unchecked, %d failures\n",
               (unsigned long long)bench.checked_costs_, (unsigned long long)bench.ahead_count_,
-              bench.failures());
+              (unsigned long long)bench.nodes_done_, (unsigned long long)bench.node_caps_,
+              (unsigned long long)bench.node_pass_caps_, bench.failures());
   std::printf(bench.failures() == 0 ? "PASS\n" : "FAIL\n");
   return bench.failures() == 0 ? 0 : 1;
 }
