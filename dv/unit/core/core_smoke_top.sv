@@ -370,4 +370,46 @@ module core_smoke_top
       .cost_info_o    (cost_info)
   );
 
+  // ==========================================================================
+  // Op trace
+  // ==========================================================================
+
+  // With +optrace=FILE every cycle that issues or looks up anything is
+  // written out, so that two builds can be compared cycle by cycle
+  int unsigned trace_cycle;
+  int          trace_fd;
+
+  initial begin
+    string trace_path;
+    trace_cycle = 0;
+    trace_fd    = 0;
+    if ($value$plusargs("optrace=%s", trace_path)) trace_fd = $fopen(trace_path, "w");
+  end
+
+  always @(posedge clk_i) begin
+    trace_cycle <= trace_cycle + 1;
+    if (trace_fd != 0 && (u_seq.op_valid_o || u_seq.sel_valid_o || u_seq.sym_req_valid_o ||
+                          u_seq.psum_req_valid_o || u_seq.psum_l1_req_valid_o ||
+                          u_seq.frozen_valid_o || u_seq.level_written_o || u_seq.end_valid_o ||
+                          u_seq.cand_start_o)) begin
+      $fwrite(trace_fd,
+              "%0d op %b %b %b %h %b %0d %b %b %b %0d %0d %0d %0d %0d %b %0d %b %b %0d %b",
+              trace_cycle, u_seq.op_valid_o, u_seq.op_func_o, u_seq.op_leaf_o, u_seq.op_info_o,
+              u_seq.op_group_en_o, u_seq.op_group_o, u_seq.op_l1_o, u_seq.op_l1_right_o,
+              u_seq.op_l1_hi16_o, u_seq.op_l1_lo_row_o, u_seq.op_l1_hi_row_o, u_seq.op_rd_level_o,
+              u_seq.op_rd_lo_row_o, u_seq.op_rd_hi_row_o, u_seq.op_fold_o, u_seq.op_fold_log2_o,
+              u_seq.op_wr_o, u_seq.op_wr_bank_o, u_seq.op_wr_row_o, u_seq.op_pre_o);
+      $fwrite(trace_fd, " sel %b %b %b %0d %b %h %0d", u_seq.sel_valid_o, u_seq.sel_wr_o,
+              u_seq.sel_wr_bank_o, u_seq.sel_wr_row_o, u_seq.sel_leaf_o, u_seq.sel_info_o,
+              u_seq.sel_size_log2_o);
+      $fwrite(trace_fd, " sym %b %0d psum %b %0d %0d l1 %b %0d %0d", u_seq.sym_req_valid_o,
+              u_seq.sym_req_symbol_o, u_seq.psum_req_valid_o, u_seq.psum_req_level_o,
+              u_seq.psum_req_base_o, u_seq.psum_l1_req_valid_o, u_seq.psum_l1_lo_base_o,
+              u_seq.psum_l1_hi_base_o);
+      $fwrite(trace_fd, " fz %b %0d lw %b %0d end %b %0d start %b\n", u_seq.frozen_valid_o,
+              u_seq.frozen_symbol_o, u_seq.level_written_o, u_seq.level_written_level_o,
+              u_seq.end_valid_o, u_seq.end_kind_o, u_seq.cand_start_o);
+    end
+  end
+
 endmodule
