@@ -243,6 +243,73 @@ status from its tokens. ``cfy_path`` then runs selection through ``cfy_crc``
 and the traceback for a decoded candidate, and emits the record and payload
 beats in end order.
 
+4.9 Fast nodes
+--------------
+
+``cfy_mask`` keeps the class of every aligned node of 2 to 512 positions
+beside each frozen-set half, 2 × 1,022 entries of 3 bits in flops. The
+classes of nodes up to 128 positions are computed from each table row as it
+is written, and those of 256 and 512 positions from the classes of their
+rows, so classing costs no decode cycle. A node is rate-0 or rate-1 when both
+of its halves are, REP when its left half is rate-0 and its right half REP,
+and SPC when its left half is SPC and its right half rate-1. A node of two
+positions whose first position alone is frozen is classed REP.
+
+A symbol look-up in cycle t returns, in cycle t+1 beside the frozen bits,
+one bit per level in ``sym_node_fast`` and the class of each level in
+``sym_node_class``. Bit ℓ is set when the node of level ℓ starts at the
+symbol's first position, its class is enabled in ``core_cfg.fast`` and it
+fits (Specification, Section 4.9). The fit of every node size is decoded
+from the configuration into registers after candidate start. With every
+kind off no bit is set, and the scheduler issues exactly the ops it issues
+without fast nodes.
+
+The scheduler stops the walk of a symbol at the shallowest level whose bit
+is set. It issues the ops down to that level only, and the op that computes
+the node carries the capture: ``cfy_node`` takes each chunk from the PU
+output register three cycles after the chunk's issue. A node of level 1 is
+read from the level-1 store by a pass op (``op_pass``), which has the lane
+layout of a level-2 op, passes operand a to the PU output register and
+writes nothing. The walk resumes at the first symbol after the node. The
+lanes of each slot that hold a chunk of the node are given in the table
+below, where W is the lane count of a slot and ν = log2 Nv.
+
+===============================  ==========  ===========  ================
+Op that computes the node        ``elem``    ``lane_lo``  ``width_log2``
+===============================  ==========  ===========  ================
+LL level, chunk c                c·W         0            min(ν, log2 W)
+Level 2 or pass, W ≤ 32          c·W         0            min(ν, log2 W)
+Level 2 or pass, W > 32          32·c        32·(c mod    min(ν, 5)
+                                             W/32)
+===============================  ==========  ===========  ================
+
+``node_start`` is pulsed with the first capture, by which time the decision
+before the node has reached the slot table. ``node_kind``, ``node_level``,
+``node_size_log2``, ``node_base`` and ``node_last`` hold from the node's
+first op until ``node_done``. The scheduler then holds ops as listed in the
+table below.
+
+====================  ===========================  ===========================
+Input                 Held until it is seen        Ops held
+====================  ===========================  ===========================
+``node_done``         Last step released, staging  Load of the next symbol
+                      register written
+``node_psum_done``    Partial sums can be looked   First op after the node
+                      up
+``node_busy`` low     Staging register drained     Every leaf op and every op
+                                                   that computes a node
+====================  ===========================  ===========================
+
+The op that computes a node never runs as a look-ahead op, and the first op
+after a node issues without one, because no decision comes before it. When
+a node ends the codeword, the candidate is decoded once ``node_done`` has
+come and ``node_busy`` has fallen. A stopped candidate ends only after a node
+whose last capture has issued has sent ``node_done`` and its staging
+register has drained. A node stopped during its capture never completes and
+is cleared by the next ``cand_start``. Survivors of node steps
+(``sym_info.node``) are not counted among the symbols awaited by
+``cfy_seq``.
+
 5. Processing units and LL memory
 =================================
 
@@ -433,6 +500,7 @@ First symbol of a candidate                No decision before it
 Next symbol all-frozen with more than one  Its partial sums must reach the
 op                                         symbol after it between the
                                            decision and that symbol's first op
+g that computes a fast node                The capture needs the op itself
 =========================================  ==================================
 
 The cycles from the survivors of a symbol to the execute stage of the next
