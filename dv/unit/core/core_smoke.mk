@@ -8,6 +8,17 @@ SEED      ?= 1
 COUNT     ?= 60
 FAST      ?= 60
 
+# The bench runs the scheduler against cfy_node when its sources are found
+# in NODE_DIR, and plays the node datapath itself otherwise (NODE_DIR=)
+NODE_DIR  ?= $(ROOT)/rtl/core
+NODE_RTL  := $(if $(NODE_DIR),$(sort $(wildcard $(NODE_DIR)/cfy_node*.sv)))
+ifneq ($(NODE_RTL),)
+BUILD     := $(BUILD)_node
+DEFINES   := -DCORE_SMOKE_NODE -CFLAGS -DCORE_SMOKE_NODE
+else
+DEFINES   :=
+endif
+
 RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(ROOT)/rtl/common/cfy_lane_ram.sv \
        $(ROOT)/rtl/common/cfy_ram_1r1w.sv \
@@ -17,6 +28,7 @@ RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(ROOT)/rtl/core/cfy_lmem.sv \
        $(ROOT)/rtl/core/cfy_seq_sched.sv \
        $(ROOT)/rtl/core/cfy_seq.sv \
+       $(NODE_RTL) \
        $(ROOT)/dv/unit/core/core_smoke_top.sv
 
 .PHONY: run build mask
@@ -36,5 +48,5 @@ build: $(BUILD)/Vcore_smoke_top
 $(BUILD)/Vcore_smoke_top: $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_smoke_top \
+	  -DCFY_ASSERT_ON $(DEFINES) -I$(ROOT)/rtl/include --top-module core_smoke_top \
 	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp

@@ -251,6 +251,10 @@ class Bench {
                   double(node_cycles_[c]) / double(node_count_[c]), node_min_size_[c],
                   node_max_size_[c]);
     }
+#ifdef CORE_SMOKE_NODE
+    std::printf("  perf first step of a node: at most %llu cycles after the last capture\n",
+                (unsigned long long)first_step_worst_);
+#endif
   }
 
   void reset() {
@@ -378,12 +382,14 @@ class Bench {
         top_->surv_node_end_i = emit->node_end;
         top_->early_term_i = emit->early_term;
       }
+#ifndef CORE_SMOKE_NODE
       // cfy_node writes the staging register after the last survivors
       if (emit && emit->node_end) {
         node_done_at_ = cycle_ + 1 + (fixed_latency_ > 0 ? 0 : rng_() % 3);
         start_busy();
         if (psum_done_at_ < cycle_ + 3) psum_done_at_ = cycle_ + 3;
       }
+#endif
       drive_node_flags();
       if (cand.event == Event::kAbort && started && abort_symbol_reached_) {
         top_->abort_valid_i = 1;
@@ -450,6 +456,10 @@ class Bench {
       if (top_->cap_valid_o) {
         on_capture(&lpn_queue, &last_emit, &reset_now);
       }
+#ifdef CORE_SMOKE_NODE
+      if (top_->step_valid_o) on_step(&lpn_queue, &last_emit);
+      if (top_->node_done_o) on_node_done();
+#endif
       if (top_->cost_valid_o) {
         int s = top_->cost_symbol_o;
         if (cost_count >= int(walked_.size()) || s != walked_[cost_count]) fail("cost order");
@@ -465,7 +475,15 @@ class Bench {
         if (ps.last != (s == nsym_ - 1)) fail("last flag");
         ps.early_term = cand.event == Event::kEarlyTerm && !et_fired_ && s >= cand.event_symbol;
         et_fired_ = et_fired_ || ps.early_term;
+#ifdef CORE_SMOKE_NODE
+        // cfy_node counts on an all-frozen symbol's survivors coming one
+        // cycle after its costs, as cfy_lpn releases them, so that they
+        // never meet a node step in flight
+        uint64_t at = cycle_ + (ps.all_frozen ? 1
+                                : fixed_latency_ > 0 ? fixed_latency_ : 2 + rng_() % 5);
+#else
         uint64_t at = cycle_ + (fixed_latency_ > 0 ? fixed_latency_ : 2 + rng_() % 5);
+#endif
         if (at <= last_emit) at = last_emit + 1;
         last_emit = at;
         ps.cycle = at;
@@ -520,6 +538,9 @@ class Bench {
     top_->sym_node_class_i = 0;
     top_->surv_node_i = 0;
     top_->surv_node_end_i = 0;
+    top_->pos_active_i = 1;
+    top_->stage_path_taken_i = 0;
+    top_->stage_crc_taken_i = 0;
     top_->node_done_i = 0;
     top_->node_psum_done_i = 0;
     top_->node_busy_i = 0;
@@ -577,6 +598,10 @@ class Bench {
     busy_from_ = 0;
     busy_until_ = 0;
     et_fired_ = false;
+#ifdef CORE_SMOKE_NODE
+    path_taken_at_ = 0;
+    crc_taken_at_ = 0;
+#endif
     for (int p = 0; p < kLmax; p++) node_x_[p].clear();
   }
 
@@ -598,6 +623,13 @@ class Bench {
   }
 
   void drive_node_flags() {
+#ifdef CORE_SMOKE_NODE
+    uint32_t active = 0;
+    for (int p = 0; p < lpn_active_; p++) active |= 1u << p;
+    top_->pos_active_i = active;
+    top_->stage_path_taken_i = path_taken_at_ != 0 && cycle_ == path_taken_at_;
+    top_->stage_crc_taken_i = crc_taken_at_ != 0 && cycle_ == crc_taken_at_;
+#endif
     if (node_done_at_ != 0 && cycle_ == node_done_at_) {
       top_->node_done_i = 1;
       node_count_[node_.cls]++;
@@ -650,6 +682,9 @@ class Bench {
         if (node_.cls == kSpc && parity) node_x_[p][0] ^= 1;
       }
       node_least_ = rng_() % node_.size;
+#ifdef CORE_SMOKE_NODE
+      start_reference();
+#endif
     }
     if (!node_live_) {
       fail("capture outside a node");
@@ -685,10 +720,16 @@ class Bench {
       node_caps_++;
     }
     if (!top_->cap_last_o) return;
+    node_cap_last_ = cycle_;
     for (int e = 0; e < node_.size; e++) {
       if (!node_seen_[e]) fail("node element " + std::to_string(e) + " never captured");
     }
+#ifdef CORE_SMOKE_NODE
+    (void)queue;
+    (void)last_emit;
+#else
     schedule_steps(queue, last_emit);
+#endif
   }
 
   // Steps as cfy_node and cfy_lpn would deliver them: rate-0 one update,
@@ -752,9 +793,241 @@ class Bench {
       PendingSurv copy = ps;
       schedule(2, [this, copy]() { apply_survivors(copy); });
     }
+#ifdef CORE_SMOKE_NODE
+    follow_paths(ps);
+#else
     if (!ps.node_end) return;
     schedule(2, [this]() { finish_node(); });
+#endif
   }
+
+#ifdef CORE_SMOKE_NODE
+  // ------------------------------------------------- against cfy_node itself
+  // Reference of Section 4.9.1 of the specification, from the node's
+  // messages on every node-start position and the survivors the bench chose
+  struct Origin {
+    std::vector<int> hard, mag, order;
+    int c0 = 0, c1 = 0, parity = 0;
+  };
+  struct NodePath {
+    int origin = 0;
+    int moved = 0;
+    int rep = 0;
+    std::vector<int> x;
+  };
+
+  void start_reference() {
+    node_checked_ = node_.level != 1;
+    node_steps_seen_ = 0;
+    node_splits_ = 0;
+    int t = node_.cls == kRate1 ? std::min(L_ - 1, node_.size)
+                                : node_.cls == kSpc ? std::min(L_, node_.size) - 1 : 0;
+    node_kinds_.clear();
+    if (node_.cls != kRate1 || t == 0) node_kinds_.push_back('u');
+    if (node_.cls == kRep) node_kinds_.push_back('r');
+    for (int i = 0; i < t; i++) node_kinds_.push_back('s');
+    origins_.assign(kLmax, Origin());
+    for (int p = 0; p < kLmax; p++) {
+      node_path_[p] = NodePath();
+      if (p >= active_) continue;
+      Origin& o = origins_[p];
+      std::vector<int> alpha = node_llrs(cand_.y, u_[p], cand_.n, node_.level, node_.first);
+      o.hard.resize(node_.size);
+      o.mag.resize(node_.size);
+      o.order.resize(node_.size);
+      for (int i = 0; i < node_.size; i++) {
+        o.hard[i] = alpha[i] < 0;
+        o.mag[i] = std::abs(alpha[i]);
+        o.c0 = std::min(4095, o.c0 + o.hard[i] * o.mag[i]);
+        o.c1 = std::min(4095, o.c1 + (1 - o.hard[i]) * o.mag[i]);
+        o.parity ^= o.hard[i];
+        o.order[i] = i;
+      }
+      std::sort(o.order.begin(), o.order.end(), [&](int a, int b) {
+        return o.mag[a] != o.mag[b] ? o.mag[a] < o.mag[b] : a < b;
+      });
+      NodePath& path = node_path_[p];
+      path.origin = p;
+      path.x = o.hard;
+      if (node_.cls == kSpc && o.parity) {
+        path.x[o.order[0]] ^= 1;
+        path.moved = 1;
+      }
+    }
+  }
+
+  void on_step(std::deque<PendingSurv>* queue, uint64_t* last_emit) {
+    if (!node_live_ || node_steps_seen_ >= int(node_kinds_.size())) {
+      fail("node step outside a node");
+      return;
+    }
+    if (node_steps_seen_ == 0) {
+      first_step_worst_ = std::max(first_step_worst_, cycle_ - node_cap_last_);
+    }
+    char kind = node_kinds_[node_steps_seen_++];
+    bool end = node_steps_seen_ == int(node_kinds_.size());
+    bool last = node_.first + node_.size == N_;
+    int first_symbol = node_.first / M_;
+    int last_symbol = first_symbol + node_.size / M_ - 1;
+    if (int(top_->step_all_frozen_o) != (kind == 'u') || int(top_->step_end_o) != int(end) ||
+        int(top_->step_last_o) != int(last && end) || int(top_->step_symbol_o) != first_symbol) {
+      fail("node at " + std::to_string(node_.first) + " step " +
+           std::to_string(node_steps_seen_ - 1) + ": flags");
+    }
+    if (node_checked_) check_step(kind);
+    PendingSurv ps;
+    ps.node = true;
+    ps.symbol = first_symbol;
+    ps.all_frozen = kind == 'u';
+    ps.node_end = end;
+    ps.last = last && end;
+    ps.split = kind == 's' ? -2 : -1;
+    ps.early_term = end && cand_.event == Event::kEarlyTerm && !et_fired_ &&
+                    last_symbol >= cand_.event_symbol;
+    et_fired_ = et_fired_ || ps.early_term;
+    static const int kBitLatency[] = {1, 2, 4, 7};
+    uint64_t at = cycle_ + (fixed_latency_ > 0 ? (kind == 'u' ? 1 : kBitLatency[cand_.l])
+                                               : 1 + rng_() % 6);
+    if (at <= *last_emit) at = *last_emit + 1;
+    *last_emit = at;
+    ps.cycle = at;
+    queue->push_back(ps);
+  }
+
+  void check_step(char kind) {
+    for (int p = 0; p < lpn_active_; p++) {
+      const NodePath& path = node_path_[p];
+      const Origin& o = origins_[path.origin];
+      int upd = 0, cost0 = 0, cost1 = 0;
+      if (kind == 'u') {
+        if (node_.cls == kRate0) upd = o.c0;
+        if (node_.cls == kRep) upd = std::min(o.c0, o.c1);
+        if (node_.cls == kSpc) upd = o.parity ? o.mag[o.order[0]] : 0;
+      } else if (kind == 'r') {
+        int least = std::min(o.c0, o.c1);
+        cost0 = std::min(511, o.c0 - least);
+        cost1 = std::min(511, o.c1 - least);
+      } else if (node_.cls == kRate1) {
+        cost1 = std::min(511, o.mag[o.order[node_splits_]]);
+      } else {
+        int m_t = o.mag[o.order[node_splits_ + 1]], m_1 = o.mag[o.order[0]];
+        cost1 = std::min(511, path.moved ? m_t - m_1 : m_t + m_1);
+      }
+      int got_upd = int(get_bits(top_->step_upd_cost_o, p * 12, 12));
+      int got0 = int(get_bits(top_->step_cost_o, (p * 2) * 9, 9));
+      int got1 = int(get_bits(top_->step_cost_o, (p * 2 + 1) * 9, 9));
+      bool ok = kind == 'u' ? got_upd == upd : (got0 == cost0 && got1 == cost1);
+      if (!ok) {
+        fail("node at " + std::to_string(node_.first) + " class " + std::to_string(node_.cls) +
+             " step " + std::to_string(node_steps_seen_ - 1) + " position " + std::to_string(p) +
+             ": costs " + std::to_string(got_upd) + "/" + std::to_string(got0) + "/" +
+             std::to_string(got1) + ", expected " + std::to_string(upd) + "/" +
+             std::to_string(cost0) + "/" + std::to_string(cost1));
+        return;
+      }
+    }
+    node_step_checks_++;
+  }
+
+  // The list state of the node in pruning order, as each step is released
+  void follow_paths(const PendingSurv& ps) {
+    if (ps.all_frozen) return;
+    NodePath old[kLmax];
+    for (int p = 0; p < kLmax; p++) old[p] = node_path_[p];
+    for (int i = 0; i < kLmax; i++) {
+      if (!ps.surv[i].active) continue;
+      NodePath path = old[ps.surv[i].source];
+      int v = ps.surv[i].hyp & 1;
+      if (ps.split == -1) {
+        path.rep = v;
+      } else if (v) {
+        const Origin& o = origins_[path.origin];
+        int index = o.order[node_.cls == kSpc ? node_splits_ + 1 : node_splits_];
+        path.x[index] ^= 1;
+        if (node_.cls == kSpc) {
+          path.x[o.order[0]] ^= 1;
+          path.moved ^= 1;
+        }
+      }
+      node_path_[i] = path;
+    }
+    if (ps.split == -2) node_splits_++;
+  }
+
+  // Staging register: every final position's origin, codeword and u bits
+  void on_node_done() {
+    if (!node_live_) {
+      fail("node_done outside a node");
+      return;
+    }
+    uint32_t active = 0;
+    for (int p = 0; p < lpn_active_; p++) active |= 1u << p;
+    if (top_->stage_active_o != active) fail("staged active positions");
+    for (int p = 0; p < active_ && node_checked_; p++) {
+      const NodePath& path = node_path_[p];
+      int origin = int((top_->stage_origin_o >> (3 * p)) & 7);
+      std::vector<int> want = path.x;
+      if (node_.cls == kRate0) want.assign(node_.size, 0);
+      if (node_.cls == kRep) want.assign(node_.size, path.rep);
+      std::vector<int> want_u = encode(want, 0, node_.size);
+      bool ok = origin == path.origin;
+      for (int e = 0; e < node_.size && ok; e++) {
+        int bit = p * kLanes + e;
+        int got_x = int(get_bits(top_->stage_x_o, bit, 1));
+        int got_u = int(get_bits(top_->stage_u_o, bit, 1));
+        if (node_.cls == kRate0) continue;
+        if (node_.cls == kRep) {
+          if (e == 0) ok = got_x == path.rep && got_u == path.rep;
+          continue;
+        }
+        ok = got_x == want[e] && got_u == want_u[e];
+      }
+      if (!ok) {
+        fail("node at " + std::to_string(node_.first) + " class " + std::to_string(node_.cls) +
+             ": staged position " + std::to_string(p) + " origin " + std::to_string(origin));
+        break;
+      }
+    }
+    // The codeword staged becomes the u bits of every final position
+    for (int p = 0; p < active_; p++) {
+      std::vector<int> x(node_.size, 0);
+      for (int e = 0; e < node_.size; e++) {
+        if (node_.cls == kRate1 || node_.cls == kSpc) {
+          x[e] = int(get_bits(top_->stage_x_o, p * kLanes + e, 1));
+        } else if (node_.cls == kRep) {
+          x[e] = int(get_bits(top_->stage_x_o, p * kLanes, 1));
+        }
+      }
+      std::vector<int> u = encode(x, 0, node_.size);
+      for (int i = 0; i < node_.size; i++) u_[p][node_.first + i] = u[i];
+    }
+    node_count_[node_.cls]++;
+    node_cycles_[node_.cls] += cycle_ - node_cap_first_;
+    node_min_size_[node_.cls] = std::min(node_min_size_[node_.cls], node_.size);
+    node_max_size_[node_.cls] = std::max(node_max_size_[node_.cls], node_.size);
+    bool perf = fixed_latency_ > 0;
+    psum_done_at_ = cycle_ + 1 + (perf ? 0 : rng_() % 5);
+    path_taken_at_ = cycle_ + 1 + (perf ? 0 : rng_() % 6);
+    crc_taken_at_ = cycle_ + 1 + (perf ? 0 : rng_() % 10);
+    node_live_ = false;
+    nodes_done_++;
+  }
+
+  std::vector<Origin> origins_;
+  NodePath node_path_[kLmax];
+  std::vector<char> node_kinds_;
+  int node_steps_seen_ = 0;
+  int node_splits_ = 0;
+  bool node_checked_ = true;
+  uint64_t path_taken_at_ = 0;
+  uint64_t crc_taken_at_ = 0;
+
+ public:
+  uint64_t node_step_checks_ = 0;
+
+ private:
+#endif
+
 
   // The node's codeword becomes the u bits of every final position
   void finish_node() {
@@ -1048,6 +1321,8 @@ class Bench {
   int node_least_ = 0;
   int node_steps_ = 0;
   uint64_t node_cap_first_ = 0;
+  uint64_t node_cap_last_ = 0;
+  uint64_t first_step_worst_ = 0;
   uint64_t node_done_at_ = 0;
   uint64_t psum_done_at_ = 0;
   uint64_t busy_from_ = 0;
@@ -1291,6 +1566,10 @@ int main(int argc, char** argv) {
               (unsigned long long)bench.checked_costs_, (unsigned long long)bench.ahead_count_,
               (unsigned long long)bench.nodes_done_, (unsigned long long)bench.node_caps_,
               (unsigned long long)bench.node_pass_caps_, bench.failures());
+#ifdef CORE_SMOKE_NODE
+  std::printf("core smoke: cfy_node in place, %llu node steps checked\n",
+              (unsigned long long)bench.node_step_checks_);
+#endif
   std::printf(bench.failures() == 0 ? "PASS\n" : "FAIL\n");
   return bench.failures() == 0 ? 0 : 1;
 }

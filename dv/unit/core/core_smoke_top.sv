@@ -112,7 +112,26 @@ module core_smoke_top
     output logic [      LANES-1:0][MSG_W-1:0] pu_out_o,
     input  logic                              node_done_i,
     input  logic                              node_psum_done_i,
-    input  logic                              node_busy_i
+    input  logic                              node_busy_i,
+
+    // cfy_node, when built with it
+    input  logic [ LMAX-1:0]                         pos_active_i,
+    output logic                                     node_done_o,
+    output logic                                     node_busy_o,
+    output logic                                     step_valid_o,
+    output logic                                     step_all_frozen_o,
+    output logic                                     step_end_o,
+    output logic                                     step_last_o,
+    output logic [SYM_W-1:0]                         step_symbol_o,
+    output logic [ LMAX-1:0][  PM_W-1:0]             step_upd_cost_o,
+    output logic [ LMAX-1:0][       1:0][COST_W-1:0] step_cost_o,
+    output logic                                     stage_valid_o,
+    output logic [ LMAX-1:0]                         stage_active_o,
+    output logic [ LMAX-1:0][SLOT_W-1:0]             stage_origin_o,
+    output logic [ LMAX-1:0][ LANES-1:0]             stage_x_o,
+    output logic [ LMAX-1:0][ LANES-1:0]             stage_u_o,
+    input  logic                                     stage_path_taken_i,
+    input  logic                                     stage_crc_taken_i
 );
 
   // ==========================================================================
@@ -181,6 +200,72 @@ module core_smoke_top
   assign op_pass_o         = op_valid && op_pass;
   assign node_kind_o       = 3'(node_kind);
   assign pu_out_o          = pu_out;
+
+  // ==========================================================================
+  // Fast-node datapath
+  // ==========================================================================
+
+  logic        node_done;
+  logic        node_busy;
+  sym_info_t   step_info;
+  node_stage_t stage;
+
+`ifdef CORE_SMOKE_NODE
+  cfy_node u_node (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cand_start_i      (cand_start_o),
+      .cfg_i             (core_cfg),
+      .node_start_i      (node_start_o),
+      .node_kind_i       (node_kind),
+      .node_level_i      (node_level_o),
+      .node_size_log2_i  (node_size_log2_o),
+      .node_base_i       (node_base_o),
+      .node_last_i       (node_last_o),
+      .slot_of_pos_i     (slot_of_pos_i),
+      .pos_active_i      (pos_active_i),
+      .cap_valid_i       (cap_valid_o),
+      .cap_last_i        (cap_last_o),
+      .cap_elem_i        (cap_elem_o),
+      .cap_lane_lo_i     (cap_lane_lo_o),
+      .cap_width_log2_i  (cap_width_log2_o),
+      .pu_out_i          (pu_out),
+      .step_valid_o      (step_valid_o),
+      .step_info_o       (step_info),
+      .step_upd_cost_o   (step_upd_cost_o),
+      .step_cost_o       (step_cost_o),
+      .surv_valid_i      (surv_valid_i),
+      .surv_i            (surv),
+      .surv_info_i       (surv_info),
+      .node_done_o       (node_done),
+      .node_busy_o       (node_busy),
+      .stage_valid_o     (stage_valid_o),
+      .stage_o           (stage),
+      .stage_path_taken_i(stage_path_taken_i),
+      .stage_crc_taken_i (stage_crc_taken_i)
+  );
+`else
+  // The bench plays the node datapath itself
+  assign node_done       = node_done_i;
+  assign node_busy       = node_busy_i;
+  assign step_valid_o    = 1'b0;
+  assign step_info       = '0;
+  assign step_upd_cost_o = '0;
+  assign step_cost_o     = '0;
+  assign stage_valid_o   = 1'b0;
+  assign stage           = '0;
+`endif
+
+  assign node_done_o       = node_done;
+  assign node_busy_o       = node_busy;
+  assign step_all_frozen_o = step_info.all_frozen;
+  assign step_end_o        = step_info.node_end;
+  assign step_last_o       = step_info.last;
+  assign step_symbol_o     = step_info.symbol;
+  assign stage_active_o    = stage.active;
+  assign stage_origin_o    = stage.origin;
+  assign stage_x_o         = stage.x;
+  assign stage_u_o         = stage.u;
 
   // ==========================================================================
   // Units under test
@@ -303,9 +388,9 @@ module core_smoke_top
       .cap_elem_o           (cap_elem_o),
       .cap_lane_lo_o        (cap_lane_lo_o),
       .cap_width_log2_o     (cap_width_log2_o),
-      .node_done_i          (node_done_i),
+      .node_done_i          (node_done),
       .node_psum_done_i     (node_psum_done_i),
-      .node_busy_i          (node_busy_i)
+      .node_busy_i          (node_busy)
   );
 
   cfy_lmem u_lmem (
