@@ -281,6 +281,14 @@ module cfy_top
   logic                             node_done;
   logic                             node_psum_done;
   logic                             node_busy;
+  logic                             node_step_valid;
+  sym_info_t                        node_step_info;
+  pm_t [LMAX-1:0]                   node_step_upd_cost;
+  cost_t [LMAX-1:0][1:0]            node_step_cost;
+  logic                             stage_valid;
+  node_stage_t                      stage;
+  logic                             stage_path_taken;
+  logic                             stage_crc_taken;
 
   // screening to pruning
   logic                             scr_valid;
@@ -640,13 +648,48 @@ module cfy_top
     mask_cfg.fast = '0;
   end
 
-  assign node_done      = 1'b0;
-  assign node_psum_done = 1'b0;
-  assign node_busy      = 1'b0;
+  cfy_node u_node (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .cand_start_i       (cand_start),
+    .cfg_i              (core_cfg),
+    .node_start_i       (node_start),
+    .node_kind_i        (node_kind),
+    .node_level_i       (node_level),
+    .node_size_log2_i   (node_size_log2),
+    .node_base_i        (node_base),
+    .node_last_i        (node_last),
+    .slot_of_pos_i      (slot_of_pos),
+    .pos_active_i       (pos_active),
+    .cap_valid_i        (cap_valid),
+    .cap_last_i         (cap_last),
+    .cap_elem_i         (cap_elem),
+    .cap_lane_lo_i      (cap_lane_lo),
+    .cap_width_log2_i   (cap_width_log2),
+    .pu_out_i           (pu_out),
+    .step_valid_o       (node_step_valid),
+    .step_info_o        (node_step_info),
+    .step_upd_cost_o    (node_step_upd_cost),
+    .step_cost_o        (node_step_cost),
+    .surv_valid_i       (surv_valid),
+    .surv_i             (surv),
+    .surv_info_i        (surv_info),
+    .node_done_o        (node_done),
+    .node_busy_o        (node_busy),
+    .stage_valid_o      (stage_valid),
+    .stage_o            (stage),
+    .stage_path_taken_i (stage_path_taken),
+    .stage_crc_taken_i  (stage_crc_taken)
+  );
+
+  // Node inputs of cfy_lpn, cfy_path and cfy_crc, and the pass op of cfy_mpu
+  assign node_psum_done   = 1'b0;
+  assign stage_path_taken = 1'b0;
+  assign stage_crc_taken  = 1'b0;
 
   logic unused_node;
-  assign unused_node = ^{op_pass, node_start, node_kind, node_level, node_size_log2, node_base,
-                         node_last, cap_valid, cap_last, cap_elem, cap_lane_lo, cap_width_log2};
+  assign unused_node = ^{op_pass, node_step_valid, node_step_info, node_step_upd_cost,
+                         node_step_cost, stage_valid, stage};
 
   cfy_mask u_mask (
     .clk_i             (clk_i),
