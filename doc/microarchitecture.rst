@@ -80,52 +80,127 @@ is still being written back, and the bank is free again only after PCMS has
 read it. A load runs to its last beat even when the candidate is aborted, so
 that no read data is left in the job queue.
 
+The stall rule of the LLR stream (Interface, Sections 7.3 and 7.4) is
+checked by concurrent assertions in ``cfy_llrin`` on every beat, in the unit
+benches and in every top-level test of the RTL. The checks keep their own
+count of lane collisions. A beat handed to rate recovery is counted by the
+largest number of its LLRs that the sub-block map places on one bank lane,
+which is the number of cycles it holds lane issue. The token condition is the
+presence of the next candidate's token in the prepare stage, whatever delayed
+it. The assertions are listed in the table below.
+
+======================  ==========================================================
+Assertion               Check
+======================  ==========================================================
+``a_stall_in_packet``   A beat of the packet in the receive stage is taken in the
+                        cycle it waits, unless rate recovery holds a beat behind
+                        one that still has two LLRs or more left on one lane
+``a_stall_discard``     A beat that is discarded (before the job marker, after a
+                        long packet, or of a candidate that failed its checks) is
+                        taken in the cycle it waits
+``a_stall_large_n``     From N = 512 up a beat places at most one LLR on each lane
+``a_stall_lane_count``  Rate recovery takes no beat before the count allows, which
+                        keeps the count in step with the pipeline
+``a_stall_first_beat``  When a packet ends while the next candidate has its
+                        token, a bank or no need of one, its combining read
+                        complete and the finish stage free, that candidate is in
+                        the receive stage in the next cycle and its first beat,
+                        if waiting, is taken
+``a_stall_after_read``  When the last beat of the next candidate's combining read
+                        arrives with no packet open, its bank held and the finish
+                        stage free, the candidate has left the prepare stage four
+                        cycles later, so that its first beat is taken by then
+======================  ==========================================================
+
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
 its cache in ``cfy_jobq_tcache``). The lookup stage checks a candidate and
 requests its missing map and frozen set, and hands it on with its last
-request to a wait register or to the evaluate stage, which checks the tables in the cycle both are ready. Three
-candidates, one in each of lookup, wait and evaluate, can have their reads
-outstanding together, and the next frozen-set load starts as the previous
-table token leaves. The candidate list is read one entry per request, so the
-entries stream through the descriptor port. Each table cache holds four entries, an
-entry can be found from the cycle its read is requested, and a miss never
-evicts an entry that the wait or evaluate stage or the frozen-set load still
-holds. At most three are held, so a victim always exists. The cache is
-emptied when the first candidate of a job enters the lookup stage. The last
-read of the job ahead can claim an entry in that cycle, so every entry also
-keeps the low bit of its job's tag and hits only for the same job.
+request to one of two wait registers or to the evaluate stage, which checks
+the tables in the cycle both are ready. Four candidates, one in lookup, two
+waiting and one in evaluate, can have their reads outstanding together. The
+candidate list is read one entry per request, so the entries stream through
+the descriptor port. An entry can be found in a table cache from the cycle
+its read is requested, and a miss never evicts an entry that a later stage
+still holds. The map cache has four entries, of which the wait and evaluate
+stages hold at most three. The frozen-set cache has eight, of which those
+stages and the two frozen-set loads described below hold at most five, so a
+victim always exists. The cache is emptied when the first candidate of a job
+enters the lookup stage. The last read of the job ahead can claim an entry
+in that cycle, so every entry also keeps the low bit of its job's tag and
+hits only for the same job. Candidates enter the lookup stage in list order,
+so entries of at most two jobs are in the cache at once, however many jobs
+are in flight, and one bit tells them apart.
 
-The descriptor unit (``cfy_jobq_desc``) reads the next job's descriptor as
-soon as the current job's list requests have started, and checks it and hands
-it to the completion unit while the current list is still read. The next
-job's list requests follow the last list request of the current job, so its
-entries reach the table stage right behind the current job's last entry and
-the tokens run across the boundary at the interval of a list. Descriptor and
-list reads share ID 0, and a small queue records the kind, list index and job
-of every read in request order. The job fields are kept in two places, used
-by alternate jobs, because the entries of at most two jobs are in flight. A
-count of jobs fetched and not done with their tokens, raised at the
-descriptor read and lowered at a job's last token (or at the check of a
-descriptor that fails), holds the descriptor reads at two such jobs.
+A candidate's token and its frozen-set load leave the evaluate stage
+together. The load waits for a free half of the ``cfy_mask`` table, copies
+the staged frozen set into it and sends the table token. A candidate whose
+load cannot start yet, because the load ahead still waits for a half or for
+its table token to be taken, waits in a pending register, so that its token
+is not held back by the decode that frees the half. Otherwise a token would
+leave only when the decoder starts the candidate two ahead, and the copy of
+a frozen set of 1,024 bits ahead of it (eight cycles) would make it later
+than the bank that the same start frees. The token register frees in the
+cycle its token is taken, and a token is issued only into a free register,
+so a job's first token can follow the last token of the job ahead without
+an idle cycle but is never issued while that token is held. The cover
+property ``c_token_across_jobs`` counts the first case.
 
-A job fetched while that count was not zero is marked as fetched ahead, and
-the mark travels with its entries. If such a job is aborted before its first
+The descriptor unit (``cfy_jobq_desc``) holds up to eight decode jobs that
+have been fetched and are not yet done with their tokens, each in a place
+taken in fetch order at its descriptor read. The place keeps the job's slot,
+tag, fetched-ahead mark and configuration, and the defaults are captured into
+it at the read. Descriptor reads of several jobs are outstanding together.
+Their beats return in request order, and each job is checked in the cycle
+after its second beat and handed to the completion unit in fetch order.
+Lists are requested in place order, once a job has been handed on, and the
+next job's list requests follow the last list request of the current job in
+the same cycle, so its entries reach the table stage right behind the
+current job's last entry and the tokens run across the boundary at the
+interval of a list. A job with a descriptor error is passed over by the list
+stage. Descriptor and list reads share ID 0, and a small queue records the
+kind, list index and place of every read in request order, so that each
+entry takes its job's fields from its place. Descriptor reads go ahead of
+list reads, except past a list request that the read port has not yet
+taken.
+
+A job is done with its tokens when the table stage takes its last candidate,
+which reports the place, or, after a descriptor error, when the list stage
+passes it. Places are given back in fetch order, so a job that is done out of
+order keeps its place until the jobs ahead of it are done, and a new
+descriptor read waits for a free place. A job fetched while any place holds a
+job that is not done with its tokens is marked as fetched ahead, and the mark
+travels with its entries. If such a job is aborted before its first
 candidate leaves the evaluate stage, the table stage passes all its
 candidates to the result unit (``cfy_jobq_res``) without a token or a table
 load, and marks them. When a marked candidate reaches the head of the result
 queue between two candidates of the core, the result unit makes its aborted
 record itself, so the job's summary and status word follow in ring order as
-for any other job.
+for any other job. The completion unit queues up to 16 jobs, the eight in
+flight and the jobs that are done with their tokens and wait for their
+results.
 
-The table port of the read engine allows four bursts in flight, two
-candidates' worth, which sets the 12-cycle latency limit of the token rate
-(Interface, Section 7.4). The combining port has a region of 32 beats in the
-shared read buffer (Timing, Section 4.5) and tracks four bursts, and
-``cfy_jobq`` requests a buffer in pieces of four beats, so at most 16 beats
-are in flight. A burst's tracker entry is freed one cycle after its last
-beat and the next piece is granted in the cycle after that, so the port
-delivers 16 beats every L + 6 cycles at a read latency of L cycles, which is
-one beat per cycle up to 10 cycles and 0.89 at 12.
+Eight places cover the shortest decode, a candidate of N = 32 at L = 1
+(pre-computation for 9 cycles and a decode of about 20 cycles), at a read
+latency of 30 cycles. A job held for a place is fetched when the job eight
+ahead of it issues its last token, and its reads take about three latencies
+and 35 cycles. Its first packet follows the packets of the seven jobs between,
+and each packet waits for the bank that the pre-computation of the candidate
+two ahead frees, so at least six decodes pass first. With four places the
+first packet of the fifth job of a burst queued while the block is idle
+waited 14 to 16 cycles for its token at a latency of 30 cycles in the job
+queue bench (three seeds), and with eight none did.
+
+The descriptor and table ports of the read engine allow eight bursts in
+flight each, which covers the reads of four candidates on the table port. A
+candidate of N = 128 that reads its own tables still moves seven beats over
+the read data channel (its list entry, map and frozen set), so the channel
+rather than the latency sets its token interval. The combining port has a
+region of 32 beats in the shared read buffer (Timing, Section 4.5) and tracks
+four bursts, and ``cfy_jobq`` requests a buffer in pieces of four beats, so
+at most 16 beats are in flight. A burst's tracker entry is freed one cycle
+after its last beat and the next piece is granted in the cycle after that,
+so the port delivers 16 beats every L + 6 cycles at a read latency of L
+cycles, which is one beat per cycle up to 10 cycles and 0.89 at 12.
 
 4. Decode core contracts
 ========================
@@ -512,3 +587,116 @@ Next op                                Look-ahead   Otherwise
 g, then its f                          1, then 2    3, then 4
 g at the leaf, first S-COMBS stage     1            3
 =====================================  ===========  ===========
+
+6. Fast-node datapath
+=====================
+
+``cfy_node`` decodes a fast node (Specification, Section 4.9) inside the list.
+It takes the node's messages from the PU output register, forms the costs of
+every step and sends them to ``cfy_lpn`` by list position, follows the
+survivors of each step, and at node end writes the staging register that
+``cfy_path`` and ``cfy_crc`` read. The segmented sums are placed in
+``cfy_node_sum``, the least-reliable search in ``cfy_node_search`` and the
+staging register in ``cfy_node_stage``. Every array is in flops, and
+``cand_start`` returns the control state to idle.
+
+6.1 Capture
+-----------
+
+In a capture cycle, lanes lo to lo + 2^w - 1 of every slot slice (W = 128/L
+lanes) hold consecutive elements of the node, where lo is ``cap_lane_lo``
+and w is ``cap_width_log2``. The magnitudes and hard decisions of those
+lanes are registered, and every other lane is registered as zero, so that
+no later stage needs the lane mask. The hard decisions are also kept
+shifted down by lo, which places element e of slot s in bit s·W + e. The
+data stays in slot order, and ``slot_of_pos`` and ``pos_active`` are
+sampled at ``node_start``. A rate-1 or SPC node must arrive in one capture
+with ``cap_elem`` = 0, and a rate-0 or REP node may take any number of
+chunks, which together hold exactly its Nv elements.
+
+6.2 Sums
+--------
+
+``cfy_node_sum`` forms C0 = Σ h·m, C1 = Σ (1 - h)·m and the parity of h for
+every slot in two registered stages. The first sums each group of 16 lanes,
+and the second adds the groups of a slot (16, 32, 64 or 128 lanes by L)
+into a 16-bit sum that accumulates over the chunks. The sums are kept whole
+and saturated at 4,095 where they are used, which gives the value of the
+specification because every term is non-negative. A node of N/2 positions
+sums to at most 65,024, so the sums never wrap.
+
+6.3 Least-reliable search
+-------------------------
+
+``cfy_node_search`` finds the positions of a rate-1 or SPC node in ascending
+order of (m_i, i), one per search of two cycles. The first cycle takes the
+least magnitude of each group of 16 lanes, the lower lane winning a tie,
+and the second takes the least group of each slot and converts the lane
+into an element index. Each search first removes the lane that the search
+before it found. The first position is held on its own for the SPC costs,
+and the positions of the splits go through a queue of two entries, which
+hold the split in flight and the one after it. A search starts only while
+the queue has room.
+
+6.4 Steps
+---------
+
+Steps follow Specification, Section 4.9.1, in the order listed in the table
+below. A rate-1 node without a split (L = 1) sends one all-frozen update of
+cost 0, which changes no PM but gives the node a last step that carries
+``node_end`` and ``last``.
+
+=========  =======================================  ===========================
+Class      Steps                                    Least-reliable positions
+=========  =======================================  ===========================
+Rate-0     Update with C0                           none
+REP        Update with min(C0, C1), then decision   none
+Rate-1     T splits, or one update of cost 0        T
+SPC        Update with γ·m_(i_1), then T splits     T + 1
+=========  =======================================  ===========================
+
+Each list position records the node-start position it descends from, the
+slot of that position (where its sums and positions are kept), whether
+x at i_1 differs from h (SPC) and its REP decision. The codewords of the L
+positions are kept in one register of 128 bits, with element e of position
+p in bit p·W + e. A split forks these fields and codewords by the survivors'
+sources and applies the split's flips in the release cycle.
+
+The first step is formed from the registered state three cycles after the
+last capture and leaves from the step register in the fourth. The step
+after an all-frozen update is formed in the update's release cycle, because
+an update keeps every position in place. While a split is in flight, the
+costs of the next split are prepared for every source position and decision
+and registered, and in the release cycle each new position selects its cost
+by its survivor's source and hypothesis. When the next position was not
+found in time, the step is formed from the updated state one cycle later.
+A step therefore leaves one or two cycles after the survivors before it,
+never in the same cycle. The costs of inactive positions are sent as 0.
+
+6.5 Node end
+------------
+
+The staging register is written in the cycle after the last step's
+survivors, and ``node_done`` pulses in the next cycle, as ``stage_valid``
+rises. The u bits are
+formed by the butterfly u = x·F^{⊗ν} within each position's W bits, where
+the bits beyond the node are zero. A REP node records its decision v in bit
+0 of x and u, and a rate-0 node records zeros. ``node_busy`` equals
+``stage_valid`` and falls in the cycle after both ``stage_path_taken`` and
+``stage_crc_taken`` have been seen, which can arrive in either order or
+together.
+
+With the pruning latencies of Section 4.6 (1 for an update, and 1, 2, 4
+or 7 for a one-bit decision at L = 1, 2, 4 or 8), a node of S steps whose
+latencies add up to P takes 5 + S + P cycles from the last capture to
+``node_done``. The cycles of a node that takes every split are listed in
+the table below, as measured by ``unit_node_lpn_latency``.
+
+=======  =======  =======  =======  =======
+Class    L = 1    L = 2    L = 4    L = 8
+=======  =======  =======  =======  =======
+Rate-0   7        7        7        7
+REP      9        10       12       15
+Rate-1   7        8        20       61
+SPC      7        10       22       63
+=======  =======  =======  =======  =======
