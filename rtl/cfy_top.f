@@ -27,6 +27,7 @@ rtl/core/cfy_path.sv
 rtl/core/cfy_crc.sv
 rtl/core/cfy_node_sum.sv
 rtl/core/cfy_node_search.sv
+rtl/core/cfy_node_stage.sv
 rtl/core/cfy_node.sv
 rtl/core/cfy_seq_sched.sv
 rtl/core/cfy_seq.sv
