@@ -52,6 +52,8 @@ module core_smoke_top
     output logic [   SYM_W-1:0]                          sym_req_symbol_o,
     input  logic [    MMAX-1:0]                          sym_frozen_i,
     input  logic                                         sym_all_frozen_i,
+    input  logic [  LEVELS-1:0]                          sym_node_fast_i,
+    input  logic [  LEVELS-1:0][        2:0]             sym_node_class_i,
     output logic                                         psum_req_valid_o,
     output logic [ LEVEL_W-1:0]                          psum_req_level_o,
     output logic [   POS_W-1:0]                          psum_req_base_o,
@@ -86,27 +88,69 @@ module core_smoke_top
     input  logic [   SYM_W-1:0]                          surv_symbol_i,
     input  logic                                         surv_all_frozen_i,
     input  logic                                         surv_last_i,
+    input  logic                                         surv_node_i,
+    input  logic                                         surv_node_end_i,
     input  logic                                         early_term_i,
     output logic                                         end_valid_o,
     output logic [         1:0]                          end_kind_o,
     output logic [         3:0]                          end_status_o,
-    output logic [        23:0]                          cycles_o
+    output logic [        23:0]                          cycles_o,
+
+    // fast-node stand-in
+    output logic                              op_pass_o,
+    output logic                              node_start_o,
+    output logic [            2:0]            node_kind_o,
+    output logic [    LEVEL_W-1:0]            node_level_o,
+    output logic [NODE_SIZE_W-1:0]            node_size_log2_o,
+    output logic [      POS_W-1:0]            node_base_o,
+    output logic                              node_last_o,
+    output logic                              cap_valid_o,
+    output logic                              cap_last_o,
+    output logic [      POS_W-1:0]            cap_elem_o,
+    output logic [ LANE_IDX_W-1:0]            cap_lane_lo_o,
+    output logic [LANE_LOG2_W-1:0]            cap_width_log2_o,
+    output logic [      LANES-1:0][MSG_W-1:0] pu_out_o,
+    input  logic                              node_done_i,
+    input  logic                              node_psum_done_i,
+    input  logic                              node_busy_i,
+
+    // cfy_node, when built with it
+    input  logic [ LMAX-1:0]                         pos_active_i,
+    output logic                                     node_done_o,
+    output logic                                     node_busy_o,
+    output logic                                     step_valid_o,
+    output logic                                     step_all_frozen_o,
+    output logic                                     step_end_o,
+    output logic                                     step_last_o,
+    output logic [SYM_W-1:0]                         step_symbol_o,
+    output logic [ LMAX-1:0][  PM_W-1:0]             step_upd_cost_o,
+    output logic [ LMAX-1:0][       1:0][COST_W-1:0] step_cost_o,
+    output logic                                     stage_valid_o,
+    output logic [ LMAX-1:0]                         stage_active_o,
+    output logic [ LMAX-1:0][SLOT_W-1:0]             stage_origin_o,
+    output logic [ LMAX-1:0][ LANES-1:0]             stage_x_o,
+    output logic [ LMAX-1:0][ LANES-1:0]             stage_u_o,
+    input  logic                                     stage_path_taken_i,
+    input  logic                                     stage_crc_taken_i
 );
 
   // ==========================================================================
   // Token and survivor packing
   // ==========================================================================
 
-  bank_token_t                          bank;
-  table_token_t                         table_token;
-  l1_write_t                            l1_wr;
-  survivor_t    [LMAX-1:0]              surv;
-  sym_info_t                            surv_info;
-  core_cfg_t                            core_cfg;
-  cost_t        [LMAX-1:0][HYP_MAX-1:0] cost;
-  sym_info_t                            cost_info;
-  end_kind_e                            end_kind;
-  cand_status_e                         end_status;
+  bank_token_t                            bank;
+  table_token_t                           table_token;
+  l1_write_t                              l1_wr;
+  survivor_t    [  LMAX-1:0]              surv;
+  sym_info_t                              surv_info;
+  core_cfg_t                              core_cfg;
+  cost_t        [  LMAX-1:0][HYP_MAX-1:0] cost;
+  sym_info_t                              cost_info;
+  node_class_e  [LEVELS-1:0]              sym_node_class;
+  node_class_e                            node_kind;
+  logic                                   op_pass;
+  end_kind_e                              end_kind;
+  cand_status_e                           end_status;
 
   always_comb begin
     bank                       = '0;
@@ -134,6 +178,11 @@ module core_smoke_top
     surv_info.symbol     = surv_symbol_i;
     surv_info.all_frozen = surv_all_frozen_i;
     surv_info.last       = surv_last_i;
+    surv_info.node       = surv_node_i;
+    surv_info.node_end   = surv_node_end_i;
+    for (int l = 0; l < LEVELS; l++) begin
+      sym_node_class[l] = node_class_e'(sym_node_class_i[l]);
+    end
   end
 
   assign cfg_n_log2_o      = core_cfg.n_log2;
@@ -148,6 +197,75 @@ module core_smoke_top
   assign end_kind_o        = end_kind;
   assign end_status_o      = end_status;
   assign cycles_o          = u_seq.cycles_q;
+  assign op_pass_o         = op_valid && op_pass;
+  assign node_kind_o       = 3'(node_kind);
+  assign pu_out_o          = pu_out;
+
+  // ==========================================================================
+  // Fast-node datapath
+  // ==========================================================================
+
+  logic        node_done;
+  logic        node_busy;
+  sym_info_t   step_info;
+  node_stage_t stage;
+
+`ifdef CORE_SMOKE_NODE
+  cfy_node u_node (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cand_start_i      (cand_start_o),
+      .cfg_i             (core_cfg),
+      .node_start_i      (node_start_o),
+      .node_kind_i       (node_kind),
+      .node_level_i      (node_level_o),
+      .node_size_log2_i  (node_size_log2_o),
+      .node_base_i       (node_base_o),
+      .node_last_i       (node_last_o),
+      .slot_of_pos_i     (slot_of_pos_i),
+      .pos_active_i      (pos_active_i),
+      .cap_valid_i       (cap_valid_o),
+      .cap_last_i        (cap_last_o),
+      .cap_elem_i        (cap_elem_o),
+      .cap_lane_lo_i     (cap_lane_lo_o),
+      .cap_width_log2_i  (cap_width_log2_o),
+      .pu_out_i          (pu_out),
+      .step_valid_o      (step_valid_o),
+      .step_info_o       (step_info),
+      .step_upd_cost_o   (step_upd_cost_o),
+      .step_cost_o       (step_cost_o),
+      .surv_valid_i      (surv_valid_i),
+      .surv_i            (surv),
+      .surv_info_i       (surv_info),
+      .node_done_o       (node_done),
+      .node_busy_o       (node_busy),
+      .stage_valid_o     (stage_valid_o),
+      .stage_o           (stage),
+      .stage_path_taken_i(stage_path_taken_i),
+      .stage_crc_taken_i (stage_crc_taken_i)
+  );
+`else
+  // The bench plays the node datapath itself
+  assign node_done       = node_done_i;
+  assign node_busy       = node_busy_i;
+  assign step_valid_o    = 1'b0;
+  assign step_info       = '0;
+  assign step_upd_cost_o = '0;
+  assign step_cost_o     = '0;
+  assign stage_valid_o   = 1'b0;
+  assign stage           = '0;
+`endif
+
+  assign node_done_o       = node_done;
+  assign node_busy_o       = node_busy;
+  assign step_all_frozen_o = step_info.all_frozen;
+  assign step_end_o        = step_info.node_end;
+  assign step_last_o       = step_info.last;
+  assign step_symbol_o     = step_info.symbol;
+  assign stage_active_o    = stage.active;
+  assign stage_origin_o    = stage.origin;
+  assign stage_x_o         = stage.x;
+  assign stage_u_o         = stage.u;
 
   // ==========================================================================
   // Units under test
@@ -212,6 +330,8 @@ module core_smoke_top
       .sym_req_symbol_o     (sym_req_symbol_o),
       .sym_frozen_i         (sym_frozen_i),
       .sym_all_frozen_i     (sym_all_frozen_i),
+      .sym_node_fast_i      (sym_node_fast_i),
+      .sym_node_class_i     (sym_node_class),
       .psum_req_valid_o     (psum_req_valid_o),
       .psum_req_level_o     (psum_req_level_o),
       .psum_req_base_o      (psum_req_base_o),
@@ -255,7 +375,22 @@ module core_smoke_top
       .sel_wr_row_o         (ahead_wr_row),
       .sel_leaf_o           (ahead_leaf),
       .sel_info_o           (ahead_info),
-      .sel_size_log2_o      (ahead_size_log2)
+      .sel_size_log2_o      (ahead_size_log2),
+      .op_pass_o            (op_pass),
+      .node_start_o         (node_start_o),
+      .node_kind_o          (node_kind),
+      .node_level_o         (node_level_o),
+      .node_size_log2_o     (node_size_log2_o),
+      .node_base_o          (node_base_o),
+      .node_last_o          (node_last_o),
+      .cap_valid_o          (cap_valid_o),
+      .cap_last_o           (cap_last_o),
+      .cap_elem_o           (cap_elem_o),
+      .cap_lane_lo_o        (cap_lane_lo_o),
+      .cap_width_log2_o     (cap_width_log2_o),
+      .node_done_i          (node_done),
+      .node_psum_done_i     (node_psum_done_i),
+      .node_busy_i          (node_busy)
   );
 
   cfy_lmem u_lmem (
@@ -319,5 +454,47 @@ module core_smoke_top
       .cost_o         (cost),
       .cost_info_o    (cost_info)
   );
+
+  // ==========================================================================
+  // Op trace
+  // ==========================================================================
+
+  // With +optrace=FILE every cycle that issues or looks up anything is
+  // written out, so that two builds can be compared cycle by cycle
+  int unsigned trace_cycle;
+  int          trace_fd;
+
+  initial begin
+    string trace_path;
+    trace_cycle = 0;
+    trace_fd    = 0;
+    if ($value$plusargs("optrace=%s", trace_path)) trace_fd = $fopen(trace_path, "w");
+  end
+
+  always @(posedge clk_i) begin
+    trace_cycle <= trace_cycle + 1;
+    if (trace_fd != 0 && (u_seq.op_valid_o || u_seq.sel_valid_o || u_seq.sym_req_valid_o ||
+                          u_seq.psum_req_valid_o || u_seq.psum_l1_req_valid_o ||
+                          u_seq.frozen_valid_o || u_seq.level_written_o || u_seq.end_valid_o ||
+                          u_seq.cand_start_o)) begin
+      $fwrite(trace_fd,
+              "%0d op %b %b %b %h %b %0d %b %b %b %0d %0d %0d %0d %0d %b %0d %b %b %0d %b",
+              trace_cycle, u_seq.op_valid_o, u_seq.op_func_o, u_seq.op_leaf_o, u_seq.op_info_o,
+              u_seq.op_group_en_o, u_seq.op_group_o, u_seq.op_l1_o, u_seq.op_l1_right_o,
+              u_seq.op_l1_hi16_o, u_seq.op_l1_lo_row_o, u_seq.op_l1_hi_row_o, u_seq.op_rd_level_o,
+              u_seq.op_rd_lo_row_o, u_seq.op_rd_hi_row_o, u_seq.op_fold_o, u_seq.op_fold_log2_o,
+              u_seq.op_wr_o, u_seq.op_wr_bank_o, u_seq.op_wr_row_o, u_seq.op_pre_o);
+      $fwrite(trace_fd, " sel %b %b %b %0d %b %h %0d", u_seq.sel_valid_o, u_seq.sel_wr_o,
+              u_seq.sel_wr_bank_o, u_seq.sel_wr_row_o, u_seq.sel_leaf_o, u_seq.sel_info_o,
+              u_seq.sel_size_log2_o);
+      $fwrite(trace_fd, " sym %b %0d psum %b %0d %0d l1 %b %0d %0d", u_seq.sym_req_valid_o,
+              u_seq.sym_req_symbol_o, u_seq.psum_req_valid_o, u_seq.psum_req_level_o,
+              u_seq.psum_req_base_o, u_seq.psum_l1_req_valid_o, u_seq.psum_l1_lo_base_o,
+              u_seq.psum_l1_hi_base_o);
+      $fwrite(trace_fd, " fz %b %0d lw %b %0d end %b %0d start %b\n", u_seq.frozen_valid_o,
+              u_seq.frozen_symbol_o, u_seq.level_written_o, u_seq.level_written_level_o,
+              u_seq.end_valid_o, u_seq.end_kind_o, u_seq.cand_start_o);
+    end
+  end
 
 endmodule
