@@ -244,12 +244,15 @@ jobs_error_ahead      A job behind a long one with a malformed descriptor       
                       status for that job only, its descriptor read before the
                       status word of the job ahead, status words in ring
                       order, the jobs ahead and behind exact
-jobs_ring_ahead       Decode ring disabled with job B fetched ahead of job A and  None
-                      job C queued behind: A and B complete, C is not fetched
-                      for 3,000 cycles and completes exact once the ring is
-                      enabled. A TAIL write queuing two jobs while B is fetched
-                      ahead: B's descriptor not read again, every job exact in
-                      ring order
+jobs_ring_ahead       Nine jobs queued behind job A, which holds back its last    None
+                      tokens: seven fetched ahead and two held by the limit of
+                      eight jobs in flight, DEC_FETCH eight slots past A. The
+                      decode ring disabled, the eight fetched jobs complete, the
+                      two held jobs are not fetched for 3,000 cycles and
+                      complete exact once the ring is enabled. A TAIL write
+                      queuing two jobs while B is fetched ahead: both fetched
+                      ahead while A holds its tokens, B's descriptor not read
+                      again, every job exact in ring order
 jobs_short_chain      60 jobs of one or two candidates queued with one TAIL       None
                       write before the first packet, at read latencies of 1,
                       12 and 30 cycles, N = 32 to 128, L = 1 with every M and

@@ -16,6 +16,7 @@ namespace {
 constexpr uint32_t kCauseJobError    = 1u << CFY_IRQ_JOB_ERROR_LSB;
 constexpr uint32_t kCauseAbortMissed = 1u << CFY_IRQ_ABORT_MISSED_LSB;
 constexpr uint64_t kWaitLimit        = 400'000;
+constexpr size_t   kJobsInFlight     = 8;
 
 // ============================================================================
 // Read completions
@@ -383,46 +384,57 @@ void fault_ahead(Env& env, Fault fault) {
 // Ring disable and TAIL write with a job fetched ahead
 // ============================================================================
 
-// Jobs A, B and C are queued, A holds back its last tokens so that B is
-// fetched ahead and C is not. The ring is disabled, A and B complete, and
-// C waits unfetched until the ring is enabled again.
+// Job A holds back its last tokens while nine jobs are queued behind it.
+// The seven behind A are fetched ahead, and the last two are held by the
+// limit of jobs in flight. The ring is disabled, the eight fetched jobs
+// complete, and the two held jobs stay unfetched until the ring is enabled
+// again.
 void disable_ahead(Env& env, ReadWatch& watch) {
-  std::vector<DecJob> jobs = {long_job(env, 6), short_job(env, 2, true), short_job(env, 2)};
-  DecJob &ahead = jobs[0], &behind = jobs[1], &waiting = jobs[2];
+  std::vector<DecJob> jobs = {long_job(env, 6), short_job(env, 2, true)};
+  while (jobs.size() < kJobsInFlight + 2) jobs.push_back(short_job(env, static_cast<int>(jobs.size() % 2) + 1));
+  DecJob &ahead = jobs[0], &last_fetched = jobs[kJobsInFlight - 1], &held = jobs[kJobsInFlight];
   for (auto& job : jobs) env.fw.submit(job, false);
   env.fw.doorbell_decode();
   send_some(env, ahead, 0, 2);
-  wait_fetched_ahead(env, watch, ahead, behind, "ring_ahead");
-  TB_CHECK(fetched_from(env, ahead) == 2, "ring_ahead: DEC_FETCH %d, job %u fetched while jobs %u and %u "
-           "still hold tokens", dec_fetch(env), waiting.number, ahead.number, behind.number);
+  wait_fetched_ahead(env, watch, ahead, last_fetched, "ring_ahead");
+
+  // The limit holds while A keeps its tokens
+  env.ticks(500);
+  TB_CHECK(fetched_from(env, ahead) == kJobsInFlight && dec_head(env) == ahead.slot,
+           "ring_ahead: DEC_FETCH %d and DEC_HEAD %d with job %u holding tokens, %d jobs in flight expected from "
+           "slot %d", dec_fetch(env), dec_head(env), ahead.number, static_cast<int>(kJobsInFlight), ahead.slot);
 
   uint32_t ctrl = env.fw.read(CFY_REG_CTRL);
   env.fw.write(CFY_REG_CTRL, ctrl & ~CFY_CTRL_DEC_ENABLE_MASK);
   uint64_t disabled = g_cycle;
   send_some(env, ahead, 2, ahead.cands.size());
-  env.fw.send_packets(behind);
-  finish_decode(env, ahead);
-  finish_decode(env, behind);
+  for (size_t j = 1; j < kJobsInFlight; ++j) env.fw.send_packets(jobs[j]);
+  for (size_t j = 0; j < kJobsInFlight; ++j) finish_decode(env, jobs[j]);
 
-  // The job behind stays unfetched
+  // The held jobs stay unfetched
   env.ticks(3000);
-  uint64_t slot = dec_slot_addr(env, waiting);
-  TB_CHECK(reads_at(env, 0, slot, slot + 32, disabled).empty(),
-           "ring_ahead: job %u's descriptor read while the ring is disabled", waiting.number);
-  TB_CHECK(dec_fetch(env) == waiting.slot && dec_head(env) == waiting.slot,
+  for (size_t j = kJobsInFlight; j < jobs.size(); ++j) {
+    uint64_t slot = dec_slot_addr(env, jobs[j]);
+    TB_CHECK(reads_at(env, 0, slot, slot + 32, disabled).empty(),
+             "ring_ahead: job %u's descriptor read while the ring is disabled", jobs[j].number);
+    TB_CHECK(!get(env.mem.read32(slot + CFY_JOB_STATUS_OFS), CFY_JSW_DONE_MASK, CFY_JSW_DONE_LSB),
+             "ring_ahead: job %u completed with the ring disabled", jobs[j].number);
+  }
+  TB_CHECK(dec_fetch(env) == held.slot && dec_head(env) == held.slot,
            "ring_ahead: DEC_FETCH %d and DEC_HEAD %d with the ring disabled, both %d expected", dec_fetch(env),
-           dec_head(env), waiting.slot);
-  TB_CHECK(!get(env.mem.read32(slot + CFY_JOB_STATUS_OFS), CFY_JSW_DONE_MASK, CFY_JSW_DONE_LSB),
-           "ring_ahead: job %u completed with the ring disabled", waiting.number);
+           dec_head(env), held.slot);
 
   env.fw.write(CFY_REG_CTRL, ctrl);
-  env.fw.send_packets(waiting);
-  finish_decode(env, waiting);
-  check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2]}, "ring_ahead disable");
+  for (size_t j = kJobsInFlight; j < jobs.size(); ++j) env.fw.send_packets(jobs[j]);
+  for (size_t j = kJobsInFlight; j < jobs.size(); ++j) finish_decode(env, jobs[j]);
+  std::vector<DecJob*> order;
+  for (auto& job : jobs) order.push_back(&job);
+  check_ring_order(env, order, "ring_ahead disable");
 }
 
-// Job B is fetched ahead of A, then one TAIL write queues C and D. B's
-// descriptor is not read again and every job is exact.
+// Job B is fetched ahead of A, then one TAIL write queues C and D. Both are
+// fetched ahead too, as the limit is not reached, B's descriptor is not read
+// again and every job is exact.
 void tail_ahead(Env& env, ReadWatch& watch) {
   std::vector<DecJob> jobs = {long_job(env, 6), short_job(env, 2, true), short_job(env, 1),
                               short_job(env, 2)};
@@ -436,6 +448,7 @@ void tail_ahead(Env& env, ReadWatch& watch) {
   env.fw.submit(jobs[2], false);
   env.fw.submit(jobs[3], true);
   uint64_t tail_write = g_cycle;
+  wait_fetched_ahead(env, watch, ahead, jobs[3], "ring_ahead");
   send_some(env, ahead, 2, ahead.cands.size());
   for (size_t j = 1; j < jobs.size(); ++j) env.fw.send_packets(jobs[j]);
   for (auto& job : jobs) finish_decode(env, job);
