@@ -143,9 +143,10 @@ errors                Malformed descriptors (six kinds), nine malformed         
                       candidate kinds, SLVERR and DECERR on a descriptor, a
                       frozen set, a map, a combining read, a result record and a
                       status word, a candidate list read error on entry 1 of 3
-                      (the whole entry, then its last beat only) with every
-                      packet sent, each followed by an exact job, interrupt
-                      causes and ERR_CAPTURE checked
+                      with every packet sent, each followed by an exact job,
+                      interrupt causes and ERR_CAPTURE checked. A read error on
+                      the reserved bytes 48 to 63 of entry 1 of 3, which are
+                      not read: no beat of them read and every candidate exact
 framing               Missing marker, stale tag, marker inside a packet, short    R6, D1
                       and long packets, abort at the ring wrap with the aborted
                       job's packets sent, reset in the middle of a packet

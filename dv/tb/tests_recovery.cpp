@@ -136,19 +136,18 @@ TB_TEST(errors) {
       env.mem.clear_errors();
     }
 
-    // Candidate list read error on entry 1 of 3, first on the whole entry
-    // and then on its last beat only. Candidate 0 is decoded, candidate 1
-    // consumes its packet without a record and candidate 2 is dropped. The
-    // demapper sends all three packets, as it cannot know of the error, and
-    // the next job must be exact.
-    for (int variant = 0; variant < 2; ++variant) {
+    // Candidate list read error on entry 1 of 3. Candidate 0 is decoded,
+    // candidate 1 consumes its packet without a record and candidate 2 is
+    // dropped. The demapper sends all three packets, as it cannot know of
+    // the error, and the next job must be exact.
+    {
       DecJob job    = small_job(env.rng, 3, 100.0);
       job.list_addr = env.fw.alloc(64 * 3, 64);
       AxiErrorRange error;
-      error.low             = job.list_addr + (variant == 0 ? 64 : 112);
+      error.low             = job.list_addr + 64;
       error.high            = job.list_addr + 128;
       error.write           = false;
-      error.resp            = variant == 0 ? 2 : 3;
+      error.resp            = 2;
       job.expect_job_status = kJobListBus;
       job.entries_read      = 1;
       env.mem.add_error(error);
@@ -218,6 +217,26 @@ TB_TEST(errors) {
       capture = env.fw.read(CFY_REG_ERR_CAPTURE);
       TB_CHECK(((capture >> CFY_ERR_CAPTURE_VALID_LSB) & 1) == 0,
                "ERR_CAPTURE valid stays set after W1C (0x%08x)", capture);
+    }
+
+    // Read error on the reserved bytes 48 to 63 of entry 1 of 3. Those
+    // bytes are never read, so the fault must not be seen and every
+    // candidate must decode.
+    {
+      DecJob job    = small_job(env.rng, 3, 100.0);
+      job.list_addr = env.fw.alloc(64 * 3, 64);
+      AxiErrorRange error;
+      error.low   = job.list_addr + 64 + 48;
+      error.high  = job.list_addr + 128;
+      error.write = false;
+      error.resp  = 3;
+      env.mem.add_error(error);
+      with_next(env, job, 0);
+      TB_CHECK(!(env.fw.causes_seen & kCauseJobError), "errors: job error cause with a fault on reserved entry "
+               "bytes only");
+      TB_CHECK(env.mem.error_hits() == 0, "errors: reserved bytes 48 to 63 of a candidate entry read %d times",
+               env.mem.error_hits());
+      env.mem.clear_errors();
     }
   }
   check_counters(env);
