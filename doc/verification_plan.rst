@@ -262,12 +262,14 @@ jobs_short_chain      60 jobs of one or two candidates queued with one TAIL     
                       Most jobs carry noise frames with an early-termination
                       threshold of 1, which stop within a few symbols, and
                       the rest decode in full. A wait is charged to the beat
-                      the front end holds, two behind the beat offered, and
-                      counted while a bank is certainly free as in
-                      stream_rate, the lane collisions of each beat and of
-                      the last beat ahead allowed. The first packet of every
-                      later job is reported with its descriptor, entry and
-                      table reads, and so are the waits of later packets
+                      at the head of the two-beat buffer, two behind the beat
+                      offered, and counted while a bank is certainly free as
+                      in stream_rate. The lane collisions of each beat and of
+                      the last two beats ahead are allowed, because a slow
+                      beat holds the port while it offers the fourth beat
+                      after it. The first packet of every later job is
+                      reported with its descriptor, entry and table reads,
+                      and so are the waits of later packets
 jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued     None
                       with one TAIL write at 12 cycles of read latency, each
                       candidate with its own frozen set and map and one of

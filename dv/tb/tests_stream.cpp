@@ -316,10 +316,20 @@ StreamRate measure(const Env& env, const std::vector<DecJob*>& jobs, const PortM
   std::vector<uint64_t> budget(count, 0);
   std::vector<uint64_t> carried(count, 0);
   std::vector<uint64_t> before(count, 0);
+  std::vector<uint64_t> beat_excess;
+  for (const auto& entry : cands) {
+    std::vector<uint64_t> excess = lane_excess(*entry.cand);
+    beat_excess.insert(beat_excess.end(), excess.begin(), excess.end());
+  }
   for (size_t c = 0; c < count; ++c) {
-    // The two-beat buffer carries the lag of the packet ahead into this one
+    // The front end holds three beats behind the one it works on, so the
+    // lag of a slow beat is charged two beats later, and the last two beats
+    // ahead carry theirs into this packet
     if (rules.lane_limit && rules.front_end) {
-      budget[c] = lane_budget(*cands[c].cand) + (c ? lane_excess(*cands[c - 1].cand).back() : 0);
+      budget[c] = lane_budget(*cands[c].cand);
+      for (size_t beat = first_beat[c] >= 2 ? first_beat[c] - 2 : 0; beat < first_beat[c]; ++beat) {
+        budget[c] += beat_excess[beat];
+      }
     } else if (rules.lane_limit) {
       budget[c] = lane_budget(*cands[c].cand) + (c ? lane_budget(*cands[c - 1].cand) : 0);
     } else {
