@@ -277,6 +277,15 @@ jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued   
                       its one-beat packet follows its token. Every candidate's
                       tables read, every cycle before a first beat seen at
                       the port as a wait, MALFORMED records
+jobs_long_packets     30 jobs of one or two candidates queued with one TAIL       None
+                      write before the first packet, at read latencies of 1 and
+                      12 cycles, N = 32 to 128 with E = 8N in repetition mode,
+                      L = 1 and 2 with every M and random q, own tables per
+                      candidate, no bus stalls or source gaps. Most jobs
+                      carry noise frames with an early-termination threshold
+                      of 1, so that the packets outlast the decodes and the
+                      tokens of every job wait for the front end. Beats per
+                      cycle counted as in jobs_short_chain
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build
@@ -371,6 +380,8 @@ jobs_short_chain    Cycles the first packet of a job waits while a      0 up to 
                     bank is free, every job but the first               of read latency
 jobs_token_rate     Mean interval between the first beats the front     Below 8 cycles
                     end takes, from packet 1 of each list on
+jobs_long_packets   Beats taken per cycle while a bank is free, every   1
+                    packet but the first job's first
 comb_ingest         Beats taken per cycle over the second and third     1
                     packets of combined candidates
 All decode tests    Cycles per candidate, printed                       None

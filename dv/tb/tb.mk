@@ -64,6 +64,7 @@ TB_TESTS   += corner_pm corner_symbols symbol_loop
 TB_TESTS   += stream_rate
 TB_TESTS   += jobs_back_to_back jobs_table_rewrite jobs_abort_ahead jobs_error_ahead jobs_ring_ahead
 TB_TESTS   += jobs_short_chain jobs_token_rate
+TB_TESTS   += jobs_long_packets
 TB_TESTS   += regs_rules
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \

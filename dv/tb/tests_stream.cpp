@@ -701,6 +701,48 @@ DecJob chain_job(Env& env, int candidates) {
   return job;
 }
 
+// ============================================================================
+// Jobs of one and two candidates with long packets
+// ============================================================================
+
+// A short code repeated eight times, with its own tables. A noise frame
+// stops within its first symbols when the job sets an early-termination
+// threshold, so the decoder frees the banks sooner than the packets end.
+CandSpec long_packet_candidate(Env& env, const JobParams& params) {
+  int        n_log2 = env.rng.range(5, 7);
+  int        n      = 1 << n_log2;
+  CodeChoice choice;
+  choice.n_log2     = n_log2;
+  choice.mode       = cfy::RrMode::Repeat;
+  choice.e          = 8 * n;
+  choice.llr_shift  = env.rng.range(0, 1);
+  choice.crc_len    = params.crc_len;
+  choice.crc_poly   = params.crc_poly;
+  choice.crc_init   = params.crc_init;
+  choice.id         = static_cast<uint16_t>(env.rng.bits(16));
+  choice.k          = env.rng.range(params.crc_len + 1, n / 2);
+  choice.random_map = true;
+  cfy::CodeParams cp = make_code(choice, env.rng);
+  if (params.et == 0) return make_candidate(cp, env.rng.chance(70) ? 100.0 : -6.0, env.rng);
+  CandSpec cand = make_candidate(cp, 0.0, env.rng);
+  cand.llr      = noise_only(cp.e, env.rng);
+  return cand;
+}
+
+// Most jobs stop early on noise
+DecJob long_packet_job(Env& env, int candidates) {
+  DecJob job;
+  job.params.et       = env.rng.chance(80) ? 1 : 0;
+  job.params.l_log2   = job.params.et ? 0 : env.rng.range(0, 1);
+  job.params.m_log2   = env.rng.range(0, 2);
+  job.params.q        = env.rng.range(1, 1 << (1 << job.params.m_log2));
+  job.params.crc_len  = env.rng.pick(std::vector<int>{6, 11});
+  job.params.crc_poly = crc_poly_for(job.params.crc_len, env.rng);
+  job.params.crc_init = static_cast<uint32_t>(env.rng.bits(job.params.crc_len));
+  for (int c = 0; c < candidates; ++c) job.cands.push_back(long_packet_candidate(env, job.params));
+  return job;
+}
+
 // AR accept of a job's descriptor and the last beats of the reads its first
 // token needs, one after another
 struct FirstReads {
@@ -1112,6 +1154,69 @@ TB_TEST(jobs_token_rate) {
   std::printf("jobs_token_rate: mean %.2f cycles over %d intervals\n", mean, count);
   TB_CHECK(mean < 8.0, "jobs_token_rate: mean interval between first beats %.2f cycles at 12 cycles of read "
            "latency, target below 8", mean);
+}
+
+// Jobs of one or two candidates at N = 32 to 128 with E = 8N, queued with
+// one TAIL write before the first packet at read latencies of 1 and 12
+// cycles. The packets outlast most decodes and keep the front end full, so
+// each job's first token is ready while the last token of the job ahead
+// still waits for it. Beats per cycle while a bank is certainly free, as in
+// jobs_short_chain.
+TB_TEST(jobs_long_packets) {
+  bring_up(env, 6);
+  env.set_backpressure(0);
+
+  const int jobs_per_run = options.large ? 60 : 30;
+  RateRules rules;
+  rules.lane_limit = true;
+  rules.front_end  = true;
+
+  struct Row {
+    int        latency;
+    int        candidates;
+    uint64_t   beats;
+    uint64_t   span;
+    StreamRate rate;
+  };
+  std::vector<Row> rows;
+  for (int latency : {1, 12}) {
+    env.mem.config.read_latency_min = latency;
+    env.mem.config.read_latency_max = latency;
+
+    std::vector<DecJob> jobs;
+    int                 candidates = 0;
+    uint64_t            beats      = 0;
+    for (int j = 0; j < jobs_per_run; ++j) {
+      jobs.push_back(long_packet_job(env, env.rng.range(1, 2)));
+      for (const auto& cand : jobs.back().cands) beats += (cand.cp.e + 15) / 16;
+      candidates += static_cast<int>(jobs.back().cands.size());
+    }
+    char what[48];
+    std::snprintf(what, sizeof what, "read latency %d", latency);
+    StreamRate rate  = run_jobs(env, jobs, what, rules);
+    uint64_t   first = env.llr.packets[jobs.front().packet_ids.front()].first_accept;
+    uint64_t   last  = env.llr.packets[jobs.back().packet_ids.back()].last_accept;
+    std::printf("jobs_long_packets: %s, first packets of %d later jobs waited %" PRIu64
+                " cycles after the packet ahead, at most %" PRIu64 ", counted or not\n",
+                what, rate.boundary_count, rate.boundary_wait, rate.boundary_max);
+    rows.push_back({latency, candidates, beats, last - first + 1, rate});
+  }
+  check_counters(env);
+  env.sb.require_cover({"N 32", "N 64", "N 128", "mode 0", "status 2"});
+
+  std::printf("jobs_long_packets: beats per cycle while a bank is free, target 1\n");
+  std::printf("  latency  candidates  beats  span   counted  missed  packets  rate   held   lane limit\n");
+  for (const auto& row : rows) {
+    std::printf("  %7d  %10d  %5" PRIu64 "  %5" PRIu64 "  %7" PRIu64 "  %6" PRIu64 "  %7d  %.3f  %5" PRIu64
+                "  %10" PRIu64 "\n",
+                row.latency, row.candidates, row.beats, row.span, row.rate.accepted + row.rate.missed,
+                row.rate.missed, row.rate.packets_missed, row.rate.rate(), row.rate.held, row.rate.recovery);
+  }
+  for (const auto& row : rows) {
+    TB_CHECK(row.rate.missed == 0, "jobs_long_packets: at read latency %d the LLR stream waited %" PRIu64
+             " cycles with a bank free, first in packet %d, target 1 beat per cycle", row.latency,
+             row.rate.missed, row.rate.first_miss);
+  }
 }
 
 }  // namespace tb
