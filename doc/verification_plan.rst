@@ -143,9 +143,10 @@ errors                Malformed descriptors (six kinds), nine malformed         
                       candidate kinds, SLVERR and DECERR on a descriptor, a
                       frozen set, a map, a combining read, a result record and a
                       status word, a candidate list read error on entry 1 of 3
-                      (the whole entry, then its last beat only) with every
-                      packet sent, each followed by an exact job, interrupt
-                      causes and ERR_CAPTURE checked
+                      with every packet sent, each followed by an exact job,
+                      interrupt causes and ERR_CAPTURE checked. A read error on
+                      the reserved bytes 48 to 63 of entry 1 of 3, which are
+                      not read: no beat of them read and every candidate exact
 framing               Missing marker, stale tag, marker inside a packet, short    R6, D1
                       and long packets, abort at the ring wrap with the aborted
                       job's packets sent, reset in the middle of a packet
@@ -244,12 +245,15 @@ jobs_error_ahead      A job behind a long one with a malformed descriptor       
                       status for that job only, its descriptor read before the
                       status word of the job ahead, status words in ring
                       order, the jobs ahead and behind exact
-jobs_ring_ahead       Decode ring disabled with job B fetched ahead of job A and  None
-                      job C queued behind: A and B complete, C is not fetched
-                      for 3,000 cycles and completes exact once the ring is
-                      enabled. A TAIL write queuing two jobs while B is fetched
-                      ahead: B's descriptor not read again, every job exact in
-                      ring order
+jobs_ring_ahead       Nine jobs queued behind job A, which holds back its last    None
+                      tokens: seven fetched ahead and two held by the limit of
+                      eight jobs in flight, DEC_FETCH eight slots past A. The
+                      decode ring disabled, the eight fetched jobs complete, the
+                      two held jobs are not fetched for 3,000 cycles and
+                      complete exact once the ring is enabled. A TAIL write
+                      queuing two jobs while B is fetched ahead: both fetched
+                      ahead while A holds its tokens, B's descriptor not read
+                      again, every job exact in ring order
 jobs_short_chain      60 jobs of one or two candidates queued with one TAIL       None
                       write before the first packet, at read latencies of 1,
                       12 and 30 cycles, N = 32 to 128, L = 1 with every M and
@@ -258,12 +262,14 @@ jobs_short_chain      60 jobs of one or two candidates queued with one TAIL     
                       Most jobs carry noise frames with an early-termination
                       threshold of 1, which stop within a few symbols, and
                       the rest decode in full. A wait is charged to the beat
-                      the front end holds, two behind the beat offered, and
-                      counted while a bank is certainly free as in
-                      stream_rate, the lane collisions of each beat and of
-                      the last beat ahead allowed. The first packet of every
-                      later job is reported with its descriptor, entry and
-                      table reads, and so are the waits of later packets
+                      at the head of the two-beat buffer, two behind the beat
+                      offered, and counted while a bank is certainly free as
+                      in stream_rate. The lane collisions of each beat and of
+                      the last two beats ahead are allowed, because a slow
+                      beat holds the port while it offers the fourth beat
+                      after it. The first packet of every later job is
+                      reported with its descriptor, entry and table reads,
+                      and so are the waits of later packets
 jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued     None
                       with one TAIL write at 12 cycles of read latency, each
                       candidate with its own frozen set and map and one of
@@ -271,6 +277,15 @@ jobs_token_rate       Two lists of 64 candidates at N = 128 and E = 16 queued   
                       its one-beat packet follows its token. Every candidate's
                       tables read, every cycle before a first beat seen at
                       the port as a wait, MALFORMED records
+jobs_long_packets     30 jobs of one or two candidates queued with one TAIL       None
+                      write before the first packet, at read latencies of 1 and
+                      12 cycles, N = 32 to 128 with E = 8N in repetition mode,
+                      L = 1 and 2 with every M and random q, own tables per
+                      candidate, no bus stalls or source gaps. Most jobs
+                      carry noise frames with an early-termination threshold
+                      of 1, so that the packets outlast the decodes and the
+                      tokens of every job wait for the front end. Beats per
+                      cycle counted as in jobs_short_chain
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build
@@ -432,6 +447,8 @@ jobs_short_chain    Cycles the first packet of a job waits while a      0 up to 
                     bank is free, every job but the first               of read latency
 jobs_token_rate     Mean interval between the first beats the front     Below 8 cycles
                     end takes, from packet 1 of each list on
+jobs_long_packets   Beats taken per cycle while a bank is free, every   1
+                    packet but the first job's first
 comb_ingest         Beats taken per cycle over the second and third     1
                     packets of combined candidates
 fast_jobs           Jobs without fast nodes run alone before and after  Equal cycles
