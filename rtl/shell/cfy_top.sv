@@ -682,14 +682,9 @@ module cfy_top
     .stage_crc_taken_i  (stage_crc_taken)
   );
 
-  // Node inputs of cfy_lpn, cfy_path and cfy_crc, and the pass op of cfy_mpu
-  assign node_psum_done   = 1'b0;
-  assign stage_path_taken = 1'b0;
-  assign stage_crc_taken  = 1'b0;
-
-  logic unused_node;
-  assign unused_node = ^{op_pass, node_step_valid, node_step_info, node_step_upd_cost,
-                         node_step_cost, stage_valid, stage};
+  // The pass op of level-1 nodes has no PU mode yet
+  logic unused_pass;
+  assign unused_pass = op_pass;
 
   cfy_mask u_mask (
     .clk_i             (clk_i),
@@ -726,6 +721,10 @@ module cfy_top
     .scr_cost_i      (scr_cost),
     .scr_hyp_valid_i (scr_hyp_valid),
     .scr_info_i      (scr_info),
+    .node_valid_i    (node_step_valid),
+    .node_info_i     (node_step_info),
+    .node_upd_cost_i (node_step_upd_cost),
+    .node_cost_i     (node_step_cost),
     .pos_active_o    (pos_active),
     .surv_valid_o    (surv_valid),
     .surv_o          (surv),
@@ -773,7 +772,11 @@ module cfy_top
     .end_status_i          (end_status),
     .res_valid_o           (res_valid),
     .res_ready_i           (res_ready),
-    .res_o                 (res_beat)
+    .res_o                 (res_beat),
+    .stage_valid_i         (stage_valid),
+    .stage_i               (stage),
+    .stage_path_taken_o    (stage_path_taken),
+    .node_psum_done_o      (node_psum_done)
   );
 
   cfy_crc u_crc (
@@ -790,7 +793,10 @@ module cfy_top
     .early_term_offset_o (early_term_offset),
     .sel_valid_o    (sel_valid),
     .sel_position_o (sel_position),
-    .sel_pass_o     (sel_pass)
+    .sel_pass_o     (sel_pass),
+    .stage_valid_i       (stage_valid),
+    .stage_i             (stage),
+    .stage_crc_taken_o   (stage_crc_taken)
   );
 
   // ==========================================================================
