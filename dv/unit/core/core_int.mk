@@ -6,6 +6,15 @@ ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/core_d1/int
 SEED      ?= 1
 COUNT     ?= 40
+# FAST=1 runs fast-node candidates against the model, with cfy_node, the node
+# ports of cfy_path and cfy_crc, and pruning replayed from the model's trace
+FAST      ?= 0
+ifeq ($(FAST),1)
+BUILD     := $(BUILD)_fast
+DEFINES   := -DCORE_INT_FAST -CFLAGS -DCORE_INT_FAST
+else
+DEFINES   :=
+endif
 
 RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(wildcard $(ROOT)/rtl/common/*.sv) \
@@ -28,6 +37,6 @@ MODEL := $(ROOT)/dv/model/cfy_model.cpp
 $(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp $(MODEL) $(ROOT)/dv/model/cfy_model.h
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  -DCFY_ASSERT_ON -I$(ROOT)/rtl/include --top-module core_int_top \
+	  -DCFY_ASSERT_ON $(DEFINES) -I$(ROOT)/rtl/include --top-module core_int_top \
 	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/model" $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp \
 	  $(MODEL)

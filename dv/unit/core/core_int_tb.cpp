@@ -162,6 +162,8 @@ struct Candidate {
   long et_threshold = 0;
   bool expect_et = false;
   bool directed = false;
+  int fast = 0;
+  cfy::Trace trace;
 };
 
 // List decoding of a noisy candidate by the reference model, at the
@@ -178,6 +180,7 @@ void model_expect(Candidate& c, std::mt19937_64& rng, bool early) {
   lp.l = 1 << c.l;
   lp.m = 1 << c.m;
   lp.q = c.q;
+  lp.fast = uint8_t(c.fast);
   cfy::DecResult r = cfy::decode_fixed(cp, lp, c.y);
   c.et_threshold = 0;
   if (early && r.offset >= 2) {
@@ -185,6 +188,8 @@ void model_expect(Candidate& c, std::mt19937_64& rng, bool early) {
     lp.et_threshold = uint32_t(c.et_threshold);
     r = cfy::decode_fixed(cp, lp, c.y);
   }
+  c.trace.clear();
+  cfy::decode_fixed(cp, lp, c.y, &c.trace);
   c.directed = true;
   c.expect_et = r.early_term;
   c.offset = r.offset;
@@ -296,6 +301,7 @@ class Bench {
         top_->tag_i = c.tag;
         top_->index_i = presented % 64;
         top_->et_threshold_i = c.et_threshold;
+        top_->fast_i = c.fast;
       }
       if (pcms_left > 0 && pcms_delay == 0) {
         top_->l1_wr_valid_i = 1;
@@ -311,9 +317,18 @@ class Bench {
       }
       if (pcms_left == 0 && pcms_delay == 0) top_->pcms_done_i = 1;
       top_->res_ready_i = ready_always_ || (rng_() % 3) != 0;
+#ifdef CORE_INT_FAST
+      drive_pruning();
+#endif
 
       top_->clk_i = 0;
       top_->eval();
+
+#ifdef CORE_INT_FAST
+      if (top_->cand_start_o) start_replay(list[started_ < list.size() ? started_ : 0]), started_++;
+      if (top_->scr_valid_o) replay_symbol();
+      if (top_->step_valid_o) replay_step();
+#endif
 
       if (presented < list.size() && !token_up) {
         if (++table_beat == 8) {
@@ -375,6 +390,8 @@ class Bench {
     top_->ftab_wr_valid_i = 0;
     top_->pcms_done_i = 0;
     top_->l1_wr_valid_i = 0;
+    top_->fast_i = 0;
+    top_->lpn_surv_valid_i = 0;
   }
 
   void tick() {
@@ -446,6 +463,213 @@ class Bench {
     }
   }
 
+
+#ifdef CORE_INT_FAST
+  // --------------------------------------------------------------- pruning
+  // Symbols and node steps are pruned by replaying the reference model's
+  // trace in order: the costs that reach pruning are checked against it,
+  // and its survivors, PMs and offset are released after the latency of
+  // cfy_lpn (microarchitecture, Section 4.6). Inputs after the trace's end,
+  // which a stopped candidate still sends, keep every position in place.
+  struct Release {
+    uint64_t cycle = 0;
+    int count = 0;
+    std::vector<int> source, hyp;
+    std::vector<uint32_t> pm;
+    uint32_t offset = 0;
+    int symbol = 0, frozen = 0;
+    bool all_frozen = false, last = false, node = false, node_end = false;
+  };
+
+  void start_replay(const Candidate& c) {
+    replay_ = &c;
+    symbol_next_ = 0;
+    node_next_ = 0;
+    step_next_ = 0;
+    active_ = 1;
+    pm_.assign(8, 0);
+    offset_ = 0;
+    releases_.clear();
+  }
+
+  int latency(bool all_frozen, bool one_bit) const {
+    static const int kWide[] = {2, 3, 5, 8};
+    static const int kBit[] = {1, 2, 4, 7};
+    if (all_frozen) return 1;
+    return (one_bit || replay_->m == 0) ? kBit[replay_->l] : kWide[replay_->l];
+  }
+
+  void queue_release(Release r, int delay) {
+    r.cycle = std::max(cycle_ + delay, last_release_ + 1);
+    last_release_ = r.cycle;
+    releases_.push_back(r);
+  }
+
+  // The next walked symbol or node in the trace, by first symbol
+  bool next_is_node() const {
+    const cfy::Trace& t = replay_->trace;
+    if (node_next_ >= t.nodes.size()) return false;
+    if (symbol_next_ >= t.symbols.size()) return true;
+    return t.nodes[node_next_].symbol < t.symbols[symbol_next_].symbol;
+  }
+
+  Release keep_all(int count) const {
+    Release r;
+    r.count = count;
+    for (int p = 0; p < count; p++) {
+      r.source.push_back(p);
+      r.hyp.push_back(0);
+    }
+    r.pm = pm_;
+    r.offset = offset_;
+    return r;
+  }
+
+  void replay_symbol() {
+    if (!replay_) return;
+    const cfy::Trace& t = replay_->trace;
+    int s = top_->scr_symbol_o;
+    Release r = keep_all(active_);
+    if (next_is_node()) {
+      fail("symbol " + std::to_string(s) + " reached pruning, the model has a node first");
+    } else if (symbol_next_ >= t.symbols.size()) {
+      if (!replay_->expect_et) fail("symbol " + std::to_string(s) + " after the model's last");
+    } else {
+      const cfy::TraceSymbol& ts = t.symbols[symbol_next_++];
+      if (ts.symbol != s) fail("symbol " + std::to_string(s) + " reached pruning, expected " +
+                              std::to_string(ts.symbol));
+      for (int p = 0; p < ts.active_in; p++) {
+        for (int h = 0; h < 16; h++) {
+          if (!get_bits(top_->scr_hyp_valid_o, p * 16 + h, 1)) continue;
+          int got = int(get_bits(top_->scr_cost_o, (p * 16 + h) * 9, 9));
+          if (got != ts.cost[p][h]) {
+            fail("symbol " + std::to_string(s) + " position " + std::to_string(p) + " hyp " +
+                 std::to_string(h) + ": cost " + std::to_string(got) + ", model " +
+                 std::to_string(ts.cost[p][h]));
+            break;
+          }
+        }
+      }
+      r = Release();
+      r.count = int(ts.source.size());
+      r.source = ts.source;
+      r.hyp = ts.hyp;
+      r.pm = ts.pm;
+      r.offset = ts.offset;
+      symbol_checks_++;
+    }
+    r.symbol = s;
+    r.frozen = top_->scr_frozen_o;
+    r.all_frozen = top_->scr_all_frozen_o;
+    r.last = top_->scr_last_o;
+    queue_release(r, latency(r.all_frozen, false));
+  }
+
+  void replay_step() {
+    if (!replay_) return;
+    const cfy::Trace& t = replay_->trace;
+    bool all_frozen = top_->step_all_frozen_o;
+    Release r = keep_all(active_);
+    if (!next_is_node()) {
+      if (!replay_->expect_et) fail("node step at symbol " + std::to_string(top_->step_symbol_o) +
+                                    ", the model has a symbol next");
+    } else {
+      const cfy::TraceNode& tn = t.nodes[node_next_];
+      if (tn.symbol != int(top_->step_symbol_o)) {
+        fail("node step of symbol " + std::to_string(top_->step_symbol_o) + ", expected " +
+             std::to_string(tn.symbol));
+      }
+      // A rate-1 node without a split ends on an update of cost 0, which
+      // the trace does not list
+      if (tn.steps.empty()) {
+        node_next_++;
+      } else {
+        const cfy::TraceStep& st = tn.steps[step_next_];
+        bool frozen_step = st.kind == cfy::StepKind::Frozen;
+        if (frozen_step != all_frozen) fail("node step kind at symbol " + std::to_string(tn.symbol));
+        for (int p = 0; p < st.active_in; p++) {
+          int upd = int(get_bits(top_->step_upd_cost_o, p * 12, 12));
+          int c0 = int(get_bits(top_->step_cost_o, (p * 2) * 9, 9));
+          int c1 = int(get_bits(top_->step_cost_o, (p * 2 + 1) * 9, 9));
+          bool ok = frozen_step ? upd == st.cost[p][0] : (c0 == st.cost[p][0] && c1 == st.cost[p][1]);
+          if (!ok) {
+            fail("node at symbol " + std::to_string(tn.symbol) + " class " +
+                 std::to_string(int(tn.cls)) + " step " + std::to_string(step_next_) +
+                 " position " + std::to_string(p) + ": costs " + std::to_string(upd) + "/" +
+                 std::to_string(c0) + "/" + std::to_string(c1) + ", model " +
+                 std::to_string(st.cost[p][0]) + "/" + std::to_string(st.cost[p][1]));
+            break;
+          }
+        }
+        r.count = int(st.source.size());
+        r.source = st.source;
+        r.hyp = st.hyp;
+        r.pm = st.pm;
+        r.offset = st.offset;
+        step_checks_++;
+        if (++step_next_ == tn.steps.size()) {
+          step_next_ = 0;
+          node_next_++;
+        }
+      }
+    }
+    r.node = true;
+    r.symbol = top_->step_symbol_o;
+    r.all_frozen = all_frozen;
+    r.frozen = all_frozen ? 0xF : 0xE;
+    r.node_end = top_->step_end_o;
+    r.last = top_->step_last_o;
+    queue_release(r, latency(all_frozen, true));
+  }
+
+  void drive_pruning() {
+    if (!releases_.empty() && releases_.front().cycle == cycle_) {
+      const Release& r = releases_.front();
+      top_->lpn_surv_valid_i = 1;
+      uint32_t active = 0, source = 0, hyp = 0;
+      for (int i = 0; i < r.count; i++) {
+        active |= 1u << i;
+        source |= uint32_t(r.source[i]) << (3 * i);
+        hyp |= uint32_t(r.hyp[i]) << (4 * i);
+      }
+      top_->lpn_surv_active_i = active;
+      top_->lpn_surv_source_i = source;
+      top_->lpn_surv_hyp_i = hyp;
+      top_->lpn_surv_symbol_i = r.symbol;
+      top_->lpn_surv_frozen_i = r.frozen;
+      top_->lpn_surv_all_frozen_i = r.all_frozen;
+      top_->lpn_surv_last_i = r.last;
+      top_->lpn_surv_node_i = r.node;
+      top_->lpn_surv_node_end_i = r.node_end;
+      active_ = r.count;
+      pm_ = r.pm;
+      pm_.resize(8, 0);
+      offset_ = r.offset;
+      releases_.pop_front();
+    }
+    for (int p = 0; p < 8; p++) set_bits(top_->lpn_pm_i, p * 12, 12, pm_[p]);
+    top_->lpn_offset_i = offset_;
+    top_->lpn_pos_active_i = (1u << active_) - 1;
+  }
+
+  const Candidate* replay_ = nullptr;
+  size_t started_ = 0;
+  size_t symbol_next_ = 0;
+  size_t node_next_ = 0;
+  size_t step_next_ = 0;
+  int active_ = 1;
+  std::vector<uint32_t> pm_ = std::vector<uint32_t>(8, 0);
+  uint32_t offset_ = 0;
+  std::deque<Release> releases_;
+  uint64_t last_release_ = 0;
+
+ public:
+  uint64_t symbol_checks_ = 0;
+  uint64_t step_checks_ = 0;
+
+ private:
+#endif
+
   std::mt19937_64 rng_;
   std::unique_ptr<Vcore_int_top> top_;
   uint64_t cycle_ = 0;
@@ -464,12 +688,14 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   int count = 40;
+  int fast_count = 80;
   bool perf = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
     if (arg.rfind("--count=", 0) == 0) count = std::stoi(arg.substr(8));
     if (arg == "--perf") perf = true;
+    if (arg.rfind("--fast-count=", 0) == 0) fast_count = std::stoi(arg.substr(13));
   }
   std::printf("core integration: seed %llu\n", (unsigned long long)seed);
   std::mt19937_64 rng(seed);
@@ -534,10 +760,61 @@ int main(int argc, char** argv) {
       }
     }
   }
+#ifdef CORE_INT_FAST
+  // Fast-node candidates against the model, every kind on or a random set.
+  // A node of level 1 needs the pass op of cfy_mpu, so codes with one are
+  // drawn again and counted.
+  if (!perf) {
+    list.clear();
+    std::mt19937_64 frng(seed ^ 0xfa57ULL);
+    int level1 = 0;
+    auto draw = [&](int n, int l, int m, int fast, bool early) {
+      for (int tries = 0; tries < 64; tries++) {
+        Candidate c = make_candidate(frng, n, l, m, tag % 256, true);
+        if (frng() % 2) c.frozen = polar_frozen(n, c.k, frng, false);
+        c.fast = fast;
+        model_expect(c, frng, early);
+        bool pass_node = false;
+        for (const cfy::TraceNode& tn : c.trace.nodes) pass_node |= tn.level == 1;
+        if (pass_node) {
+          level1++;
+          continue;
+        }
+        if (early && !c.expect_et && tries < 63) continue;
+        tag++;
+        return c;
+      }
+      Candidate c = make_candidate(frng, n, l, m, tag++ % 256, true);
+      model_expect(c, frng, false);
+      return c;
+    };
+    for (int m = 0; m <= 2; m++) {
+      for (int l = 0; l <= 3; l++) {
+        for (int n : {6, 7, 8, 10}) list.push_back(draw(n, l, m, 0xF, false));
+        list.push_back(draw(8, l, m, 0xF, true));
+      }
+    }
+    for (int i = 0; i < fast_count; i++) {
+      int fast = frng() % 3 ? 0xF : int(frng() % 16);
+      list.push_back(draw(5 + frng() % 6, frng() % 4, frng() % 3, fast, frng() % 4 == 0));
+    }
+    size_t nodes = 0;
+    for (const Candidate& c : list) nodes += c.trace.nodes.size();
+    std::printf("core integration: %zu fast-node candidates, %zu nodes in the model, %d codes with "
+                "a level-1 node drawn again\n",
+                list.size(), nodes, level1);
+  }
+#else
+  (void)fast_count;
+#endif
   Bench bench(seed ^ 0x77);
   bench.set_ready_always(perf);
   if (perf) bench.set_budget(kLongCodewordBudget);
   bench.run(list);
+#ifdef CORE_INT_FAST
+  std::printf("core integration: %llu symbols and %llu node steps checked against the model\n",
+              (unsigned long long)bench.symbol_checks_, (unsigned long long)bench.step_checks_);
+#endif
   std::printf("core integration: %zu candidates, %d failures\n%s\n", list.size(), bench.failures(),
               bench.failures() == 0 ? "PASS" : "FAIL");
   return bench.failures() == 0 ? 0 : 1;

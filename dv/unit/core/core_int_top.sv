@@ -60,7 +60,40 @@ module core_int_top
     output logic                  res_last_o,
     output logic                  end_valid_o,
     output logic [           1:0] end_kind_o,
-    output logic [          23:0] cycles_o
+    output logic [          23:0] cycles_o,
+
+    // fast nodes, and pruning played by the bench when built with them
+    input  logic [         3:0]                          fast_i,
+    output logic                                         scr_valid_o,
+    output logic [    LMAX-1:0][HYP_MAX-1:0][COST_W-1:0] scr_cost_o,
+    output logic [    LMAX-1:0][HYP_MAX-1:0]             scr_hyp_valid_o,
+    output logic [   SYM_W-1:0]                          scr_symbol_o,
+    output logic [    MMAX-1:0]                          scr_frozen_o,
+    output logic                                         scr_all_frozen_o,
+    output logic                                         scr_last_o,
+    output logic                                         step_valid_o,
+    output logic                                         step_all_frozen_o,
+    output logic                                         step_end_o,
+    output logic                                         step_last_o,
+    output logic [   SYM_W-1:0]                          step_symbol_o,
+    output logic [    LMAX-1:0][   PM_W-1:0]             step_upd_cost_o,
+    output logic [    LMAX-1:0][        1:0][COST_W-1:0] step_cost_o,
+    output logic                                         cand_start_o,
+    output logic                                         node_start_o,
+    output logic                                         node_done_o,
+    input  logic                                         lpn_surv_valid_i,
+    input  logic [    LMAX-1:0]                          lpn_surv_active_i,
+    input  logic [    LMAX-1:0][ SLOT_W-1:0]             lpn_surv_source_i,
+    input  logic [    LMAX-1:0][  HYP_W-1:0]             lpn_surv_hyp_i,
+    input  logic [   SYM_W-1:0]                          lpn_surv_symbol_i,
+    input  logic [    MMAX-1:0]                          lpn_surv_frozen_i,
+    input  logic                                         lpn_surv_all_frozen_i,
+    input  logic                                         lpn_surv_last_i,
+    input  logic                                         lpn_surv_node_i,
+    input  logic                                         lpn_surv_node_end_i,
+    input  logic [    LMAX-1:0][   PM_W-1:0]             lpn_pm_i,
+    input  logic [OFFSET_W-1:0]                          lpn_offset_i,
+    input  logic [    LMAX-1:0]                          lpn_pos_active_i
 );
 
   // ==========================================================================
@@ -107,6 +140,7 @@ module core_int_top
     bank.cand.job.crc_poly     = crc_poly_i;
     bank.cand.job.crc_init     = crc_init_i;
     bank.cand.job.et_threshold = et_threshold_i;
+    bank.cand.job.fast         = fast_kinds_t'(fast_i);
     table_token                = '0;
     table_token.half           = table_half_i;
     table_token.loaded         = table_loaded_i;
@@ -145,94 +179,119 @@ module core_int_top
   // ==========================================================================
 
   // decode core control
-  logic                                                 cand_start;
-  core_cfg_t                                            core_cfg;
-  logic                                                 path_ready;
-  logic                                                 sym_req_valid;
-  logic         [   SYM_W-1:0]                          sym_req_symbol;
-  logic         [    MMAX-1:0]                          sym_frozen;
-  logic                                                 sym_all_frozen;
-  logic         [  LEVELS-1:0]                          sym_node_fast;
-  node_class_e  [  LEVELS-1:0]                          sym_node_class;
-  logic                                                 psum_req_valid;
-  logic         [ LEVEL_W-1:0]                          psum_req_level;
-  logic         [   POS_W-1:0]                          psum_req_base;
-  logic         [   LANES-1:0]                          psum_lanes;
-  logic                                                 psum_l1_req_valid;
-  logic         [   POS_W-1:0]                          psum_l1_lo_base;
-  logic         [   POS_W-1:0]                          psum_l1_hi_base;
-  logic         [   LANES-1:0]                          psum_l1_lo;
-  logic         [   LANES-1:0]                          psum_l1_hi;
-  logic                                                 level_written;
-  logic         [ LEVEL_W-1:0]                          level_written_level;
-  logic         [    LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr;
-  logic                                                 apply_valid;
-  logic         [    LMAX-1:0][ SLOT_W-1:0]             apply_source;
-  logic         [    LMAX-1:0][  HYP_W-1:0]             apply_hyp;
-  logic         [    LMAX-1:0]                          apply_active;
-  logic                                                 frozen_valid;
-  logic         [   SYM_W-1:0]                          frozen_symbol;
+  logic                                                    cand_start;
+  core_cfg_t                                               core_cfg;
+  logic                                                    path_ready;
+  logic                                                    sym_req_valid;
+  logic         [      SYM_W-1:0]                          sym_req_symbol;
+  logic         [       MMAX-1:0]                          sym_frozen;
+  logic                                                    sym_all_frozen;
+  logic         [     LEVELS-1:0]                          sym_node_fast;
+  node_class_e  [     LEVELS-1:0]                          sym_node_class;
+  logic                                                    psum_req_valid;
+  logic         [    LEVEL_W-1:0]                          psum_req_level;
+  logic         [      POS_W-1:0]                          psum_req_base;
+  logic         [      LANES-1:0]                          psum_lanes;
+  logic                                                    psum_l1_req_valid;
+  logic         [      POS_W-1:0]                          psum_l1_lo_base;
+  logic         [      POS_W-1:0]                          psum_l1_hi_base;
+  logic         [      LANES-1:0]                          psum_l1_lo;
+  logic         [      LANES-1:0]                          psum_l1_hi;
+  logic                                                    level_written;
+  logic         [    LEVEL_W-1:0]                          level_written_level;
+  logic         [       LMAX-1:0][ LEVELS-1:0][SLOT_W-1:0] rd_ptr;
+  logic                                                    apply_valid;
+  logic         [       LMAX-1:0][ SLOT_W-1:0]             apply_source;
+  logic         [       LMAX-1:0][  HYP_W-1:0]             apply_hyp;
+  logic         [       LMAX-1:0]                          apply_active;
+  logic                                                    frozen_valid;
+  logic         [      SYM_W-1:0]                          frozen_symbol;
 
   // seq, mpu and lmem
-  logic                                                 op_valid;
-  logic                                                 op_func;
-  logic                                                 op_leaf;
-  sym_info_t                                            op_info;
-  logic                                                 op_group_en;
-  logic         [         1:0]                          op_group;
-  logic                                                 op_l1;
-  logic                                                 op_l1_right;
-  logic                                                 op_l1_hi16;
-  logic         [         3:0]                          op_l1_lo_row;
-  logic         [         3:0]                          op_l1_hi_row;
-  logic         [ LEVEL_W-1:0]                          op_rd_level;
-  logic         [         4:0]                          op_rd_lo_row;
-  logic         [         4:0]                          op_rd_hi_row;
-  logic                                                 op_fold;
-  logic         [         2:0]                          op_fold_log2;
-  logic                                                 op_wr;
-  logic                                                 op_wr_bank;
-  logic         [         4:0]                          op_wr_row;
-  logic                                                 op_pre;
-  logic                                                 ahead_valid;
-  logic                                                 ahead_wr;
-  logic                                                 ahead_wr_bank;
-  logic         [         4:0]                          ahead_wr_row;
-  logic                                                 ahead_leaf;
-  sym_info_t                                            ahead_info;
-  logic         [         2:0]                          ahead_size_log2;
-  msg_t         [   LANES-1:0]                          pu_out;
-  msg_t         [   LANES-1:0]                          opnd_a;
-  msg_t         [   LANES-1:0]                          opnd_b;
-  logic         [   LANES-1:0]                          opnd_beta;
+  logic                                                    op_valid;
+  logic                                                    op_func;
+  logic                                                    op_leaf;
+  sym_info_t                                               op_info;
+  logic                                                    op_group_en;
+  logic         [            1:0]                          op_group;
+  logic                                                    op_l1;
+  logic                                                    op_l1_right;
+  logic                                                    op_l1_hi16;
+  logic         [            3:0]                          op_l1_lo_row;
+  logic         [            3:0]                          op_l1_hi_row;
+  logic         [    LEVEL_W-1:0]                          op_rd_level;
+  logic         [            4:0]                          op_rd_lo_row;
+  logic         [            4:0]                          op_rd_hi_row;
+  logic                                                    op_fold;
+  logic         [            2:0]                          op_fold_log2;
+  logic                                                    op_wr;
+  logic                                                    op_wr_bank;
+  logic         [            4:0]                          op_wr_row;
+  logic                                                    op_pre;
+  logic                                                    ahead_valid;
+  logic                                                    ahead_wr;
+  logic                                                    ahead_wr_bank;
+  logic         [            4:0]                          ahead_wr_row;
+  logic                                                    ahead_leaf;
+  sym_info_t                                               ahead_info;
+  logic         [            2:0]                          ahead_size_log2;
+  msg_t         [      LANES-1:0]                          pu_out;
+  msg_t         [      LANES-1:0]                          opnd_a;
+  msg_t         [      LANES-1:0]                          opnd_b;
+  logic         [      LANES-1:0]                          opnd_beta;
 
   // costs, screening and pruning
-  logic                                                 cost_valid;
-  cost_t        [    LMAX-1:0][HYP_MAX-1:0]             cost;
-  sym_info_t                                            cost_info;
-  logic         [    LMAX-1:0][ SLOT_W-1:0]             slot_of_pos;
-  logic                                                 surv_valid;
-  survivor_t    [    LMAX-1:0]                          surv;
-  sym_info_t                                            surv_info;
-  pm_t          [    LMAX-1:0]                          pm;
-  logic         [OFFSET_W-1:0]                          offset;
+  logic                                                    cost_valid;
+  cost_t        [       LMAX-1:0][HYP_MAX-1:0]             cost;
+  sym_info_t                                               cost_info;
+  logic         [       LMAX-1:0][ SLOT_W-1:0]             slot_of_pos;
+  logic                                                    surv_valid;
+  survivor_t    [       LMAX-1:0]                          surv;
+  sym_info_t                                               surv_info;
+  pm_t          [       LMAX-1:0]                          pm;
+  logic         [   OFFSET_W-1:0]                          offset;
 
   // candidate end, selection and early termination
-  logic                                                 end_valid;
-  end_kind_e                                            end_kind;
-  cand_status_e                                         end_status;
-  logic                                                 early_term;
-  logic                                                 sel_valid;
-  logic         [  SLOT_W-1:0]                          sel_position;
-  logic                                                 sel_pass;
+  logic                                                    end_valid;
+  end_kind_e                                               end_kind;
+  cand_status_e                                            end_status;
+  logic                                                    early_term;
+  logic                                                    sel_valid;
+  logic         [     SLOT_W-1:0]                          sel_position;
+  logic                                                    sel_pass;
 
   // screening to pruning
-  logic                                                 scr_valid;
-  cost_t        [    LMAX-1:0][HYP_MAX-1:0]             scr_cost;
-  logic         [    LMAX-1:0][HYP_MAX-1:0]             scr_hyp_valid;
-  sym_info_t                                            scr_info;
-  logic         [    LMAX-1:0]                          pos_active;
+  logic                                                    scr_valid;
+  cost_t        [       LMAX-1:0][HYP_MAX-1:0]             scr_cost;
+  logic         [       LMAX-1:0][HYP_MAX-1:0]             scr_hyp_valid;
+  sym_info_t                                               scr_info;
+  logic         [       LMAX-1:0]                          pos_active;
 
+
+  // fast nodes
+  logic                                                    op_pass;
+  logic                                                    node_start;
+  node_class_e                                             node_kind;
+  logic         [    LEVEL_W-1:0]                          node_level;
+  logic         [NODE_SIZE_W-1:0]                          node_size_log2;
+  logic         [      POS_W-1:0]                          node_base;
+  logic                                                    node_last;
+  logic                                                    cap_valid;
+  logic                                                    cap_last;
+  logic         [      POS_W-1:0]                          cap_elem;
+  logic         [ LANE_IDX_W-1:0]                          cap_lane_lo;
+  logic         [LANE_LOG2_W-1:0]                          cap_width_log2;
+  logic                                                    node_done;
+  logic                                                    node_psum_done;
+  logic                                                    node_busy;
+  logic                                                    step_valid;
+  sym_info_t                                               step_info;
+  pm_t          [       LMAX-1:0]                          step_upd_cost;
+  cost_t        [       LMAX-1:0][        1:0]             step_cost;
+  logic                                                    stage_valid;
+  node_stage_t                                             stage;
+  logic                                                    stage_path_taken;
+  logic                                                    stage_crc_taken;
 
   cfy_seq u_seq (
       .clk_i                (clk_i),
@@ -304,21 +363,21 @@ module core_int_top
       .sel_leaf_o           (ahead_leaf),
       .sel_info_o           (ahead_info),
       .sel_size_log2_o      (ahead_size_log2),
-      .op_pass_o            (),
-      .node_start_o         (),
-      .node_kind_o          (),
-      .node_level_o         (),
-      .node_size_log2_o     (),
-      .node_base_o          (),
-      .node_last_o          (),
-      .cap_valid_o          (),
-      .cap_last_o           (),
-      .cap_elem_o           (),
-      .cap_lane_lo_o        (),
-      .cap_width_log2_o     (),
-      .node_done_i          (1'b0),
-      .node_psum_done_i     (1'b0),
-      .node_busy_i          (1'b0)
+      .op_pass_o            (op_pass),
+      .node_start_o         (node_start),
+      .node_kind_o          (node_kind),
+      .node_level_o         (node_level),
+      .node_size_log2_o     (node_size_log2),
+      .node_base_o          (node_base),
+      .node_last_o          (node_last),
+      .cap_valid_o          (cap_valid),
+      .cap_last_o           (cap_last),
+      .cap_elem_o           (cap_elem),
+      .cap_lane_lo_o        (cap_lane_lo),
+      .cap_width_log2_o     (cap_width_log2),
+      .node_done_i          (node_done),
+      .node_psum_done_i     (node_psum_done),
+      .node_busy_i          (node_busy)
   );
 
   cfy_lmem u_lmem (
@@ -409,6 +468,86 @@ module core_int_top
       .scr_info_o      (scr_info)
   );
 
+  // ==========================================================================
+  // Fast nodes
+  // ==========================================================================
+
+
+  assign scr_valid_o       = scr_valid;
+  assign scr_cost_o        = scr_cost;
+  assign scr_hyp_valid_o   = scr_hyp_valid;
+  assign scr_symbol_o      = scr_info.symbol;
+  assign scr_frozen_o      = scr_info.frozen;
+  assign scr_all_frozen_o  = scr_info.all_frozen;
+  assign scr_last_o        = scr_info.last;
+  assign step_valid_o      = step_valid;
+  assign step_all_frozen_o = step_info.all_frozen;
+  assign step_end_o        = step_info.node_end;
+  assign step_last_o       = step_info.last;
+  assign step_symbol_o     = step_info.symbol;
+  assign step_upd_cost_o   = step_upd_cost;
+  assign step_cost_o       = step_cost;
+  assign node_start_o      = node_start;
+  assign cand_start_o      = cand_start;
+  assign node_done_o       = node_done;
+
+`ifdef CORE_INT_FAST
+  // The bench prunes symbols and node steps by replaying the reference
+  // model, until cfy_lpn takes node steps
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      surv[p].active = lpn_surv_active_i[p];
+      surv[p].source = lpn_surv_source_i[p];
+      surv[p].hyp    = lpn_surv_hyp_i[p];
+    end
+    surv_info            = '0;
+    surv_info.symbol     = lpn_surv_symbol_i;
+    surv_info.frozen     = lpn_surv_frozen_i;
+    surv_info.all_frozen = lpn_surv_all_frozen_i;
+    surv_info.last       = lpn_surv_last_i;
+    surv_info.node       = lpn_surv_node_i;
+    surv_info.node_end   = lpn_surv_node_end_i;
+  end
+
+  assign surv_valid = lpn_surv_valid_i;
+  assign pm         = lpn_pm_i;
+  assign offset     = lpn_offset_i;
+  assign pos_active = lpn_pos_active_i;
+
+  cfy_node u_node (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cand_start_i      (cand_start),
+      .cfg_i             (core_cfg),
+      .node_start_i      (node_start),
+      .node_kind_i       (node_kind),
+      .node_level_i      (node_level),
+      .node_size_log2_i  (node_size_log2),
+      .node_base_i       (node_base),
+      .node_last_i       (node_last),
+      .slot_of_pos_i     (slot_of_pos),
+      .pos_active_i      (pos_active),
+      .cap_valid_i       (cap_valid),
+      .cap_last_i        (cap_last),
+      .cap_elem_i        (cap_elem),
+      .cap_lane_lo_i     (cap_lane_lo),
+      .cap_width_log2_i  (cap_width_log2),
+      .pu_out_i          (pu_out),
+      .step_valid_o      (step_valid),
+      .step_info_o       (step_info),
+      .step_upd_cost_o   (step_upd_cost),
+      .step_cost_o       (step_cost),
+      .surv_valid_i      (surv_valid),
+      .surv_i            (surv),
+      .surv_info_i       (surv_info),
+      .node_done_o       (node_done),
+      .node_busy_o       (node_busy),
+      .stage_valid_o     (stage_valid),
+      .stage_o           (stage),
+      .stage_path_taken_i(stage_path_taken),
+      .stage_crc_taken_i (stage_crc_taken)
+  );
+`else
   cfy_lpn u_lpn (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -425,6 +564,19 @@ module core_int_top
       .pm_o           (pm),
       .offset_o       (offset)
   );
+
+  assign node_done        = 1'b0;
+  assign node_busy        = 1'b0;
+  assign node_psum_done   = 1'b0;
+  assign step_valid       = 1'b0;
+  assign step_info        = '0;
+  assign step_upd_cost    = '0;
+  assign step_cost        = '0;
+  assign stage_valid      = 1'b0;
+  assign stage            = '0;
+  assign stage_path_taken = 1'b0;
+  assign stage_crc_taken  = 1'b0;
+`endif
 
   logic [cfy_pkg::OFFSET_W-1:0] early_term_offset;
 
@@ -459,6 +611,12 @@ module core_int_top
       .apply_source_o       (apply_source),
       .apply_hyp_o          (apply_hyp),
       .apply_active_o       (apply_active),
+`ifdef CORE_INT_FAST
+      .stage_valid_i        (stage_valid),
+      .stage_i              (stage),
+      .stage_path_taken_o   (stage_path_taken),
+      .node_psum_done_o     (node_psum_done),
+`endif
       .sel_valid_i          (sel_valid),
       .sel_position_i       (sel_position),
       .sel_pass_i           (sel_pass),
@@ -480,6 +638,11 @@ module core_int_top
       .surv_info_i        (surv_info),
       .pm_i               (pm),
       .offset_i           (offset),
+`ifdef CORE_INT_FAST
+      .stage_valid_i      (stage_valid),
+      .stage_i            (stage),
+      .stage_crc_taken_o  (stage_crc_taken),
+`endif
       .early_term_o       (early_term),
       .early_term_offset_o(early_term_offset),
       .sel_valid_o        (sel_valid),
