@@ -416,7 +416,8 @@ class Bench {
     long offset = rec(47, 20);
     std::string where = "N=" + std::to_string(1 << c.n) + " L=" + std::to_string(1 << c.l) +
                         " M=" + std::to_string(1 << c.m) + " q=" + std::to_string(c.q) +
-                        " K=" + std::to_string(c.k) + (c.noisy ? " noisy" : " clean");
+                        " K=" + std::to_string(c.k) + (c.noisy ? " noisy" : " clean") +
+                        (c.fast ? " fast" : "");
     bool ok = true;
     if (c.expect_et) {
       int early = rec(30, 1);
@@ -733,6 +734,15 @@ int main(int argc, char** argv) {
       }
       std::vector<int> x = encode(c.u, 0, 1 << sh.n);
       for (int i = 0; i < (1 << sh.n); i++) c.y[i] = x[i] ? -31 : 31;
+#ifdef CORE_INT_FAST
+      // Every workload with every kind off and on, pruned from the model
+      for (int fast : {0, 0xF}) {
+        c.fast = fast;
+        model_expect(c, rng, false);
+        list.push_back(c);
+      }
+      continue;
+#endif
       list.push_back(c);
     }
   }
