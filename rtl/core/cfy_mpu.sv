@@ -14,6 +14,7 @@ module cfy_mpu
     // op issue from cfy_seq
     input logic                       op_valid_i,
     input logic                       op_func_i,
+    input logic                       op_pass_i,
     input logic                       op_leaf_i,
     input sym_info_t                  op_info_i,
     input logic                       op_group_en_i,
@@ -72,6 +73,7 @@ module cfy_mpu
 
   typedef struct packed {
     logic                  func;
+    logic                  pass;
     logic                  leaf;
     logic                  pre;
     logic                  select;
@@ -101,7 +103,8 @@ module cfy_mpu
 
   always_ff @(posedge clk_i) begin
     opnd_ctl_q <= '{
-        func: op_func_i,
+        func: op_func_i || op_pass_i,
+        pass: op_pass_i,
         leaf: op_leaf_i,
         pre: op_pre_i,
         select: 1'b0,
@@ -112,6 +115,7 @@ module cfy_mpu
     if (sel_valid_i) begin
       pu_ctl_q <= '{
           func: 1'b1,
+          pass: 1'b0,
           leaf: sel_leaf_i,
           pre: 1'b0,
           select: 1'b1,
@@ -246,8 +250,8 @@ module cfy_mpu
     ) u_pu (
         .mode_i  (mode),
         .a_i     (opnd_a_i[j]),
-        .b_i     (opnd_b_i[j]),
-        .beta_i  (opnd_beta_i[j] && !pu_ctl_q.pre),
+        .b_i     (pu_ctl_q.pass ? '0 : opnd_b_i[j]),
+        .beta_i  (opnd_beta_i[j] && !pu_ctl_q.pre && !pu_ctl_q.pass),
         .diff_i  (pu_ctl_q.pre),
         .comb_a_i(comb_a),
         .comb_b_i(comb_b),

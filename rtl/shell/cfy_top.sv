@@ -266,7 +266,6 @@ module cfy_top
   logic                             sel_pass;
 
   // fast nodes
-  core_cfg_t                        mask_cfg;
   logic                             node_start;
   node_class_e                      node_kind;
   logic [LEVEL_W-1:0]               node_level;
@@ -619,6 +618,7 @@ module cfy_top
     .cfg_i           (core_cfg),
     .op_valid_i      (op_valid),
     .op_func_i       (op_func),
+    .op_pass_i       (op_pass),
     .op_leaf_i       (op_leaf),
     .op_info_i       (op_info),
     .op_group_en_i   (op_group_en),
@@ -640,13 +640,6 @@ module cfy_top
     .cost_o          (cost),
     .cost_info_o     (cost_info)
   );
-
-  // Fast-node kinds stay off at the node look-up until the node datapath is
-  // instantiated, so that no node is ever started
-  always_comb begin
-    mask_cfg      = core_cfg;
-    mask_cfg.fast = '0;
-  end
 
   cfy_node u_node (
     .clk_i              (clk_i),
@@ -682,15 +675,12 @@ module cfy_top
     .stage_crc_taken_i  (stage_crc_taken)
   );
 
-  // The pass op of level-1 nodes has no PU mode yet
-  logic unused_pass;
-  assign unused_pass = op_pass;
 
   cfy_mask u_mask (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .cand_start_i      (cand_start),
-    .cfg_i             (mask_cfg),
+    .cfg_i             (core_cfg),
     .ftab_wr_valid_i   (ftab_wr_valid),
     .ftab_wr_half_i    (ftab_wr_half),
     .ftab_wr_addr_i    (ftab_wr_addr),

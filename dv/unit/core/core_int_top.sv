@@ -420,6 +420,7 @@ module core_int_top
       .cfg_i          (core_cfg),
       .op_valid_i     (op_valid),
       .op_func_i      (op_func),
+      .op_pass_i      (op_pass),
       .op_leaf_i      (op_leaf),
       .op_info_i      (op_info),
       .op_group_en_i  (op_group_en),
@@ -557,6 +558,10 @@ module core_int_top
       .scr_cost_i     (scr_cost),
       .scr_hyp_valid_i(scr_hyp_valid),
       .scr_info_i     (scr_info),
+      .node_valid_i   (1'b0),
+      .node_info_i    ('0),
+      .node_upd_cost_i('0),
+      .node_cost_i    ('0),
       .pos_active_o   (pos_active),
       .surv_valid_o   (surv_valid),
       .surv_o         (surv),
@@ -565,17 +570,14 @@ module core_int_top
       .offset_o       (offset)
   );
 
-  assign node_done        = 1'b0;
-  assign node_busy        = 1'b0;
-  assign node_psum_done   = 1'b0;
-  assign step_valid       = 1'b0;
-  assign step_info        = '0;
-  assign step_upd_cost    = '0;
-  assign step_cost        = '0;
-  assign stage_valid      = 1'b0;
-  assign stage            = '0;
-  assign stage_path_taken = 1'b0;
-  assign stage_crc_taken  = 1'b0;
+  assign node_done     = 1'b0;
+  assign node_busy     = 1'b0;
+  assign step_valid    = 1'b0;
+  assign step_info     = '0;
+  assign step_upd_cost = '0;
+  assign step_cost     = '0;
+  assign stage_valid   = 1'b0;
+  assign stage         = '0;
 `endif
 
   logic [cfy_pkg::OFFSET_W-1:0] early_term_offset;
@@ -611,12 +613,10 @@ module core_int_top
       .apply_source_o       (apply_source),
       .apply_hyp_o          (apply_hyp),
       .apply_active_o       (apply_active),
-`ifdef CORE_INT_FAST
       .stage_valid_i        (stage_valid),
       .stage_i              (stage),
       .stage_path_taken_o   (stage_path_taken),
       .node_psum_done_o     (node_psum_done),
-`endif
       .sel_valid_i          (sel_valid),
       .sel_position_i       (sel_position),
       .sel_pass_i           (sel_pass),
@@ -638,11 +638,9 @@ module core_int_top
       .surv_info_i        (surv_info),
       .pm_i               (pm),
       .offset_i           (offset),
-`ifdef CORE_INT_FAST
       .stage_valid_i      (stage_valid),
       .stage_i            (stage),
       .stage_crc_taken_o  (stage_crc_taken),
-`endif
       .early_term_o       (early_term),
       .early_term_offset_o(early_term_offset),
       .sel_valid_o        (sel_valid),

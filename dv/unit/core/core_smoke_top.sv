@@ -433,6 +433,7 @@ module core_smoke_top
       .cfg_i          (core_cfg),
       .op_valid_i     (op_valid),
       .op_func_i      (op_func),
+      .op_pass_i      (op_pass),
       .op_leaf_i      (op_leaf),
       .op_info_i      (op_info),
       .op_group_en_i  (op_group_en),
