@@ -281,8 +281,10 @@ UNIT_CHECKS = (("WC", "max", "WC setup"), ("BC", "max", "BC setup"), ("BC", "min
 
 
 def read_stamp(path):
-    lines = read_lines(path)
-    first = lines[0] if lines else ""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    with path.open() as text:
+        first = text.readline()
     return first[3:].strip() if first.startswith("// ") else first.strip()
 
 
