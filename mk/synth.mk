@@ -140,10 +140,10 @@ export CFY_STA_TCL
 # unpaired parenthesis.
 SYNTH_UNITS ?= ${filter-out $(COMMON_CELLS),${shell sed -nE 's/^\s*(cfy_\w+)\s+(\#|u_\w+\s*\().*/\1/p' rtl/shell/cfy_top.sv}}
 
-# Units synthesized at a time. Four kept the sum of the yosys and abc
-# processes near 4.5 GB on the release 1.1 RTL, and the run is as long as
-# cfy_path alone, so more would not shorten it on eight shared cores. The
-# longest units start first.
+# Units synthesized at a time. Four kept the yosys and abc processes below
+# 5 GB together on the release 1.1 RTL, and the run is as long as cfy_path
+# alone, so more would not shorten it on eight shared cores. The longest
+# units start first.
 SYNTH_PARALLEL ?= 4
 SYNTH_FIRST    ?= cfy_path cfy_llrin cfy_lpn cfy_mpu cfy_lmem
 
