@@ -95,61 +95,134 @@ every unit, to leave room for placement and the clock tree.
 4.1 Full design
 ---------------
 
-The full design was synthesized (``make synth``) from the RTL of commit
-549a068, which is release 1.0 before the g look-ahead, the shared read
-buffer of ``cfy_axi_rd``, the RAM wrapper flop fallback, the register rules,
-the combining and table fetch changes of the front end and the ``cfy_lpn``
-changes of Section 4.2. Its figures are listed in the table below. It had no
-latch and no Yosys check problem. Yosys took 1 h 50 min on it, most of it in
-abc, with a peak of 5.0 GB.
+The whole design is synthesized bottom up by ``make synth``, because a flat
+run of about 1,000,000 cells does not finish in abc on this machine. The RTL
+is copied once, and the run is stamped with a SHA-256 over the copy,
+``syn/config.mk`` and ``syn/cfy_top.sdc``. The commit is recorded beside the
+stamp when ``rtl/`` and the setup are clean and equal to the copy. Every unit
+that ``cfy_top`` instantiates is synthesized alone with the flow setup of
+Section 1, four at a time (``SYNTH_PARALLEL``), the longest first. The list
+of units is read from the instances in ``rtl/shell/cfy_top.sv``.
+``cfy_top`` itself is synthesized with every unit as a black box, which
+leaves the reset synchronizer as its own logic. Each netlist carries the
+stamp on its first line. A netlist that already carries the stamp of the run
+is kept and the log says so, so that a stopped run resumes where it stopped
+(``SYNTH_REUSE=0`` synthesizes every part again).
 
-=======================  ==============================================
-Figure                   Value
-=======================  ==============================================
-Cells                    1,002,760
-Area                     127,971.1 um2
-Flops                    86,941
-Flops with a reset pin   4,661 (DFFASRHQNx1), the other 82,280 without
-Macros                   19 fakeregfile_128x64, 49 fakeregfile_32x46
-WC worst setup slack     376.8 ps (TNS 0)
-BC worst setup slack     647.2 ps
-BC worst hold slack      -2.0 ps, before clock tree synthesis
-=======================  ==============================================
+The netlists are then joined into one hierarchical netlist of ``cfy_top``,
+which OpenSTA times at both corners with the constraints of Section 2 and
+the conditions of Section 3: ideal clocks, no wire delay, no recovery or
+removal check and no path from the reset synchronizer. Every unit instance
+is its own path group, by end point, and the group of ``cfy_top`` holds its
+own logic and the output ports. A path from one unit to another is timed
+through the logic of both unit netlists, so no port budget is assumed on it.
+For every unit, the worst setup path at WC and the worst hold path at BC
+into each other group are reported.
 
-Every unit's path group has positive setup slack at both corners, and every
-one is above the 333 ps aim. The worst WC setup path of each unit is listed
-in the table below, with the BC slack of the same group. Depth counts the
-cells between the start and end points.
+``syn/report.py`` prints the table of units and the paths across units. It
+fails when a unit netlist is missing, when a netlist or its synthesis record
+carries another stamp than the run, when a port of a unit netlist differs in
+name, direction or width from the black box that ``cfy_top`` instantiates,
+and when a section of the timing report is missing or a line cannot be read.
 
-=============  ==========  =====  ==========  ==================================================================
-Unit           WC setup    Depth  BC setup    Worst WC path
-=============  ==========  =====  ==========  ==================================================================
-``cfy_lmem``   376.8 ps    11     1,433.1 ps  ``u_seq.job_q`` to the upper LL bank macro
-``cfy_top``    389.3 ps    10     647.2 ps    ``paddr_i`` to ``prdata_o``
-``cfy_path``   432.0 ps    35     1,247.8 ps  Survivor memory macro to ``u_trace.position_q``
-``cfy_mpu``    446.4 ps    38     1,376.8 ps  PU output register through the bypass and a PU to another
-                                              lane's output register
-``cfy_crc``    537.4 ps    34     1,420.0 ps  ``u_lpn.u_norm`` PM state to ``early_term_offset_o``
-``cfy_jobq``   543.4 ps    22     1,065.4 ps  ``m_axi_awready_i`` to ``u_axi_wr.addr_q``
-``cfy_lpn``    585.1 ps    32     1,454.1 ps  ``u_mpu.quad_mode_q`` through screening to the first ranking
-                                              register
-``cfy_enc``    605.3 ps    25     1,099.2 ps  ``s_enc_tkeep_i`` to ``status_q``
-``cfy_regs``   668.5 ps    18     1,137.0 ps  ``paddr_i`` to a counter
-``cfy_mask``   690.0 ps    32     1,498.8 ps  ``u_seq.n_log2_q`` to ``sym_all_frozen_o``
-``cfy_seq``    1,012.3 ps  27     1,650.1 ps  Symbol index to the upper read row
-``cfy_llrin``  1,107.6 ps  27     1,441.8 ps  Bank lane forwarding flag to a bank entry
-``cfy_pcms``   1,408.8 ps  19     1,831.9 ps  LLR bank read register to a level-1 store write
-=============  ==========  =====  ==========  ==================================================================
+The ``make synth`` run of the RTL of commit 7d9f1c0 is listed unit by unit
+in the table below. It has no latch and no Yosys check problem. The own
+logic of ``cfy_top`` is the two flops of the reset synchronizer and three
+cells beside them. Its group also holds the paths to the output ports, and
+its worst is from ``paddr_i`` through ``cfy_regs`` to ``pslverr_o``, with
+the port delays of Section 2 on both sides. Depth counts the cells between
+the start and end points of the worst WC path.
 
-The paths across units that the units alone do not time are all in this
-run. Screening from the cost register of ``cfy_mpu`` through the slot select
-of ``cfy_mask`` into the first ranking register of ``cfy_lpn`` has 585.1 ps,
-and the survivors from ``cfy_lpn`` into ``cfy_crc`` 537.4 ps.
+=============  =========  ============  ======  ======  ==========  =====  ==========  ========
+Unit           Cells      Area (um2)    Flops   Macros  WC setup    Depth  BC setup    BC hold
+=============  =========  ============  ======  ======  ==========  =====  ==========  ========
+``cfy_top``    5          0.9           2       0       398.0 ps    10     650.4 ps    83.6 ps
+``cfy_seq``    2,490      349.8         383     0       867.2 ps    28     1,567.7 ps  35.9 ps
+``cfy_regs``   2,643      363.3         406     0       988.9 ps    12     1,285.1 ps  39.4 ps
+``cfy_pcms``   3,145      426.8         379     0       1,612.4 ps  10     1,929.4 ps  30.8 ps
+``cfy_crc``    12,240     1,374.4       549     0       435.8 ps    39     1,369.6 ps  38.1 ps
+``cfy_mask``   33,087     3,517.5       2,053   0       388.0 ps    39     1,335.6 ps  50.9 ps
+``cfy_enc``    60,808     7,398.2       5,249   0       817.5 ps    16     1,202.7 ps  36.1 ps
+``cfy_jobq``   84,353     12,593.0      15,441  3       764.2 ps    15     1,171.8 ps  -0.6 ps
+``cfy_lpn``    93,266     11,352.1      5,778   0       -444.8 ps   56     929.5 ps    38.1 ps
+``cfy_mpu``    105,268    11,894.1      5,074   0       -77.1 ps    51     1,120.0 ps  31.6 ps
+``cfy_lmem``   175,673    24,054.2      15,341  46      333.0 ps    22     1,339.9 ps  1.7 ps
+``cfy_llrin``  247,955    29,843.8      27,358  0       815.5 ps    30     1,408.6 ps  35.8 ps
+``cfy_path``   250,276    32,505.6      9,967   19      22.5 ps     48     1,169.2 ps  -2.0 ps
+Total          1,071,209  135,673.7     87,980  68      -444.8 ps          650.4 ps    -2.0 ps
+=============  =========  ============  ======  ======  ==========  =====  ==========  ========
 
-A second full synthesis, of commit 799ee58, which adds the g look-ahead,
-the shared read buffer, the RAM wrapper flop fallback and the register rules
-to the RTL above, was started but did not finish (Section 4.4). The
-front-end and ``cfy_lpn`` changes are timed alone in Section 4.2.
+The macros are 3 fakeregfile_128x64 in ``cfy_jobq``, 46 fakeregfile_32x46
+in ``cfy_lmem`` and 19 fakeregfile_128x64 in ``cfy_path``. The WC setup
+slack of the whole design is negative, at -444.8 ps with a TNS of
+-177,163.9 ps. ``cfy_lpn`` (-444.8 ps) and ``cfy_mpu`` (-77.1 ps) fail
+setup, ``cfy_path`` (22.5 ps) passes below the 333 ps aim, and ``cfy_lmem``
+(333.0 ps) has no margin over it. All four worst paths come from another
+unit. BC setup is positive in every group. BC hold is negative in
+``cfy_path`` (-2.0 ps) and ``cfy_jobq`` (-0.6 ps), on a register that
+writes a RAM macro in the same unit, with ideal clocks before clock tree
+synthesis.
+
+The worst WC setup paths across units are listed in the table below, one
+per pair of start and end unit, down to 450 ps. The delay column splits the
+arrival time among the units along the path, the clock-to-output delay of
+the start register included.
+
+==========  =====  ======================  ==========================================
+WC setup    Depth  Delay by unit           Start and end point
+==========  =====  ======================  ==========================================
+-444.8 ps   56     ``cfy_mpu`` 1,331 ps,   List size register ``list_log2_q`` of
+                   ``cfy_mask`` 230 ps,    ``cfy_mpu``, through screening, to a
+                   ``cfy_lpn`` 1,097 ps    rank register of ``cfy_lpn``
+-77.1 ps    51     ``cfy_path`` 826 ps,    ``u_ptr.pos_of_slot_q`` of ``cfy_path``,
+                   ``cfy_mpu`` 1,466 ps    through the look-ahead select, to a PU
+                                           output register of ``cfy_mpu``
+22.5 ps     48     ``cfy_lpn`` 906 ps,     Merge valid register of ``cfy_lpn``,
+                   ``cfy_path`` 1,285 ps   through the survivors, to
+                                           ``u_ptr.owner_fork_q`` of ``cfy_path``
+120.0 ps    43     ``cfy_path`` 447 ps,    ``u_end_fifo.rd_ptr_q`` of ``cfy_path``
+                   ``cfy_seq`` 205 ps,     to a rank register of ``cfy_lpn``
+                   ``cfy_mask`` 222 ps,
+                   ``cfy_lpn`` 1,220 ps
+181.0 ps    39     ``cfy_lmem`` 592 ps,    ``opnd_fold_log2_q`` of ``cfy_lmem`` to
+                   ``cfy_mpu`` 1,441 ps    a PU output register of ``cfy_mpu``
+333.0 ps    22     ``cfy_lpn`` 716 ps,     Merge valid register of ``cfy_lpn`` to
+                   ``cfy_seq`` 342 ps,     an LL bank macro of ``cfy_lmem``
+                   ``cfy_lmem`` 782 ps
+388.0 ps    39     ``cfy_lpn`` 716 ps,     Merge valid register of ``cfy_lpn`` to
+                   ``cfy_seq`` 488 ps,     ``sym_all_frozen_o`` of ``cfy_mask``
+                   ``cfy_mask`` 618 ps
+429.7 ps    6      ``cfy_seq`` 1,504 ps,   ``u_sched.op_rd_hi_row_o`` of ``cfy_seq``
+                   ``cfy_lmem`` 254 ps     to ``fwd_lo_write_q`` of ``cfy_lmem``
+435.8 ps    39     ``cfy_lpn`` 1,299 ps,   ``u_norm.frozen_sum`` of ``cfy_lpn`` to
+                   ``cfy_crc`` 479 ps      ``early_term_offset_o`` of ``cfy_crc``
+443.3 ps    37     ``cfy_seq`` 329 ps,     ``job_q`` of ``cfy_seq`` to a rank
+                   ``cfy_mask`` 222 ps,    register of ``cfy_lpn``
+                   ``cfy_lpn`` 1,220 ps
+==========  =====  ======================  ==========================================
+
+The three worst paths carry long chains of buffers that abc builds on nets
+of high fanout. In the screening path, 20 buffers in series on the output
+of ``list_log2_q`` take 1,034 ps of the 1,331 ps in ``cfy_mpu``. Of the 17
+cells after the start register, 9 are buffers in ``cfy_path`` on the
+look-ahead select, and 14 in ``cfy_lpn`` on the survivor path. A unit
+synthesized alone also sizes the drivers of its outputs for a light load,
+so an output that fans out widely in the next unit is slow in the assembled
+netlist. For example, an INVx1 and a BUFx2 in ``cfy_seq`` take 1,406 ps to
+drive ``op_rd_hi_row`` into ``cfy_lmem``. The slack above is that of the
+netlists as synthesized. Whether placement, which rebuffers and resizes
+these nets, recovers it has not been measured.
+
+Every other pair of units has more than 450 ps. The worst BC hold path
+across units has 1.7 ps, from a PU output register of ``cfy_mpu`` to an LL
+bank macro of ``cfy_lmem``, and every other such path has more than 36 ps.
+
+The run took 101 min with the builds of other branches beside it (load
+average 12 to 24 on eight cores). The units took 82 min, four at a time,
+which is the time of ``cfy_path`` alone, the next longest being ``cfy_lmem``
+(39 min) and ``cfy_llrin`` (32 min). The yosys and abc processes of the run
+peaked at 4.8 GB together. The timing step took 19 min and 5.8 GB. An
+earlier run of the same RTL gave the same netlists.
 
 4.2 Units alone
 ---------------
