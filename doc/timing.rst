@@ -126,7 +126,9 @@ name, direction or width from the black box that ``cfy_top`` instantiates,
 and when a section of the timing report is missing or a line cannot be read.
 
 The ``make synth`` run of the RTL of commit 7d9f1c0 is listed unit by unit
-in the table below. It has no latch and no Yosys check problem. The own
+in the table below. Its stamp begins with 57de8b22, and it recorded commit
+3bf4469, which has the same RTL and flow setup. It has no latch and no Yosys
+check problem. The own
 logic of ``cfy_top`` is the two flops of the reset synchronizer and three
 cells beside them. Its group also holds the paths to the output ports, and
 its worst is from ``paddr_i`` through ``cfy_regs`` to ``pslverr_o``, with
