@@ -105,8 +105,7 @@ module cfy_jobq_desc
   localparam int unsigned FLAG_ET = 26;
   localparam int unsigned FAST_LSB = 27;
   localparam int unsigned FLAG_FAST = 31;
-  // Bytes 48 to 63 of an entry are reserved and never read, so each entry
-  // moves three beats over the read data channel instead of four.
+  // Bytes 48 to 63 of an entry are reserved and are not read.
   localparam int unsigned ENTRY_READ_BYTES = 48;
   localparam int unsigned ENTRY_BEATS = ENTRY_READ_BYTES / BEAT_BYTES;
   localparam int unsigned KIND_DEPTH = 16;
