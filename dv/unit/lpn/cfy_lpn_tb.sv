@@ -67,6 +67,13 @@ module cfy_lpn_tb
   cost_t     [LMAX-1:0][HYP_MAX-1:0] lpn_cost;
   logic      [LMAX-1:0][HYP_MAX-1:0] lpn_hyp_valid;
   sym_info_t                         lpn_info;
+
+  // Node look-up, checked by the decode-core benches
+  logic        [LEVELS-1:0]          sym_node_fast;
+  node_class_e [LEVELS-1:0]          sym_node_class;
+  logic                              unused_node_lookup;
+
+  assign unused_node_lookup = ^{sym_node_fast, sym_node_class};
   sym_info_t                         node_info;
   sym_info_t                         lpn_node_info;
   pm_t       [LMAX-1:0]              lpn_node_upd_cost;
@@ -119,6 +126,8 @@ module cfy_lpn_tb
       .sym_req_symbol_i(sym_req_symbol_i),
       .sym_frozen_o    (sym_frozen_o),
       .sym_all_frozen_o(sym_all_frozen_o),
+      .sym_node_fast_o (sym_node_fast),
+      .sym_node_class_o(sym_node_class),
       .cost_valid_i    (cost_valid_i),
       .cost_i          (cost_i),
       .cost_info_i     (cost_info),

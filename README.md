@@ -6,9 +6,13 @@ symbol-decision successive-cancellation list (SCL) decoder, runs a queued
 blind search over candidate lists, and contains a matching transmit encoder.
 The RTL is SystemVerilog, and the testbenches are C++ on Verilator.
 
-This is version 1.1, which the ID register reports as 0x43465911. The
-release has every feature listed below. The targets it misses, and the
-checks that did not run, are in the known issues at the end.
+This is version 1.2 in development, which the ID register reports as
+0x43465912. It adds the fast-node kinds (rate-0, rate-1, REP and SPC
+subtrees decoded inside the list) to the descriptor, the DEF_FAST register,
+the specification, the model and the RTL, and keeps up to eight decode jobs
+in flight. Fast-node decoding is not yet bit-exact to the model at the top
+level, so a job must leave every kind off. That, the other targets it
+misses and the checks that did not run are in the known issues at the end.
 
 ## Block diagram
 
@@ -18,6 +22,7 @@ checks that did not run, are in the known issues at the end.
  AXIS LLR (128) ─► cfy_llrin ─► banks A/B ─► cfy_pcms ─► cfy_lmem (level-1 store)
                                                   │
        cfy_seq ─► cfy_mpu (128 PUs) ◄──► cfy_lmem ─► cfy_mask ─► cfy_lpn
+                      └──► cfy_node (fast nodes) ──────────────────▲
           ▲                                 ▲                      │
           └──────── cfy_crc ◄──── cfy_path ◄────── survivors ──────┘
  AXIS enc in (64) ─► cfy_enc ─► AXIS enc out (64)        irq_o ◄── cfy_regs
@@ -35,12 +40,17 @@ checks that did not run, are in the known issues at the end.
   that channel LLRs are not kept during decoding.
 - The first g after each decision computed for every source path while
   pruning runs, and selected by the survivors, so that it costs no cycle.
+- Fast decoding of rate-0, rate-1, REP and SPC subtrees of 2M to N/2
+  positions inside the list, each kind enabled per job, with the node
+  classes computed as a frozen set is loaded (not yet bit-exact at the top
+  level, see the known issues).
 - CRC of 0 to 32 bits with any polynomial and initial value, a 16-bit
   identifier XORed into the last CRC bits, CRC-aided final selection and
   path-metric early termination.
-- Decode and encode rings in system memory, with the next decode job's
-  descriptor, first entries and tables read while the job ahead is still
-  decoding, candidate lists of up to 64 entries with results in list order, soft combining against a stored
+- Decode and encode rings in system memory, with up to eight decode jobs
+  fetched ahead, so that a job's descriptor, first entries and tables are
+  read while the jobs ahead are still decoding, candidate lists of up to 64
+  entries with results in list order, soft combining against a stored
   buffer, abort by ring index, and a job status word per job.
 - APB4 registers (`include/cfy_regs.h`), a 128-bit AXI4 master, a 128-bit
   LLR stream, 64-bit encoder streams and one interrupt.
@@ -83,7 +93,8 @@ make lint elab test coverage-report formal mutants
 
 Each figure below names the make target that measured it, and is of the
 release 1.1 RTL unless the row says otherwise. Timing figures before
-placement come from `make synth` of the whole design and from
+placement come from `make synth`, which synthesizes every unit alone,
+assembles the whole design from the unit netlists and times it, and from
 `make synth-unit` on each unit. Layout runs alone per unit, because the
 whole design (about 1,000,000 cells) is past what can be laid out here.
 `cfy_regs` is laid out whole on the release 1.1 RTL, `cfy_seq`,
@@ -97,20 +108,22 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,735, mean 1,728.7 cycles, bit-exact, 425 frames fail the CRC; two runs from the same seed gave the same frames (digest 31f72f6bfee4dfbf), count and cycles | `make accept` (`long_codeword`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,173, mean 4,851 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
 | Same lists, early termination off | ≤ 36,000 cycles | worst 18,024, mean 16,410 cycles | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,394 candidates exact, 72 of 72 configurations measured, every M = 1 configuration within budget (worst margin 4 cycles), one miss at N = 64, L = 2, M = 2 by 1 cycle | `make accept` (`param_sweep`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,394 candidates exact, 72 of 72 configurations measured, every configuration within budget (worst margin +40 cycles, +48 at M = 1), measured from the later of the last LLR and the candidate's table reads (1.2 RTL before the fast nodes) | `make accept` (`param_sweep`) |
 | Soft combining, 200 pairs | bit-exact | 400 candidates exact in 307 jobs | `make accept` (`comb_sweep`) |
 | Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back, 171.3 cycles per encode job (worst 487) | `make accept` (`enc_loopback`) |
 | LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | 835, 821 and 519 counted beats, none missed | `make test` (`tb_jobs_back_to_back`) |
 | Same, two lists of 32 candidates at N = E = 128 in one doorbell, own tables and buffers | 1 | 1.000 in all four cases, lane collisions below N = 512 allowed as the interface states | `make test` (`tb_stream_rate`) |
 | LLR beats accepted per cycle through combined candidates, four (N, E) pairs from (512, 2,048) to (1,024, 8,192) | 1 | 1.000 in every case | `make accept` (`comb_ingest`) |
 | Candidate token interval across a job boundary, N = 128, own tables, after a job of 32 | as within a list | 7.8 cycles at 1-cycle latency (7.3 within a list), 10.0 at 12 cycles (9.1) | `make test` (`unit_jobq_boundary_l1`, `_l12`) |
-| Candidate tokens at N = 128, own frozen set and map per candidate | one per 8 cycles or better | mean interval 7.9 cycles on the test's seed, 8.0 to 8.6 on others (marginal) | `make test` (`unit_jobq_token_rate`) |
+| Candidate tokens at N = 128, own frozen set and map per candidate, 12 cycles of read latency | mean below 8 cycles | 7.13 to 7.40 cycles at the ports on seeds 1 to 6 (1.2 RTL with eight jobs in flight, before the three-beat entry read) | `make test` (`tb_jobs_token_rate`) |
+| Jobs of 1 and 2 candidates queued in time, N 32 to 128, L = 1, read latency 1, 12 and 30 | no first packet waits for its own reads | passes on seeds 1 to 6 (1.2 RTL before the three-beat entry read) | `make test` (`tb_jobs_short_chain`) |
 | Combining buffer load at N = 512, 12-cycle read latency, E = N, 2N and 4N (read and write-back) | | 0.306, 0.545 and 0.856 beats per cycle over all cycles | `make test` (`unit_llrin_comb_rate`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design before placement | ≥ 0 ps, 333 ps aim | not measured on the RTL of release 1.1 or 1.0 with the look-ahead: the run of the RTL at the start of the 1.1 work was still in abc after 2 hours. Release 1.0: 376.8 ps, every unit above 333 ps | `make synth` |
-| Worst setup slack of `cfy_mpu` and `cfy_lpn` alone | ≥ 333 ps aim | 61.1 ps and 257.2 ps, each on a port path with the 30% port budget assumed alone | `make synth-unit` |
+| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim | -444.8 ps (TNS -177,163.9 ps) on the release 1.1 RTL (commit 7d9f1c0), on the screening path from `cfy_mpu` through `cfy_mask` into `cfy_lpn`; `cfy_mpu` group -77.1 ps (look-ahead select from `cfy_path`), `cfy_path` 22.5 ps, the other groups 333.0 ps or more; 1,071,209 cells. The run of the 1.2 RTL is in the timing document | `make synth` |
+| Worst setup slack of `cfy_mpu` alone | ≥ 333 ps aim | 445.4 ps (was 61.1 ps), after the stage-one pair costs moved to adders of their own | `make synth-unit` |
+| Worst setup slack of `cfy_node` alone | ≥ 333 ps aim | 488.7 ps, 53,358 cells | `make synth-unit` |
 | Worst setup slack of the other units alone, last RTL each was run on | ≥ 333 ps aim | 158.3 ps (`cfy_path`, on a `cfg_i` path registered since and not re-run), otherwise 389.5 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) | `make synth-unit` |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL | `make pnr` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold, detailed routing not finished | `make pnr REDUCED=1` |
