@@ -10,16 +10,18 @@ Comfrey-SCL Known Issues
 =========
 
 Every test of ``make test`` passes, and none is listed as a known failure
-(Section 4). The items below are targets not yet
-met, features of the requirements not yet built, and weaknesses found by
-review, by the benches and by the runs named. Each line gives the item and
-its reason.
+(Section 4). Fast nodes decode bit-exact to the model in ``tb_fast_sweep``,
+``tb_fast_cases`` and ``tb_fast_jobs`` on their seeds, but their cycle
+budget, their acceptance runs and their mutants are not done, so a job should
+leave every kind off until they are. The items below are targets not yet
+met, work not yet done, and weaknesses found by review, by the benches and
+by the runs named. Each line gives the item and its reason.
 
-2. Missed targets and missing features
-======================================
+2. Missed targets and missing work
+==================================
 
-The targets that are not met, and the features not yet built, are listed in
-the table below with the best figure measured.
+The targets that are not met, and the work not yet done, are listed in the
+table below with the best figure measured.
 
 .. list-table::
    :header-rows: 1
@@ -29,52 +31,65 @@ the table below with the best figure measured.
      - Required
      - Best figure
      - Reason and state
-   * - Clock at the slow corner, whole design of release 1.1
+   * - Clock at the slow corner, whole design assembled from the unit
+       netlists
      - 450 MHz (2,222 ps), no negative slack
-     - 376.8 ps worst WC setup slack on release 1.0, before the
-       look-ahead (``make synth``). No figure of later RTL
-     - A full run takes about two hours here. The run of this release, on
-       the RTL at the start of its work (with the look-ahead, the shared read
-       buffer and the front-end changes), was still in abc after two hours,
-       with layouts, tests and acceptance runs beside it, and did not write
-       a netlist. The fetch-ahead of ``cfy_jobq``, the split of
-       ``cfy_llrin_frame`` and the shared functions of ``cfy_lmem`` and
-       ``cfy_psum`` have no synthesis figure, and ``cfy_mpu`` and
-       ``cfy_lpn`` are timed alone only (Timing, Section 4.2).
+     - -444.8 ps worst WC setup slack on the release 1.1 RTL (commit
+       7d9f1c0, ``make synth``)
+     - The paths between units are slow, not the units: the screening path
+       from the list size register of ``cfy_mpu`` through ``cfy_mask`` into
+       a rank register of ``cfy_lpn`` (-444.8 ps, a chain of 20 buffers on
+       its high-fanout nets takes 1,034 ps), the look-ahead select from
+       ``cfy_path`` into ``cfy_mpu`` (-77.1 ps) and the survivors from
+       ``cfy_lpn`` into ``cfy_path`` (22.5 ps). None is fixed in the RTL yet.
+       The run of the RTL with the ``cfy_mpu`` and ``cfy_lpn`` fixes (commit
+       017181f) is recorded in the timing document if it finished, and the
+       shipped RTL, which adds the fast nodes and the job-queue changes, has
+       no whole-design figure (Timing, Section 4.1).
    * - Slack before placement
-     - 333 ps (15%) in every unit
-     - ``cfy_mpu`` alone 61.1 ps, ``cfy_lpn`` alone 257.2 ps
-       (``make synth-unit``, release 1.1 RTL)
-     - ``cfy_mpu``: from the ``opnd_a_i`` port, with the 666.6 ps input
-       delay assumed for a unit alone, through a leaf PU, the leaf-lane
-       select and the stage-one adders into the output register of a pair
-       lane, which a leaf cycle writes but does not use. ``cfy_lpn``: from
-       the all-frozen sums of the normalization to the ``offset_o`` port,
-       with the 666.6 ps output delay assumed alone. Both ports face a
-       register of the neighbouring unit in the design. Neither was fixed
-       in the RTL in the time left (Timing, Section 4.2).
-   * - Per-unit cycle budget
-     - Specification, cycle budget
-     - 1 of 72 configurations over budget, N = 64, L = 2, M = 2, by 1
-       cycle (``make accept``, ``param_sweep``)
-     - Every M = 1 configuration is within budget since the costs come from
-       the leaf output register (worst margin 4 cycles). The one miss is a
-       punctured N = 64 code (K = 27, E = 27, q = 1, job 47) whose cause was
-       not analysed. The sweep's jobs are now drawn from the seed and the job
-       index alone, so they differ from the earlier runs.
+     - 333 ps (15%) in every unit alone
+     - ``cfy_mpu`` alone 445.4 ps and ``cfy_lpn`` 376.7 ps before the fast
+       nodes, ``cfy_node`` alone 488.7 ps (``make synth-unit``).
+       ``cfy_path``, ``cfy_crc``, ``cfy_mask``, ``cfy_seq`` and ``cfy_jobq``
+       not synthesized alone on the shipped RTL
+     - The ``cfy_lpn`` run after its fast-node inputs was stopped before it
+       finished, and the pass op of ``cfy_mpu`` came after its run. The
+       units changed for the fast nodes and the job queue have no unit
+       figure of their final RTL.
+   * - Fast-node cycle budget
+     - Specification, cycle budget, fast-node rows
+     - Not measured at the top level (``make accept-fast``,
+       ``param_sweep_fast`` not run on the RTL that decodes fast nodes)
+     - A rate-0 node also waits for ``node_done`` and ``node_psum_done``
+       (about 7 cycles beyond its chunks in the core bench), against a
+       budget of its chunks with the update beside the next ops. The short
+       cut (a zero-node partial-sum update and no staging for rate-0) is
+       planned and not built. The long codeword with every kind took 1,288
+       cycles on two frames of ``tb_fast_jobs`` (1,731 with every kind off).
+   * - Mutants of the fast nodes
+     - Rows drawn from the new and changed lines
+     - None drawn
+     - ``draw.py`` maps ``cfy_node`` to ``unit_node``, but no draw limited
+       to the new and changed lines has been made.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
      - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
-       ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced ``cfy_lpn`` 63.3 ps setup
-       and 14.5 ps hold, reduced ``cfy_mpu`` -6.0 ps setup and 20.8 ps hold,
-       both after global routing
+       ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced
+       ``cfy_lpn`` 63.3 ps setup and 14.5 ps hold, reduced ``cfy_mpu``
+       -6.0 ps setup and 20.8 ps hold, both after global routing, before
+       their timing fixes
      - The reduced ``cfy_lpn`` layout was stopped by the memory limit in
        detailed routing, and the reduced ``cfy_mpu`` layout had not finished
-       detailed routing when the work stopped, each on its first attempt with
-       the current constraints (Timing, Section 6.1). ``cfy_mask``,
-       ``cfy_path``, ``cfy_enc`` and the sub-units of ``cfy_lmem``,
-       ``cfy_llrin`` and ``cfy_jobq`` were not started, because a layout here
-       takes one to three hours and at most two ran beside the synthesis.
+       detailed routing, each on its first attempt (Timing, Section 6.1).
+       Their second attempts, on the fixed RTL, must each start alone at
+       the beginning of a session and have not been made. ``cfy_mask``,
+       ``cfy_path``, ``cfy_enc``, ``cfy_node`` and the sub-units of
+       ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.
+   * - Gate-level top-level decode
+     - Netlists of the final RTL, seeds 1 to 10, with a fast-node job and an
+       early termination
+     - Netlists of the RTL before the fetch-ahead (``make gate-top``)
+     - Not run again on this RTL, and its test has no fast-node job yet.
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 90,399 cells at the reduced size (``make synth-unit REDUCED=1``),
@@ -96,24 +111,24 @@ side by side.
 4. Known test failures
 ======================
 
-No test of ``make test`` is listed in ``dv/known_failures.txt``.
-``tb_stream_rate`` passes since the job queue fetches the next job ahead.
-Below N = 512 it allows, for each beat, one cycle per LLR of the most used
-bank lane, as the interface states (Interface, Section 7.3), counted from
-the candidate's own map.
+No test of ``make test`` is listed in ``dv/known_failures.txt``. The fast-node
+tests passed on their seeds once ``cfy_lpn``, ``cfy_path``, ``cfy_crc`` and the
+pass op of ``cfy_mpu`` were connected to ``cfy_node``. The job tests of short
+jobs and of the token interval pass since eight decode jobs are in flight.
 
 5. Mutants
 ==========
 
 The mutation table (deliberate test bugs, applied to copies) holds 30 rows.
-The rows on ``cfy_ram_1p``, ``cfy_axi_rd`` and ``cfy_regs`` (m11, m43 and
-m05) follow their lines after the changes to those files, and m35 follows
-its line into ``cfy_llrin_comb``. The line of m28 left ``cfy_psum`` when
-the code bits moved to ``symbol_code_bits``, so m28 and its ``sat`` proof
-were retired, and a new draw added m44 (``cfy_enc_transform.sv``, an AND
-turned into an OR), which ``unit_enc`` kills. The only waived row is m38,
-equivalent by reasoning only (Mutation Testing, Section 6). ``make mutants``
-in CI rebuilds every row on the current RTL.
+The lines of m04 (moved to ``cfy_jobq_fload``) and m22 (changed in
+``cfy_crc`` for the node bits) are gone, so both rows left the table, and a
+new draw added m45 (``cfy_jobq_enc.sv``, a reset value) and m46
+(``cfy_axi_wr.sv``, a sum turned into a difference). ``unit_jobq`` kills m46.
+m45 survives and is waived as equivalent by reasoning: the register is read
+only in a state that is entered through the assignment that clears it. The
+two waived rows are m38 and m45, both by reasoning and not by a tool proof
+(Mutation Testing, Section 6). ``make mutants`` in CI rebuilds every row on
+the current RTL.
 
 6. Weaknesses
 =============
@@ -152,19 +167,6 @@ in CI rebuilds every row on the current RTL.
   puts four times as many read requests on the bus. ``unit_llrin`` with
   ``+comb_rate`` measures one beat per cycle over the cycles with a bank
   free, but in the final RTL that window holds no cycle in any job.
-- ``unit_jobq_token_rate`` reaches a mean token interval of 9.0 cycles at
-  random N from 32 to 1,024 and 12 cycles of read latency, because each
-  candidate then needs about 8.8 read beats. At N = 128 with a fixed latency
-  of 12 cycles and a frozen set and map of its own per candidate, the mean
-  interval within a list is about 9.1 cycles, and the test's seed gives 7.9
-  while other seeds give 8.0 to 8.6, so the figure of below 8 cycles in the
-  interface (Section 7.4) is marginal. A fourth candidate in flight in the
-  table stage would give the margin.
-- With at most two decode jobs in flight, a job behind a job of one or two
-  candidates is fetched only when the job two ahead has issued its tokens,
-  so its first packet waits for its own reads (Interface, Section 7.4).
-  Jobs of two candidates at one cycle of latency take 577 cycles for 48
-  tokens against 564 before the fetch-ahead.
 - The stream tests count a bank as free for a packet only from the record
   write of the candidate two places ahead, so about a quarter of the beats
   are counted, and ``tb_jobs_back_to_back`` leaves the first packet of a
@@ -230,11 +232,23 @@ in CI rebuilds every row on the current RTL.
   with the whole-design synthesis, two layouts and acceptance runs beside it
   on the same machine. It has not been timed on an idle machine since
   release 1.0 (25 min 31 s).
-- The cover property ``c_token_across_jobs`` of ``cfy_jobq_tab`` (a job's
-  first token issued while the token ahead still waits at the output) is
-  reached by no test, neither the job queue bench nor the top level. Whether
-  the output register allows it at all was not analysed, and the coverage
-  report does not require it.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
+- ``c_token_across_jobs`` (a job's first token issued in the cycle the last
+  token of the job ahead is taken) is reached in ``unit_jobq_across`` but by
+  no top-level test. ``tb_jobs_long_packets`` was written to reach it and
+  does not, and the reason was not found.
+- ``tb_jobs_short_chain`` judges only 0 to 2 of the 59 later first packets of
+  a run, because the ports show a bank as free only late. The stall-rule
+  assertions in ``cfy_llrin`` check every beat inside the block instead.
+- The lpn proof with node inputs takes about 20 minutes at depth 10, four
+  to five times longer than before.
+- The fast-node benches of ``cfy_node`` and ``cfy_path`` have references
+  written by the designers of those units from the specification. The
+  top-level fast-node tests use the reference model, which was written
+  apart from the RTL.
+- The specification does not state the survivor entries of the all-frozen
+  symbols inside a fast node. The model records them as the walk does.
+- The fast-node cover points are counted from the model's trace, so each is
+  evidence only with its test passing, which it does on the suite's seeds.

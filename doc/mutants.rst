@@ -284,6 +284,20 @@ frame control and of the job queue moved the lines of m04, m35, m37 and m42,
 and their rows follow them. The table holds 29 killed rows and the one
 waived row m38.
 
+The widening of the job queue to eight jobs in flight moved the frozen-set
+load into ``cfy_jobq_fload.sv``, and the fast nodes changed the information
+bit line of ``cfy_crc.sv``, so the lines of m04 and m22 were gone and both
+rows moved to the removed rows. An eighth draw, which now maps
+``cfy_jobq_fload`` to ``unit_jobq`` and the ``cfy_node`` files to
+``unit_node``, added m45 (``cfy_jobq_enc.sv``, the reset value of
+``desc_beat_q`` set to one) and m46 (``cfy_axi_wr.sv``, a sum turned into a
+difference). ``unit_jobq`` kills m46. m45 survives and is waived as
+equivalent: ``desc_beat_q`` is read only in ``F_DESC``, which is entered
+only from ``F_IDLE`` through the fetch that clears it, so its reset value is
+never read. That waiver also rests on reasoning and not on a tool proof. The
+table holds 28 killed rows and the two waived rows m38 and m45. No draw has
+yet been made from the new lines of the fast nodes alone.
+
 Once each mutant started from the build of its unmutated copy (Section 5),
 ``make mutants MUTANTS_JOBS=2`` took 1,150 s at a machine load of 16 to 20
 on eight cores, with the same outcome of 28 killed rows and the two waived

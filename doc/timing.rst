@@ -244,8 +244,9 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 ``cfy_mask``   33,087    2,053   none                   588.1 ps    8      742.9 ps
 ``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
 ``cfy_jobq``   77,908    14,272  3 fakeregfile_128x64   587.4 ps    n/r    858.3 ps
-``cfy_lpn``    93,266    5,778   none                   257.2 ps    26     920.9 ps
-``cfy_mpu``    105,268   5,074   none                   61.1 ps     32     835.7 ps
+``cfy_lpn``    93,968    5,794   none                   376.7 ps    23     993.2 ps
+``cfy_mpu``    102,994   5,018   none                   445.4 ps    25     1,022.5 ps
+``cfy_node``   53,358    3,537   none                   488.7 ps    28     1,046.5 ps
 ``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
 ``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
 ``cfy_llrin``  246,099   27,468  none                   632.3 ps    20     1,107.1 ps
@@ -259,7 +260,20 @@ buffer, before the table fetch changes of the front end. ``cfy_crc`` and
 synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
 were not synthesized again at full size (``cfy_llrin`` is in Section 4.3).
 
-``cfy_mpu`` is of release 1.1. It registers the list and symbol size,
+``cfy_mpu`` and ``cfy_lpn`` are of the 1.2 RTL before the fast nodes, and
+``cfy_node`` of its first version, alone before it was instantiated.
+``cfy_mpu`` forms the stage-one pair costs on adders of their own, registers
+the M = 1 costs after the lane select and takes the negated sum of a g from
+one adder, so the leaf path that a leaf cycle wrote into a pair lane's
+register is gone. Its worst path now runs from ``apply_source_i`` into a
+pair register (445.4 ps). ``cfy_lpn`` compares the all-frozen sums once they
+are registered and splits the offset add, which brings the path to
+``offset_o`` to 376.7 ps and the ranking stage to 384.2 ps. The pass op of
+``cfy_mpu`` (one gate on operand b and beta) and the node inputs of
+``cfy_lpn`` came later and were not synthesized alone. The text below
+describes release 1.1.
+
+``cfy_mpu`` of release 1.1 registers the list and symbol size,
 which removed the path from the ``cfg_i`` port that had 1.5 ps, and at
 M = 1 takes its costs from the leaf output register and a magnitude
 register beside it. Its worst path alone now runs from the ``opnd_a_i``

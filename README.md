@@ -7,12 +7,13 @@ blind search over candidate lists, and contains a matching transmit encoder.
 The RTL is SystemVerilog, and the testbenches are C++ on Verilator.
 
 This is version 1.2 in development, which the ID register reports as
-0x43465912. It adds the fast-node kinds (rate-0, rate-1, REP and SPC
-subtrees decoded inside the list) to the descriptor, the DEF_FAST register,
-the specification, the model and the RTL, and keeps up to eight decode jobs
-in flight. Fast-node decoding is not yet bit-exact to the model at the top
-level, so a job must leave every kind off. That, the other targets it
-misses and the checks that did not run are in the known issues at the end.
+0x43465912. It adds fast nodes (rate-0, rate-1, REP and SPC subtrees decoded
+inside the list), enabled per kind by the descriptor or the DEF_FAST
+register, and keeps up to eight decode jobs in flight. Fast nodes decode
+bit-exact to the model in the top-level tests, but their cycle budget,
+acceptance runs and mutants are not done yet, so a job should leave every
+kind off until they are. That, the other targets missed and the checks that
+did not run are in the known issues at the end.
 
 ## Block diagram
 
@@ -42,8 +43,7 @@ misses and the checks that did not run are in the known issues at the end.
   pruning runs, and selected by the survivors, so that it costs no cycle.
 - Fast decoding of rate-0, rate-1, REP and SPC subtrees of 2M to N/2
   positions inside the list, each kind enabled per job, with the node
-  classes computed as a frozen set is loaded (not yet bit-exact at the top
-  level, see the known issues).
+  classes computed as a frozen set is loaded (see the known issues).
 - CRC of 0 to 32 bits with any polynomial and initial value, a 16-bit
   identifier XORed into the last CRC bits, CRC-aided final selection and
   path-metric early termination.
@@ -120,9 +120,12 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Combining buffer load at N = 512, 12-cycle read latency, E = N, 2N and 4N (read and write-back) | | 0.306, 0.545 and 0.856 beats per cycle over all cycles | `make test` (`unit_llrin_comb_rate`) |
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
+| Same three with every fast-node kind in the fixed-point model, against the floating-point walk | ≤ 0.2 dB | 0.010, 0.004 and 0.002 dB | `make model-accuracy` |
+| Fast nodes at the top level, every kind alone and together, N 32 to 1,024, L 1 to 8, M 1, 2, 4 | bit-exact | `tb_fast_sweep` (40 jobs), `tb_fast_cases` and `tb_fast_jobs` (119 candidates, 41 jobs) pass on seed 1 (1.2 RTL) | `make test` |
+| (1024, 480) CRC32, L=4, M=4, q=4 with every fast-node kind | ≤ 2,000 cycles | 1,288 cycles on two frames (1,731 with every kind off); the 2,000-frame run was not made | `make test` (`tb_fast_jobs`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim | -444.8 ps (TNS -177,163.9 ps) on the release 1.1 RTL (commit 7d9f1c0), on the screening path from `cfy_mpu` through `cfy_mask` into `cfy_lpn`; `cfy_mpu` group -77.1 ps (look-ahead select from `cfy_path`), `cfy_path` 22.5 ps, the other groups 333.0 ps or more; 1,071,209 cells. The run of the 1.2 RTL is in the timing document | `make synth` |
-| Worst setup slack of `cfy_mpu` alone | ≥ 333 ps aim | 445.4 ps (was 61.1 ps), after the stage-one pair costs moved to adders of their own | `make synth-unit` |
+| Worst setup slack of `cfy_mpu` and `cfy_lpn` alone, 1.2 RTL before the fast nodes | ≥ 333 ps aim | 445.4 ps (was 61.1 ps) and 376.7 ps (was 257.2 ps) | `make synth-unit` |
 | Worst setup slack of `cfy_node` alone | ≥ 333 ps aim | 488.7 ps, 53,358 cells | `make synth-unit` |
 | Worst setup slack of the other units alone, last RTL each was run on | ≥ 333 ps aim | 158.3 ps (`cfy_path`, on a `cfg_i` path registered since and not re-run), otherwise 389.5 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) | `make synth-unit` |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL | `make pnr` |
@@ -130,7 +133,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network bounded at depth 10, result order and summary at depth 12 | `make formal` |
-| Mutants killed | 30, at most two waived | 29 killed, 1 waived (m38) | `make mutants` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived (m38, m45, both by reasoning) on the 1.2 table, in which m45 and m46 replaced the rows whose lines were gone | `make mutants` |
 | Line and branch coverage | ≥ 90% | whole suite: 99.3% lines, 98.2% branches, 101 of 101 cover points, 20 of 20 required RTL cover properties of the look-ahead | `make test` then `make coverage-report` |
 | CI wall time, all steps | ≤ 30 min aim | 33 min 16 s on this machine kind, with the whole-design synthesis, two layouts, a unit synthesis and two acceptance runs beside it | `.ci/run` |
 
@@ -138,19 +141,26 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 
 The full list, with reasons, is in `doc/known_issues.rst`.
 
-- The whole design has not been synthesized since release 1.0 (376.8 ps then). The run of this release was still in abc after 2 hours, so the look-ahead, the fetch-ahead and the M = 1 cost path are timed unit by unit only, and `cfy_jobq`, `cfy_llrin`, `cfy_lmem` and `cfy_path` not even alone on their current RTL.
-- `cfy_mpu` and `cfy_lpn` alone stay below the 333 ps aim before
-  placement, on port paths.
-- Only `cfy_regs` is laid out on the current RTL. The reduced `cfy_lpn`
-  was stopped by the memory limit in detailed routing and the reduced
-  `cfy_mpu` did not finish, `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`,
-  `cfy_llrin` and `cfy_jobq` were not started, and the routed `cfy_seq`,
-  `cfy_pcms` and `cfy_crc` are of earlier RTL.
-- One of 72 parameter-sweep configurations (N = 64, L = 2, M = 2) exceeds its per-unit cycle budget by 1 cycle.
+- The whole design, assembled from its unit netlists (`make synth`), has
+  -444.8 ps of WC setup slack on the release 1.1 RTL, on paths between
+  units: screening from `cfy_mpu` through `cfy_mask` into `cfy_lpn`, the
+  look-ahead select from `cfy_path` into `cfy_mpu`, and the survivors into
+  `cfy_path`. They are not fixed, and the shipped RTL has no whole-design
+  figure.
+- `cfy_lpn`, `cfy_path`, `cfy_crc`, `cfy_mask`, `cfy_seq` and `cfy_jobq`
+  have no synthesis figure alone on the shipped RTL.
+- Fast nodes: the cycle budget is not measured at the top level, a rate-0
+  node waits about 7 cycles beyond its budget, the fast-node acceptance
+  runs (`make accept-fast`) have not run on the RTL that decodes fast
+  nodes, and no mutants are drawn from their lines.
+- Only `cfy_regs` is laid out on release 1.1 RTL. The second layout
+  attempts of the reduced `cfy_mpu` and `cfy_lpn`, on their fixed RTL,
+  have not been made, and `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_node`,
+  `cfy_lmem`, `cfy_llrin` and `cfy_jobq` were not started.
 - The gate-level top-level decode runs netlists of the RTL before the
-  fetch-ahead and the M = 1 cost path.
-- The token interval of candidates with their own tables at 12 cycles of
-  read latency is close to the 8 cycles the interface gives, and a job
-  behind a job of one or two candidates waits for its own reads.
+  fetch-ahead, and has no fast-node job yet.
+- Two mutants are waived as equivalent by reasoning only (m38, m45).
+- `c_token_across_jobs` is reached in the job-queue bench but by no
+  top-level test.
 - After a failed combining write-back the buffer is undefined, and a later
   candidate that combines on it gets no error.
