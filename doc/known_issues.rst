@@ -49,13 +49,17 @@ table below with the best figure measured.
    * - Slack before placement
      - 333 ps (15%) in every unit alone
      - ``cfy_mpu`` alone 445.4 ps and ``cfy_lpn`` 376.7 ps before the fast
-       nodes, ``cfy_node`` alone 488.7 ps (``make synth-unit``).
-       ``cfy_path``, ``cfy_crc``, ``cfy_mask``, ``cfy_seq`` and ``cfy_jobq``
-       not synthesized alone on the shipped RTL
-     - The ``cfy_lpn`` run after its fast-node inputs was stopped before it
-       finished, and the pass op of ``cfy_mpu`` came after its run. The
-       units changed for the fast nodes and the job queue have no unit
-       figure of their final RTL.
+       nodes, ``cfy_node`` alone 488.7 ps, ``cfy_crc`` 632.1 ps and
+       ``cfy_path`` -3.6 ps on the shipped RTL (``make synth-unit``).
+       ``cfy_mask``, ``cfy_seq`` and ``cfy_jobq`` not synthesized alone on
+       the shipped RTL
+     - ``cfy_path`` fails on a port-to-port path alone, from the symbol
+       size bit of ``cfg_i`` to ``stage_path_taken_o``, and its ``cfy_ptr``
+       has 198.6 ps from the ``surv_i`` port, which predates the fast nodes.
+       Registering the symbol size and the node's entry count ahead of the
+       survivor rows is the planned fix and is not in the shipped RTL. The
+       ``cfy_lpn`` run after its fast-node inputs was stopped before it
+       finished, and the pass op of ``cfy_mpu`` came after its run.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
      - Not measured at the top level (``make accept-fast``,
