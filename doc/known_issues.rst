@@ -48,8 +48,9 @@ table below with the best figure measured.
        no whole-design figure (Timing, Section 4.1).
    * - Slack before placement
      - 333 ps (15%) in every unit alone
-     - ``cfy_mpu`` alone 445.4 ps and ``cfy_lpn`` 376.7 ps before the fast
-       nodes, ``cfy_node`` alone 488.7 ps, ``cfy_crc`` 632.1 ps and
+     - ``cfy_mpu`` alone 445.4 ps before the fast nodes, ``cfy_lpn`` 376.7
+       ps with a register of the best all-frozen position that the shipped
+       RTL lacks, ``cfy_node`` alone 488.7 ps, ``cfy_crc`` 632.1 ps and
        ``cfy_path`` -3.6 ps on the shipped RTL (``make synth-unit``).
        ``cfy_mask``, ``cfy_seq`` and ``cfy_jobq`` not synthesized alone on
        the shipped RTL

@@ -267,8 +267,10 @@ the M = 1 costs after the lane select and takes the negated sum of a g from
 one adder, so the leaf path that a leaf cycle wrote into a pair lane's
 register is gone. Its worst path now runs from ``apply_source_i`` into a
 pair register (445.4 ps). ``cfy_lpn`` compares the all-frozen sums once they
-are registered and splits the offset add, which brings the path to
-``offset_o`` to 376.7 ps and the ranking stage to 384.2 ps. The pass op of
+are registered and splits the offset add, and with the position of the
+least all-frozen sum also registered beside the sums it had 376.7 ps on the
+path to ``offset_o`` and 384.2 ps in the ranking stage. That register is not
+in the shipped RTL, whose ``cfy_lpn`` has no figure alone. The pass op of
 ``cfy_mpu`` (one gate on operand b and beta) and the node inputs of
 ``cfy_lpn`` came later and were not synthesized alone. The text below
 describes release 1.1.
