@@ -42,10 +42,11 @@ table below with the best figure measured.
        its high-fanout nets takes 1,034 ps), the look-ahead select from
        ``cfy_path`` into ``cfy_mpu`` (-77.1 ps) and the survivors from
        ``cfy_lpn`` into ``cfy_path`` (22.5 ps). None is fixed in the RTL yet.
-       The run of the RTL with the ``cfy_mpu`` and ``cfy_lpn`` fixes (commit
-       017181f) is recorded in the timing document if it finished, and the
-       shipped RTL, which adds the fast nodes and the job-queue changes, has
-       no whole-design figure (Timing, Section 4.1).
+       A run of the RTL with the ``cfy_mpu`` and ``cfy_lpn`` fixes (commit
+       017181f) was stopped while ``cfy_path`` was still in synthesis, so
+       that the CI run had the machine, and the shipped RTL, which adds the
+       fast nodes and the job-queue changes, has no whole-design figure
+       (Timing, Section 4.1).
    * - Slack before placement
      - 333 ps (15%) in every unit alone
      - ``cfy_mpu`` alone 445.4 ps before the fast nodes, ``cfy_lpn`` 376.7

@@ -124,7 +124,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Fast nodes at the top level, every kind alone and together, N 32 to 1,024, L 1 to 8, M 1, 2, 4 | bit-exact | `tb_fast_sweep` (40 jobs), `tb_fast_cases` and `tb_fast_jobs` (119 candidates, 41 jobs) pass on seed 1 (1.2 RTL) | `make test` |
 | (1024, 480) CRC32, L=4, M=4, q=4 with every fast-node kind | ≤ 2,000 cycles | 1,288 cycles on two frames (1,731 with every kind off); the 2,000-frame run was not made | `make test` (`tb_fast_jobs`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim | -444.8 ps (TNS -177,163.9 ps) on the release 1.1 RTL (commit 7d9f1c0), on the screening path from `cfy_mpu` through `cfy_mask` into `cfy_lpn`; `cfy_mpu` group -77.1 ps (look-ahead select from `cfy_path`), `cfy_path` 22.5 ps, the other groups 333.0 ps or more; 1,071,209 cells. The run of the 1.2 RTL is in the timing document | `make synth` |
+| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim | -444.8 ps (TNS -177,163.9 ps) on the release 1.1 RTL (commit 7d9f1c0), on the screening path from `cfy_mpu` through `cfy_mask` into `cfy_lpn`; `cfy_mpu` group -77.1 ps (look-ahead select from `cfy_path`), `cfy_path` 22.5 ps, the other groups 333.0 ps or more; 1,071,209 cells. A run of the 1.2 RTL with the `cfy_mpu` and `cfy_lpn` fixes was stopped before it finished | `make synth` |
 | Worst setup slack of `cfy_mpu` and `cfy_lpn` alone, 1.2 RTL before the fast nodes | ≥ 333 ps aim | 445.4 ps (was 61.1 ps) and 376.7 ps (was 257.2 ps). The `cfy_lpn` figure includes a register of the best all-frozen position that is not in the shipped RTL, which has the split offset add alone | `make synth-unit` |
 | Worst setup slack of `cfy_node` alone | ≥ 333 ps aim | 488.7 ps, 53,358 cells | `make synth-unit` |
 | Worst setup slack of the other units alone, last RTL each was run on | ≥ 333 ps aim | 158.3 ps (`cfy_path`, on a `cfg_i` path registered since and not re-run), otherwise 389.5 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) | `make synth-unit` |
