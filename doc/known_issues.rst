@@ -9,8 +9,8 @@ Comfrey-SCL Known Issues
 1. Status
 =========
 
-Every test of ``make test`` passes, and none is listed as a known failure
-(Section 4). Fast nodes decode bit-exact to the model in ``tb_fast_sweep``,
+Every test of ``make test`` passes except ``tb_jobs_back_to_back``, which is
+listed as a known failure (Section 4). Fast nodes decode bit-exact to the model in ``tb_fast_sweep``,
 ``tb_fast_cases`` and ``tb_fast_jobs`` on their seeds, but their cycle
 budget, their acceptance runs and their mutants are not done, so a job should
 leave every kind off until they are. The items below are targets not yet
@@ -117,7 +117,17 @@ side by side.
 4. Known test failures
 ======================
 
-No test of ``make test`` is listed in ``dv/known_failures.txt``. The fast-node
+``tb_jobs_back_to_back`` is listed in ``dv/known_failures.txt``. At 12 cycles
+of read latency a combined candidate of N = 512 waited 11 cycles with a bank
+free. Its 2N-byte buffer is larger than the 32-beat combining region of the
+read engine, so when its bank is taken late the buffered beats enter the
+bank one per cycle after the last beat of the AXI read, past the four cycles
+that the interface allows from the last beat of the combining read (Section
+7.3). The stall assertion of ``cfy_llrin`` counts from the last beat loaded
+into the bank and does not fire. The test passed on its own seed with the
+release 1.1 RTL but fails the same way on seeds 2 to 7 there, and it fails
+on its own seed since the job-queue changes moved the reads. Either the
+interface text or the read path must change, and neither has. The fast-node
 tests passed on their seeds once ``cfy_lpn``, ``cfy_path``, ``cfy_crc`` and the
 pass op of ``cfy_mpu`` were connected to ``cfy_node``. The job tests of short
 jobs and of the token interval pass since eight decode jobs are in flight.
