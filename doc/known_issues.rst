@@ -87,8 +87,8 @@ table below with the best figure measured.
      - The reduced ``cfy_lpn`` layout was stopped by the memory limit in
        detailed routing, and the reduced ``cfy_mpu`` layout had not finished
        detailed routing, each on its first attempt (Timing, Section 6.1).
-       Their second attempts, on the fixed RTL, must each start alone at
-       the beginning of a session and have not been made. ``cfy_mask``,
+       Their second attempts, on the fixed RTL, each need the machine to
+       themselves for several hours and have not been made. ``cfy_mask``,
        ``cfy_path``, ``cfy_enc``, ``cfy_node`` and the sub-units of
        ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.
    * - Gate-level top-level decode
@@ -261,7 +261,8 @@ the current RTL.
 - The lpn proof with node inputs takes about 20 minutes at depth 10, four
   to five times longer than before.
 - The fast-node benches of ``cfy_node`` and ``cfy_path`` have references
-  written by the designers of those units from the specification. The
+  written from the specification alongside the RTL of those units, not
+  apart from it. The
   top-level fast-node tests use the reference model, which was written
   apart from the RTL.
 - The specification does not state the survivor entries of the all-frozen
