@@ -675,7 +675,6 @@ module cfy_top
     .stage_crc_taken_i  (stage_crc_taken)
   );
 
-
   cfy_mask u_mask (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
