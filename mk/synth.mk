@@ -186,10 +186,12 @@ synth: synth-id
 	@$(MAKE) --no-print-directory synth-timing
 	$(PYTHON) syn/report.py --top $(SYNTH_TOP) $(SYNTH_RPT)
 
-# The stamp of the run is a SHA-256 over the RTL copy and the flow setup, so
-# that a commit that leaves them alone keeps the netlists. The commit is
-# recorded beside it, and only when rtl/ and the setup are clean and equal
-# to the copy.
+# The stamp of the run is a SHA-256 over the RTL copy and the flow setup;
+# it stamps the top's own logic and the timed netlist. Each unit has its own
+# stamp over the files its hierarchy reads (syn/unit_stamp.py) and the same
+# setup, so that an RTL change synthesizes again only the units it touches.
+# The commit is recorded beside them, and only when rtl/ and the setup are
+# clean and equal to the copy.
 synth-id: synth-snapshot
 	@mkdir -p $(SYNTH_TOP)/units
 	@sum=$$( { (cd $(SYNTH_DIR)/rtl_snapshot && find . -type f -print0 | sort -z | xargs -0 sha256sum); \
@@ -199,16 +201,21 @@ synth-id: synth-snapshot
 	   diff -rq rtl $(SYNTH_DIR)/rtl_snapshot >/dev/null 2>&1; then \
 	  commit=$$(git rev-parse HEAD 2>/dev/null || echo dirty); \
 	fi; \
-	printf 'snapshot %s variant %s\ncommit %s\n' $$sum $(FLOW_VARIANT) $$commit > $(SYNTH_TOP)/snapshot.txt; \
-	echo "synth: $$(paste -s -d ' ' $(SYNTH_TOP)/snapshot.txt)"; \
+	{ printf 'snapshot %s variant %s\ncommit %s\n' $$sum $(FLOW_VARIANT) $$commit; \
+	  $(PYTHON) syn/unit_stamp.py $(SYNTH_DIR)/rtl_snapshot syn/config.mk syn/cfy_top.sdc \
+	    "$(FLOW_DEFINES)" "$(FLOW_VARIANT)" -- $(SYNTH_UNITS); } > $(SYNTH_TOP)/snapshot.txt.new || exit 1; \
+	mv $(SYNTH_TOP)/snapshot.txt.new $(SYNTH_TOP)/snapshot.txt; \
+	echo "synth: $$(head -n 2 $(SYNTH_TOP)/snapshot.txt | paste -s -d ' ')"; \
 	echo "synth: units $(SYNTH_UNITS)"
 
 synth-parts: $(addprefix synth-part-,$(filter $(SYNTH_UNITS),$(SYNTH_FIRST)) $(filter-out $(SYNTH_FIRST),$(SYNTH_UNITS)) cfy_top)
 
-# A netlist stamped with this snapshot is kept (SYNTH_REUSE=0 synthesizes
-# again). The stamp is written last, so that a stopped run leaves no stamp.
+# A netlist that carries its unit's stamp of this snapshot is kept
+# (SYNTH_REUSE=0 synthesizes again). The stamp is written last, so that a
+# stopped run leaves no stamp.
 synth-part-%:
-	@stamp=$$(head -n 1 $(SYNTH_TOP)/snapshot.txt); \
+	@stamp=$$($(if $(filter cfy_top,$*),head -n 1 $(SYNTH_TOP)/snapshot.txt,sed -n 's/^unit $* //p' $(SYNTH_TOP)/snapshot.txt)); \
+	[[ -n "$$stamp" ]] || { echo "synth: no stamp for $* in $(SYNTH_TOP)/snapshot.txt" >&2; exit 1; }; \
 	netlist=$(SYNTH_TOP)/units/$*.v; \
 	if [[ "$(SYNTH_REUSE)" == 1 && -f $$netlist && "$$(head -n 1 $$netlist)" == "// $$stamp" ]]; then \
 	  echo "synth: $* reused, its netlist is of this snapshot"; \

@@ -400,15 +400,24 @@ def top_main(results, reports):
             raise ReportError(f"{reports / 'cfy_timing.rpt'}: instances {sorted(instances.values())} "
                               f"are not the units {sorted(expected)}")
 
+        unit_stamps = {}
+        for line in read_lines(results / "snapshot.txt")[2:]:
+            fields = line.split()
+            if len(fields) != 3 or fields[0] != "unit":
+                raise ReportError(f"{results / 'snapshot.txt'}: unparsed line {line!r}")
+            unit_stamps[fields[1]] = fields[2]
+
         records = {}
         for unit in expected:
             netlist = results / "units" / f"{unit}.v"
             if not netlist.is_file():
                 raise ReportError(f"{netlist}: unit netlist missing")
-            if read_stamp(netlist) != stamp:
+            if unit not in unit_stamps:
+                raise ReportError(f"{results / 'snapshot.txt'}: no stamp for unit {unit}")
+            if read_stamp(netlist) != unit_stamps[unit]:
                 raise ReportError(f"{netlist}: stamp {read_stamp(netlist)!r} is not of this snapshot")
             check_ports(unit, netlist, expected[unit])
-            records[unit] = parse_record(results / "units" / f"{unit}.txt", stamp, ())
+            records[unit] = parse_record(results / "units" / f"{unit}.txt", unit_stamps[unit], ())
         if read_stamp(results / "units" / "cfy_top.v") != stamp:
             raise ReportError(f"{results / 'units' / 'cfy_top.v'}: stamp is not of this snapshot")
         records["cfy_top"] = parse_record(results / "units" / "cfy_top.txt", stamp, set(expected))
