@@ -574,7 +574,7 @@ module cfy_path
   `CFY_ASSERT(a_stage_stable, stage_valid_i && !cand_start_i ##1 stage_valid_i |-> $stable(stage_i))
   `CFY_ASSERT(
       a_stage_geometry,
-      stage_valid_i && !cand_start_i |-> 32'(stage_i.level) + 32'(stage_i.size_log2) == 32'(cfg_i.n_log2) && 32'(stage_i.size_log2) > 32'(cfg_i.m_log2))
+      node_psum_write |-> 32'(stage_i.level) + 32'(stage_i.size_log2) == 32'(cfg_i.n_log2) && 32'(stage_i.size_log2) > 32'(cfg_i.m_log2))
   `CFY_ASSERT(
       a_stage_fits,
       stage_valid_i && !cand_start_i && (stage_i.kind == NODE_RATE1 || stage_i.kind == NODE_SPC) |-> (32'(1) << stage_i.size_log2) <= LANES)

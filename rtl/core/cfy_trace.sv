@@ -87,8 +87,16 @@ module cfy_trace
                        && !surv_info_i.node;
   assign entry_index = count_q[wr_buf_q][ENTRY_W-1:0];
 
+  // The symbol size is taken at candidate start, away from the row paths
+  logic [M_LOG2_W-1:0] m_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) m_log2_q <= '0;
+    else if (cand_start_i) m_log2_q <= m_log2_i;
+  end
+
   always_comb begin
-    for (int j = 0; j < MMAX; j++) beyond_m[j] = (j >= (1 << m_log2_i));
+    for (int j = 0; j < MMAX; j++) beyond_m[j] = (j >= (1 << m_log2_q));
     entry.symbol = surv_info_i.symbol;
     entry.frozen = surv_info_i.frozen | beyond_m;
     for (int i = 0; i < LMAX; i++) begin
@@ -140,14 +148,23 @@ module cfy_trace
   // one the position itself, so that the traceback passes through the node
   // unchanged. The u bits of entry j start at element j * M + lo of the
   // node (lo = 1 for the first frozen position of an SPC node at M = 1).
+  // The entry count and the first entry are registered in the first cycle
+  // of the staging register, so that no path runs from its class and size
+  // through the row arithmetic to the macro or to stage_path_taken_o.
   localparam int unsigned WINDOW_W = ROW_SYMBOLS * MMAX;
   localparam int unsigned WINDOW_PAD = WINDOW_W;
   localparam int unsigned WINDOW_SHIFT_W = $clog2(LANES + 2 * WINDOW_PAD);
 
   typedef logic [COUNT_W-1:0] count_t;
 
+  logic                                      node_ready_q;
   logic                                      node_taken_q;
   count_t                                    node_entries;
+  count_t                                    node_entries_q;
+  logic   [         SYM_W-1:0]               node_first_symbol_q;
+  logic   [          MMAX-1:0]               node_first_frozen_q;
+  logic                                      node_skip_first_q;
+  logic                                      node_rep_q;
   count_t                                    node_written_q;
   count_t                                    node_left;
   logic   [         ENTRY_W:0]               node_room;
@@ -165,14 +182,14 @@ module cfy_trace
   logic   [   ROW_SYMBOLS-1:0]               slot_first;
   logic   [   NODE_SIZE_W-1:0]               node_symbols_log2;
 
-  assign node_run = stage_valid_i && !node_taken_q && !cand_start_i;
+  assign node_run = stage_valid_i && node_ready_q && !node_taken_q && !cand_start_i;
 
   // Entry count, first symbol and first frozen vector by class
   always_comb begin
-    node_symbols_log2 = stage_i.size_log2 - NODE_SIZE_W'(m_log2_i);
-    node_skip_first   = stage_i.kind == NODE_SPC && m_log2_i == '0;
+    node_symbols_log2 = stage_i.size_log2 - NODE_SIZE_W'(m_log2_q);
+    node_skip_first   = stage_i.kind == NODE_SPC && m_log2_q == '0;
     node_rep          = stage_i.kind == NODE_REP;
-    node_first_symbol = SYM_W'(stage_i.base >> m_log2_i);
+    node_first_symbol = SYM_W'(stage_i.base >> m_log2_q);
     node_first_frozen = '0;
     case (stage_i.kind)
       NODE_RATE1: node_entries = count_t'(1) << node_symbols_log2;
@@ -184,15 +201,25 @@ module cfy_trace
       NODE_REP: begin
         node_entries      = count_t'(1);
         node_first_symbol = node_first_symbol + (SYM_W'(1) << node_symbols_log2) - SYM_W'(1);
-        node_first_frozen = ~(MMAX'(1) << ((1 << m_log2_i) - 1));
+        node_first_frozen = ~(MMAX'(1) << ((1 << m_log2_q) - 1));
       end
       default:    node_entries = '0;
     endcase
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!node_ready_q) begin
+      node_entries_q      <= node_entries;
+      node_first_symbol_q <= node_first_symbol;
+      node_first_frozen_q <= node_first_frozen;
+      node_skip_first_q   <= node_skip_first;
+      node_rep_q          <= node_rep;
+    end
+  end
+
   // Entries of this cycle
   always_comb begin
-    node_left = node_entries - node_written_q;
+    node_left = node_entries_q - node_written_q;
     node_room = (ENTRY_W + 1)'(ROW_SYMBOLS) - (ENTRY_W + 1)'(entry_index);
     node_count = (count_t'(node_room) < node_left) ? node_room : (ENTRY_W + 1)'(node_left);
     node_final = count_t'(node_count) == node_left;
@@ -211,8 +238,8 @@ module cfy_trace
   // positive in the first row of a node.
   always_comb begin
     node_offset = WINDOW_SHIFT_W'(node_written_q) - WINDOW_SHIFT_W'(entry_index);
-    node_shift = WINDOW_SHIFT_W'(WINDOW_PAD) + WINDOW_SHIFT_W'(node_skip_first)
-                 + (node_offset << m_log2_i);
+    node_shift = WINDOW_SHIFT_W'(WINDOW_PAD) + WINDOW_SHIFT_W'(node_skip_first_q)
+                 + (node_offset << m_log2_q);
     for (int p = 0; p < LMAX; p++) begin
       logic [LANES+WINDOW_PAD-1:0] padded;
       padded         = {stage_i.u[p], WINDOW_PAD'(0)};
@@ -224,16 +251,16 @@ module cfy_trace
     node_row = staging_q;
     for (int r = 0; r < ROW_SYMBOLS; r++) begin
       if (slot_in_node[r]) begin
-        node_row[r].symbol = node_first_symbol + SYM_W'(node_written_q)
+        node_row[r].symbol = node_first_symbol_q + SYM_W'(node_written_q)
                              + SYM_W'(ENTRY_W'(r) - entry_index);
-        node_row[r].frozen = (slot_first[r] ? node_first_frozen : '0) | beyond_m;
+        node_row[r].frozen = (slot_first[r] ? node_first_frozen_q : '0) | beyond_m;
         for (int p = 0; p < LMAX; p++) begin
           node_row[r].source[p] = slot_first[r] ? stage_i.origin[p] : SLOT_W'(p);
           node_row[r].hyp[p]    = '0;
           for (int k = 0; k < MMAX; k++) begin
-            if (k < (1 << m_log2_i)) node_row[r].hyp[p][k] = node_window[p][(r<<m_log2_i)+k];
+            if (k < (1 << m_log2_q)) node_row[r].hyp[p][k] = node_window[p][(r<<m_log2_q)+k];
           end
-          if (node_rep) node_row[r].hyp[p] = HYP_W'(stage_i.u[p][0]) << ((1 << m_log2_i) - 1);
+          if (node_rep_q) node_row[r].hyp[p] = HYP_W'(stage_i.u[p][0]) << ((1 << m_log2_q) - 1);
         end
       end
     end
@@ -241,14 +268,19 @@ module cfy_trace
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      node_ready_q   <= 1'b0;
       node_taken_q   <= 1'b0;
       node_written_q <= '0;
     end else if (cand_start_i || !stage_valid_i) begin
+      node_ready_q   <= 1'b0;
       node_taken_q   <= 1'b0;
       node_written_q <= '0;
-    end else if (node_run) begin
-      node_taken_q   <= node_final;
-      node_written_q <= node_written_q + count_t'(node_count);
+    end else begin
+      node_ready_q <= 1'b1;
+      if (node_run) begin
+        node_taken_q   <= node_final;
+        node_written_q <= node_written_q + count_t'(node_count);
+      end
     end
   end
 
