@@ -272,7 +272,8 @@ Partial sums      Codeword of each final position, for its slot   One cycle, the
 (``cfy_path``)    at the node's level and merged into the levels  which no decision is applied
                   above
 Survivor memory   One entry per symbol that holds information     One row of 8 entries per
-(``cfy_path``)    bits of the node                                cycle
+(``cfy_path``)    bits of the node                                cycle, after one cycle that
+                                                                  registers the entry count
 CRC               Information bits of the node in index order     One chunk of up to 16 bits
 (``cfy_crc``)                                                     per position per cycle
 ================  ==============================================  ==============================
@@ -305,10 +306,11 @@ SPC, M ≥ 2     Every symbol                  Bit 0 of the first
 REP            The last symbol               Every bit but the last
 =============  ============================  ==========================
 
-Entries are written from the current entry of the survivor memory, one row
-per cycle, so E entries that start at entry e of a row take
-⌈(e + E) / 8⌉ cycles. A node that ends the codeword also writes its last,
-partly filled row.
+The entry count and the first entry are registered in the first cycle of
+``stage_valid``. Entries are then written from the current entry of the
+survivor memory, one row per cycle, so E entries that start at entry e of a
+row take 1 + ⌈(e + E) / 8⌉ cycles. A node that ends the codeword also writes
+its last, partly filled row.
 
 ``cfy_crc`` registers one chunk per cycle: for every position the next bits
 of its u vector (chunk k from element 16k, without element 0 of an SPC node,
@@ -331,9 +333,9 @@ cycle after the first cycle of ``stage_valid``.
 =====  ============================================  ==============
 M      ``stage_path_taken``, row at entry 0 / 3      CRC
 =====  ============================================  ==============
-1      16 / 17                                       8
-2      8 / 9                                         8
-4      4 / 5                                         8
+1      17 / 18                                       8
+2      9 / 10                                        8
+4      5 / 6                                         8
 =====  ============================================  ==============
 
 A node that ends the codeword carries ``last`` on its last step, so
