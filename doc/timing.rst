@@ -105,9 +105,14 @@ Section 1, four at a time (``SYNTH_PARALLEL``), the longest first. The list
 of units is read from the instances in ``rtl/shell/cfy_top.sv``.
 ``cfy_top`` itself is synthesized with every unit as a black box, which
 leaves the reset synchronizer as its own logic. Each netlist carries the
-stamp on its first line. A netlist that already carries the stamp of the run
-is kept and the log says so, so that a stopped run resumes where it stopped
-(``SYNTH_REUSE=0`` synthesizes every part again).
+stamp of its part on its first line. The own logic of ``cfy_top`` carries
+the stamp of the run. A unit carries a stamp of its own, a SHA-256 over the
+files its hierarchy can read and the same setup (``syn/unit_stamp.py``): the
+packages, the include directory and every module file that its own file
+names in code, followed from file to file. A netlist that already carries
+the stamp of its part is kept and the log says so, so that a stopped run
+resumes where it stopped and a change to one unit synthesizes only that
+unit again (``SYNTH_REUSE=0`` synthesizes every part again).
 
 The netlists are then joined into one hierarchical netlist of ``cfy_top``,
 which OpenSTA times at both corners with the constraints of Section 2 and
@@ -121,7 +126,7 @@ into each other group are reported.
 
 ``syn/report.py`` prints the table of units and the paths across units. It
 fails when a unit netlist is missing, when a netlist or its synthesis record
-carries another stamp than the run, when a port of a unit netlist differs in
+carries another stamp than its part has in this run, when a port of a unit netlist differs in
 name, direction or width from the black box that ``cfy_top`` instantiates,
 and when a section of the timing report is missing or a line cannot be read.
 
