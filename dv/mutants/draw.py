@@ -435,7 +435,23 @@ def scan(path):
             yield num, text, [b for b in blocks if b]
 
 
-def eligible_lines():
+def changed_lines(since):
+    """{file: set of line numbers} added or changed in rtl/ since a commit."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", "--no-color", since, "--", "rtl"],
+                          check=True, capture_output=True, text=True).stdout
+    lines = {}
+    path = None
+    for raw in diff.split("\n"):
+        if raw.startswith("+++ "):
+            path = raw[6:] if raw.startswith("+++ b/") else None
+        elif raw.startswith("@@") and path:
+            m = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", raw)
+            first, count = int(m.group(1)), int(m.group(2) or 1)
+            lines.setdefault(path, set()).update(range(first, first + count))
+    return lines
+
+
+def eligible_lines(changed=None):
     pool = {"control": [], "data": []}
     files = []
     for pattern in SOURCES:
@@ -452,6 +468,8 @@ def eligible_lines():
             sys.exit(f"draw: {path} has no unit test mapping")
         unit, test = UNIT_OF[module]
         for num, text, blocks in scan(path):
+            if changed is not None and num not in changed.get(path, ()):
+                continue
             regions = regions_of(text)
             if not regions:
                 continue
@@ -467,13 +485,13 @@ def eligible_lines():
 # Draw
 # ----------------------------------------------------------------------------
 
-def random_source():
+def random_source(seed=SEED):
     """Deterministic byte stream for shuf: SHA-256 of the seed and a counter."""
     os.makedirs(WORK, exist_ok=True)
     path = os.path.join(WORK, "random_source")
     with open(path, "wb") as f:
         for counter in range(1 << 15):
-            f.write(hashlib.sha256(f"{SEED}:{counter}".encode()).digest())
+            f.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
     return path
 
 
@@ -559,6 +577,11 @@ def main():
     ap.add_argument("--table", default=TABLE)
     ap.add_argument("--remove", nargs="+", metavar="ID",
                     help="move rows that did not build or whose line is gone to removed.tsv")
+    ap.add_argument("--since", metavar="COMMIT",
+                    help="draw only from lines added or changed since COMMIT, --count more "
+                         "rows per class, with the unit limits counted within this draw")
+    ap.add_argument("--count", type=int, default=PER_CLASS,
+                    help=f"rows per class of a --since draw (default {PER_CLASS})")
     args = ap.parse_args()
 
     if args.remove:
@@ -579,20 +602,25 @@ def main():
     per_unit = {}
     per_unit_class = {}
     have = {"control": 0, "data": 0}
-    for r in rows:
+    for r in ([] if args.since else rows):
         unit = unit_of_file.get(r["file"], "?")
         per_unit[unit] = per_unit.get(unit, 0) + 1
         per_unit_class[(unit, r["class"])] = per_unit_class.get((unit, r["class"]), 0) + 1
         have[r["class"]] += 1
     next_id = 1 + max((int(r["id"][1:]) for r in rows + removed), default=0)
 
-    pool = eligible_lines()
-    source = random_source()
+    if args.since:
+        pool = eligible_lines(changed_lines(args.since))
+        source = random_source(f"{SEED} since {args.since}")
+    else:
+        pool = eligible_lines()
+        source = random_source()
     added = []
+    quota = args.count if args.since else PER_CLASS
     for cls in ("control", "data"):
         print(f"draw: {len(pool[cls])} eligible {cls} lines")
         for entry in shuffled(pool[cls], source, cls):
-            if have[cls] >= PER_CLASS:
+            if have[cls] >= quota:
                 break
             where = f"{entry['file']}:{entry['line']}"
             unit = entry["unit"]
@@ -616,7 +644,7 @@ def main():
             per_unit_class[(unit, cls)] = per_unit_class.get((unit, cls), 0) + 1
             have[cls] += 1
             print(f"draw: {row['id']} {where} {cls} {operator}")
-        if have[cls] < PER_CLASS:
+        if have[cls] < quota:
             sys.exit(f"draw: only {have[cls]} {cls} lines could be drawn")
 
     if added:
