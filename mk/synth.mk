@@ -236,6 +236,29 @@ synth-part-%:
 	{ echo "// $$stamp"; cat $(call synth_part_dir,$*,results)/1_2_yosys.v; } > $$netlist.new; \
 	mv $$netlist.new $$netlist; \
 	echo "synth: $* done in $$(( $$(date +%s) - start )) s"
+	$(if $(filter-out cfy_top,$*),@$(MAKE) --no-print-directory synth-alone-$*)
+
+# A unit netlist is also timed alone, with the port budgets of Section 2 of
+# the timing notes, from the flow's copy of that netlist. The report carries
+# the unit's stamp in its second line.
+synth-alone-%:
+	@stamp=$$(sed -n 's/^unit $* //p' $(SYNTH_TOP)/snapshot.txt); \
+	alone=$(SYNTH_TOP)/units/$*.alone.rpt; \
+	if [[ "$(SYNTH_REUSE)" == 1 && -f $$alone && "$$(sed -n 2p $$alone)" == "stamp $$stamp" ]]; then \
+	  echo "synth: $* alone reused, its report is of this snapshot"; \
+	  exit 0; \
+	fi; \
+	rm -f $$alone; \
+	tail -n +2 $(SYNTH_TOP)/units/$*.v | cmp -s - $(call synth_part_dir,$*,results)/1_2_yosys.v || \
+	  { echo "synth: FAIL $* alone, the flow's netlist is not the unit netlist (SYNTH_REUSE=0)" >&2; exit 1; }; \
+	start=$$(date +%s); \
+	{ $(SYNTH_FLOW) CFY_UNIT=$* do-1_synth && \
+	  $(call flow_sta,$(SYNTH_FLOW),$*,synth,$(SYNTH_PATHS)); } >> $(SYNTH_TOP)/units/$*.log 2>&1 || \
+	  { echo "synth: FAIL $* alone timing (log $(SYNTH_TOP)/units/$*.log)" >&2; exit 1; }; \
+	rpt=$(call synth_part_dir,$*,reports)/cfy_timing.rpt; \
+	{ head -n 1 $$rpt; echo "stamp $$stamp"; tail -n +2 $$rpt; } > $$alone.new; \
+	mv $$alone.new $$alone; \
+	echo "synth: $* alone timed in $$(( $$(date +%s) - start )) s"
 
 # Hierarchical netlist of cfy_top: its own logic, then one module per unit.
 # Yosys writes the parameters that slang gives a black box on its instance,

@@ -418,6 +418,13 @@ def top_main(results, reports):
                 raise ReportError(f"{netlist}: stamp {read_stamp(netlist)!r} is not of this snapshot")
             check_ports(unit, netlist, expected[unit])
             records[unit] = parse_record(results / "units" / f"{unit}.txt", unit_stamps[unit], ())
+            alone_path = results / "units" / f"{unit}.alone.rpt"
+            _, alone_header, alone_corners, _ = parse_timing(alone_path)
+            if alone_header.get("stamp") != unit_stamps[unit]:
+                raise ReportError(f"{alone_path}: stamp {alone_header.get('stamp')!r} is not of this snapshot")
+            if "WC" not in alone_corners:
+                raise ReportError(f"{alone_path}: corner WC missing")
+            records[unit]["alone"] = alone_corners["WC"]["setup"]
         if read_stamp(results / "units" / "cfy_top.v") != stamp:
             raise ReportError(f"{results / 'units' / 'cfy_top.v'}: stamp is not of this snapshot")
         records["cfy_top"] = parse_record(results / "units" / "cfy_top.txt", stamp, set(expected))
@@ -453,7 +460,7 @@ def top_main(results, reports):
     rows = [(instances[name], name) for name in instances] + [("cfy_top", "cfy_top")]
     rows.sort(key=lambda row: records[row[0]]["cells"])
     print(f"\n{'unit':10} {'instance':9} {'cells':>9} {'area um2':>11} {'flops':>7} {'macros':>6}"
-          f" {'WC setup':>9} {'BC setup':>9} {'BC hold':>8} {'depth':>5} {'synth':>8} {'peak MB':>7}")
+          f" {'WC setup':>9} {'BC setup':>9} {'BC hold':>8} {'depth':>5} {'alone':>9} {'synth':>8} {'peak MB':>7}")
     for unit, name in rows:
         record = records[unit]
         found = groups[name]
@@ -462,6 +469,7 @@ def top_main(results, reports):
               f" {record['flops']:7,} {record['macros']:6}"
               f" {found['WC setup']['slack']:9.1f} {found['BC setup']['slack']:9.1f}"
               f" {found['BC hold']['slack']:8.1f} {found['WC setup']['depth']:5}"
+              f" {format(record['alone'], '9.1f') if 'alone' in record else '-':>9}"
               f" {seconds // 3600}:{seconds // 60 % 60:02}:{seconds % 60:02} {record['peak_kb'] / 1024:7.0f}")
     total = {key: sum(record[key] for record in records.values())
              for key in ("cells", "area", "flops", "macros", "latches", "problems")}
