@@ -114,6 +114,11 @@ the stamp of its part is kept and the log says so, so that a stopped run
 resumes where it stopped and a change to one unit synthesizes only that
 unit again (``SYNTH_REUSE=0`` synthesizes every part again).
 
+Each unit netlist is also timed alone, with the port budgets of Section 2,
+from the flow's copy of the same netlist, so that the run gives the figure
+of every unit alone beside the figure of its group in the design. This
+report carries the unit's stamp too and is kept with the netlist.
+
 The netlists are then joined into one hierarchical netlist of ``cfy_top``,
 which OpenSTA times at both corners with the constraints of Section 2 and
 the conditions of Section 3: ideal clocks, no wire delay, no recovery or
@@ -125,7 +130,8 @@ For every unit, the worst setup path at WC and the worst hold path at BC
 into each other group are reported.
 
 ``syn/report.py`` prints the table of units and the paths across units. It
-fails when a unit netlist is missing, when a netlist or its synthesis record
+fails when a unit netlist or its report alone is missing, when a netlist,
+its report alone or its synthesis record
 carries another stamp than its part has in this run, when a port of a unit netlist differs in
 name, direction or width from the black box that ``cfy_top`` instantiates,
 and when a section of the timing report is missing or a line cannot be read.
