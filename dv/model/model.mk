@@ -42,8 +42,8 @@ $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HDRS) | $(MODEL_BUILD)
 $(MODEL_LIB): $(MODEL_OBJS)
 	ar rcs $@ $^
 
-$(MODEL_TEST): $(MODEL_DIR)/test_model.cpp $(MODEL_LIB)
-	$(MODEL_CXX) $(MODEL_FLAGS) $< $(MODEL_LIB) -o $@
+$(MODEL_TEST): $(MODEL_DIR)/test_model.cpp $(MODEL_DIR)/cfy_bit_scl.cpp $(MODEL_DIR)/cfy_bit_scl.h $(MODEL_LIB)
+	$(MODEL_CXX) $(MODEL_FLAGS) $(filter %.cpp,$^) $(MODEL_LIB) -o $@
 
 $(MODEL_CLI): $(MODEL_DIR)/cfy_model_cli.cpp $(MODEL_LIB)
 	$(MODEL_CXX) $(MODEL_FLAGS) $< $(MODEL_LIB) -o $@

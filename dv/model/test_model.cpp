@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "cfy_bit_scl.h"
 #include "cfy_model.h"
 
 namespace {
@@ -91,37 +92,10 @@ std::vector<uint8_t> codeword_of(Rng& rng, const cfy::CodeParams& cp) {
 }
 
 // ============================================================================
-// Bit-decision SCL written from the tree recursion
+// Leaf messages from the tree recursion
 // ============================================================================
 
 int clamp_msg(int v) { return v < -127 ? -127 : (v > 127 ? 127 : v); }
-
-// LLR of u_i given y and the decided u_0..u_{i-1}
-int bit_message(std::vector<int> y, const uint8_t* u, int i, int level) {
-  while (y.size() > 1) {
-    size_t half = y.size() / 2;
-    std::vector<int> child(half);
-    ++level;
-    if (static_cast<size_t>(i) < half) {
-      for (size_t j = 0; j < half; ++j) {
-        int a = y[j], b = y[j + half];
-        int mag = std::min(std::abs(a), std::abs(b));
-        child[j] = ((a < 0) != (b < 0)) ? -mag : mag;
-      }
-    } else {
-      std::vector<uint8_t> left(u, u + half);
-      std::vector<uint8_t> beta = cfy::polar_transform(left);
-      for (size_t j = 0; j < half; ++j) {
-        int v = beta[j] ? y[j + half] - y[j] : y[j + half] + y[j];
-        child[j] = level >= 2 ? clamp_msg(v) : v;
-      }
-      u += half;
-      i -= static_cast<int>(half);
-    }
-    y.swap(child);
-  }
-  return y[0];
-}
 
 // Messages of the leaf node holding u_first .. u_first+size-1
 std::vector<int> node_messages(std::vector<int> y, const uint8_t* u, int first, size_t size) {
@@ -176,121 +150,6 @@ void check_leaves(const cfy::Trace& trace, const std::vector<int>& y, int m_size
   }
 }
 
-cfy::DecResult plain_scl(const cfy::CodeParams& cp, const cfy::ListParams& lp,
-                         const std::vector<int>& y) {
-  const int n = 1 << cp.n_log2;
-  struct Path {
-    std::vector<uint8_t> u;
-    uint32_t pm;
-  };
-  std::vector<Path> paths(1);
-  paths[0].u.reserve(n);
-  paths[0].pm = 0;
-  uint32_t offset = 0;
-  cfy::DecResult result;
-
-  for (int i = 0; i < n; ++i) {
-    std::vector<int> lambda(paths.size());
-    for (size_t p = 0; p < paths.size(); ++p) lambda[p] = bit_message(y, paths[p].u.data(), i, 0);
-
-    struct Cand {
-      uint32_t sum;
-      int p;
-      int h;
-    };
-    std::vector<Cand> cands;
-    for (size_t p = 0; p < paths.size(); ++p) {
-      int hard = lambda[p] < 0 ? 1 : 0;
-      uint32_t mag = static_cast<uint32_t>(std::abs(lambda[p]));
-      if (cp.frozen[i]) {
-        cands.push_back({paths[p].pm + (hard ? mag : 0u), static_cast<int>(p), 0});
-        continue;
-      }
-      // best hypothesis first, equal costs in h order
-      int first = (hard == 1 && mag > 0) ? 1 : 0;
-      cands.push_back({paths[p].pm + (first != hard ? mag : 0u), static_cast<int>(p), first});
-      if (lp.q >= 2) {
-        cands.push_back({paths[p].pm + ((1 - first) != hard ? mag : 0u), static_cast<int>(p), 1 - first});
-      }
-    }
-    if (!cp.frozen[i]) {
-      std::sort(cands.begin(), cands.end(), [](const Cand& a, const Cand& b) {
-        if (a.sum != b.sum) return a.sum < b.sum;
-        if (a.p != b.p) return a.p < b.p;
-        return a.h < b.h;
-      });
-      if (static_cast<int>(cands.size()) > lp.l) cands.resize(lp.l);
-    }
-    uint32_t least = cands[0].sum;
-    for (const Cand& c : cands) least = std::min(least, c.sum);
-    std::vector<Path> next;
-    for (const Cand& c : cands) {
-      Path path = paths[c.p];
-      path.u.push_back(static_cast<uint8_t>(c.h));
-      path.pm = std::min<uint32_t>(c.sum - least, 4095);
-      next.push_back(std::move(path));
-    }
-    paths.swap(next);
-    offset = std::min<uint32_t>(offset + least, 1048575);
-    if (lp.et_threshold != 0 && offset > lp.et_threshold) {
-      result.status = cfy::CandStatus::EarlyTerm;
-      result.early_term = true;
-      result.position = 0;
-      result.best_pm = 0;
-      result.offset = offset;
-      result.symbols = i + 1;
-      return result;
-    }
-  }
-
-  // CRC over the information bits
-  const int c = cp.crc_len;
-  auto passes = [&](const Path& path) {
-    std::vector<uint8_t> info;
-    for (int i = 0; i < n; ++i) {
-      if (!cp.frozen[i]) info.push_back(path.u[i]);
-    }
-    if (c == 0) return true;
-    uint64_t mask = (c == 32) ? 0xFFFFFFFFull : ((1ull << c) - 1);
-    uint64_t reg = cp.crc_init & mask;
-    for (int a = 0; a < cp.k; ++a) {
-      int bit = info[a];
-      int j = a - (cp.k - c);
-      if (j >= 0) {
-        int t = c - 1 - j;
-        if (t < 16) bit ^= (cp.id >> t) & 1;
-      }
-      int top = static_cast<int>((reg >> (c - 1)) & 1);
-      reg = (reg << 1) & mask;
-      if (top ^ bit) reg ^= (cp.crc_poly & mask);
-    }
-    return reg == 0;
-  };
-  int chosen = -1;
-  for (size_t p = 0; p < paths.size(); ++p) {
-    if (passes(paths[p]) && (chosen < 0 || paths[p].pm < paths[chosen].pm)) chosen = static_cast<int>(p);
-  }
-  result.crc_pass = chosen >= 0;
-  if (chosen < 0) {
-    chosen = 0;
-    for (size_t p = 1; p < paths.size(); ++p) {
-      if (paths[p].pm < paths[chosen].pm) chosen = static_cast<int>(p);
-    }
-  }
-  result.status = result.crc_pass ? cfy::CandStatus::CrcPass : cfy::CandStatus::CrcFail;
-  result.position = chosen;
-  result.best_pm = paths[chosen].pm;
-  result.offset = offset;
-  result.symbols = n;
-  int a = 0;
-  for (int i = 0; i < n; ++i) {
-    if (cp.frozen[i]) continue;
-    if (a < cp.k - c) result.payload.push_back(paths[chosen].u[i]);
-    ++a;
-  }
-  return result;
-}
-
 bool same_result(const cfy::DecResult& a, const cfy::DecResult& b) {
   return a.status == b.status && a.crc_pass == b.crc_pass && a.early_term == b.early_term &&
          a.position == b.position && a.best_pm == b.best_pm && a.offset == b.offset &&
@@ -324,7 +183,7 @@ void test_bit_decision(Rng& rng) {
 
     cfy::Trace trace;
     cfy::DecResult model = cfy::decode_fixed(cp, lp, y, &trace);
-    cfy::DecResult plain = plain_scl(cp, lp, y);
+    cfy::DecResult plain = cfy::bit_scl(cp, lp, y);
     CHECK(same_result(model, plain),
           "M=1 trial %d N=%d K=%d L=%d q=%d: status %d/%d pos %d/%d pm %u/%u off %u/%u", trial, n,
           cp.k, lp.l, lp.q, int(model.status), int(plain.status), model.position, plain.position,
@@ -357,7 +216,7 @@ void test_bit_decision(Rng& rng) {
     }
     cfy::Trace trace;
     cfy::DecResult model = cfy::decode_fixed(cp, lp, y, &trace);
-    cfy::DecResult plain = plain_scl(cp, lp, y);
+    cfy::DecResult plain = cfy::bit_scl(cp, lp, y);
     CHECK(same_result(model, plain), "M=1 saturation trial %d N=%d L=%d", trial, n, lp.l);
     for (uint32_t v : trace.symbols.back().pm) tail_saturated += v == 4095;
 

@@ -31,6 +31,8 @@ TB_TOP_SRC += $(TB_DIR)/tests_fast.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
+TB_MODEL   += dv/model/cfy_bit_scl.cpp
+TB_HEADERS += dv/model/cfy_bit_scl.h
 
 # C++ optimization by Verilator's own classes: the evaluation code and the
 # harness at -O2, the code that runs once (constructors, initial values,

@@ -10,6 +10,7 @@
 #include <numeric>
 #include <set>
 
+#include "cfy_bit_scl.h"
 #include "tests.h"
 
 namespace tb {
@@ -735,137 +736,8 @@ void check_nodes(const DecJob& job) {
 }
 
 // ============================================================================
-// Bit-decision SCL (review F6)
+// M = 1 against the bit-decision SCL (review F6)
 // ============================================================================
-
-// Message into u_i through the tree from the channel LLRs, for decisions u
-int bit_message(const std::vector<int>& y, const std::vector<uint8_t>& u, int i) {
-  std::vector<int> values = y;
-  int              base   = 0;
-  int              level  = 0;
-  while (values.size() > 1) {
-    int              half = static_cast<int>(values.size()) / 2;
-    std::vector<int> child(half);
-    ++level;
-    if (i - base < half) {
-      for (int j = 0; j < half; ++j) {
-        int a = values[j], b = values[j + half];
-        int magnitude = std::min(std::abs(a), std::abs(b));
-        child[j]      = (a < 0) != (b < 0) ? -magnitude : magnitude;
-      }
-    } else {
-      std::vector<uint8_t> left(u.begin() + base, u.begin() + base + half);
-      std::vector<uint8_t> beta = cfy::polar_transform(left);
-      for (int j = 0; j < half; ++j) {
-        int value = beta[j] ? values[j + half] - values[j] : values[j + half] + values[j];
-        child[j]  = level >= 2 ? std::clamp(value, -127, 127) : value;
-      }
-      base += half;
-    }
-    values.swap(child);
-  }
-  return values[0];
-}
-
-// The list decoder of the specification with one bit a step, every fast
-// kind off
-cfy::DecResult bit_scl(const cfy::CodeParams& cp, const cfy::ListParams& lp, const std::vector<int>& y) {
-  struct Path {
-    std::vector<uint8_t> u;
-    uint32_t             pm = 0;
-  };
-  struct Entry {
-    uint32_t sum;
-    int      position;
-    int      bit;
-  };
-  const int         n = 1 << cp.n_log2;
-  std::vector<Path> paths(1);
-  uint32_t          offset = 0;
-  cfy::DecResult    result;
-
-  for (int i = 0; i < n; ++i) {
-    std::vector<Entry> entries;
-    for (size_t p = 0; p < paths.size(); ++p) {
-      int      lambda = bit_message(y, paths[p].u, i);
-      int      hard   = lambda < 0 ? 1 : 0;
-      uint32_t cost   = static_cast<uint32_t>(std::abs(lambda));
-      int      pos    = static_cast<int>(p);
-      if (cp.frozen[i]) {
-        entries.push_back({paths[p].pm + (hard ? cost : 0u), pos, 0});
-        continue;
-      }
-      // First stage: ranked by (cost, bit), min(q, 2) kept
-      int best = hard == 1 && cost > 0 ? 1 : 0;
-      entries.push_back({paths[p].pm + (best != hard ? cost : 0u), pos, best});
-      if (lp.q >= 2) entries.push_back({paths[p].pm + (best == hard ? cost : 0u), pos, 1 - best});
-    }
-    if (!cp.frozen[i]) {
-      std::sort(entries.begin(), entries.end(), [](const Entry& a, const Entry& b) {
-        if (a.sum != b.sum) return a.sum < b.sum;
-        if (a.position != b.position) return a.position < b.position;
-        return a.bit < b.bit;
-      });
-      if (static_cast<int>(entries.size()) > lp.l) entries.resize(lp.l);
-    }
-    uint32_t least = entries[0].sum;
-    for (const Entry& entry : entries) least = std::min(least, entry.sum);
-    std::vector<Path> next;
-    for (const Entry& entry : entries) {
-      Path path = paths[entry.position];
-      path.u.push_back(static_cast<uint8_t>(entry.bit));
-      path.pm = std::min<uint32_t>(entry.sum - least, 4095);
-      next.push_back(std::move(path));
-    }
-    paths.swap(next);
-    offset = std::min<uint32_t>(offset + least, 1048575);
-    if (lp.et_threshold != 0 && offset > lp.et_threshold) {
-      result.status     = cfy::CandStatus::EarlyTerm;
-      result.early_term = true;
-      result.offset     = offset;
-      result.symbols    = i + 1;
-      return result;
-    }
-  }
-
-  // CRC over the information bits, the identifier on the last CRC bits
-  const int c      = cp.crc_len;
-  auto      info_of = [&](const Path& path) {
-    std::vector<uint8_t> info;
-    for (int i = 0; i < n; ++i) {
-      if (!cp.frozen[i]) info.push_back(path.u[i]);
-    }
-    return info;
-  };
-  auto passes = [&](const Path& path) {
-    if (c == 0) return true;
-    std::vector<uint8_t> info = info_of(path);
-    for (int j = 0; j < c; ++j) {
-      int t = c - 1 - j;
-      if (t < 16) info[cp.k - c + j] ^= static_cast<uint8_t>((cp.id >> t) & 1);
-    }
-    return cfy::crc_register(c, cp.crc_poly, cp.crc_init, info) == 0;
-  };
-  int chosen = -1;
-  for (size_t p = 0; p < paths.size(); ++p) {
-    if (passes(paths[p]) && (chosen < 0 || paths[p].pm < paths[chosen].pm)) chosen = static_cast<int>(p);
-  }
-  result.crc_pass = chosen >= 0;
-  if (chosen < 0) {
-    chosen = 0;
-    for (size_t p = 1; p < paths.size(); ++p) {
-      if (paths[p].pm < paths[chosen].pm) chosen = static_cast<int>(p);
-    }
-  }
-  result.status   = result.crc_pass ? cfy::CandStatus::CrcPass : cfy::CandStatus::CrcFail;
-  result.position = chosen;
-  result.best_pm  = paths[chosen].pm;
-  result.offset   = offset;
-  result.symbols  = n;
-  std::vector<uint8_t> info = info_of(paths[chosen]);
-  result.payload.assign(info.begin(), info.begin() + (cp.k - c));
-  return result;
-}
 
 bool same_decode(const cfy::DecResult& a, const cfy::DecResult& b) {
   return a.status == b.status && a.position == b.position && a.best_pm == b.best_pm && a.offset == b.offset &&
@@ -896,7 +768,7 @@ int add_bit_decision(std::vector<DecJob>& jobs, Rng& rng) {
       cfy::CodeParams code = Scoreboard::code_params(cand, job.params);
       auto            y    = cfy::rate_recover(code, cand.llr, nullptr).llr;
       cfy::ListParams off  = Scoreboard::list_params(job.params);
-      cfy::DecResult  bits = bit_scl(code, off, y);
+      cfy::DecResult  bits = cfy::bit_scl(code, off, y);
       cfy::DecResult  walk = cfy::decode_fixed(code, off, y);
       TB_CHECK(same_decode(bits, walk), "fast_cases: M = 1 N %d L %d q %d: the model with every kind off "
                "differs from the bit-decision SCL (PM %u/%u, offset %u/%u)", 1 << n_log2, 1 << l_log2, q,
