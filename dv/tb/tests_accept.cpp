@@ -5,6 +5,7 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <numeric>
 #include <set>
@@ -103,6 +104,9 @@ struct Budget {
   int ops     = 0;
   int symbols = 0;
   int select  = 0;
+  // Fast nodes by class (rate-0, rate-1, REP, SPC) and their splits
+  std::array<int, 4> nodes{};
+  int                splits = 0;
   int total() const { return pcms + ops + symbols + select; }
 };
 
@@ -184,15 +188,24 @@ Budget fast_budget(const cfy::CodeParams& cp, int l_log2, int m_log2, uint8_t ki
       for (int j = 0; j < m; ++j) all_frozen = all_frozen && cp.frozen[s * m + j];
       if (!all_frozen) budget.symbols += scombs[m_log2] + 2 + second[l_log2] + 1;
     } else {
-      const cfy::FastNode& node = found->second;
-      int                  read = std::min(width, 32);
+      const cfy::FastNode& node   = found->second;
+      int                  read   = std::min(width, 32);
+      int                  splits = 0;
       if (level == 1) budget.ops += (node.size + read - 1) / read;
       switch (node.cls) {
         case cfy::NodeClass::Rep: budget.symbols += 2 + one_bit; break;
-        case cfy::NodeClass::Rate1: budget.symbols += 4 + std::min(l - 1, node.size) * one_bit; break;
-        case cfy::NodeClass::Spc: budget.symbols += 4 + (std::min(l, node.size) - 1) * one_bit; break;
+        case cfy::NodeClass::Rate1:
+          splits = std::min(l - 1, node.size);
+          budget.symbols += 4 + splits * one_bit;
+          break;
+        case cfy::NodeClass::Spc:
+          splits = std::min(l, node.size) - 1;
+          budget.symbols += 4 + splits * one_bit;
+          break;
         default: break;
       }
+      ++budget.nodes[static_cast<int>(node.cls) - 1];
+      budget.splits += splits;
     }
     s += count;
   }
@@ -722,9 +735,10 @@ TB_TEST(param_sweep) {
       row.worst_point  = point_name(cp, done.params);
     }
     note("param sweep job %d: %s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
-         "symbols %d)",
+         "symbols %d), fast nodes rate-0 %d, rate-1 %d, REP %d, SPC %d with %d splits",
          j, point_name(cp, done.params).c_str(), measured, fetch > last ? "table read" : "last LLR",
-         budget.total(), budget.pcms, budget.ops, budget.symbols);
+         budget.total(), budget.pcms, budget.ops, budget.symbols, budget.nodes[0], budget.nodes[1],
+         budget.nodes[2], budget.nodes[3], budget.splits);
   }
 
   // Every configuration against the per-unit budget. A configuration that a
