@@ -301,7 +301,7 @@ fast_sweep            40 jobs through every (L, M) pair, the first 12 with every
                       some jobs, four jobs queued at a time
 fast_cases            A walked mixed node ending in an information symbol and     F1, F2,
                       a rate-1 or SPC sibling at L = 2 and 4 with M = 1, 2 and    F3, F4,
-                      4, the review's N = 64 case and the (1024, 480) code.        F6
+                      4, the review's N = 64 case and the (1024, 480) code.       F6
                       Back-to-back rate-1 and SPC nodes of W positions over
                       the last quarter of N = 1,024 at L = 1 and 2, frames
                       that pass the CRC. Rate-0 and REP halves of N = 64 to
@@ -312,8 +312,8 @@ fast_cases            A walked mixed node ending in an information symbol and   
                       chunk at every L and M, an SPC half of N = 32 at L = 1
                       with odd and even parity, the model's frozen u bits of
                       every node and its distinct paths checked. M = 1 with
-                      every kind off, the model checked against a
-                      bit-decision SCL of the testbench first
+                      every kind off, the model checked first against the
+                      bit-decision SCL that the model's own tests use
 fast_jobs             DEF_FAST at reset and read back, kinds taken through        D5, R7
                       descriptor bit 31 or from the descriptor, a DEF_FAST
                       write after the fetch of a queued job. Jobs without fast
@@ -618,8 +618,12 @@ measured and over budget, the mean measured and budget figures, and the
 worst margin with its job. The margin is the budget less the measured
 cycles, negative when the budget is missed. A configuration without a
 measured candidate is printed as not measured, and the last line gives the
-worst margin of the run with its point. A missed budget is reported and does
-not fail the test, and a run that measures no candidate fails.
+worst margin of the run with its point. Both tests fail when a configuration
+that a job drew has no measured candidate, and at 1,000 jobs or more every
+one of the 72 configurations must have one. param_sweep reports a missed
+budget without failing, while param_sweep_fast fails on it. With
+``+verbose`` each job's line also gives the fast nodes by class and their
+splits.
 
 7.2 Ingest of combined candidates
 ---------------------------------
@@ -673,6 +677,43 @@ comb_ingest      5 jobs     Pass    1.000 beats per cycle at (N, E) = (512, 2,04
 ===============  =========  ======  ===================================================
 
 The cause of the one miss at M = 2 was not analysed.
+
+The results of ``make accept-fast`` on seed 1, of the 1.2 RTL of commit
+9884695, are listed in the table below. Every candidate of every run matched
+the model. The blind-search lists are not those of blind_rate, because each
+valid frame must decode to its payload with the kinds off and on.
+
+====================  =========  ======  ============================================
+Test                  Runs       Result  Figures
+====================  =========  ======  ============================================
+blind_rate_fast       20 lists   Pass    Kinds off worst 6,006 and mean 5,003 cycles,
+                                         threshold 128. Every kind worst 6,708 and
+                                         mean 5,061 cycles, threshold 173. Target
+                                         36,000
+blind_rate_full_fast  20 lists   Pass    Kinds off worst 19,447 and mean 16,137
+                                         cycles. Every kind worst 18,887 and mean
+                                         15,672 cycles
+long_codeword_fast    2,000      Pass    Kinds off worst 1,734 and mean 1,728.6
+                      frames             cycles, 425 frames failed the CRC. Every
+                                         kind worst 1,296 and mean 1,288.8 cycles,
+                                         422 failed. Digest 31f72f6bfee4dfbf
+param_sweep_fast      1,000      Fail    1,394 candidates exact, 961 first
+                      jobs               candidates measured in all 72
+                                         configurations. 54 miss the budget with
+                                         fast nodes, worst by 988 cycles (job 776,
+                                         N = 1,024, L = 4, M = 1, 3,034 cycles
+                                         against 2,046)
+fast_sweep            1,000      Pass    1,396 candidates exact, with 5,515 rate-0,
+                      jobs               3,159 rate-1, 4,799 REP and 1,778 SPC nodes
+                                         decoded fast in the model
+====================  =========  ======  ============================================
+
+In param_sweep_fast every configuration at M = 1 or at N ≥ 256 misses the
+budget. The 18 within it are at N ≤ 128 with M = 4 and at N ≤ 64 with M = 2,
+except N = 64 at L = 1 and 2. A least-squares fit of the excess over the
+budget against the counts of the 961 measured candidates gives 8 to 11
+cycles for each fast node of every class and none for each split, so the
+excess is spent once per node rather than in the one-bit prunings.
 
 8. Coverage
 ===========

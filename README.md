@@ -10,10 +10,11 @@ This is version 1.2 in development, which the ID register reports as
 0x43465912. It adds fast nodes (rate-0, rate-1, REP and SPC subtrees decoded
 inside the list), enabled per kind by the descriptor or the DEF_FAST
 register, and keeps up to eight decode jobs in flight. Fast nodes decode
-bit-exact to the model in the top-level tests, but their cycle budget,
-acceptance runs and mutants are not done yet, so a job should leave every
-kind off until they are. That, the other targets missed and the checks that
-did not run are in the known issues at the end.
+bit-exact to the model in the top-level tests and acceptance runs, but most
+configurations miss their cycle budget with fast nodes and no mutants are
+drawn from their lines, so a job should leave every kind off until both are
+done. That, the other targets missed and the checks that did not run are in
+the known issues at the end.
 
 ## Block diagram
 
@@ -121,8 +122,12 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Fixed point against floating point at FER 1e-2, (1024, 480), 20,000 frames per point | ≤ 0.2 dB | 0.010 dB | `make model-accuracy` |
 | Same, N=512, K=140, L=8, q=16 and q=4 | ≤ 0.2 dB | 0.004 dB and 0.002 dB | `make model-accuracy` |
 | Same three with every fast-node kind in the fixed-point model, against the floating-point walk | ≤ 0.2 dB | 0.010, 0.004 and 0.002 dB | `make model-accuracy` |
-| Fast nodes at the top level, every kind alone and together, N 32 to 1,024, L 1 to 8, M 1, 2, 4 | bit-exact | `tb_fast_sweep` (40 jobs), `tb_fast_cases` and `tb_fast_jobs` (119 candidates, 41 jobs) pass on seed 1 (1.2 RTL) | `make test` |
-| (1024, 480) CRC32, L=4, M=4, q=4 with every fast-node kind | ≤ 2,000 cycles | 1,288 cycles on two frames (1,731 with every kind off); the 2,000-frame run was not made | `make test` (`tb_fast_jobs`) |
+| Fast nodes at the top level, every kind alone and together, N 32 to 1,024, L 1 to 8, M 1, 2, 4 | bit-exact | `tb_fast_sweep` (40 jobs, 56 or 57 candidates), `tb_fast_cases` (53 jobs, 122 candidates) and `tb_fast_jobs` (41 jobs, 119 candidates) pass on seeds 1 to 6 (1.2 RTL, commit 9884695) | `make -f dv/tb/tb.mk tb-fast_sweep tb-fast_cases tb-fast_jobs TB_SEED=1` to `6` |
+| Same sweep at acceptance size, 1,000 jobs | bit-exact | 1,396 candidates exact, with 5,515 rate-0, 3,159 rate-1, 4,799 REP and 1,778 SPC nodes decoded fast in the model (commit 9884695) | `make accept-fast` (`fast_sweep`) |
+| (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, the 2,000 frames of `long_codeword` with every fast-node kind off and then on | ≤ 2,000 cycles | kinds off worst 1,734, mean 1,728.6 cycles, 425 frames fail the CRC; every kind worst 1,296, mean 1,288.8 cycles, 422 fail; bit-exact both ways, frame digest 31f72f6bfee4dfbf (commit 9884695) | `make accept-fast` (`long_codeword_fast`) |
+| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,006, mean 5,003 cycles; every kind worst 6,708, mean 5,061 cycles, each pass with its own threshold (128 and 173); all three frames found in every list both ways. The lists differ from those of `blind_rate`, because their valid frames must decode both ways (commit 9884695) | `make accept-fast` (`blind_rate_fast`) |
+| Same lists, early termination off | ≤ 36,000 cycles | kinds off worst 19,447, mean 16,137 cycles; every kind worst 18,887, mean 15,672 cycles (commit 9884695) | `make accept-fast` (`blind_rate_full_fast`) |
+| Parameter sweep with every fast-node kind, 1,000 jobs | bit-exact, per-unit budget with fast nodes | 1,394 candidates exact and 72 of 72 configurations measured, but 54 configurations miss the budget, so the run fails. Every configuration at M = 1 or N ≥ 256 misses, worst by 988 cycles at N = 1,024, L = 4, M = 1. The 18 within it are at N ≤ 128 with M = 4 and at N ≤ 64 with M = 2, except N = 64 at L = 1 and 2 (commit 9884695) | `make accept-fast` (`param_sweep_fast`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim | -444.8 ps (TNS -177,163.9 ps) on the release 1.1 RTL (commit 7d9f1c0), on the screening path from `cfy_mpu` through `cfy_mask` into `cfy_lpn`; `cfy_mpu` group -77.1 ps (look-ahead select from `cfy_path`), `cfy_path` 22.5 ps, the other groups 333.0 ps or more; 1,071,209 cells. A run of the 1.2 RTL with the `cfy_mpu` and `cfy_lpn` fixes was stopped before it finished | `make synth` |
 | Worst setup slack of `cfy_mpu` and `cfy_lpn` alone, 1.2 RTL before the fast nodes | ≥ 333 ps aim | 445.4 ps (was 61.1 ps) and 376.7 ps (was 257.2 ps). The `cfy_lpn` figure includes a register of the best all-frozen position that is not in the shipped RTL, which has the split offset add alone | `make synth-unit` |
@@ -149,10 +154,11 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   figure.
 - `cfy_lpn`, `cfy_path`, `cfy_crc`, `cfy_mask`, `cfy_seq` and `cfy_jobq`
   have no synthesis figure alone on the shipped RTL.
-- Fast nodes: the cycle budget is not measured at the top level, a rate-0
-  node waits about 7 cycles beyond its budget, the fast-node acceptance
-  runs (`make accept-fast`) have not run on the RTL that decodes fast
-  nodes, and no mutants are drawn from their lines.
+- Fast nodes: 54 of the 72 (N, L, M) configurations of `param_sweep_fast`
+  miss the cycle budget with fast nodes, by up to 988 cycles, so
+  `make accept-fast` fails. The excess is about 8 to 11 cycles for each
+  fast node of every class and none for each split. No mutants are drawn
+  from the fast-node lines.
 - Only `cfy_regs` is laid out on release 1.1 RTL. The second layout
   attempts of the reduced `cfy_mpu` and `cfy_lpn`, on their fixed RTL,
   have not been made, and `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_node`,
