@@ -697,8 +697,9 @@ long_codeword_fast    2,000      Pass    Kinds off worst 1,734 and mean 1,728.6
                       frames             cycles, 425 frames failed the CRC. Every
                                          kind worst 1,296 and mean 1,288.8 cycles,
                                          422 failed. Digest 31f72f6bfee4dfbf
-param_sweep_fast      1,000      Fail    1,394 candidates exact, 961 first
-                      jobs               candidates measured in all 72
+param_sweep_fast      1,000      Fail    1,394 candidates and the counters exact,
+                      jobs               cover points reached, 961 first
+                                         candidates measured in all 72
                                          configurations. 54 miss the budget with
                                          fast nodes, worst by 988 cycles (job 776,
                                          N = 1,024, L = 4, M = 1, 3,034 cycles

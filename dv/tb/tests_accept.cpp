@@ -786,14 +786,16 @@ TB_TEST(param_sweep) {
   std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
               worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
               worst->worst_point.c_str());
+
+  // Counters and cover points ahead of the budget, which would hide them
+  check_counters(env);
+  env.sb.require_cover(kSweepCover);
+  env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
   TB_CHECK(unmeasured == 0, "param sweep: %d (N, L, M) configurations %s no measured first candidate:%s",
            unmeasured, full ? "of the full sweep have" : "drawn have", unmeasured_list.c_str());
   if (options.fast != 0) {
     TB_CHECK(missed_rows == 0, "param sweep: %d configurations miss the budget with fast nodes", missed_rows);
   }
-  check_counters(env);
-  env.sb.require_cover(kSweepCover);
-  env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
 }
 
 // The same points with every kind, against the budget with fast nodes
