@@ -53,6 +53,9 @@ TB_VFLAGS  := --cc --exe --build -j $(TB_JOBS) --assert -Wall --x-initial unique
 # Extra Verilator options for local runs only (a lint waiver, for example)
 TB_VEXTRA  ?=
 TB_FILELIST ?= rtl/cfy_top.f
+# Cover properties bound into cfy_top, never synthesized. TB_BIND= leaves
+# them out of a build whose cfy_top lacks the nets they read.
+TB_BIND    ?= dv/coverage/cfy_fast_cover.sv
 TB_RTL     := $(shell sed -n 's/^\(rtl\/[^ ]*\.sv\)$$/\1/p' $(TB_FILELIST))
 TB_RUN     := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) +seed=$(TB_SEED)
 
@@ -80,13 +83,14 @@ TB_TESTS   += blind_rate_fast blind_rate_full_fast long_codeword_fast param_swee
 # Concurrent test runs share one build. The build runs under a lock, and the
 # locked make checks the binary again so that a waiting run does not rebuild.
 ifeq ($(TB_LOCKED),1)
-$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST) $(TB_PUBLIC)
+$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST) $(TB_PUBLIC) $(TB_BIND)
 	verilator $(TB_VFLAGS) $(TB_VEXTRA) $(TB_PUBLIC) -Mdir $(TB_BUILD)/top -o Vtb \
-	  -CFLAGS "$(TB_CFLAGS)" -f $(TB_FILELIST) $(abspath $(TB_TOP_SRC) $(TB_MODEL))
+	  -CFLAGS "$(TB_CFLAGS)" -f $(TB_FILELIST) $(TB_BIND) $(abspath $(TB_TOP_SRC) $(TB_MODEL))
 else
-$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST) $(TB_PUBLIC)
+$(TB_BIN): $(TB_TOP_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_RTL) $(TB_FILELIST) $(TB_PUBLIC) $(TB_BIND)
 	@mkdir -p $(TB_BUILD)
-	flock $(TB_BUILD)/top.lock $(MAKE) -f dv/tb/tb.mk TB_LOCKED=1 TB_FILELIST=$(TB_FILELIST) $@
+	flock $(TB_BUILD)/top.lock $(MAKE) -f dv/tb/tb.mk TB_LOCKED=1 TB_FILELIST=$(TB_FILELIST) \
+	  TB_BIND=$(TB_BIND) $@
 endif
 
 $(TB_SELF): $(TB_SELF_SRC) $(TB_HEADERS) $(TB_MODEL) $(TB_DIR)/selftest/cfy_top.sv
