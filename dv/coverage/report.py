@@ -19,6 +19,10 @@ import run_tests  # noqa: E402
 
 TARGET = 90.0
 
+# Cover properties are counted from the RTL and from the modules bound into
+# it from this folder
+PROPERTY_DIRS = ("rtl/", "dv/coverage/")
+
 # Units by RTL file. A sub-module counts with the unit that instantiates it,
 # and the common cells are one unit wherever they are placed.
 UNITS = [
@@ -247,7 +251,7 @@ def main():
         for fields, count in read_points(path):
             fields["f"] = relative(fields.get("f", ""))
             if fields.get("t") == "user":
-                if not fields["f"].startswith("rtl/"):
+                if not fields["f"].startswith(PROPERTY_DIRS):
                     continue
                 hier = fields.get("h", "")
                 if not hier or "*" in hier:
