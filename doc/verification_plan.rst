@@ -799,17 +799,18 @@ PM tie at the cut                The L-th and (L+1)-th smallest valid sums of
 early termination, last symbol   The decode stops at the final symbol
 ===============================  ==============================================
 
-The fast-node points are counted from the nodes in the model's trace. Their
-names are listed in ``dv/coverage/cover_points.txt``. A node reads its
-messages in chunks of W = 128/L (64/L in the reduced build), or of
-min(W, 32) for the nodes of N/4 and N/2 positions that read the level-1
-store, and its size class is narrower than the chunk, one chunk or several
-chunks. A sum is saturated when the sum of the node's message magnitudes
-before saturation is above 4,095. The look-ahead points are not counted for
-a decode with fast nodes, and neither is the metric tie at selection,
-because both follow the walked symbols only. The abort point is counted by
-``fast_jobs`` when the abort, timed from a run without it, stops the second
-candidate.
+The scoreboard counts the fast-node points from the nodes in the model's
+trace. A node reads its messages in chunks of W = 128/L (64/L in the reduced
+build), or of min(W, 32) for the nodes of N/4 and N/2 positions that read
+the level-1 store, and its size class is narrower than the chunk, one chunk
+or several chunks. A sum is saturated when the sum of the node's message
+magnitudes before saturation is above 4,095. The look-ahead points are not
+counted for a decode with fast nodes, and neither is the metric tie at
+selection, because both follow the walked symbols only. The abort point is
+counted by ``fast_jobs`` when the abort, timed from a run without it, stops
+the second candidate. The report requires only the fast-node points that no
+cover property of the design counts, as listed in
+``dv/coverage/cover_points.txt``.
 
 The look-ahead events of the scoreboard are also counted in the design, by
 the cover properties of ``cfy_seq_sched``. The report requires those of
@@ -836,9 +837,59 @@ Cover property                     Indices  Condition
                                             source path has no survivor
 =================================  =======  ===================================
 
-The RTL of this revision does not hold ``c_ahead_chunks`` and
-``c_ahead_source_dies`` yet, so the report fails on both until they are
-added.
+The fast-node events are counted in the design by the cover properties of
+``cfy_fast_cover`` (``dv/coverage/cfy_fast_cover.sv``), which is bound into
+``cfy_top`` as ``u_fast_cover``. The module reads the nets between the
+units rather than their internal signals, because a split tie and an abort
+during splits involve several units. It takes the node start, capture and
+candidate end of ``cfy_seq``, the PU output of ``cfy_mpu``, the node steps
+of ``cfy_node``, the PMs, active positions and survivors of ``cfy_lpn``, the
+slot table of ``cfy_path``, early termination of ``cfy_crc`` and the abort
+broadcast of ``cfy_jobq``. ``dv/tb/tb.mk`` compiles it into the top-level
+testbench (``TB_BIND``), and no synthesis or unit bench reads it. Its
+properties replace the scoreboard's points of the same events in the
+report, and they also count the nodes of candidates that the scoreboard
+does not check, such as aborted ones. They are listed in the table below by
+their names in ``u_fast_cover``, where m is log2 M and l is log2 L.
+
+=====================================  ==================  ====================================
+Cover property                         Indices             Condition
+=====================================  ==================  ====================================
+``g_list[l].g_sym[m].c_rate0``         l 0 to 3, m 0 to 2  A rate-0 node starts
+``g_list[l].g_sym[m].c_rep``           As above            A REP node starts
+``g_list[l].g_sym[m].g_fits.c_rate1``  As above, except    A rate-1 node starts
+                                       l 3 with m 2
+``g_list[l].g_sym[m].g_fits.c_spc``    As for ``c_rate1``  An SPC node starts
+``g_list[l].c_narrow_chunk``           l 0 to 3            A node narrower than its chunk
+                                                           starts
+``g_list[l].c_narrow_lanes``           l 0 to 3            A node narrower than W starts
+``c_rate0_narrow``                     None                A node of the kind narrower than
+                                                           its chunk starts, likewise
+                                                           ``c_rate1_narrow``, ``c_rep_narrow``
+                                                           and ``c_spc_narrow``
+``c_rate0_chunk``                      None                A node of the kind one chunk wide
+                                                           starts, likewise ``c_rate1_chunk``,
+                                                           ``c_rep_chunk`` and ``c_spc_chunk``
+``c_rate0_chunks``                     None                A node of the kind several chunks
+                                                           wide starts, likewise
+                                                           ``c_rep_chunks``
+``c_half``                             None                A node of N/2 positions starts
+``c_first``                            None                A node holding u_0 starts
+``c_last``                             None                A node holding u_{N-1} starts
+``c_parity_fix``                       None                An SPC node starts with odd parity
+                                                           of h at an active position
+``c_split_growth``                     None                A split of a rate-1 or SPC node is
+                                                           sent while fewer than L positions
+                                                           are active
+``c_split_tie``                        None                A split is sent whose second-stage
+                                                           entries, min(q, 2) for each active
+                                                           position, hold two equal sums
+``c_early_term``                       None                Early termination follows the
+                                                           survivors of a node's last step
+``c_abort_splits``                     None                A candidate ends aborted, its abort
+                                                           having arrived between the first
+                                                           split of a node and the node's end
+=====================================  ==================  ====================================
 
 Every other cover property in the counts is listed with its count and is
 not required. The suite has not been run against them, and most sit in
