@@ -166,7 +166,8 @@ the current RTL.
   derived from the longest run of level writes down to a leaf and not from
   a bound the scheduler states.
 - The coverage report requires the look-ahead cover properties of
-  ``cfy_seq_sched`` by name (``dv/coverage/rtl_cover_points.txt``). The
+  ``cfy_seq_sched`` and the fast-node properties of the bound module
+  ``cfy_fast_cover`` by name (``dv/coverage/rtl_cover_points.txt``). The
   other 100 or so RTL cover properties, most of them in the common cells,
   are listed with their counts but not required.
 - The stage-one costs and the f and g share the PU adders of their lanes, so
@@ -267,5 +268,8 @@ the current RTL.
   apart from the RTL.
 - The specification does not state the survivor entries of the all-frozen
   symbols inside a fast node. The model records them as the walk does.
-- The fast-node cover points are counted from the model's trace, so each is
-  evidence only with its test passing, which it does on the suite's seeds.
+- The fast-node cover properties are read from the nets between the units
+  in ``cfy_top``, not from inside ``cfy_node`` or the scheduler. Thirteen
+  fast-node points (among them the abort as the test fires it) are still
+  counted from the model's trace, so each is evidence only with its test
+  passing.
