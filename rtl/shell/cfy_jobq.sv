@@ -229,6 +229,10 @@ module cfy_jobq
   // Combining buffer traffic
   // ==========================================================================
 
+  logic comb_arrive;
+
+  assign comb_arrive = m_axi_rvalid_i && m_axi_rready_o && m_axi_rid_i == AXI_ID_W'(RD_COMB);
+
   cfy_jobq_comb u_comb (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -259,6 +263,7 @@ module cfy_jobq
       .rd_data_i           (rd_data[RD_COMB]),
       .rd_last_i           (rd_last[RD_COMB]),
       .rd_error_i          (rd_error[RD_COMB]),
+      .rd_arrive_i         (comb_arrive),
       .wr_req_valid_o      (wr_req_valid[WR_COMB]),
       .wr_req_ready_i      (wr_req_ready[WR_COMB]),
       .wr_req_addr_o       (wr_req_addr[WR_COMB]),
@@ -633,5 +638,14 @@ module cfy_jobq
   `CFY_ASSERT_NEVER(a_abort_no_job, abort_valid_o && dec_head == dec_fetch && !desc_busy)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_valid_o, table_valid_o, ftab_wr_valid_o, res_ready_o,
                                    enc_job_valid_o, abort_valid_o, events_o})
+
+  // The combining port's own count of its beats against the read engine
+`ifdef CFY_ASSERT_ON
+`ifndef SYNTHESIS
+  `CFY_ASSERT(
+      a_comb_drained,
+      u_comb.drained |-> u_axi_rd.g_port[RD_COMB].stored_q == '0 && !u_axi_rd.rd_pend_q[RD_COMB] && u_axi_rd.g_port[RD_COMB].out_count <= 2'd1)
+`endif
+`endif
 
 endmodule

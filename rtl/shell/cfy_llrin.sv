@@ -467,8 +467,6 @@ module cfy_llrin
   logic first_due;
   logic read_due;
 
-  logic [TAG_W+CAND_IDX_W-1:0] head_id;
-
   assign head_token = u_frame.slot_q[0].valid;
   assign head_bank = u_frame.slot_q[0].has_bank || !u_frame.slot_q[0].need_bank;
   assign head_read = u_frame.slot_q[0].state == u_frame.P_DONE;
@@ -476,7 +474,6 @@ module cfy_llrin
   assign head_read_last = u_frame.prep_load_last;
   assign finish_free = !(u_frame.recv_valid_q && u_frame.done_valid);
   assign packet_end = u_frame.recv_finish && beat_valid && beat_ready;
-  assign head_id = {u_frame.slot_tok_q[0].tag, u_frame.slot_tok_q[0].index};
 
   // Conditions of the next packet, as the packet ahead ends or as the last
   // beat of the next candidate's combining read arrives
@@ -493,7 +490,7 @@ module cfy_llrin
 
   // Between packets
   `CFY_ASSERT(a_stall_first_beat, first_due |=> receiving && (beat_ready || !beat_due))
-  `CFY_ASSERT(a_stall_after_read, read_due |-> ##4 !(head_token && head_id == $past(head_id, 4)))
+  `CFY_ASSERT(a_stall_after_read, read_due |=> receiving && (beat_ready || !beat_due))
   `CFY_COVER(c_stall_collision_wait, beat_valid && beat_in_packet && receive_open && !route_free)
   `CFY_COVER(c_stall_first_beat, first_due)
   `CFY_COVER(c_stall_after_read, read_due)

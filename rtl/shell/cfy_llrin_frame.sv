@@ -89,11 +89,13 @@ module cfy_llrin_frame
     input logic bank_release_id_i
 );
 
-  // Combining read of the prepared candidate
-  typedef enum logic [1:0] {
+  // Combining read of the prepared candidate: the body ahead of the bank,
+  // then the tail once the bank is held
+  typedef enum logic [2:0] {
     P_DONE,
     P_WAIT,
     P_REQ,
+    P_HOLD,
     P_LOAD
   } prep_e;
 
@@ -115,6 +117,14 @@ module cfy_llrin_frame
 
   function automatic logic [COMB_BEAT_W:0] comb_beat_count(logic [N_LOG2_W-1:0] n_log2);
     return (COMB_BEAT_W + 1)'(((POS_W + 1)'(1) << n_log2) >> $clog2(COMB_LANES));
+  endfunction
+
+  // Beats of a buffer read only once its bank is held, and those ahead
+  localparam int unsigned COMB_TAIL = 4;
+  localparam int unsigned COMB_TAIL_BYTES = COMB_TAIL * AXI_DATA_W / 8;
+
+  function automatic logic [COMB_BEAT_W:0] comb_body_count(logic [N_LOG2_W-1:0] n_log2);
+    return comb_beat_count(n_log2) - (COMB_BEAT_W + 1)'(COMB_TAIL);
   endfunction
 
   logic run_q;
@@ -151,7 +161,10 @@ module cfy_llrin_frame
   // Two candidates can be prepared, so that a bank freed while the next
   // candidate is still loading goes to the one after it. Combining reads are
   // requested in list order as soon as a token is taken, ahead of the bank,
-  // and their data returns in the same order.
+  // and their data returns in the same order. The last COMB_TAIL beats of a
+  // buffer are requested apart, once the bank is held, so that the read
+  // engine never holds more than the beats passing through it when the
+  // buffer's last beat arrives. The next buffer is requested after them.
   localparam int unsigned PREP_SLOTS = 2;
 
   typedef struct packed {
@@ -172,6 +185,8 @@ module cfy_llrin_frame
   logic         [ PREP_SLOTS-1:0]               slot_overlap;
   logic         [ PREP_SLOTS-1:0]               slot_turn;
   logic         [ PREP_SLOTS-1:0]               slot_wants_bank;
+  logic         [ PREP_SLOTS-1:0]               slot_body;
+  logic         [ PREP_SLOTS-1:0]               slot_tail_ready;
 
   logic                                         prep_valid_q;
   cand_token_t                                  prep_q;
@@ -199,10 +214,17 @@ module cfy_llrin_frame
   logic                                         rd_beat;
   logic                                         load_beat;
   logic         [  COMB_BEAT_W:0]               load_beats;
+  logic         [  COMB_BEAT_W:0]               body_beats;
+  logic                                         load_end;
+  logic                                         body_end;
+  logic                                         req_tail;
+  logic                                         req_open;
+  logic         [ AXI_ADDR_W-1:0]               tail_addr;
+  logic         [  COMB_BEAT_W:0]               body_req_beats;
 
   assign prep_valid_q = slot_q[0].valid;
   assign prep_q = slot_tok_q[0];
-  assign prep_load_last = slot_q[0].state == P_LOAD && rd_beat && comb_rd_last_i;
+  assign prep_load_last = slot_q[0].state == P_LOAD && rd_beat && load_end;
   assign prep_status = (prep_load_last && (load_error_q || comb_rd_error_i)) ? CST_BUS_ERROR :
                        slot_q[0].status;
   assign prep_has_bank_q = slot_q[0].has_bank;
@@ -226,20 +248,27 @@ module cfy_llrin_frame
                                 (abort_valid_i && abort_tag_i == slot_tok_q[s].tag);
     assign slot_wants_bank[s] = slot_q[s].valid && slot_q[s].need_bank && !slot_q[s].has_bank &&
                                 !slot_aborted[s];
+    // An aborted candidate asks for its tail only to end a body on its way.
+    assign slot_body[s] = comb_body_count(slot_tok_q[s].n_log2) != '0;
+    assign slot_tail_ready[s] = slot_q[s].has_bank || (slot_aborted[s] && slot_body[s]);
   end
 
-  // The second slot requests its read once the first has its request out.
+  // The second slot requests its read once the first has its tail out.
   assign slot_turn[0] = 1'b1;
-  assign slot_turn[1] = !(slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ});
+  assign slot_turn[1] = !(slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ, P_HOLD});
 
   // The head slot takes a bank first.
   assign alloc_slot   = !slot_wants_bank[0];
   assign alloc        = |slot_wants_bank && bank_free;
 
-  assign req_slot     = !(slot_q[0].valid && slot_q[0].state == P_REQ);
-  assign rd_slot      = !(slot_q[0].valid && slot_q[0].state == P_LOAD);
-  assign rd_active    = slot_q[rd_slot].valid && slot_q[rd_slot].state == P_LOAD;
+  assign req_slot     = !(slot_q[0].valid && slot_q[0].state inside {P_REQ, P_HOLD});
+  assign req_tail     = slot_q[req_slot].state == P_HOLD;
+  assign rd_slot      = !(slot_q[0].valid && slot_q[0].state inside {P_HOLD, P_LOAD});
+  assign rd_active    = slot_q[rd_slot].valid && slot_q[rd_slot].state inside {P_HOLD, P_LOAD};
   assign load_beats   = comb_beat_count(slot_tok_q[rd_slot].n_log2);
+  assign body_beats   = comb_body_count(slot_tok_q[rd_slot].n_log2);
+  assign load_end     = load_beat_q == COMB_BEAT_W'(load_beats - 1'b1);
+  assign body_end     = body_beats != '0 && load_beat_q == COMB_BEAT_W'(body_beats - 1'b1);
   assign rd_beat      = comb_rd_valid_i && comb_rd_ready_o;
   assign load_beat    = rd_beat && slot_q[rd_slot].has_bank;
 
@@ -256,17 +285,23 @@ module cfy_llrin_frame
         // including one whose candidate has not sent it yet.
         P_WAIT: begin
           if (slot_aborted[s]) slot_d[s].state = P_DONE;
-          else if (!slot_overlap[s] && slot_turn[s]) slot_d[s].state = P_REQ;
+          else if (!slot_overlap[s] && slot_turn[s])
+            slot_d[s].state = slot_body[s] ? P_REQ : P_HOLD;
         end
 
         P_REQ: begin
-          if (comb_rd_req_ready_i) slot_d[s].state = P_LOAD;
+          if (comb_rd_req_ready_i) slot_d[s].state = P_HOLD;
+        end
+
+        P_HOLD: begin
+          if (slot_tail_ready[s] && comb_rd_req_ready_i) slot_d[s].state = P_LOAD;
+          else if (slot_aborted[s] && !slot_tail_ready[s]) slot_d[s].state = P_DONE;
         end
 
         // The load always runs to its last beat, so that no read data is
         // left behind in the job queue. Without a bank the beats are dropped.
         P_LOAD: begin
-          if (rd_beat && rd_slot == 1'(s) && comb_rd_last_i) begin
+          if (rd_beat && rd_slot == 1'(s) && load_end) begin
             if (load_error_q || comb_rd_error_i) slot_d[s].status = CST_BUS_ERROR;
             slot_d[s].state = P_DONE;
           end
@@ -301,8 +336,8 @@ module cfy_llrin_frame
     end else begin
       slot_q <= slot_d;
       if (rd_beat) begin
-        load_beat_q  <= comb_rd_last_i ? '0 : load_beat_q + 1'b1;
-        load_error_q <= !comb_rd_last_i && (load_error_q || comb_rd_error_i);
+        load_beat_q  <= load_end ? '0 : load_beat_q + 1'b1;
+        load_error_q <= !load_end && (load_error_q || comb_rd_error_i);
       end
 
       // Every abort is also kept for tokens still to come. A token of a later
@@ -616,7 +651,7 @@ module cfy_llrin_frame
         next_bank_q              <= !bank_pick;
         bank_loaded_q[bank_pick] <= 1'b0;
       end
-      if (load_beat && comb_rd_last_i) bank_loaded_q[slot_q[rd_slot].bank] <= 1'b1;
+      if (load_beat && load_end) bank_loaded_q[slot_q[rd_slot].bank] <= 1'b1;
     end
   end
 
@@ -653,9 +688,12 @@ module cfy_llrin_frame
   end
 
   assign load_bank_o = slot_q[rd_slot].bank;
-  assign comb_rd_req_valid_o = slot_q[req_slot].valid && slot_q[req_slot].state == P_REQ;
-  assign comb_rd_req_addr_o = slot_tok_q[req_slot].comb_addr;
-  assign comb_rd_req_beats_o = 8'(comb_beat_count(slot_tok_q[req_slot].n_log2));
+  assign req_open = slot_q[req_slot].state == P_REQ || (req_tail && slot_tail_ready[req_slot]);
+  assign tail_addr = AXI_ADDR_W'(slot_end_q[req_slot] - (AXI_ADDR_W + 1)'(COMB_TAIL_BYTES));
+  assign body_req_beats = comb_body_count(slot_tok_q[req_slot].n_log2);
+  assign comb_rd_req_valid_o = slot_q[req_slot].valid && req_open;
+  assign comb_rd_req_addr_o = req_tail ? tail_addr : slot_tok_q[req_slot].comb_addr;
+  assign comb_rd_req_beats_o = req_tail ? 8'(COMB_TAIL) : 8'(body_req_beats);
   assign comb_rd_ready_o     = rd_active && (slot_q[rd_slot].has_bank ||
                                              !slot_q[rd_slot].need_bank || slot_q[rd_slot].aborted);
 
@@ -695,12 +733,13 @@ module cfy_llrin_frame
   `CFY_ASSERT(a_route_hold, route_valid_o && !route_ready_i |=> (route_valid_o && $stable
                             (route_k0_o)) || recv_aborted)
   `CFY_ASSERT_NEVER(a_comb_rd_stray, comb_rd_valid_i && !rd_active)
-  `CFY_ASSERT_NEVER(a_comb_rd_short,
-                    rd_beat && comb_rd_last_i != (load_beat_q == COMB_BEAT_W'(load_beats - 1'b1)))
+  `CFY_ASSERT_NEVER(a_comb_rd_short, rd_beat && comb_rd_last_i != (load_end || body_end))
+  // From the tail request to the last beat every beat is taken as offered.
+  `CFY_ASSERT(a_comb_tail_taken, rd_active && slot_q[rd_slot].state == P_LOAD |-> comb_rd_ready_o)
   `CFY_ASSERT_NEVER(a_comb_rd_after_wb, comb_rd_req_valid_o && slot_overlap[req_slot])
   `CFY_ASSERT_NEVER(
       a_comb_req_order,
-      slot_q[1].valid && slot_q[1].state inside {P_REQ, P_LOAD} && slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ})
+      slot_q[1].valid && slot_q[1].state inside {P_REQ, P_HOLD, P_LOAD} && slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ, P_HOLD})
   `CFY_ASSERT_NEVER(a_release_free, bank_release_i && !bank_busy_q[bank_release_id_i])
   `CFY_ASSERT_NEVER(a_release_held,
                     bank_release_i && (|(held & ~(held_bank ^{HOLDERS{bank_release_id_i}}))))
@@ -718,5 +757,6 @@ module cfy_llrin_frame
   `CFY_COVER(c_wb_beside_packet, wb_active_o && route_take)
   `CFY_COVER(c_packet_back_to_back, recv_hand && recv_take)
   `CFY_COVER(c_two_prepared_banks, slot_q[0].has_bank && slot_q[1].has_bank)
+  `CFY_COVER(c_tail_waits_bank, slot_q[0].valid && slot_q[0].state == P_HOLD && !slot_tail_ready[0])
 
 endmodule
