@@ -434,12 +434,19 @@ int main(int argc, char** argv) {
   Pcms pcms_cur{};
   std::vector<int> l1_seen;
   // combining engine
+  // A buffer is read as a body of N/8 - 4 beats, requested ahead of the
+  // bank, and a tail of 4 beats, requested once the bank is held. Beat
+  // numbers count from the buffer's start.
   struct Rd {
     uint64_t addr;
-    int beats, sent;
+    int first, beats, sent;
+    bool tail;
     uint64_t ready_at;
   };
   std::deque<Rd> rd_queue;
+  constexpr int kTailBeats = 4;
+  size_t tail_owner = SIZE_MAX;  // candidate whose tail is the next request
+  uint64_t tails_read = 0, tail_holds = 0;
   struct Wr {
     uint64_t addr;
     int beats, got, delay;
@@ -515,9 +522,10 @@ int main(int argc, char** argv) {
     if (dut->comb_rd_valid_i) {
       Rd& r = rd_queue.front();
       auto& buf = dut_buffer[r.addr];
-      for (int e = 0; e < 8; e++) set_bits(dut->comb_rd_data_i.data(), 16 * e, 16, uint16_t(buf[r.sent * 8 + e]));
+      int beat = r.first + r.sent;
+      for (int e = 0; e < 8; e++) set_bits(dut->comb_rd_data_i.data(), 16 * e, 16, uint16_t(buf[beat * 8 + e]));
       dut->comb_rd_last_i = r.sent == r.beats - 1;
-      dut->comb_rd_error_i = rd_error_addr.count(r.addr) && r.sent == r.beats / 2;
+      dut->comb_rd_error_i = rd_error_addr.count(r.addr) && beat == int(buf.size() / 8) / 2;
     }
     dut->comb_wr_done_valid_i = 0;
     dut->comb_wr_done_error_i = 0;
@@ -564,21 +572,41 @@ int main(int argc, char** argv) {
       beats_taken++;
       if (rate) rate_beats++;
     }
+    if (rd_hold && !rd_queue.empty() && rd_queue.front().tail) tail_holds++;
     if (rd_req) {
       uint64_t a = dut->comb_rd_req_addr_o;
-      TB_CHECK(dut_buffer.count(a), "combining read of unknown address 0x%llx", (unsigned long long)a);
-      TB_CHECK(int(dut->comb_rd_req_beats_o) * 8 == int(dut_buffer[a].size()),
-               "combining read of %d beats", int(dut->comb_rd_req_beats_o));
-      // The reading candidate is the next one in list order that reads this
-      // buffer. No earlier write-back to an overlapping range may still be
-      // outstanding or not yet requested.
-      size_t owner = rd_owner_next;
-      while (owner < cands.size() &&
-             !(cands[owner].comb_read && cands[owner].status == CRC_PASS && cands[owner].comb_addr == a))
-        owner++;
-      TB_CHECK(owner < cands.size(), "combining read of 0x%llx by no candidate", (unsigned long long)a);
-      rd_owner_next = owner + 1;
-      uint64_t end = a + 16ull * dut->comb_rd_req_beats_o;
+      int beats = int(dut->comb_rd_req_beats_o);
+      uint64_t base = a;
+      bool tail = true;
+      size_t owner;
+      if (tail_owner != SIZE_MAX) {
+        // The tail of the buffer whose body came last
+        owner = tail_owner;
+        base = cands[owner].comb_addr;
+        int total = 1 << (cands[owner].n_log2 - 3);
+        TB_CHECK(a == base + 16ull * (total - kTailBeats) && beats == kTailBeats,
+                 "combining read of %d beats at 0x%llx, expected the tail of 0x%llx", beats,
+                 (unsigned long long)a, (unsigned long long)base);
+        tail_owner = SIZE_MAX;
+      } else {
+        // The reading candidate is the next one in list order that reads
+        // this buffer. No earlier write-back to an overlapping range may
+        // still be outstanding or not yet requested.
+        TB_CHECK(dut_buffer.count(a), "combining read of unknown address 0x%llx", (unsigned long long)a);
+        int total = int(dut_buffer[a].size()) / 8;
+        TB_CHECK(beats == (total > kTailBeats ? total - kTailBeats : total),
+                 "combining read of %d beats at the start of a %d-beat buffer", beats, total);
+        owner = rd_owner_next;
+        while (owner < cands.size() &&
+               !(cands[owner].comb_read && cands[owner].status == CRC_PASS && cands[owner].comb_addr == a))
+          owner++;
+        TB_CHECK(owner < cands.size(), "combining read of 0x%llx by no candidate", (unsigned long long)a);
+        rd_owner_next = owner + 1;
+        tail = total == kTailBeats;
+        if (!tail) tail_owner = owner;
+      }
+      if (tail) tails_read++;
+      uint64_t end = a + 16ull * beats;
       auto overlaps = [&](uint64_t b, uint64_t bytes) { return a < b + bytes && b < end; };
       for (const auto& w : wr_queue)
         TB_CHECK(!overlaps(w.addr, 16ull * w.beats), "combining read of 0x%llx overlaps a write-back outstanding to 0x%llx",
@@ -590,7 +618,7 @@ int main(int argc, char** argv) {
                  (unsigned long long)a, cands[w].tag, cands[w].index);
       }
       if (wb_outstanding > 0) rd_beside_wb++;
-      rd_queue.push_back({a, int(dut->comb_rd_req_beats_o), 0, cycle + uint64_t(rd_latency)});
+      rd_queue.push_back({base, int((a - base) / 16), beats, 0, tail, cycle + uint64_t(rd_latency)});
     }
     if (rd_take) {
       if (++rd_queue.front().sent == rd_queue.front().beats) rd_queue.pop_front();
@@ -787,6 +815,9 @@ int main(int argc, char** argv) {
     std::printf("combining reads issued beside an outstanding write-back: %llu\n",
                 (unsigned long long)rd_beside_wb);
   }
+  // The tail is requested once the bank is held, so its beats never wait.
+  std::printf("combining tails read: %llu\n", (unsigned long long)tails_read);
+  TB_CHECK(tail_holds == 0, "combining tail beats refused in %llu cycles", (unsigned long long)tail_holds);
   std::printf("checked: %llu pre-computations, %llu pairs, %llu write-backs\n",
               (unsigned long long)pcms_runs, (unsigned long long)pairs_checked,
               (unsigned long long)updated_seen);
