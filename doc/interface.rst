@@ -524,10 +524,17 @@ The finish stage is free                        The write-back of candidate k - 
 Once the other conditions hold, the first beat of a combined candidate's
 packet is taken no later than the fourth cycle after the last beat of its
 combining read.
-Combining reads are requested in list order, one at a time, and a read whose
-bank is not yet free waits in the job queue's read buffer. A bank is held
-from the cycle it is taken until PCMS has read it, which is after the load,
-the packet, the write-back and its response, and the wait for the decoder.
+
+The read of a buffer is requested in two parts, in list order, one buffer
+at a time. The first N/8 - 4 beats (none for N = 32) are requested at once,
+and they wait in the job queue's read buffer while the candidate has no
+bank. The last four beats are requested only once the candidate holds its
+bank and no beat that has arrived ahead of them still waits in that buffer.
+A candidate whose bank is freed late therefore waits, after its buffered
+beats are loaded, for the read of its last four beats. The next buffer is
+requested after them. A bank is held from the cycle it is taken until PCMS
+has read it, which is after the load, the packet, the write-back and its
+response, and the wait for the decoder.
 A candidate whose token carries an error status, or which is aborted before
 it takes a bank, takes no bank and no combining read, so its packet waits
 only for its token and for the finish stage.

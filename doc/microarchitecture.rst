@@ -49,25 +49,28 @@ and exactly one result record.
 ============
 
 ``cfy_llrin`` holds up to four candidates: two in its prepare stage and one
-each in its receive and finish stages. The prepare and receive stages and
-the combining reads are placed in ``cfy_llrin_frame``. The finish stage, the
-write-back queue, the output queue and the comparison with pending
-write-backs are placed in ``cfy_llrin_comb``, below it. Each candidate
-owns at most one of the two banks. The prepare stage takes a token while its
-second place is free and requests the candidate's combining read as soon as
-the place ahead of it has requested its own and no overlapping write-back is
-pending, so the first burst is on its way before a bank is free. The head place takes a
-free bank first, and the second place takes the other one when the head
-already has a bank, so a bank freed while the next candidate is still loading
-goes to the candidate after it. Reads are requested in list order and their
-beats are written into the bank of the place that requested them, or dropped
-if that candidate has been aborted without a bank. The rate-recovery pipeline
-(``cfy_llrin_route``) carries the bank and the candidate configuration with
-every beat, so the next packet follows the last beat of the previous one
-without a gap. The finish stage waits until no beat of its bank remains in
-that pipeline before it writes the bank back or hands it on. Write-back rows
-are read from the bank into a two-entry queue, so ``comb_wr_data_o`` leaves
-from a register.
+each in its receive and finish stages. The prepare and receive stages and the
+combining reads are placed in ``cfy_llrin_frame``. The finish stage, the
+write-back queue, the output queue and the comparison with pending write-backs
+are placed in ``cfy_llrin_comb``, below it. Each candidate owns at most one of
+the two banks. The prepare stage takes a token while its second place is free.
+It requests the body of the candidate's combining buffer, all but its last
+four beats, as soon as the place ahead of it has requested its whole buffer
+and no overlapping write-back is pending, so the first burst is on its way
+before a bank is free. The tail, the last four beats, is requested once the
+place holds its bank (or has been aborted with its body on its way), so the
+buffer's last beat never arrives before its bank can take it. The head place
+takes a free bank first, and the second place takes the other one when the
+head already has a bank, so a bank freed while the next candidate is still
+loading goes to the candidate after it. Reads are requested in list order and
+their beats are written into the bank of the place that requested them, or
+dropped if that candidate has been aborted without a bank. The rate-recovery
+pipeline (``cfy_llrin_route``) carries the bank and the candidate
+configuration with every beat, so the next packet follows the last beat of the
+previous one without a gap. The finish stage waits until no beat of its bank
+remains in that pipeline before it writes the bank back or hands it on.
+Write-back rows are read from the bank into a two-entry queue, so
+``comb_wr_data_o`` leaves from a register.
 
 Three rules order the combining traffic. A combining read is requested only
 when no earlier candidate with the write-back flag, in the head prepare place
@@ -107,9 +110,26 @@ Assertion               Check
                         the receive stage in the next cycle and its first beat,
                         if waiting, is taken
 ``a_stall_after_read``  When the last beat of the next candidate's combining read
-                        arrives with no packet open, its bank held and the finish
-                        stage free, the candidate has left the prepare stage four
-                        cycles later, so that its first beat is taken by then
+                        is loaded with no packet open, its bank held and the
+                        finish stage free, that candidate is in the receive stage
+                        in the next cycle and its first beat, if waiting, is taken
+======================  ==========================================================
+
+The last beat of a combining read is loaded two cycles after it arrives at
+the R channel, and the first packet beat is taken in the cycle after, the
+third after the read. The read engine's part of that path is checked in
+``cfy_jobq`` and ``cfy_llrin_frame`` by the assertions listed below.
+
+======================  ==========================================================
+Assertion               Check
+======================  ==========================================================
+``a_comb_tail_taken``   From the tail request of a buffer to its last beat, every
+                        beat offered to ``cfy_llrin_frame`` is taken
+``a_comb_drained_hold`` Once no beat of the combining port waits in the read
+                        engine's RAM, none does while the front end takes every
+                        beat offered, so each beat passes in two cycles
+``a_comb_drained``      The combining port's own count of the beats between the R
+                        channel and its output agrees with the read engine
 ======================  ==========================================================
 
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
@@ -145,7 +165,13 @@ than the bank that the same start frees. The token register frees in the
 cycle its token is taken, and a token is issued only into a free register,
 so a job's first token can follow the last token of the job ahead without
 an idle cycle but is never issued while that token is held. The cover
-property ``c_token_across_jobs`` counts the first case.
+property ``c_token_across_jobs`` counts the first case. In the whole block
+it needs a first candidate that fails its entry check, which enters the
+evaluate register ready to leave. A candidate that passes spends a cycle
+there, so the token ahead would have to wait for the front end's second
+place, and that token and the two candidates ahead of it, none of them
+decoding yet, then fill the table token register, the frozen-set load and
+its pending register.
 
 The descriptor unit (``cfy_jobq_desc``) holds up to eight decode jobs that
 have been fetched and are not yet done with their tokens, each in a place
@@ -202,18 +228,24 @@ N = 128 that reads its own tables moves six beats over the read data channel
 descriptor adds two beats per job, so up to a read latency of 12 cycles the
 channel rather than the latency sets its token interval.
 
-The combining port has a region of 32 beats in the shared read buffer
-(Timing, Section 4.5) and tracks four bursts, and ``cfy_jobq`` requests a
-buffer in pieces of four beats, so at most 16 beats are in flight. A burst's
-tracker entry is freed one cycle after its last beat and the next piece is
-granted in the cycle after that, so the port delivers 16 beats every L + 6
-cycles at a read latency of L cycles, which is one beat per cycle up to 10
-cycles and 0.89 at 12. A combining read request is taken once the read ahead
-has requested its last piece, whatever write-backs are pending, and
-``cfy_jobq_comb`` then holds its first piece until every write-back that was
-pending when it was taken and overlaps it has its response. Its ready
-therefore does not depend on the compare of its address with the pending
-ranges.
+The combining port has a region of 32 beats in the shared read buffer (Timing,
+Section 4.5) and tracks four bursts, and ``cfy_jobq`` requests a buffer in
+pieces of four beats, so at most 16 beats are in flight. A burst's tracker
+entry is freed one cycle after its last beat and the next piece is granted in
+the cycle after that, so the port delivers 16 beats every L + 6 cycles at a
+read latency of L cycles, which is one beat per cycle up to 10 cycles and 0.89
+at 12. The front end requests a buffer as a body and a tail (Section 3), and
+``cfy_jobq_comb`` starts a request, body or tail, only when no beat of the
+port waits in the engine's RAM. It counts the beats between the R channel and
+the port's output itself, and takes the RAM as empty when they are at most the
+beat in the engine's R register and one beat in its output stage. The tail's
+request comes with the bank held, so from then on every beat passes the RAM by
+into the output stage and reaches the bank two cycles after the R channel. A
+combining read request is taken once the read ahead has requested its last
+piece, whatever write-backs are pending, and ``cfy_jobq_comb`` then holds its
+first piece until every write-back that was pending when it was taken and
+overlaps it has its response. Its ready therefore does not depend on the
+compare of its address with the pending ranges.
 
 4. Decode core contracts
 ========================
