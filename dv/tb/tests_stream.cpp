@@ -743,6 +743,23 @@ DecJob long_packet_job(Env& env, int candidates) {
   return job;
 }
 
+// A job of one candidate and a job whose first candidate fails its entry
+// check, queued with one TAIL write while the block is idle. The failed
+// candidate reads no tables, so it waits behind the job ahead's candidate
+// ready to leave the table stage, and its token follows that candidate's
+// token in the cycle the front end takes it (c_token_across_jobs).
+void boundary_pair(Env& env) {
+  std::vector<DecJob> jobs = {long_packet_job(env, 1), long_packet_job(env, 2)};
+  CandSpec&           failed = jobs[1].cands[0];
+  failed.cp.k                = (1 << failed.cp.n_log2) + 1;
+  TB_CHECK(!Scoreboard::entry_error(failed, jobs[1].params).empty(),
+           "jobs_long_packets: first candidate meant to fail its entry check passes it");
+  for (auto& job : jobs) env.fw.submit(job, false);
+  env.fw.doorbell_decode();
+  for (auto& job : jobs) env.fw.send_packets(job);
+  for (auto& job : jobs) finish_decode(env, job);
+}
+
 // AR accept of a job's descriptor and the last beats of the reads its first
 // token needs, one after another
 struct FirstReads {
@@ -1158,10 +1175,15 @@ TB_TEST(jobs_token_rate) {
 
 // Jobs of one or two candidates at N = 32 to 128 with E = 8N, queued with
 // one TAIL write before the first packet at read latencies of 1 and 12
-// cycles. The packets outlast most decodes and keep the front end full, so
-// each job's first token is ready while the last token of the job ahead
-// still waits for it. Beats per cycle while a bank is certainly free, as in
-// jobs_short_chain.
+// cycles. The packets outlast most decodes and keep the front end full.
+// Beats per cycle while a bank is certainly free, as in jobs_short_chain.
+// Then pairs of jobs whose second job starts with a candidate that fails its
+// entry check, at 12 and 30 cycles. A job's first token can be issued in the
+// cycle the last token of the job ahead is taken only from such a candidate.
+// A candidate that passes spends a cycle in the evaluate register before it
+// can leave, so the token ahead must wait for the front end's second place.
+// That token and the two ahead of it, none of them decoding yet, then fill
+// the table token register, the frozen-set load and its pending register.
 TB_TEST(jobs_long_packets) {
   bring_up(env, 6);
   env.set_backpressure(0);
@@ -1201,8 +1223,13 @@ TB_TEST(jobs_long_packets) {
                 what, rate.boundary_count, rate.boundary_wait, rate.boundary_max);
     rows.push_back({latency, candidates, beats, last - first + 1, rate});
   }
+  for (int latency : {12, 30}) {
+    env.mem.config.read_latency_min = latency;
+    env.mem.config.read_latency_max = latency;
+    for (int pair = 0; pair < 3; ++pair) boundary_pair(env);
+  }
   check_counters(env);
-  env.sb.require_cover({"N 32", "N 64", "N 128", "mode 0", "status 2"});
+  env.sb.require_cover({"N 32", "N 64", "N 128", "mode 0", "status 2", "status 3"});
 
   std::printf("jobs_long_packets: beats per cycle while a bank is free, target 1\n");
   std::printf("  latency  candidates  beats  span   counted  missed  packets  rate   held   lane limit\n");
