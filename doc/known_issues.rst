@@ -9,8 +9,8 @@ Comfrey-SCL Known Issues
 1. Status
 =========
 
-Every test of ``make test`` passes except ``tb_jobs_back_to_back``, which is
-listed as a known failure (Section 4). Fast nodes decode bit-exact to the model in ``tb_fast_sweep``,
+Every test of ``make test`` passes, and no test is listed as a known
+failure (Section 4). Fast nodes decode bit-exact to the model in ``tb_fast_sweep``,
 ``tb_fast_cases`` and ``tb_fast_jobs`` on their seeds, but their cycle
 budget, their acceptance runs and their mutants are not done, so a job should
 leave every kind off until they are. The items below are targets not yet
@@ -117,20 +117,11 @@ side by side.
 4. Known test failures
 ======================
 
-``tb_jobs_back_to_back`` is listed in ``dv/known_failures.txt``. At 12 cycles
-of read latency a combined candidate of N = 512 waited 11 cycles with a bank
-free. Its 2N-byte buffer is larger than the 32-beat combining region of the
-read engine, so when its bank is taken late the buffered beats enter the
-bank one per cycle after the last beat of the AXI read, past the four cycles
-that the interface allows from the last beat of the combining read (Section
-7.3). The stall assertion of ``cfy_llrin`` counts from the last beat loaded
-into the bank and does not fire. The test passed on its own seed with the
-release 1.1 RTL but fails the same way on seeds 2 to 7 there, and it fails
-on its own seed since the job-queue changes moved the reads. Either the
-interface text or the read path must change, and neither has. The fast-node
-tests passed on their seeds once ``cfy_lpn``, ``cfy_path``, ``cfy_crc`` and the
-pass op of ``cfy_mpu`` were connected to ``cfy_node``. The job tests of short
-jobs and of the token interval pass since eight decode jobs are in flight.
+No test is listed in ``dv/known_failures.txt``. ``tb_jobs_back_to_back``
+failed before the combining read was split into a body and a tail of four
+beats (Interface, Section 7.3): a combined candidate of N = 512 whose bank
+was taken late waited 11 cycles with a bank free while its buffered beats
+entered the bank one per cycle. It passes on seeds 1 to 7 since.
 
 5. Mutants
 ==========
@@ -187,9 +178,17 @@ the current RTL.
 - The stream tests count a bank as free for a packet only from the record
   write of the candidate two places ahead, so about a quarter of the beats
   are counted, and ``tb_jobs_back_to_back`` leaves the first packet of a
-  job behind a short job uncounted (11 of its 13 boundaries). Their rate
-  rules allow three cycles from the last combining-read beat to the first
-  packet beat, a figure that the interface does not give.
+  job behind a short job uncounted (11 of its 13 boundaries). The stall
+  rule itself is checked on every beat by the assertions of ``cfy_llrin``.
+- A combined candidate whose bank is taken late now waits one more read
+  latency for the four beats of its tail, and the next buffer is read only
+  once the candidate ahead holds its bank.
+- The start gate of the combining port counts the beats in the read
+  engine's buffer from a copy of its pipeline (R register and one output
+  place). A change to that pipeline in ``cfy_axi_rd`` must change the count,
+  which the assertion ``a_comb_drained`` checks.
+- A candidate aborted after its body was requested still reads its tail,
+  although the interface says an aborted candidate takes no combining read.
 - A candidate aborted after its combining write-back has started (aborted
   status with the combining flag set) is not modelled by the scoreboard, so
   ``tb_jobs_abort_ahead`` aims its aborts at read-only buffers.
@@ -253,9 +252,11 @@ the current RTL.
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
 - ``c_token_across_jobs`` (a job's first token issued in the cycle the last
-  token of the job ahead is taken) is reached in ``unit_jobq_across`` but by
-  no top-level test. ``tb_jobs_long_packets`` was written to reach it and
-  does not, and the reason was not found.
+  token of the job ahead is taken) is reached at the top level only when
+  the next job's first candidate fails its entry check
+  (``tb_jobs_long_packets``). A valid first candidate spends a cycle in the
+  evaluate register, and by then the table stage is full
+  (Microarchitecture, Section 3).
 - ``tb_jobs_short_chain`` judges only 0 to 2 of the 59 later first packets of
   a run, because the ports show a bank as free only late. The stall-rule
   assertions in ``cfy_llrin`` check every beat inside the block instead.

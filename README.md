@@ -112,7 +112,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,394 candidates exact, 72 of 72 configurations measured, every configuration within budget (worst margin +40 cycles, +48 at M = 1), measured from the later of the last LLR and the candidate's table reads (1.2 RTL before the fast nodes) | `make accept` (`param_sweep`) |
 | Soft combining, 200 pairs | bit-exact | 400 candidates exact in 307 jobs | `make accept` (`comb_sweep`) |
 | Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back, 171.3 cycles per encode job (worst 487) | `make accept` (`enc_loopback`) |
-| LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | 835, 821 and 519 counted beats, none missed (release 1.1 RTL on the test's seed; the 1.2 RTL waits 11 cycles at 12 cycles of latency, a known failure) | `make test` (`tb_jobs_back_to_back`) |
+| LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | every counted beat taken on seeds 1 to 7 (1.2 RTL with the combining read split into body and tail) | `make test` (`tb_jobs_back_to_back`) |
 | Same, two lists of 32 candidates at N = E = 128 in one doorbell, own tables and buffers | 1 | 1.000 in all four cases, lane collisions below N = 512 allowed as the interface states | `make test` (`tb_stream_rate`) |
 | LLR beats accepted per cycle through combined candidates, four (N, E) pairs from (512, 2,048) to (1,024, 8,192) | 1 | 1.000 in every case | `make accept` (`comb_ingest`) |
 | Candidate token interval across a job boundary, N = 128, own tables, after a job of 32 | as within a list | 7.8 cycles at 1-cycle latency (7.3 within a list), 10.0 at 12 cycles (9.1) | `make test` (`unit_jobq_boundary_l1`, `_l12`) |
@@ -166,10 +166,7 @@ The full list, with reasons, is in `doc/known_issues.rst`.
 - The gate-level top-level decode runs netlists of the RTL before the
   fetch-ahead, and has no fast-node job yet.
 - Two mutants are waived as equivalent by reasoning only (m38, m45).
-- `c_token_across_jobs` is reached in the job-queue bench but by no
-  top-level test.
-- `tb_jobs_back_to_back` is a known failure: a combined candidate of
-  N ≥ 512 whose buffer is larger than the 32-beat combining region can wait
-  past the four cycles after its read that the interface allows.
+- `c_token_across_jobs` is reached at the top level only behind a first
+  candidate that fails its entry check.
 - After a failed combining write-back the buffer is undefined, and a later
   candidate that combines on it gets no error.
