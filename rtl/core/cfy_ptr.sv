@@ -140,43 +140,79 @@ module cfy_ptr
   // Slot table
   // ==========================================================================
 
-  slot_t [SLOTS-1:0] slot_of_pos_q;
-  slot_t [SLOTS-1:0] slot_of_pos_d;
-  slot_t [SLOTS-1:0] pos_of_slot_q;
-  slot_t [SLOTS-1:0] pos_of_slot_d;
-  slot_t [SLOTS-1:0] copy_from;
-  logic  [SLOTS-1:0] fork_slot;
+  slot_t [SLOTS-1:0]            slot_of_pos_q;
+  slot_t [SLOTS-1:0]            slot_of_pos_d;
+  slot_t [SLOTS-1:0]            pos_of_slot_q;
+  slot_t [SLOTS-1:0]            pos_of_slot_d;
+  logic  [SLOTS-1:0][SLOTS-1:0] pos_hot_q;
+  logic  [SLOTS-1:0][SLOTS-1:0] pos_hot_d;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      fork_slot[s] = owner_fork_q[pos_of_slot_q[s]];
-      copy_from[s] = fork_slot[s] ? slot_of_pos_q[owner_source_q[pos_of_slot_q[s]]] : slot_t'(s);
       pos_of_slot_d[s] = owner_pos_q[pos_of_slot_q[s]];
-      apply_source_o[s] = copy_from[s];
-      apply_hyp_o[s] = owner_hyp_q[pos_of_slot_q[s]];
-      apply_active_o[s] = owner_active_q[pos_of_slot_q[s]];
+      for (int i = 0; i < SLOTS; i++) pos_hot_d[s][i] = (pos_of_slot_d[s] == slot_t'(i));
     end
     for (int i = 0; i < SLOTS; i++) begin
       slot_of_pos_d[i] = slot_of_pos_q[take_pos_q[i]];
     end
   end
 
-  assign apply_valid_o = apply_q;
+  // ==========================================================================
+  // Decision by slot
+  // ==========================================================================
+
+  // The decision is formed by position first, where the registered owner
+  // fields select, and then taken to each slot through a one-hot copy of
+  // pos_of_slot_q. That copy loads only these AND-OR selects, so the
+  // decision outputs do not wait for the buffer tree of the slot table.
+  slot_t [SLOTS-1:0]            source_slot_of_pos;
+  slot_t [SLOTS-1:0]            source_slot;
+  slot_t [SLOTS-1:0]            copy_from;
+  logic  [SLOTS-1:0]            fork_slot;
+  logic  [SLOTS-1:0][HYP_W-1:0] slot_hyp;
+  logic  [SLOTS-1:0]            slot_active;
+
+  always_comb begin
+    for (int p = 0; p < SLOTS; p++) begin
+      source_slot_of_pos[p] = slot_of_pos_q[owner_source_q[p]];
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      fork_slot[s]   = 1'b0;
+      source_slot[s] = '0;
+      slot_hyp[s]    = '0;
+      slot_active[s] = 1'b0;
+      for (int p = 0; p < SLOTS; p++) begin
+        fork_slot[s]   = fork_slot[s] | (pos_hot_q[s][p] & owner_fork_q[p]);
+        source_slot[s] = source_slot[s] | ({SLOT_W{pos_hot_q[s][p]}} & source_slot_of_pos[p]);
+        slot_hyp[s]    = slot_hyp[s] | ({HYP_W{pos_hot_q[s][p]}} & owner_hyp_q[p]);
+        slot_active[s] = slot_active[s] | (pos_hot_q[s][p] & owner_active_q[p]);
+      end
+      copy_from[s] = fork_slot[s] ? source_slot[s] : slot_t'(s);
+    end
+  end
+
+  assign apply_valid_o  = apply_q;
+  assign apply_source_o = copy_from;
+  assign apply_hyp_o    = slot_hyp;
+  assign apply_active_o = slot_active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < SLOTS; s++) begin
         slot_of_pos_q[s] <= slot_t'(s);
         pos_of_slot_q[s] <= slot_t'(s);
+        pos_hot_q[s]     <= SLOTS'(1) << s;
       end
     end else if (cand_start_i) begin
       for (int s = 0; s < SLOTS; s++) begin
         slot_of_pos_q[s] <= slot_t'(s);
         pos_of_slot_q[s] <= slot_t'(s);
+        pos_hot_q[s]     <= SLOTS'(1) << s;
       end
     end else if (apply_q) begin
       slot_of_pos_q <= slot_of_pos_d;
       pos_of_slot_q <= pos_of_slot_d;
+      pos_hot_q     <= pos_hot_d;
     end
   end
 
@@ -229,12 +265,14 @@ module cfy_ptr
   logic             table_inverse;
   logic             pointers_in_range;
   logic             sources_valid;
+  logic             pos_hot_equal;
 
   always_comb begin
     slot_seen         = '0;
     table_inverse     = 1'b1;
     pointers_in_range = 1'b1;
     sources_valid     = 1'b1;
+    pos_hot_equal     = 1'b1;
     for (int p = 0; p < SLOTS; p++) begin
       if (32'(slot_of_pos_q[p]) < SLOTS) slot_seen[slot_of_pos_q[p]] = 1'b1;
       if (32'(slot_of_pos_q[p]) >= SLOTS || pos_of_slot_q[slot_of_pos_q[p]] != slot_t'(p)) begin
@@ -244,6 +282,7 @@ module cfy_ptr
         if (32'(rd_ptr_q[p][l]) >= SLOTS) pointers_in_range = 1'b0;
       end
       if (surv_i[p].active && 32'(surv_i[p].source) >= SLOTS) sources_valid = 1'b0;
+      if (pos_hot_q[p] != SLOTS'(1) << pos_of_slot_q[p]) pos_hot_equal = 1'b0;
     end
   end
 `endif
@@ -251,6 +290,7 @@ module cfy_ptr
   `CFY_ASSERT(a_slot_table_permutation, &slot_seen)
   `CFY_ASSERT(a_slot_table_inverse, table_inverse)
   `CFY_ASSERT(a_rd_ptr_in_range, pointers_in_range)
+  `CFY_ASSERT(a_pos_hot_equal, pos_hot_equal)
   `CFY_ASSERT(a_surv_source_in_range, surv_valid_i |-> sources_valid)
   `CFY_ASSERT(a_surv_first_active, surv_valid_i |-> surv_i[0].active)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, surv_valid_i, level_written_i})
