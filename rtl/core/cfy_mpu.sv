@@ -301,7 +301,29 @@ module cfy_mpu
   // cycle. Every new slot takes its source slot's values, and each element
   // its new partial sum: the source's, cleared at the leaf level, plus the
   // decided symbol's x = v F^m repeated across the node.
-  logic [LMAX-1:0][MMAX-1:0] x_bits;
+  //
+  // The decision ports are the late inputs, so everything that depends on
+  // registers alone is formed first. Each source lane offers the value for
+  // x = 0 and for x = 1, and a leaf lane their magnitudes as well. A lane
+  // then picks its source column by the list size, which is decoded into a
+  // one-hot register, and last takes x.
+  logic [   LMAX-1:0][   MMAX-1:0] x_bits;
+  logic [LOG2_LMAX:0]              list_hot_q;
+  logic [LOG2_MMAX-1:0]            symbol_mask_q;
+  msg_t [  LANES-1:0]              keep_y;
+  msg_t [  LANES-1:0]              flip_y;
+  logic [  LANES-1:0][  MAG_W-1:0] keep_mag;
+  logic [  LANES-1:0][  MAG_W-1:0] flip_mag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_hot_q    <= '0;
+      symbol_mask_q <= '0;
+    end else begin
+      for (int l = 0; l <= LOG2_LMAX; l++) list_hot_q[l] <= (cfg_i.l_log2 == L_LOG2_W'(l));
+      symbol_mask_q <= LOG2_MMAX'((1 << cfg_i.m_log2) - 1);
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < LMAX; s++) begin
@@ -309,28 +331,67 @@ module cfy_mpu
     end
   end
 
+  // Slot of a lane, and column of the crossbar that feeds it from a source
+  // slot, at a list of 2^l_log2 paths
+  function automatic int unsigned lane_slot(int unsigned lane, int unsigned l_log2);
+    return lane >> (LANE_IDX_W - l_log2);
+  endfunction
+
+  function automatic logic [XBAR_COLUMN_W-1:0] source_column(
+      logic [LANE_IDX_W-1:0] lane, int unsigned l_log2, logic [SLOT_W-1:0] source);
+    logic [LANE_IDX_W-1:0] base;
+    logic [LANE_IDX_W-1:0] element;
+    base    = LANE_IDX_W'(source) << (LANE_IDX_W - l_log2);
+    element = lane & LANE_IDX_W'((1 << (LANE_IDX_W - l_log2)) - 1);
+    return XBAR_COLUMN_W'((base | element) >> MIN_SLOT_LOG2);
+  endfunction
+
+  // Source values for x = 0 and x = 1
+  for (genvar k = 0; k < LANES; k++) begin : g_ahead
+    logic beta;
+
+    assign beta        = ahead_beta_q[k] && !pu_ctl_q.leaf;
+    assign keep_y[k]   = beta ? ahead_diff_q[k] : ahead_sum_q[k];
+    assign flip_y[k]   = beta ? ahead_sum_q[k] : ahead_diff_q[k];
+    assign keep_mag[k] = magnitude(keep_y[k]);
+    assign flip_mag[k] = magnitude(flip_y[k]);
+  end
+
   for (genvar j = 0; j < LANES; j++) begin : g_select
     localparam logic [LANE_IDX_W-1:0] LANE = LANE_IDX_W'(j);
+    localparam logic [MIN_SLOT_LOG2-1:0] OFFSET = MIN_SLOT_LOG2'(j);
 
-    logic [    SLOT_W-1:0] slot;
-    logic [LANE_IDX_W-1:0] source_lane;
-    logic [LANE_IDX_W-1:0] element;
-    logic [ LOG2_MMAX-1:0] x_index;
-    logic                  in_node;
-    logic                  beta;
+    logic [XBAR_COLUMN_W-1:0] column;
+    logic [   LANE_IDX_W-1:0] source_lane;
+    logic [   LANE_IDX_W-1:0] element;
+    logic [    LOG2_MMAX-1:0] x_index;
+    logic                     x_bit;
+    logic                     in_node;
+    logic                     flip;
+    logic [        MAG_W-1:0] select_mag;
 
-    assign slot = SLOT_W'(LANE >> lane_shift);
-    assign element = LANE & lane_mask;
-    assign source_lane = g_xbar_lane(LANE, apply_source_i, lane_shift, lane_mask);
-    assign x_index = LOG2_MMAX'(element) & LOG2_MMAX'((1 << symbol_log2_q) - 1);
-    assign in_node = (32'(element) >> sel_size_log2_q) == '0;
-    assign beta        = (ahead_beta_q[source_lane] && !pu_ctl_q.leaf) ^
-                         (in_node && x_bits[slot][x_index]);
-    assign select_y[j] = beta ? ahead_diff_q[source_lane] : ahead_sum_q[source_lane];
+    // Column and x bit for each list size
+    always_comb begin
+      column = '0;
+      x_bit  = 1'b0;
+      for (int l = 0; l <= LOG2_LMAX; l++) begin
+        column = column | ({XBAR_COLUMN_W{list_hot_q[l]}} &
+                           source_column(LANE, l, apply_source_i[lane_slot(j, l)]));
+        x_bit  = x_bit | (list_hot_q[l] & x_bits[lane_slot(j, l)][x_index]);
+      end
+    end
+
+    assign element     = LANE & lane_mask;
+    assign x_index     = LOG2_MMAX'(j) & symbol_mask_q;
+    assign in_node     = (32'(element) >> sel_size_log2_q) == '0;
+    assign flip        = in_node && x_bit;
+    assign source_lane = {column, OFFSET};
+    assign select_y[j] = flip ? flip_y[source_lane] : keep_y[source_lane];
+    assign select_mag  = flip ? flip_mag[source_lane] : keep_mag[source_lane];
 
     // A leaf takes its bit costs from the selected value
-    assign leaf_y[j] = pu_ctl_q.select ? select_y[j] : pu_y[j];
-    assign leaf_mag[j] = pu_ctl_q.select ? magnitude(select_y[j]) : pu_mag[j];
+    assign leaf_y[j]   = pu_ctl_q.select ? select_y[j] : pu_y[j];
+    assign leaf_mag[j] = pu_ctl_q.select ? select_mag : pu_mag[j];
   end
 
   // ==========================================================================
@@ -515,6 +576,9 @@ module cfy_mpu
   `CFY_ASSERT(a_quad_mode_current,
               pu_valid_q |-> quad_mode_q == (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)))
   `CFY_ASSERT(a_bit_mode_current, pu_valid_q |-> bit_mode_q == (cfg_i.m_log2 == '0))
+  `CFY_ASSERT(a_cfg_decoded,
+              op_valid_i || pu_valid_q |-> list_hot_q == (LOG2_LMAX + 1)'(1) << cfg_i.l_log2 &&
+              symbol_mask_q == LOG2_MMAX'((1 << cfg_i.m_log2) - 1))
   `CFY_ASSERT(
       a_cfg_current,
       op_valid_i || pu_valid_q |-> list_log2_q == cfg_i.l_log2 && symbol_log2_q == cfg_i.m_log2)
