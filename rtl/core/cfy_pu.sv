@@ -153,17 +153,12 @@ module cfy_pu
   // f takes the operand of smaller magnitude times the other sign. g is
   // saturated, and its magnitude comes from the negated sum.
   logic cmp_negative;
-  logic cmp_positive;
   logic a_smaller;
-  logic mag_from_a;
 
+  // Equal magnitudes give the same f either way, so the operand is picked by
+  // the sign of the compare alone, without its zero test
   assign cmp_negative = cmp[ADD_W-1];
-  assign cmp_positive = !cmp[ADD_W-1] && (cmp != '0);
-  assign a_smaller    = sign_a ? cmp_positive : cmp_negative;
-
-  // Equal magnitudes give the same result either way, so the magnitude is
-  // picked by the sign of the compare alone, without its zero test
-  assign mag_from_a = sign_a ^ cmp_negative;
+  assign a_smaller    = sign_a ^ cmp_negative;
 
   always_comb begin
     if (mode_i == PU_G) begin
@@ -185,7 +180,7 @@ module cfy_pu
       end else begin
         y_o = msg_t'(sign_a ? neg_b : b_w);
       end
-      mag_o = mag_from_a ? mag_a : mag_b;
+      mag_o = a_smaller ? mag_a : mag_b;
     end
   end
 
