@@ -363,11 +363,14 @@ module cfy_lmem
   msg_t [      LANES-1:0] opnd_a_q;
   msg_t [      LANES-1:0] opnd_b_q;
   logic [      LANES-1:0] opnd_beta_q;
-  logic [LANE_LOG2_W-1:0] opnd_fold_log2_q;
-  msg_t [      LANES-1:0] pu_fold;
-  logic                   bypass_a_q;
-  logic                   bypass_b_q;
-  logic                   bypass_b_fold_q;
+  logic                   bypass_a;
+  logic                   bypass_b;
+  logic                   bypass_b_fold;
+  logic                   a_reg_q;
+  logic                   a_pu_q;
+  logic                   b_reg_q;
+  logic                   b_pu_q;
+  logic [ LANE_IDX_W-1:0] b_fold_q;
   logic                   fwd_select_q;
 
   for (genvar j = 0; j < LANES; j++) begin : g_opnd
@@ -376,47 +379,46 @@ module cfy_lmem
   end
 
   always_ff @(posedge clk_i) begin
-    opnd_a_q         <= opnd_a_d;
-    opnd_b_q         <= opnd_b_d;
-    opnd_beta_q      <= psum_lanes_i;
-    opnd_fold_log2_q <= exec_fold_log2_q;
+    opnd_a_q    <= opnd_a_d;
+    opnd_b_q    <= opnd_b_d;
+    opnd_beta_q <= psum_lanes_i;
   end
 
   // The op right after a writer takes the result from the PU output register
   // instead. That level was just written, so every read pointer names the
   // own slice and the crossbar would pass the row straight through.
+  assign bypass_a      = exec_valid_q && !exec_l1_q && fwd_lo_pu_q;
+  assign bypass_b      = exec_valid_q && !exec_l1_q && !exec_fold_q && fwd_hi_pu_q;
+  assign bypass_b_fold = exec_valid_q && !exec_l1_q && exec_fold_q && fwd_lo_pu_q;
+
+  // Operand sources, one-hot, so that the select after the operand register
+  // is one AND-OR level on a register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_a_q      <= 1'b0;
-      bypass_b_q      <= 1'b0;
-      bypass_b_fold_q <= 1'b0;
-      fwd_select_q    <= 1'b0;
+      fwd_select_q <= 1'b0;
+      a_reg_q      <= 1'b1;
+      a_pu_q       <= 1'b0;
+      b_reg_q      <= 1'b1;
+      b_pu_q       <= 1'b0;
+      b_fold_q     <= '0;
     end else begin
-      fwd_select_q    <= sel_wr;
-      bypass_a_q      <= exec_valid_q && !exec_l1_q && fwd_lo_pu_q;
-      bypass_b_q      <= exec_valid_q && !exec_l1_q && !exec_fold_q && fwd_hi_pu_q;
-      bypass_b_fold_q <= exec_valid_q && !exec_l1_q && exec_fold_q && fwd_lo_pu_q;
+      fwd_select_q <= sel_wr;
+      a_reg_q      <= !bypass_a;
+      a_pu_q       <= bypass_a;
+      b_reg_q      <= !bypass_b && !bypass_b_fold;
+      b_pu_q       <= bypass_b || (bypass_b_fold && 32'(exec_fold_log2_q) >= LANE_IDX_W);
+      for (int f = 0; f < LANE_IDX_W; f++) begin
+        b_fold_q[f] <= bypass_b_fold && exec_fold_log2_q == LANE_LOG2_W'(f);
+      end
     end
   end
 
   for (genvar j = 0; j < LANES; j++) begin : g_bypass
     always_comb begin
-      pu_fold[j] = pu_out_i[j];
+      opnd_a_o[j] = ({MSG_W{a_pu_q}} & pu_out_i[j]) | ({MSG_W{a_reg_q}} & opnd_a_q[j]);
+      opnd_b_o[j] = ({MSG_W{b_pu_q}} & pu_out_i[j]) | ({MSG_W{b_reg_q}} & opnd_b_q[j]);
       for (int f = 0; f < LANE_IDX_W; f++) begin
-        if (opnd_fold_log2_q == LANE_LOG2_W'(f)) begin
-          pu_fold[j] = pu_out_i[(j+(1<<f))%LANES];
-        end
-      end
-    end
-
-    always_comb begin
-      opnd_a_o[j] = bypass_a_q ? pu_out_i[j] : opnd_a_q[j];
-      if (bypass_b_fold_q) begin
-        opnd_b_o[j] = pu_fold[j];
-      end else if (bypass_b_q) begin
-        opnd_b_o[j] = pu_out_i[j];
-      end else begin
-        opnd_b_o[j] = opnd_b_q[j];
+        opnd_b_o[j] = opnd_b_o[j] | ({MSG_W{b_fold_q[f]}} & pu_out_i[(j+(1<<f))%LANES]);
       end
     end
   end
