@@ -345,11 +345,18 @@ look-up requested from cycle t+1 returns the updated sums. In cycle t+1
 ``cfy_path`` also drives the registered decision by slot for the g
 look-ahead (Section 5.5): ``apply_valid``, and for every new slot
 ``apply_source`` (the slot whose values it takes), ``apply_hyp`` and
-``apply_active``. An all-frozen symbol's partial sums are updated from
-``frozen_valid``, which ``cfy_seq`` pulses with the symbol index one cycle
-before the symbol's leaf op, or for a one-op symbol with the previous leaf
-op, with the decision before it or with the look-ahead select, and a
-look-up requested from the cycle after that pulse sees them. ``cfy_path``
+``apply_active``. ``cfy_ptr`` registers the decision by list position in
+cycle t, which is the only cycle that can hold the survivor logic. In cycle
+t+1 each position's source is first turned into a slot, with the owner
+registers as the selects, and the position fields then reach each slot
+through a one-hot copy of ``pos_of_slot`` that loads nothing else. That
+keeps the buffer tree of the slot table off these outputs.
+
+An all-frozen symbol's partial sums are updated from ``frozen_valid``,
+which ``cfy_seq`` pulses with the symbol index one cycle before the
+symbol's leaf op, or for a one-op symbol with the previous leaf op, with
+the decision before it or with the look-ahead select, and a look-up
+requested from the cycle after that pulse sees them. ``cfy_path``
 drops a frozen update that meets a decision in one cycle. That is safe
 because such a symbol always has an odd index and its all-zero symbol
 changes no partial sum. The next
@@ -545,10 +552,12 @@ issues no survivor update while the staging register is held
 Each of the 128 PUs (``cfy_pu``) has four 9-bit adders, whose use in each
 mode is given in the table below. An f compares the magnitudes through a − b
 when the signs agree and a + b when they differ, then takes the operand of
-smaller magnitude and applies the other operand's sign. The negated sum of
-a g gives the magnitude of a leaf message for the bit costs. It is formed as
-~a + ~b + 2 rather than from −a, so in neither mode does an adder output feed
-another adder, and no fifth adder is needed. Only lanes 0 to 3 of each group
+smaller magnitude and applies the other operand's sign. Equal magnitudes
+give the same result from either operand, so the sign of the compare alone
+decides, without a zero test. The negated sum of a g gives the magnitude of
+a leaf message for the bit costs. It is formed as ~a + ~b + 2 rather than
+from −a, so in neither mode does an adder output feed another adder, and no
+fifth adder is needed. Only lanes 0 to 3 of each group
 of 16 can hold a leaf message, so the other lanes leave that adder free in g.
 
 =====  ========================  ============================  ==================
@@ -607,6 +616,11 @@ Distance   Source of the row
 
 A look-ahead select counts as an op issued in the cycle before the
 survivors, so the op issued with the survivors reads its row at distance 1.
+
+The source of each operand after the operand register (the register, the
+PU output register, or the PU output register shifted by a fold of 2^f
+lanes) is decided in the operand cycle and registered one-hot, so that the
+select ahead of the PUs is one AND-OR level on registers.
 
 At distance 1 the row never passes the crossbar. The reading op's level was
 written by the op just before it, so every read pointer of that level names
@@ -713,6 +727,15 @@ bank of the g, and from which the f takes its operand in its execute cycle
 t+2. When the g is the leaf, the selected messages feed the first S-COMBS
 stage in cycle t+1 instead. The partial sums are updated by ``cfy_path`` in
 the same way as for any decision, so later look-ups see no difference.
+
+The decision ports are the late inputs of cycle t+1, so the select is
+ordered to take them last. Every source lane forms, from registers only,
+its value for x = 0 and for x = 1 and, on the lanes that can hold a leaf
+message, both magnitudes. A lane picks its source column from
+``apply_source`` of its slot for each list size, ANDed with a one-hot
+register of the list size, and then picks between the two values by its
+x bit. Between the decision ports and the PU output register there is no
+adder, and between them and the pair registers only the pair sums.
 
 The g's ``level_written`` pulse shares its cycle with that of the op after
 it, so it is held until the first cycle without one, at the latest the cycle
