@@ -245,35 +245,51 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 ``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
 ``cfy_jobq``   77,908    14,272  3 fakeregfile_128x64   587.4 ps    n/r    858.3 ps
 ``cfy_lpn``    93,968    5,794   none                   376.7 ps    23     993.2 ps
-``cfy_mpu``    102,994   5,018   none                   445.4 ps    25     1,022.5 ps
+``cfy_mpu``    106,486   5,034   none                   352.0 ps    27     977.8 ps
 ``cfy_node``   53,358    3,537   none                   488.7 ps    28     1,046.5 ps
 ``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
 ``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
 ``cfy_llrin``  246,099   27,468  none                   632.3 ps    20     1,107.1 ps
 =============  ========  ======  =====================  ==========  =====  ==========
 
-An entry of n/r was not recorded in that run. ``cfy_regs``, ``cfy_lpn``,
-``cfy_mpu`` and ``cfy_lmem`` are of their final RTL (``cfy_mpu`` and
-``cfy_lmem`` with the g look-ahead). ``cfy_jobq`` is of the shared read
+An entry of n/r was not recorded in that run. ``cfy_regs``, ``cfy_lpn``
+and ``cfy_lmem`` are of their RTL with the g look-ahead (``cfy_lmem``
+before its one-hot operand sources), and ``cfy_mpu`` is of the RTL
+described below. ``cfy_jobq`` is of the shared read
 buffer, before the table fetch changes of the front end. ``cfy_crc`` and
 ``cfy_mask`` are of release 1.0, whose logic they keep. ``cfy_seq`` was not
 synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
 were not synthesized again at full size (``cfy_llrin`` is in Section 4.3).
 
-``cfy_mpu`` and ``cfy_lpn`` are of the 1.2 RTL before the fast nodes, and
-``cfy_node`` of its first version, alone before it was instantiated.
-``cfy_mpu`` forms the stage-one pair costs on adders of their own, registers
-the M = 1 costs after the lane select and takes the negated sum of a g from
-one adder, so the leaf path that a leaf cycle wrote into a pair lane's
-register is gone. Its worst path now runs from ``apply_source_i`` into a
-pair register (445.4 ps). ``cfy_lpn`` compares the all-frozen sums once they
-are registered and splits the offset add, and with the position of the
-least all-frozen sum also registered beside the sums it had 376.7 ps on the
-path to ``offset_o`` and 384.2 ps in the ranking stage. That register is not
-in the shipped RTL, whose ``cfy_lpn`` has no figure alone. The pass op of
-``cfy_mpu`` (one gate on operand b and beta) and the node inputs of
-``cfy_lpn`` came later and were not synthesized alone. The text below
-describes release 1.1.
+``cfy_lpn`` is of the 1.2 RTL before the fast nodes, and ``cfy_node`` of
+its first version, alone before it was instantiated. ``cfy_lpn`` compares
+the all-frozen sums once they are registered and splits the offset add, and
+with the position of the least all-frozen sum also registered beside the
+sums it had 376.7 ps on the path to ``offset_o`` and 384.2 ps in the ranking
+stage. That register is not in the shipped RTL, whose ``cfy_lpn`` has no
+figure alone. The node inputs of ``cfy_lpn`` came later and were not
+synthesized alone.
+
+``cfy_mpu`` is of the RTL with the pass op, the f compare without a zero
+test and the look-ahead select that takes the decision ports last
+(Microarchitecture, Section 5.5). Its worst path runs from the ``opnd_a_i``
+port through a leaf PU and the pair adders into a pair register. The paths
+from the ports that face a register of a neighbour were timed on the same
+netlist with ``report_checks``, with the input delay of Section 2, as
+listed in the table below.
+
+=========================  ==========================  ========  =====
+From                       To                          WC setup  Cells
+=========================  ==========================  ========  =====
+``opnd_a_i``               Pair register               352.0 ps  27
+``apply_hyp_i``            Pair register               412.7 ps  26
+``apply_source_i``         Pair register               551.9 ps  22
+``opnd_a_i``               PU output register          563.5 ps  21
+``apply_source_i``         PU output register          592.5 ps  19
+=========================  ==========================  ========  =====
+
+The 1.2 RTL before the pass op and these changes had 445.4 ps alone, on a
+path from ``apply_source_i`` into a pair register.
 
 ``cfy_mpu`` of release 1.1 registers the list and symbol size,
 which removed the path from the ``cfg_i`` port that had 1.5 ps, and at
