@@ -247,15 +247,14 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 ``cfy_lpn``    93,968    5,794   none                   376.7 ps    23     993.2 ps
 ``cfy_mpu``    106,486   5,034   none                   352.0 ps    27     977.8 ps
 ``cfy_node``   53,358    3,537   none                   488.7 ps    28     1,046.5 ps
-``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
+``cfy_lmem``   167,468   15,346  46 fakeregfile_32x46   725.2 ps    4      811.5 ps
 ``cfy_path``   245,931   9,962   19 fakeregfile_128x64  158.3 ps    18     n/r
 ``cfy_llrin``  246,099   27,468  none                   632.3 ps    20     1,107.1 ps
 =============  ========  ======  =====================  ==========  =====  ==========
 
-An entry of n/r was not recorded in that run. ``cfy_regs``, ``cfy_lpn``
-and ``cfy_lmem`` are of their RTL with the g look-ahead (``cfy_lmem``
-before its one-hot operand sources), and ``cfy_mpu`` is of the RTL
-described below. ``cfy_jobq`` is of the shared read
+An entry of n/r was not recorded in that run. ``cfy_regs`` and ``cfy_lpn``
+are of their RTL with the g look-ahead, and ``cfy_mpu`` and ``cfy_lmem`` of
+the RTL described below. ``cfy_jobq`` is of the shared read
 buffer, before the table fetch changes of the front end. ``cfy_crc`` and
 ``cfy_mask`` are of release 1.0, whose logic they keep. ``cfy_seq`` was not
 synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
@@ -290,6 +289,16 @@ From                       To                          WC setup  Cells
 
 The 1.2 RTL before the pass op and these changes had 445.4 ps alone, on a
 path from ``apply_source_i`` into a pair register.
+
+``cfy_lmem`` registers its operand sources one-hot (Microarchitecture,
+Section 5.3). Its worst path runs from the ``pu_out_i`` port to
+``opnd_b_o`` (4 cells, 725.2 ps), and the source registers reach
+``opnd_b_o`` in 362.5 ps, of which three buffers carry their fan-out. The
+RTL before this change had 653.7 ps alone, and 592 ps from the fold register
+to ``opnd_b_o`` in the run of Section 4.1. Its worst hold is -10.0 ps, from
+the ``op_rd_hi_row_i`` port straight to the read address of an LL bank
+macro, with the 40 ps minimum input delay of Section 2 against the 50 ps
+hold time of the macro.
 
 ``cfy_mpu`` of release 1.1 registers the list and symbol size,
 which removed the path from the ``cfg_i`` port that had 1.5 ps, and at
