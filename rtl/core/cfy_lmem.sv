@@ -358,20 +358,20 @@ module cfy_lmem
   // Operand register and result bypass
   // ==========================================================================
 
-  msg_t [      LANES-1:0] opnd_a_d;
-  msg_t [      LANES-1:0] opnd_b_d;
-  msg_t [      LANES-1:0] opnd_a_q;
-  msg_t [      LANES-1:0] opnd_b_q;
-  logic [      LANES-1:0] opnd_beta_q;
-  logic                   bypass_a;
-  logic                   bypass_b;
-  logic                   bypass_b_fold;
-  logic                   a_reg_q;
-  logic                   a_pu_q;
-  logic                   b_reg_q;
-  logic                   b_pu_q;
-  logic [ LANE_IDX_W-1:0] b_fold_q;
-  logic                   fwd_select_q;
+  msg_t [     LANES-1:0] opnd_a_d;
+  msg_t [     LANES-1:0] opnd_b_d;
+  msg_t [     LANES-1:0] opnd_a_q;
+  msg_t [     LANES-1:0] opnd_b_q;
+  logic [     LANES-1:0] opnd_beta_q;
+  logic                  bypass_a;
+  logic                  bypass_b;
+  logic                  bypass_b_fold;
+  logic                  a_reg_q;
+  logic                  a_pu_q;
+  logic                  b_reg_q;
+  logic                  b_pu_q;
+  logic [LANE_IDX_W-1:0] b_fold_q;
+  logic                  fwd_select_q;
 
   for (genvar j = 0; j < LANES; j++) begin : g_opnd
     assign opnd_a_d[j] = exec_l1_q ? l1_a[j] : xbar_lo[j];

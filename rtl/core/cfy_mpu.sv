@@ -307,13 +307,13 @@ module cfy_mpu
   // x = 0 and for x = 1, and a leaf lane their magnitudes as well. A lane
   // then picks its source column by the list size, which is decoded into a
   // one-hot register, and last takes x.
-  logic [   LMAX-1:0][   MMAX-1:0] x_bits;
-  logic [LOG2_LMAX:0]              list_hot_q;
+  logic [     LMAX-1:0][ MMAX-1:0] x_bits;
+  logic [  LOG2_LMAX:0]            list_hot_q;
   logic [LOG2_MMAX-1:0]            symbol_mask_q;
-  msg_t [  LANES-1:0]              keep_y;
-  msg_t [  LANES-1:0]              flip_y;
-  logic [  LANES-1:0][  MAG_W-1:0] keep_mag;
-  logic [  LANES-1:0][  MAG_W-1:0] flip_mag;
+  msg_t [    LANES-1:0]            keep_y;
+  msg_t [    LANES-1:0]            flip_y;
+  logic [    LANES-1:0][MAG_W-1:0] keep_mag;
+  logic [    LANES-1:0][MAG_W-1:0] flip_mag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,7 +377,7 @@ module cfy_mpu
       for (int l = 0; l <= LOG2_LMAX; l++) begin
         column = column | ({XBAR_COLUMN_W{list_hot_q[l]}} &
                            source_column(LANE, l, apply_source_i[lane_slot(j, l)]));
-        x_bit  = x_bit | (list_hot_q[l] & x_bits[lane_slot(j, l)][x_index]);
+        x_bit = x_bit | (list_hot_q[l] & x_bits[lane_slot(j, l)][x_index]);
       end
     end
 
@@ -576,9 +576,10 @@ module cfy_mpu
   `CFY_ASSERT(a_quad_mode_current,
               pu_valid_q |-> quad_mode_q == (cfg_i.m_log2 == M_LOG2_W'(LOG2_MMAX)))
   `CFY_ASSERT(a_bit_mode_current, pu_valid_q |-> bit_mode_q == (cfg_i.m_log2 == '0))
-  `CFY_ASSERT(a_cfg_decoded,
-              op_valid_i || pu_valid_q |-> list_hot_q == (LOG2_LMAX + 1)'(1) << cfg_i.l_log2 &&
-              symbol_mask_q == LOG2_MMAX'((1 << cfg_i.m_log2) - 1))
+  `CFY_ASSERT(a_list_decoded,
+              op_valid_i || pu_valid_q |-> list_hot_q == (LOG2_LMAX + 1)'(1) << cfg_i.l_log2)
+  `CFY_ASSERT(a_symbol_decoded,
+              op_valid_i || pu_valid_q |-> symbol_mask_q == LOG2_MMAX'((1 << cfg_i.m_log2) - 1))
   `CFY_ASSERT(
       a_cfg_current,
       op_valid_i || pu_valid_q |-> list_log2_q == cfg_i.l_log2 && symbol_log2_q == cfg_i.m_log2)
