@@ -128,15 +128,18 @@ module cfy_ptr_fv
   // ==========================================================================
 
   // These hold in every reached state and make the properties provable by
-  // k-induction. The slot table and its inverse agree, the design applies a
-  // decision exactly when the checker expects one, and a level written in the
-  // last cycle points every slot at itself.
+  // k-induction. The slot table, its inverse and its one-hot copy agree, the
+  // design applies a decision exactly when the checker expects one, and a
+  // level written in the last cycle points every slot at itself.
   always_comb begin
     if (rst_ni && u_chk.checking_q) begin
       for (int p = 0; p < SLOTS; p++) begin
         assert (u_dut.pos_of_slot_q[slot_of_pos[p][$clog2(SLOTS)-1:0]] == SLOT_W'(p));
       end
       assert (u_dut.apply_q == u_chk.decision_q);
+      for (int s = 0; s < SLOTS; s++) begin
+        assert (u_dut.pos_hot_q[s] == SLOTS'(1) << u_dut.pos_of_slot_q[s]);
+      end
       for (int s = 0; s < SLOTS; s++) begin
         assert (slot_of_pos[pos_of_slot[s][$clog2(SLOTS)-1:0]] == SLOT_W'(s));
       end
