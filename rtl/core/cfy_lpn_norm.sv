@@ -60,13 +60,14 @@ module cfy_lpn_norm
   pm_sum_t   [    LMAX-1:0]               frozen_sum_d;
   logic      [    LMAX-1:0][    LMAX-1:0] frozen_ahead;
   logic      [    LMAX-1:0]               frozen_best;
+  logic      [    LMAX-1:0]               frozen_best_d;
   pm_t       [    LMAX-1:0]               frozen_pm;
   survivor_t [    LMAX-1:0]               frozen_surv;
   logic      [OFFSET_W-1:0]               frozen_offset;
 
   logic                                   frozen_valid_q;
   pm_sum_t   [    LMAX-1:0]               frozen_sum_q;
-  logic      [    LMAX-1:0][    LMAX-1:0] frozen_le_q;
+  logic      [    LMAX-1:0]               frozen_best_q;
   sym_info_t                              frozen_info_q;
   pm_t       [    LMAX-1:0]               pm_d;
   pm_t       [    LMAX-1:0]               pm_q;
@@ -75,6 +76,7 @@ module cfy_lpn_norm
   logic      [    HIGH_W:0]               offset_high_inc_q;
   logic      [   LOW_W-1:0]               offset_low;
   logic      [  HIGH_W-1:0]               offset_high;
+  logic      [    LMAX-1:0]               pos_active_d;
   logic      [    LMAX-1:0]               pos_active_q;
   logic      [    LMAX-1:0]               pm_zero;
   logic      [    LMAX-1:0]               limit_q;
@@ -164,48 +166,43 @@ module cfy_lpn_norm
     end
   end
 
-  // The sums of every pair of positions are compared here as well, so that
-  // only the active flags are left to the release cycle. A node update adds
-  // up to 4,095 to a PM of up to 4,095, and the sum of 8,190 still fits.
+  // The least sum is found by all-pairs comparison beside the adders, with
+  // the active flags the positions will have, and its position is registered
+  // with the sums. The release cycle then starts from registers on its way
+  // to pm_o and offset_o. A node update adds up to 4,095 to a PM of up to
+  // 4,095, and the sum of 8,190 still fits.
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
       frozen_sum_d[p] = pm_sum_t'(pm_d[p]) + pm_sum_t'(frozen_cost_i[p]);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (frozen_valid_i) begin
-      for (int p = 0; p < LMAX; p++) begin
-        frozen_sum_q[p] <= frozen_sum_d[p];
-        for (int j = p + 1; j < LMAX; j++) begin
-          frozen_le_q[p][j] <= frozen_sum_d[p] <= frozen_sum_d[j];
-        end
-      end
-      frozen_info_q <= frozen_info_i;
-    end
-  end
-
-  // The least sum is found by all-pairs comparison, and every position takes
-  // its own difference to the winner. This keeps the loop back to the sum
-  // registers short, so all-frozen symbols can follow each other on
-  // consecutive cycles.
-  assign frozen_sum = frozen_sum_q;
-
   // frozen_ahead[p][j]: position p beats j, ties to the lower position
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
       for (int j = 0; j < LMAX; j++) begin
-        if (j == p || !pos_active_q[j]) begin
+        if (j == p || !pos_active_d[j]) begin
           frozen_ahead[p][j] = 1'b1;
         end else if (j > p) begin
-          frozen_ahead[p][j] = frozen_le_q[p][j];
+          frozen_ahead[p][j] = frozen_sum_d[p] <= frozen_sum_d[j];
         end else begin
-          frozen_ahead[p][j] = !frozen_le_q[j][p];
+          frozen_ahead[p][j] = frozen_sum_d[p] < frozen_sum_d[j];
         end
       end
-      frozen_best[p] = pos_active_q[p] && (&frozen_ahead[p]);
+      frozen_best_d[p] = pos_active_d[p] && (&frozen_ahead[p]);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (frozen_valid_i) begin
+      frozen_sum_q  <= frozen_sum_d;
+      frozen_best_q <= frozen_best_d;
+      frozen_info_q <= frozen_info_i;
+    end
+  end
+
+  assign frozen_sum  = frozen_sum_q;
+  assign frozen_best = frozen_best_q;
 
   always_comb begin
     logic [LOW_W:0] low_sum;
@@ -235,13 +232,21 @@ module cfy_lpn_norm
 
   // Both kinds of update are released in the cycle they are computed, with
   // their PMs and offset. The registers carry the list to the next symbol.
+  always_comb begin
+    if (cand_start_i) begin
+      pos_active_d = LMAX'(1);
+    end else if (merge_valid_i) begin
+      pos_active_d = merge_active;
+    end else begin
+      pos_active_d = pos_active_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_active_q <= LMAX'(1);
-    end else if (cand_start_i) begin
-      pos_active_q <= LMAX'(1);
-    end else if (merge_valid_i) begin
-      pos_active_q <= merge_active;
+    end else begin
+      pos_active_q <= pos_active_d;
     end
   end
 
