@@ -98,10 +98,11 @@ module cfy_lpn
     end
   end
 
-  // Hypotheses of inactive positions and beyond 2^M never reach the network
+  // Hypotheses beyond 2^M never reach the network. Inactive positions are
+  // dropped in the rank stage, from the list state register.
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
-      hyp_valid[p]   = scr_hyp_valid_i[p] & hyp_in_range & {HYP_MAX{pos_active[p]}};
+      hyp_valid[p]   = scr_hyp_valid_i[p] & hyp_in_range;
       frozen_cost[p] = node_valid_i ? node_upd_cost_i[p] : pm_t'(scr_cost_i[p][0]);
     end
   end
@@ -173,21 +174,21 @@ module cfy_lpn
         .POSITION(p),
         .KEY_W   (KEY_W)
     ) u_rank (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .flush_i      (cand_start_i),
-        .valid_i      (symbol_valid),
-        .cost_i       (scr_cost_i[p]),
-        .hyp_valid_i  (hyp_valid[p]),
-        .q_i          (q_q),
-        .pm_i         (pm[p]),
-        .bit_symbol_i (bit_fast),
-        .pm_now_i     (pm_now[p]),
-        .node_valid_i (node_rank_valid),
-        .node_cost_i  (node_rank_cost[p]),
-        .node_active_i(pos_state[p]),
-        .valid_o      (rank_valid[p]),
-        .keys_o       (rank_keys[p])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (cand_start_i),
+        .valid_i     (symbol_valid),
+        .cost_i      (scr_cost_i[p]),
+        .hyp_valid_i (hyp_valid[p]),
+        .q_i         (q_q),
+        .pm_i        (pm[p]),
+        .bit_symbol_i(bit_fast),
+        .pm_now_i    (pm_now[p]),
+        .node_valid_i(node_rank_valid),
+        .node_cost_i (node_rank_cost[p]),
+        .active_i    (pos_state[p]),
+        .valid_o     (rank_valid[p]),
+        .keys_o      (rank_keys[p])
     );
   end
 
@@ -324,6 +325,7 @@ module cfy_lpn
   `CFY_ASSERT(a_one_network, $onehot0(list_valid))
   `CFY_ASSERT_NEVER(a_bit_at_merge, (symbol_valid && bit_fast || node_rank_valid) && merge_valid)
   `CFY_ASSERT_NEVER(a_node_hold_input, node_hold_q && (scr_valid_i || node_valid_i))
+  `CFY_ASSERT(a_rank_state, symbol_valid |=> pos_state == $past(pos_active))
   `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
   `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
 
@@ -333,7 +335,7 @@ module cfy_lpn
 
   for (genvar p = 0; p < LMAX; p++) begin : g_chk_frozen
     `CFY_ASSERT(a_frozen_valid_flag,
-                scr_valid_i && scr_info_i.all_frozen |-> scr_hyp_valid_i[p][0] == pos_active[p])
+                scr_valid_i && scr_info_i.all_frozen && pos_active[p] |-> scr_hyp_valid_i[p][0])
   end
 
 `ifdef CFY_ASSERT_ENABLED
@@ -343,7 +345,8 @@ module cfy_lpn
   always_ff @(posedge clk_i) begin
     if (info_valid) begin
       for (int p = 0; p < LMAX; p++) begin
-        check_valid_q[p] <= node_decision ? HYP_MAX'({2{pos_active[p]}}) : hyp_valid[p];
+        check_valid_q[p] <= node_decision ? HYP_MAX'({2{pos_active[p]}})
+                                          : hyp_valid[p] & {HYP_MAX{pos_active[p]}};
       end
     end
   end

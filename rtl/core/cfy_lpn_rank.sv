@@ -22,7 +22,7 @@ module cfy_lpn_rank
     input  pm_t                            pm_now_i,
     input  logic                           node_valid_i,
     input  cost_t [        1:0]            node_cost_i,
-    input  logic                           node_active_i,
+    input  logic                           active_i,
     output logic                           valid_o,
     output logic  [   LMAX-1:0][KEY_W-1:0] keys_o
 );
@@ -56,6 +56,10 @@ module cfy_lpn_rank
   logic                                   key_valid_q;
   logic                                   bit_valid;
   logic                                   slow_valid;
+
+  // The position flag is taken from the list state register and applied
+  // where the keys are formed. Taken with the costs, it would come from the
+  // merged list in a release cycle and lengthen the ranking.
 
   // A symbol of one bit is ranked and placed in the cycle of its costs
   assign bit_valid  = valid_i && bit_symbol_i;
@@ -120,8 +124,9 @@ module cfy_lpn_rank
     end
   end
 
-  // The PM is read here, a cycle after the costs, so a preceding all-frozen
-  // update has already landed in pm_i.
+  // The PM and the position flag are read here, a cycle after the costs, so
+  // that an all-frozen update or a release in the cycle of the costs has
+  // already landed in pm_i and active_i.
   always_comb begin
     for (int r = 0; r < LMAX; r++) begin
       logic              pick_valid;
@@ -137,7 +142,7 @@ module cfy_lpn_rank
           pick_hyp   = pick_hyp | HYP_W'(h);
         end
       end
-      if (pick_valid && (Q_W'(r) < q_i)) begin
+      if (pick_valid && active_i && (Q_W'(r) < q_i)) begin
         key_d[r].invalid = 1'b0;
         key_d[r].sum     = pm_sum_t'(pm_i) + pm_sum_t'(pick_cost);
         key_d[r].source  = SLOT_W'(POSITION);
@@ -165,7 +170,7 @@ module cfy_lpn_rank
     second_first = !(cost_key[0] <= cost_key[1]);
     for (int r = 0; r < LMAX; r++) begin
       pick_hyp = HYP_W'((r == 0) ? second_first : !second_first);
-      if (r < 2 && hyp_valid_i[pick_hyp] && (Q_W'(r) < q_i)) begin
+      if (r < 2 && active_i && hyp_valid_i[pick_hyp] && (Q_W'(r) < q_i)) begin
         bit_key[r].invalid = 1'b0;
         bit_key[r].sum     = bit_sum[pick_hyp[0]];
         bit_key[r].source  = SLOT_W'(POSITION);
@@ -191,7 +196,7 @@ module cfy_lpn_rank
     second_first = node_cost_i[1] < node_cost_i[0];
     for (int r = 0; r < LMAX; r++) begin
       pick_hyp = HYP_W'((r == 0) ? second_first : !second_first);
-      if (r < 2 && node_active_i && (Q_W'(r) < q_i)) begin
+      if (r < 2 && active_i && (Q_W'(r) < q_i)) begin
         node_key[r].invalid = 1'b0;
         node_key[r].sum     = node_sum[pick_hyp[0]];
         node_key[r].source  = SLOT_W'(POSITION);

@@ -9,6 +9,7 @@ module cfy_mask
 (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
+    // read by the assertions only
     input  logic                                      cand_start_i,
     // Only the code, list and symbol sizes, the fast kinds and the table
     // half of the configuration are used
@@ -33,7 +34,10 @@ module cfy_mask
     input  cost_t       [      LMAX-1:0][HYP_MAX-1:0] cost_i,
     input  sym_info_t                                 cost_info_i,
     input  logic        [      LMAX-1:0][ SLOT_W-1:0] slot_of_pos_i,
+    // position flags, read by the assertions only
+    // verilator lint_off UNUSEDSIGNAL
     input  logic        [      LMAX-1:0]              pos_active_i,
+    // verilator lint_on UNUSEDSIGNAL
     // screened costs by position
     output logic                                      scr_valid_o,
     output cost_t       [      LMAX-1:0][HYP_MAX-1:0] scr_cost_o,
@@ -44,20 +48,50 @@ module cfy_mask
   localparam int unsigned HALVES = 2;
   localparam int unsigned BEATS = FROZEN_BEATS_MAX;
 
-  logic  [ HALVES-1:0][  BEATS-1:0][AXI_DATA_W-1:0] table_q;
+  logic  [  HALVES-1:0][  BEATS-1:0][AXI_DATA_W-1:0] table_q;
 
-  logic  [ HALVES-1:0]                              sym_bits_m1;
-  logic  [ HALVES-1:0][        1:0]                 sym_bits_m2;
-  logic  [ HALVES-1:0][   MMAX-1:0]                 sym_bits_m4;
-  logic  [   MMAX-1:0]                              sym_frozen_d;
-  logic                                             sym_all_frozen_d;
-  logic  [   MMAX-1:0]                              sym_frozen_q;
-  logic                                             sym_all_frozen_q;
+  logic  [  HALVES-1:0]                              sym_bits_m1;
+  logic  [  HALVES-1:0][        1:0]                 sym_bits_m2;
+  logic  [  HALVES-1:0][   MMAX-1:0]                 sym_bits_m4;
+  logic  [    MMAX-1:0]                              sym_frozen_d;
+  logic                                              sym_all_frozen_d;
+  logic  [    MMAX-1:0]                              sym_frozen_q;
+  logic                                              sym_all_frozen_q;
 
-  logic  [   MMAX-1:0]                              symbol_bits;
-  logic  [HYP_MAX-1:0]                              hyp_allowed;
-  cost_t [   LMAX-1:0][HYP_MAX-1:0]                 scr_cost_d;
-  logic  [   LMAX-1:0][HYP_MAX-1:0]                 scr_hyp_valid_d;
+  logic  [N_LOG2_W-1:0]                              n_log2_q;
+  logic  [M_LOG2_W-1:0]                              m_log2_q;
+  logic                                              table_half_q;
+  logic  [    MMAX-1:0]                              symbol_bits_q;
+  logic  [ HYP_MAX-1:0]                              hyp_allowed;
+  cost_t [    LMAX-1:0][HYP_MAX-1:0]                 scr_cost_d;
+  logic  [    LMAX-1:0][HYP_MAX-1:0]                 scr_hyp_valid_d;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  // The configuration is fixed from candidate start and comes from cfy_seq
+  // through its start select, so the look-ups and screening take it from
+  // registers of their own. Loaded every cycle, they hold the configuration
+  // of the candidate from the cycle after its start, many cycles before the
+  // first look-up or cost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_log2_q      <= N_LOG2_W'(LOG2_NMIN);
+      m_log2_q      <= '0;
+      table_half_q  <= 1'b0;
+      symbol_bits_q <= MMAX'(1);
+    end else begin
+      n_log2_q     <= cfg_i.n_log2;
+      m_log2_q     <= cfg_i.m_log2;
+      table_half_q <= cfg_i.table_half;
+      case (cfg_i.m_log2)
+        2'd0:    symbol_bits_q <= 4'b0001;
+        2'd1:    symbol_bits_q <= 4'b0011;
+        default: symbol_bits_q <= 4'b1111;
+      endcase
+    end
+  end
 
   // ==========================================================================
   // Frozen-set tables
@@ -74,8 +108,7 @@ module cfy_mask
   // ==========================================================================
 
   // Each symbol size reads both table halves with the symbol index alone as
-  // the select. The configuration arrives late from cfy_seq, so it only picks
-  // among the results.
+  // the select, and the configuration registers pick among the results
   always_comb begin
     logic [HALVES-1:0][     NMAX-1:0]           flat;
     logic [HALVES-1:0][   NMAX/2-1:0][     1:0] flat_pairs;
@@ -91,18 +124,18 @@ module cfy_mask
   end
 
   always_comb begin
-    case (cfg_i.m_log2)
+    case (m_log2_q)
       2'd0: begin
-        sym_frozen_d     = MMAX'(sym_bits_m1[cfg_i.table_half]);
-        sym_all_frozen_d = sym_bits_m1[cfg_i.table_half];
+        sym_frozen_d     = MMAX'(sym_bits_m1[table_half_q]);
+        sym_all_frozen_d = sym_bits_m1[table_half_q];
       end
       2'd1: begin
-        sym_frozen_d     = MMAX'(sym_bits_m2[cfg_i.table_half]);
-        sym_all_frozen_d = &sym_bits_m2[cfg_i.table_half];
+        sym_frozen_d     = MMAX'(sym_bits_m2[table_half_q]);
+        sym_all_frozen_d = &sym_bits_m2[table_half_q];
       end
       default: begin
-        sym_frozen_d     = sym_bits_m4[cfg_i.table_half];
-        sym_all_frozen_d = &sym_bits_m4[cfg_i.table_half];
+        sym_frozen_d     = sym_bits_m4[table_half_q];
+        sym_all_frozen_d = &sym_bits_m4[table_half_q];
       end
     endcase
   end
@@ -239,9 +272,8 @@ module cfy_mask
   // Node look-up
   // ==========================================================================
 
-  // The configuration is fixed from candidate start, and the first look-up
-  // comes many cycles later, so the fit of every node size is decoded into
-  // registers. It keeps the configuration mux out of the look-up.
+  // The fit of every node size is decoded into registers beside the
+  // configuration, which keeps the decode out of the look-up
   typedef struct packed {
     logic rate0;
     logic rate1;
@@ -250,16 +282,10 @@ module cfy_mask
   } node_fit_t;
 
   node_fit_t [NODE_SIZES:1] fit_q;
-  logic      [N_LOG2_W-1:0] fit_n_log2_q;
-  logic      [M_LOG2_W-1:0] fit_m_log2_q;
-  logic                     fit_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fit_q        <= '0;
-      fit_n_log2_q <= N_LOG2_W'(LOG2_NMIN);
-      fit_m_log2_q <= '0;
-      fit_half_q   <= 1'b0;
+      fit_q <= '0;
     end else begin
       for (int v = 1; v <= NODE_SIZES; v++) begin
         logic exists;
@@ -277,9 +303,6 @@ module cfy_mask
         fit_q[v].rate1 <= exists && narrow && least && cfg_i.fast.rate1;
         fit_q[v].spc   <= exists && narrow && least && cfg_i.fast.spc;
       end
-      fit_n_log2_q <= cfg_i.n_log2;
-      fit_m_log2_q <= cfg_i.m_log2;
-      fit_half_q   <= cfg_i.table_half;
     end
   end
 
@@ -288,7 +311,7 @@ module cfy_mask
   node_class_e [NODE_SIZES:1] size_class;
   logic        [NODE_SIZES:1] size_fast;
 
-  assign node_first = POS_W'(sym_req_symbol_i) << fit_m_log2_q;
+  assign node_first = POS_W'(sym_req_symbol_i) << m_log2_q;
 
   always_comb begin
     for (int v = 1; v <= NODE_SIZES; v++) begin
@@ -297,9 +320,9 @@ module cfy_mask
       index   = node_first >> v;
       aligned = (node_first & POS_W'((1 << v) - 1)) == '0;
       if (v <= ROW_SIZES) begin
-        size_class[v] = class_q[fit_half_q][node_base(v)+32'(index)];
+        size_class[v] = class_q[table_half_q][node_base(v)+32'(index)];
       end else begin
-        size_class[v] = class_of(wide_flags[fit_half_q][v][index]);
+        size_class[v] = class_of(wide_flags[table_half_q][v][index]);
       end
       case (size_class[v])
         NODE_RATE0: size_fast[v] = aligned && fit_q[v].rate0;
@@ -322,7 +345,7 @@ module cfy_mask
     node_class_d = {LEVELS{NODE_MIXED}};
     for (int l = 1; l < LEVELS; l++) begin
       for (int v = 1; v <= NODE_SIZES; v++) begin
-        if (32'(fit_n_log2_q) == l + v && size_fast[v]) begin
+        if (32'(n_log2_q) == l + v && size_fast[v]) begin
           node_fast_d[l]  = 1'b1;
           node_class_d[l] = size_class[v];
         end
@@ -347,37 +370,33 @@ module cfy_mask
   // Mask bits and screening
   // ==========================================================================
 
-  always_comb begin
-    case (cfg_i.m_log2)
-      2'd0:    symbol_bits = 4'b0001;
-      2'd1:    symbol_bits = 4'b0011;
-      default: symbol_bits = 4'b1111;
-    endcase
-  end
-
   // A hypothesis is allowed when it sets no frozen bit and fits the symbol
   always_comb begin
     for (int h = 0; h < HYP_MAX; h++) begin
       if (cost_info_i.all_frozen) begin
         hyp_allowed[h] = h == 0;
       end else begin
-        hyp_allowed[h] = ((HYP_W'(h) & ~symbol_bits) == '0)
+        hyp_allowed[h] = ((HYP_W'(h) & ~symbol_bits_q) == '0)
                          && ((HYP_W'(h) & cost_info_i.frozen) == '0);
       end
     end
   end
 
-  // Slots map to positions through the slot table
+  // Slots map to positions through the slot table. The flags are the same
+  // for every position, because cfy_lpn drops inactive positions itself from
+  // its list state. Taken from pos_active_i, they would start in the merged
+  // list of cfy_lpn in a release cycle and end in its rank registers.
   always_comb begin
     for (int p = 0; p < LMAX; p++) begin
       scr_cost_d[p]      = cost_i[slot_of_pos_i[p]];
-      scr_hyp_valid_d[p] = hyp_allowed & {HYP_MAX{pos_active_i[p]}};
+      scr_hyp_valid_d[p] = hyp_allowed;
     end
   end
 
   // Screening has no register of its own. It lands in the same cycle as the
-  // first ranking step of cfy_lpn, which registers the result.
-  assign scr_valid_o     = cost_valid_i && !cand_start_i;
+  // first ranking step of cfy_lpn, which registers the result. Costs never
+  // arrive at candidate start, so the start does not gate the valid.
+  assign scr_valid_o     = cost_valid_i;
   assign scr_cost_o      = scr_cost_d;
   assign scr_hyp_valid_o = scr_hyp_valid_d;
   assign scr_info_o      = cost_info_i;
@@ -393,15 +412,15 @@ module cfy_mask
   `CFY_ASSERT(a_cfg_m, sym_req_valid_i || cost_valid_i |-> cfg_i.m_log2 <= 2'd2)
   `CFY_ASSERT(
       a_all_frozen_info,
-      cost_valid_i |-> cost_info_i.all_frozen == ((cost_info_i.frozen & symbol_bits) == symbol_bits))
-  `CFY_ASSERT(a_frozen_in_symbol, cost_valid_i |-> (cost_info_i.frozen & ~symbol_bits) == '0)
+      cost_valid_i |-> cost_info_i.all_frozen == ((cost_info_i.frozen & symbol_bits_q) == symbol_bits_q))
+  `CFY_ASSERT(a_frozen_in_symbol, cost_valid_i |-> (cost_info_i.frozen & ~symbol_bits_q) == '0)
   `CFY_ASSERT(a_pos0_active, cost_valid_i |-> pos_active_i[0])
   `CFY_ASSERT_KNOWN(a_known_scr_valid, scr_valid_o)
   `CFY_ASSERT_KNOWN(a_known_sym, sym_all_frozen_o)
   `CFY_ASSERT_KNOWN(a_known_node, sym_node_fast_o)
   `CFY_ASSERT(
-      a_fit_current,
-      sym_req_valid_i |-> fit_n_log2_q == cfg_i.n_log2 && fit_m_log2_q == cfg_i.m_log2 && fit_half_q == cfg_i.table_half)
+      a_cfg_current,
+      sym_req_valid_i || cost_valid_i |-> n_log2_q == cfg_i.n_log2 && m_log2_q == cfg_i.m_log2 && table_half_q == cfg_i.table_half)
   `CFY_ASSERT_NEVER(a_node_root, sym_node_fast_o[0])
 
   for (genvar l = 0; l < LEVELS; l++) begin : g_chk_levels
