@@ -267,8 +267,13 @@ hypothesis and the ``sym_info_t`` of the symbol. For an all-frozen symbol only
 ``cost[slot][0]`` is meaningful. ``cfy_mask`` maps slots to positions through
 ``slot_of_pos`` and passes valid flags and costs by position to ``cfy_lpn``
 in the same cycle (``scr_valid``). Screening has no register of its own, so
-``slot_of_pos`` and ``pos_active`` are sampled in the cycle of
-``cost_valid``.
+``slot_of_pos`` is sampled in the cycle of ``cost_valid``. The valid flags
+depend only on the symbol size and the frozen bits, and are the same for
+every position. ``cfy_lpn`` drops the inactive positions itself, from its
+own list state, so ``pos_active`` does not enter screening. The symbol size,
+code size and table half that screening and the look-ups read are
+registered in ``cfy_mask`` every cycle, so the select of ``cfy_seq`` at
+candidate start does not reach them.
 
 4.6 Pruning
 -----------
@@ -303,10 +308,19 @@ two hypotheses are valid on every active position, at every M. Its first
 stage keeps min(q, 2) of them and its second stage is the network of the
 list size.
 
+The list size, q and the symbol size are registered in ``cfy_lpn`` at
+candidate start. The first stage ranks the hypotheses of every position
+without its active flag, and drops the keys of an inactive position where
+they are formed, from the list state register. The two-cycle ranking forms
+its keys in the cycle after the costs, when a release in the cycle of the
+costs has been registered. A symbol of one bit or a node decision is keyed
+in its own cycle only when no release shares it.
+
 Normalization runs in the release cycle, beside the survivors, and its
-result is registered for the next input. For an all-frozen symbol the sums
-and the order of every pair of positions are registered in the cycle of the
-costs, so the release cycle only masks the inactive positions and selects.
+result is registered for the next input. For an all-frozen symbol or a node
+update the sums and the position of the least sum among the positions that
+will be active are registered in the cycle of the costs, so the release
+cycle starts from registers and only subtracts and selects.
 The offset is added in a low part of 13 bits, and its high part chooses
 between its registered value and that value plus one, which is registered
 beside it. The latency from ``cost_valid`` or ``node_valid`` to
