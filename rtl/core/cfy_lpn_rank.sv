@@ -28,7 +28,6 @@ module cfy_lpn_rank
 );
 
   localparam int unsigned RANK_W = $clog2(HYP_MAX);
-  localparam int unsigned COST_KEY_W = 1 + COST_W;
 
   typedef logic [RANK_W-1:0] rank_t;
 
@@ -39,23 +38,22 @@ module cfy_lpn_rank
     logic [HYP_W-1:0]  hyp;
   } lpn_key_t;
 
-  logic     [HYP_MAX-1:0][COST_KEY_W-1:0] cost_key;
-  logic     [HYP_MAX-1:0][   HYP_MAX-1:0] precede;
-  rank_t    [HYP_MAX-1:0]                 rank_d;
-  rank_t    [HYP_MAX-1:0]                 rank_q;
-  logic     [HYP_MAX-1:0][   HYP_MAX-1:0] rank_hit;
-  cost_t    [HYP_MAX-1:0]                 cost_q;
-  logic     [HYP_MAX-1:0]                 hyp_valid_q;
-  logic                                   rank_valid_q;
-  lpn_key_t [   LMAX-1:0]                 key_d;
-  pm_sum_t  [        1:0]                 bit_sum;
-  lpn_key_t [   LMAX-1:0]                 bit_key;
-  pm_sum_t  [        1:0]                 node_sum;
-  lpn_key_t [   LMAX-1:0]                 node_key;
-  lpn_key_t [   LMAX-1:0]                 key_q;
-  logic                                   key_valid_q;
-  logic                                   bit_valid;
-  logic                                   slow_valid;
+  logic     [HYP_MAX-1:0][HYP_MAX-1:0] precede;
+  rank_t    [HYP_MAX-1:0]              rank_d;
+  rank_t    [HYP_MAX-1:0]              rank_q;
+  logic     [HYP_MAX-1:0][HYP_MAX-1:0] rank_hit;
+  cost_t    [HYP_MAX-1:0]              cost_q;
+  logic     [HYP_MAX-1:0]              hyp_valid_q;
+  logic                                rank_valid_q;
+  lpn_key_t [   LMAX-1:0]              key_d;
+  pm_sum_t  [        1:0]              bit_sum;
+  lpn_key_t [   LMAX-1:0]              bit_key;
+  pm_sum_t  [        1:0]              node_sum;
+  lpn_key_t [   LMAX-1:0]              node_key;
+  lpn_key_t [   LMAX-1:0]              key_q;
+  logic                                key_valid_q;
+  logic                                bit_valid;
+  logic                                slow_valid;
 
   // The position flag is taken from the list state register and applied
   // where the keys are formed. Taken with the costs, it would come from the
@@ -69,30 +67,38 @@ module cfy_lpn_rank
   // Cycle 1: all-pairs ranking on (invalid, cost, h)
   // ==========================================================================
 
-  // Invalid hypotheses share one key, so they order by h behind every valid one
-  for (genvar h = 0; h < HYP_MAX; h++) begin : g_key
-    assign cost_key[h] = hyp_valid_i[h] ? {1'b0, cost_i[h]} : '1;
-  end
-
-  // precede[i][j], i < j: hypothesis i ranks ahead of j
+  // Invalid hypotheses share one key, so they order by h behind every valid
+  // one. The costs are compared alone and the valid flags select the result,
+  // so that the flags from screening do not enter the comparators.
   always_comb begin
     precede = '0;
     for (int i = 0; i < HYP_MAX; i++) begin
       for (int j = i + 1; j < HYP_MAX; j++) begin
-        precede[i][j] = cost_key[i] <= cost_key[j];
+        precede[i][j] = hyp_valid_i[i] ? (!hyp_valid_i[j] || cost_i[i] <= cost_i[j])
+                                       : !hyp_valid_i[j];
       end
     end
   end
 
+  // Hypotheses ahead of each one, counted by a tree of adders
   always_comb begin
     for (int h = 0; h < HYP_MAX; h++) begin
-      rank_d[h] = '0;
-      for (int i = 0; i < h; i++) begin
-        rank_d[h] = rank_d[h] + rank_t'(precede[i][h]);
+      rank_t [HYP_MAX-1:0] count;
+      for (int i = 0; i < HYP_MAX; i++) begin
+        if (i < h) begin
+          count[i] = rank_t'(precede[i][h]);
+        end else if (i > h) begin
+          count[i] = rank_t'(!precede[h][i]);
+        end else begin
+          count[i] = '0;
+        end
       end
-      for (int j = h + 1; j < HYP_MAX; j++) begin
-        rank_d[h] = rank_d[h] + rank_t'(!precede[h][j]);
+      for (int step = 1; step < HYP_MAX; step = 2 * step) begin
+        for (int i = 0; i + step < HYP_MAX; i = i + 2 * step) begin
+          count[i] = count[i] + count[i+step];
+        end
       end
+      rank_d[h] = count[0];
     end
   end
 
@@ -167,7 +173,7 @@ module cfy_lpn_rank
     for (int h = 0; h < 2; h++) begin
       bit_sum[h] = pm_sum_t'(pm_now_i) + pm_sum_t'(cost_i[h]);
     end
-    second_first = !(cost_key[0] <= cost_key[1]);
+    second_first = !precede[0][1];
     for (int r = 0; r < LMAX; r++) begin
       pick_hyp = HYP_W'((r == 0) ? second_first : !second_first);
       if (r < 2 && active_i && hyp_valid_i[pick_hyp] && (Q_W'(r) < q_i)) begin
