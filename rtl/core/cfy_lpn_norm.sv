@@ -39,6 +39,7 @@ module cfy_lpn_norm
   localparam int unsigned DIFF_W = PM_SUM_W + 1;
   localparam int unsigned LOW_W = PM_SUM_W;
   localparam int unsigned HIGH_W = OFFSET_W - LOW_W;
+  localparam int unsigned SPLIT_W = LOW_W / 2;
 
   typedef struct packed {
     logic              invalid;
@@ -87,10 +88,25 @@ module cfy_lpn_norm
 
   // The offset is added in two parts. The low part takes the sum, and the
   // high part only selects between its registered value and that value plus
-  // one, so that no carry runs through it after the sum is known.
+  // one, so that no carry runs through it after the sum is known. The low
+  // part is a carry-select adder in turn, its upper half summed for both
+  // carries of the lower half.
   function automatic logic [LOW_W:0] offset_low_sum(input logic [LOW_W-1:0] base_low,
                                                     input pm_sum_t sum);
-    return (LOW_W + 1)'(base_low) + (LOW_W + 1)'(sum);
+    logic [        SPLIT_W:0] lower;
+    logic [LOW_W-SPLIT_W-1:0] upper_base;
+    logic [LOW_W-SPLIT_W-1:0] upper_sum;
+    logic [  LOW_W-SPLIT_W:0] upper;
+    upper_base = base_low[LOW_W-1:SPLIT_W];
+    upper_sum = sum[LOW_W-1:SPLIT_W];
+    lower = (SPLIT_W + 1)'(base_low[SPLIT_W-1:0]) + (SPLIT_W + 1)'(sum[SPLIT_W-1:0]);
+    if (lower[SPLIT_W]) begin
+      upper = (LOW_W - SPLIT_W + 1)'(upper_base) + (LOW_W - SPLIT_W + 1)'(upper_sum) +
+          (LOW_W - SPLIT_W + 1)'(1);
+    end else begin
+      upper = (LOW_W - SPLIT_W + 1)'(upper_base) + (LOW_W - SPLIT_W + 1)'(upper_sum);
+    end
+    return {upper, lower[SPLIT_W-1:0]};
   endfunction
 
   function automatic logic [OFFSET_W-1:0] offset_carry(input logic [HIGH_W-1:0] base_high,
@@ -117,8 +133,10 @@ module cfy_lpn_norm
     end
   end
 
+  // The best key of a released list is never invalid, so its sum is taken
+  // without a check
   assign merge_key   = merge_keys_i;
-  assign merge_least = merge_key[0].invalid ? '0 : merge_key[0].sum;
+  assign merge_least = merge_key[0].sum;
 
   always_comb begin
     for (int i = 0; i < LMAX; i++) begin
@@ -136,10 +154,8 @@ module cfy_lpn_norm
 
   always_comb begin
     for (int n = 0; n <= LOG2_LMAX; n++) begin
-      pm_sum_t least;
-      least = list_best[n].invalid ? '0 : list_best[n].sum;
-      list_offset[n] =
-          offset_carry(offset_high, offset_high_inc_q, offset_low_sum(offset_low, least));
+      list_offset[n] = offset_carry(offset_high, offset_high_inc_q,
+                                    offset_low_sum(offset_low, list_best[n].sum));
     end
 
     merge_offset = list_offset[0];
