@@ -241,10 +241,10 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 ``cfy_seq``    2,206     361     none                   451.7 ps    8      685.7 ps
 ``cfy_pcms``   3,145     379     none                   1,040.2 ps  10     1,309.3 ps
 ``cfy_crc``    12,240    549     none                   787.7 ps    n/r    1,185.7 ps
-``cfy_mask``   33,087    2,053   none                   588.1 ps    8      742.9 ps
+``cfy_mask``   59,278    7,205   none                   587.3 ps    8      742.5 ps
 ``cfy_enc``    60,808    5,249   none                   817.5 ps    16     1,202.7 ps
 ``cfy_jobq``   77,908    14,272  3 fakeregfile_128x64   587.4 ps    n/r    858.3 ps
-``cfy_lpn``    93,968    5,794   none                   376.7 ps    23     993.2 ps
+``cfy_lpn``    94,197    5,943   none                   374.8 ps    24     987.7 ps
 ``cfy_mpu``    102,994   5,018   none                   445.4 ps    25     1,022.5 ps
 ``cfy_node``   53,358    3,537   none                   488.7 ps    28     1,046.5 ps
 ``cfy_lmem``   177,128   15,341  46 fakeregfile_32x46   653.7 ps    6      776.5 ps
@@ -255,25 +255,39 @@ Unit           Cells     Flops   Macros                 WC setup    Depth  BC se
 An entry of n/r was not recorded in that run. ``cfy_regs``, ``cfy_lpn``,
 ``cfy_mpu`` and ``cfy_lmem`` are of their final RTL (``cfy_mpu`` and
 ``cfy_lmem`` with the g look-ahead). ``cfy_jobq`` is of the shared read
-buffer, before the table fetch changes of the front end. ``cfy_crc`` and
-``cfy_mask`` are of release 1.0, whose logic they keep. ``cfy_seq`` was not
+buffer, before the table fetch changes of the front end. ``cfy_crc`` is of
+release 1.0, whose logic it keeps. ``cfy_seq`` was not
 synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
 were not synthesized again at full size (``cfy_llrin`` is in Section 4.3).
 
-``cfy_mpu`` and ``cfy_lpn`` are of the 1.2 RTL before the fast nodes, and
-``cfy_node`` of its first version, alone before it was instantiated.
+``cfy_mpu`` is of the 1.2 RTL before the fast nodes, and ``cfy_node`` of
+its first version, alone before it was instantiated.
 ``cfy_mpu`` forms the stage-one pair costs on adders of their own, registers
 the M = 1 costs after the lane select and takes the negated sum of a g from
 one adder, so the leaf path that a leaf cycle wrote into a pair lane's
 register is gone. Its worst path now runs from ``apply_source_i`` into a
-pair register (445.4 ps). ``cfy_lpn`` compares the all-frozen sums once they
-are registered and splits the offset add, and with the position of the
-least all-frozen sum also registered beside the sums it had 376.7 ps on the
-path to ``offset_o`` and 384.2 ps in the ranking stage. That register is not
-in the shipped RTL, whose ``cfy_lpn`` has no figure alone. The pass op of
-``cfy_mpu`` (one gate on operand b and beta) and the node inputs of
-``cfy_lpn`` came later and were not synthesized alone. The text below
-describes release 1.1.
+pair register (445.4 ps). The pass op of ``cfy_mpu`` (one gate on operand b
+and beta) came later and was not synthesized alone.
+
+``cfy_lpn`` is of the 1.2 RTL with the node inputs. The position of the
+least all-frozen sum is registered beside the sums, inactive positions are
+dropped in the rank stage from the list state of the unit, the hypothesis
+costs are compared without their valid flags, the ranks are counted on a
+tree of adders, and the low part of the offset is a carry-select adder. Its
+worst path alone runs from the all-frozen sums to the ``offset_o`` port
+(374.8 ps, 24 cells), and every other output port has at least that. The
+normalization has 462.1 ps, from the ``scr_cost_i`` port to the registered
+position of the least all-frozen sum, and the ranking stage has 465.9 ps,
+from the ``scr_cost_i`` port into a rank register. The unit run of the
+fast-node RTL before these changes had 306.0 ps, on a path from the list
+state to ``offset_o``.
+
+``cfy_mask`` is of the 1.2 RTL, with the node classes and the registers of
+the symbol size, code size and table half. Its worst path alone runs from
+the ``slot_of_pos_i`` port through the slot select to the ``scr_cost_o``
+port (587.3 ps, 8 cells), with the port delays assumed alone on both sides.
+
+The text below describes release 1.1.
 
 ``cfy_mpu`` of release 1.1 registers the list and symbol size,
 which removed the path from the ``cfg_i`` port that had 1.5 ps, and at
@@ -291,16 +305,11 @@ a full synthesis of this RTL. ``cfy_path`` was last measured
 at full size with 158.3 ps, on a ``cfg_i`` path that has since been
 registered, and has 432.0 ps in the full run of Section 4.1.
 
-``cfy_lpn`` is of release 1.1, with the M = 1 ranking in the cycle the
-costs arrive. Its worst path alone runs from the all-frozen sums of the
-normalization to the ``offset_o`` port (26 cells), below the aim with the
-666.6 ps output delay assumed alone. The ranking stages have 334.5 ps, on
-a path from the ``scr_hyp_valid_i`` port into a rank register. Before that
+``cfy_lpn`` of release 1.1 ranked M = 1 in the cycle the costs arrive.
+Its worst path alone ran from the all-frozen sums of the normalization to
+the ``offset_o`` port (26 cells), below the aim with the 666.6 ps output
+delay assumed alone, and the ranking stages had 334.5 ps. Before that
 change the unit had 408.5 ps.
-
-The earlier registering of the all-frozen sums and the sum of the offset
-per list size keep the path to ``pm_o`` (316.5 ps before them) above the
-aim.
 
 4.3 Reduced configuration
 -------------------------
