@@ -54,6 +54,9 @@ lpn-lint:
 	slang -DCFY_ASSERT_ON -I $(REPO)/rtl/include $(RTL) --top cfy_lpn
 	slang -DCFY_ASSERT_ON -I $(REPO)/rtl/include $(RTL) --top cfy_mask
 
+# One run folder per task, because sby takes one task per folder
 lpn-formal:
 	mkdir -p $(BUILD)
-	cd $(REPO)/dv/formal/lpn && TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal cfy_lpn_fv.sby
+	cd $(REPO)/dv/formal/lpn && for task in bmc cover; do \
+	  TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal_$$task cfy_lpn_fv.sby $$task || exit 1; \
+	done
