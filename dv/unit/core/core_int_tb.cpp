@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -317,9 +318,6 @@ class Bench {
       }
       if (pcms_left == 0 && pcms_delay == 0) top_->pcms_done_i = 1;
       top_->res_ready_i = ready_always_ || (rng_() % 3) != 0;
-#ifdef CORE_INT_FAST
-      drive_pruning();
-#endif
 
       top_->clk_i = 0;
       top_->eval();
@@ -328,6 +326,7 @@ class Bench {
       if (top_->cand_start_o) start_replay(list[started_ < list.size() ? started_ : 0]), started_++;
       if (top_->scr_valid_o) replay_symbol();
       if (top_->step_valid_o) replay_step();
+      meter(list[started_ > 0 ? started_ - 1 : 0]);
 #endif
 
       if (presented < list.size() && !token_up) {
@@ -467,43 +466,13 @@ class Bench {
 
 #ifdef CORE_INT_FAST
   // --------------------------------------------------------------- pruning
-  // Symbols and node steps are pruned by replaying the reference model's
-  // trace in order: the costs that reach pruning are checked against it,
-  // and its survivors, PMs and offset are released after the latency of
-  // cfy_lpn (microarchitecture, Section 4.6). Inputs after the trace's end,
-  // which a stopped candidate still sends, keep every position in place.
-  struct Release {
-    uint64_t cycle = 0;
-    int count = 0;
-    std::vector<int> source, hyp;
-    std::vector<uint32_t> pm;
-    uint32_t offset = 0;
-    int symbol = 0, frozen = 0;
-    bool all_frozen = false, last = false, node = false, node_end = false;
-  };
-
+  // Symbols and node steps are pruned by cfy_lpn. The costs that reach it
+  // are checked in order against the reference model's trace.
   void start_replay(const Candidate& c) {
     replay_ = &c;
     symbol_next_ = 0;
     node_next_ = 0;
     step_next_ = 0;
-    active_ = 1;
-    pm_.assign(8, 0);
-    offset_ = 0;
-    releases_.clear();
-  }
-
-  int latency(bool all_frozen, bool one_bit) const {
-    static const int kWide[] = {2, 3, 5, 8};
-    static const int kBit[] = {1, 2, 4, 7};
-    if (all_frozen) return 1;
-    return (one_bit || replay_->m == 0) ? kBit[replay_->l] : kWide[replay_->l];
-  }
-
-  void queue_release(Release r, int delay) {
-    r.cycle = std::max(cycle_ + delay, last_release_ + 1);
-    last_release_ = r.cycle;
-    releases_.push_back(r);
   }
 
   // The next walked symbol or node in the trace, by first symbol
@@ -514,23 +483,10 @@ class Bench {
     return t.nodes[node_next_].symbol < t.symbols[symbol_next_].symbol;
   }
 
-  Release keep_all(int count) const {
-    Release r;
-    r.count = count;
-    for (int p = 0; p < count; p++) {
-      r.source.push_back(p);
-      r.hyp.push_back(0);
-    }
-    r.pm = pm_;
-    r.offset = offset_;
-    return r;
-  }
-
   void replay_symbol() {
     if (!replay_) return;
     const cfy::Trace& t = replay_->trace;
     int s = top_->scr_symbol_o;
-    Release r = keep_all(active_);
     if (next_is_node()) {
       fail("symbol " + std::to_string(s) + " reached pruning, the model has a node first");
     } else if (symbol_next_ >= t.symbols.size()) {
@@ -551,118 +507,225 @@ class Bench {
           }
         }
       }
-      r = Release();
-      r.count = int(ts.source.size());
-      r.source = ts.source;
-      r.hyp = ts.hyp;
-      r.pm = ts.pm;
-      r.offset = ts.offset;
       symbol_checks_++;
     }
-    r.symbol = s;
-    r.frozen = top_->scr_frozen_o;
-    r.all_frozen = top_->scr_all_frozen_o;
-    r.last = top_->scr_last_o;
-    queue_release(r, latency(r.all_frozen, false));
   }
 
   void replay_step() {
     if (!replay_) return;
     const cfy::Trace& t = replay_->trace;
     bool all_frozen = top_->step_all_frozen_o;
-    Release r = keep_all(active_);
     if (!next_is_node()) {
       if (!replay_->expect_et) fail("node step at symbol " + std::to_string(top_->step_symbol_o) +
                                     ", the model has a symbol next");
-    } else {
-      const cfy::TraceNode& tn = t.nodes[node_next_];
-      if (tn.symbol != int(top_->step_symbol_o)) {
-        fail("node step of symbol " + std::to_string(top_->step_symbol_o) + ", expected " +
-             std::to_string(tn.symbol));
-      }
-      // A rate-1 node without a split ends on an update of cost 0, which
-      // the trace does not list
-      if (tn.steps.empty()) {
-        node_next_++;
-      } else {
-        const cfy::TraceStep& st = tn.steps[step_next_];
-        bool frozen_step = st.kind == cfy::StepKind::Frozen;
-        if (frozen_step != all_frozen) fail("node step kind at symbol " + std::to_string(tn.symbol));
-        for (int p = 0; p < st.active_in; p++) {
-          int upd = int(get_bits(top_->step_upd_cost_o, p * 12, 12));
-          int c0 = int(get_bits(top_->step_cost_o, (p * 2) * 9, 9));
-          int c1 = int(get_bits(top_->step_cost_o, (p * 2 + 1) * 9, 9));
-          bool ok = frozen_step ? upd == st.cost[p][0] : (c0 == st.cost[p][0] && c1 == st.cost[p][1]);
-          if (!ok) {
-            fail("node at symbol " + std::to_string(tn.symbol) + " class " +
-                 std::to_string(int(tn.cls)) + " step " + std::to_string(step_next_) +
-                 " position " + std::to_string(p) + ": costs " + std::to_string(upd) + "/" +
-                 std::to_string(c0) + "/" + std::to_string(c1) + ", model " +
-                 std::to_string(st.cost[p][0]) + "/" + std::to_string(st.cost[p][1]));
-            break;
-          }
-        }
-        r.count = int(st.source.size());
-        r.source = st.source;
-        r.hyp = st.hyp;
-        r.pm = st.pm;
-        r.offset = st.offset;
-        step_checks_++;
-        if (++step_next_ == tn.steps.size()) {
-          step_next_ = 0;
-          node_next_++;
-        }
+      return;
+    }
+    const cfy::TraceNode& tn = t.nodes[node_next_];
+    if (tn.symbol != int(top_->step_symbol_o)) {
+      fail("node step of symbol " + std::to_string(top_->step_symbol_o) + ", expected " +
+           std::to_string(tn.symbol));
+    }
+    // A rate-1 node without a split ends on an update of cost 0, which the
+    // trace does not list
+    if (tn.steps.empty()) {
+      node_next_++;
+      return;
+    }
+    const cfy::TraceStep& st = tn.steps[step_next_];
+    bool frozen_step = st.kind == cfy::StepKind::Frozen;
+    if (frozen_step != all_frozen) fail("node step kind at symbol " + std::to_string(tn.symbol));
+    for (int p = 0; p < st.active_in; p++) {
+      int upd = int(get_bits(top_->step_upd_cost_o, p * 12, 12));
+      int c0 = int(get_bits(top_->step_cost_o, (p * 2) * 9, 9));
+      int c1 = int(get_bits(top_->step_cost_o, (p * 2 + 1) * 9, 9));
+      bool ok = frozen_step ? upd == st.cost[p][0] : (c0 == st.cost[p][0] && c1 == st.cost[p][1]);
+      if (!ok) {
+        fail("node at symbol " + std::to_string(tn.symbol) + " class " +
+             std::to_string(int(tn.cls)) + " step " + std::to_string(step_next_) + " position " +
+             std::to_string(p) + ": costs " + std::to_string(upd) + "/" + std::to_string(c0) +
+             "/" + std::to_string(c1) + ", model " + std::to_string(st.cost[p][0]) + "/" +
+             std::to_string(st.cost[p][1]));
+        break;
       }
     }
-    r.node = true;
-    r.symbol = top_->step_symbol_o;
-    r.all_frozen = all_frozen;
-    r.frozen = all_frozen ? 0xF : 0xE;
-    r.node_end = top_->step_end_o;
-    r.last = top_->step_last_o;
-    queue_release(r, latency(all_frozen, true));
+    step_checks_++;
+    if (++step_next_ == tn.steps.size()) {
+      step_next_ = 0;
+      node_next_++;
+    }
   }
 
-  void drive_pruning() {
-    if (!releases_.empty() && releases_.front().cycle == cycle_) {
-      const Release& r = releases_.front();
-      top_->lpn_surv_valid_i = 1;
-      uint32_t active = 0, source = 0, hyp = 0;
-      for (int i = 0; i < r.count; i++) {
-        active |= 1u << i;
-        source |= uint32_t(r.source[i]) << (3 * i);
-        hyp |= uint32_t(r.hyp[i]) << (4 * i);
-      }
-      top_->lpn_surv_active_i = active;
-      top_->lpn_surv_source_i = source;
-      top_->lpn_surv_hyp_i = hyp;
-      top_->lpn_surv_symbol_i = r.symbol;
-      top_->lpn_surv_frozen_i = r.frozen;
-      top_->lpn_surv_all_frozen_i = r.all_frozen;
-      top_->lpn_surv_last_i = r.last;
-      top_->lpn_surv_node_i = r.node;
-      top_->lpn_surv_node_end_i = r.node_end;
-      active_ = r.count;
-      pm_ = r.pm;
-      pm_.resize(8, 0);
-      offset_ = r.offset;
-      releases_.pop_front();
+  // ------------------------------------------------------------ node cycles
+  // Each node is followed from its first capture, three cycles after the
+  // issue of the op that computes it, to the first op issued after its last
+  // capture op. Steps and survivors belong to the oldest node whose last
+  // step has not come back, and held op slots to the latest node.
+  struct NodeRec {
+    int kind = 0, size_log2 = 0, l = 0, m = 0;
+    bool last = false;
+    int chunks = 0;
+    uint64_t cap_last = 0;
+    bool captured = false;
+    int64_t next_issue = -1;
+    int64_t first_step = -1, first_split = -1, end_surv = -1;
+    int steps = 0, splits = 0, hold = 0, prune_max = 0, reform_max = 0;
+    uint64_t sent = 0, released = 0;
+    bool in_flight = false, released_once = false, split_in_flight = false;
+  };
+
+  struct NodeSum {
+    int count = 0, chunks_max = 0;
+    int extra_min = 1 << 30, extra_max = 0;
+    int hold_max = 0, sums_max = 0, split_max = 0, prune_max = 0, reform_max = 0, end_max = 0;
+  };
+
+  void meter(const Candidate& c) {
+    if (top_->cand_start_o) {
+      for (NodeRec& r : open_) close(r);
+      open_.clear();
+      issues_.clear();
     }
-    for (int p = 0; p < 8; p++) set_bits(top_->lpn_pm_i, p * 12, 12, pm_[p]);
-    top_->lpn_offset_i = offset_;
-    top_->lpn_pos_active_i = (1u << active_) - 1;
+    if (top_->probe_issue_o) {
+      issues_.push_back(cycle_);
+      if (issues_.size() > 8) issues_.pop_front();
+      for (NodeRec& r : open_) {
+        if (r.captured && r.next_issue < 0 && cycle_ + 3 > r.cap_last) r.next_issue = int64_t(cycle_);
+      }
+    }
+    // Leaf ops issued to the costs of their symbol reaching pruning, by M
+    if (top_->probe_leaf_o) leaves_.push_back(cycle_);
+    if (top_->scr_valid_o && !leaves_.empty()) {
+      int d = int(cycle_ - leaves_.front());
+      leaves_.pop_front();
+      leaf_min_[c.m] = std::min(leaf_min_[c.m], d);
+    }
+    if (top_->cand_start_o) leaves_.clear();
+    if (top_->probe_cap_valid_o) {
+      if (top_->node_start_o) {
+        NodeRec r;
+        r.kind = top_->probe_node_kind_o;
+        r.size_log2 = top_->probe_node_size_log2_o;
+        r.l = c.l;
+        r.m = c.m;
+        open_.push_back(r);
+      }
+      if (!open_.empty()) {
+        NodeRec& r = open_.back();
+        r.chunks++;
+        if (top_->probe_cap_last_o) {
+          r.captured = true;
+          r.cap_last = cycle_;
+          for (uint64_t t : issues_) {
+            if (t + 3 > cycle_ && r.next_issue < 0) r.next_issue = int64_t(t);
+          }
+        }
+      }
+    }
+    if (top_->probe_hold_o) {
+      for (auto it = open_.rbegin(); it != open_.rend(); ++it) {
+        if (it->captured) {
+          it->hold++;
+          break;
+        }
+      }
+      if (open_.empty() && !done_.empty()) done_.back().hold++;
+    }
+    NodeRec* oldest = nullptr;
+    for (NodeRec& r : open_) {
+      if (r.end_surv < 0) {
+        oldest = &r;
+        break;
+      }
+    }
+    if (top_->step_valid_o && oldest) {
+      NodeRec& r = *oldest;
+      if (r.first_step < 0) r.first_step = int64_t(cycle_ - r.cap_last);
+      if (!top_->step_all_frozen_o && r.first_split < 0) r.first_split = int64_t(cycle_ - r.cap_last);
+      if (r.released_once) r.reform_max = std::max(r.reform_max, int(cycle_ - r.released));
+      r.steps++;
+      r.sent = cycle_;
+      r.split_in_flight = !top_->step_all_frozen_o;
+    }
+    if (top_->probe_surv_valid_o && top_->probe_surv_node_o && oldest) {
+      NodeRec& r = *oldest;
+      if (r.split_in_flight) r.prune_max = std::max(r.prune_max, int(cycle_ - r.sent));
+      r.released = cycle_;
+      r.released_once = true;
+      if (top_->probe_surv_node_end_o) r.end_surv = int64_t(cycle_);
+    }
+    while (!open_.empty()) {
+      NodeRec& r = open_.front();
+      bool finished = r.end_surv >= 0 && (r.next_issue >= 0 || top_->end_valid_o) &&
+                      !top_->probe_stage_valid_o;
+      if (!finished) break;
+      close(r);
+      done_.push_back(r);
+      if (done_.size() > 4) done_.pop_front();
+      open_.pop_front();
+    }
   }
+
+  void close(NodeRec& r) {
+    if (!r.captured) return;
+    r.last = r.next_issue < 0;
+    char key[64];
+    std::snprintf(key, sizeof key, "%d %d %d %d %d", r.kind, r.last ? 1 : 0, r.size_log2, r.l, r.m);
+    NodeSum& s = sums_[key];
+    s.count++;
+    s.chunks_max = std::max(s.chunks_max, r.chunks);
+    int extra = r.last ? 0 : int(r.next_issue - (int64_t(r.cap_last) - 3) - 1) + r.hold;
+    s.extra_min = std::min(s.extra_min, extra);
+    s.extra_max = std::max(s.extra_max, extra);
+    s.hold_max = std::max(s.hold_max, r.hold);
+    s.sums_max = std::max(s.sums_max, int(r.first_step) - 2);
+    if (r.first_split >= 0) s.split_max = std::max(s.split_max, int(r.first_split) - 2);
+    s.prune_max = std::max(s.prune_max, r.prune_max);
+    s.reform_max = std::max(s.reform_max, r.reform_max);
+    if (!r.last && r.end_surv >= 0) {
+      s.end_max = std::max(s.end_max, int(r.next_issue - r.end_surv));
+    }
+  }
+
+ public:
+  // Cycles of every node by class, size and list shape: the chunks of the
+  // op that computes it, the cycles by which the op stream resumes later
+  // than the cycle after its last chunk (held op slots included), and the
+  // steps through pruning
+  void print_nodes() const {
+    static const char* names[] = {"mixed", "rate-0", "rate-1", "REP", "SPC"};
+    std::printf("  %-7s %4s %3s %3s %3s %6s %6s %8s %5s %5s %6s %6s %7s %5s\n", "class", "Nv", "L",
+                "M", "end", "nodes", "chunks", "extra", "hold", "sums", "split", "prune", "reform",
+                "end");
+    for (int m = 0; m < 3; m++) {
+      if (leaf_min_[m] < (1 << 30)) {
+        std::printf("  M=%d: costs of a leaf op reach pruning at least %d cycles after its issue\n",
+                    1 << m, leaf_min_[m]);
+      }
+    }
+    for (const auto& kv : sums_) {
+      int kind, last, size_log2, l, m;
+      std::sscanf(kv.first.c_str(), "%d %d %d %d %d", &kind, &last, &size_log2, &l, &m);
+      const NodeSum& s = kv.second;
+      std::printf("  %-7s %4d %3d %3d %3s %6d %6d %3d..%-3d %5d %5d %6d %6d %7d %5d\n",
+                  names[kind & 7], 1 << size_log2, 1 << l, 1 << m, last ? "yes" : "no", s.count,
+                  s.chunks_max, s.extra_min, s.extra_max, s.hold_max, s.sums_max, s.split_max,
+                  s.prune_max, s.reform_max, s.end_max);
+    }
+  }
+
+ private:
+  std::deque<NodeRec> open_;
+  std::deque<NodeRec> done_;
+  std::deque<uint64_t> issues_;
+  std::deque<uint64_t> leaves_;
+  int leaf_min_[3] = {1 << 30, 1 << 30, 1 << 30};
+  std::map<std::string, NodeSum> sums_;
 
   const Candidate* replay_ = nullptr;
   size_t started_ = 0;
   size_t symbol_next_ = 0;
   size_t node_next_ = 0;
   size_t step_next_ = 0;
-  int active_ = 1;
-  std::vector<uint32_t> pm_ = std::vector<uint32_t>(8, 0);
-  uint32_t offset_ = 0;
-  std::deque<Release> releases_;
-  uint64_t last_release_ = 0;
 
  public:
   uint64_t symbol_checks_ = 0;
@@ -691,11 +754,13 @@ int main(int argc, char** argv) {
   int count = 40;
   int fast_count = 80;
   bool perf = false;
+  bool print_nodes = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
     if (arg.rfind("--count=", 0) == 0) count = std::stoi(arg.substr(8));
     if (arg == "--perf") perf = true;
+    if (arg == "--nodes") print_nodes = true;
     if (arg.rfind("--fast-count=", 0) == 0) fast_count = std::stoi(arg.substr(13));
   }
   std::printf("core integration: seed %llu\n", (unsigned long long)seed);
@@ -822,6 +887,7 @@ int main(int argc, char** argv) {
   if (perf) bench.set_budget(kLongCodewordBudget);
   bench.run(list);
 #ifdef CORE_INT_FAST
+  if (perf || print_nodes) bench.print_nodes();
   std::printf("core integration: %llu symbols and %llu node steps checked against the model\n",
               (unsigned long long)bench.symbol_checks_, (unsigned long long)bench.step_checks_);
 #endif

@@ -93,7 +93,25 @@ module core_int_top
     input  logic                                         lpn_surv_node_end_i,
     input  logic [    LMAX-1:0][   PM_W-1:0]             lpn_pm_i,
     input  logic [OFFSET_W-1:0]                          lpn_offset_i,
-    input  logic [    LMAX-1:0]                          lpn_pos_active_i
+    input  logic [    LMAX-1:0]                          lpn_pos_active_i,
+
+    // probes for the cycle figures of fast nodes
+    output logic                                         probe_issue_o,
+    output logic                                         probe_leaf_o,
+    output logic                                         probe_hold_o,
+    output logic                                         probe_cap_valid_o,
+    output logic                                         probe_cap_last_o,
+    output logic [         2:0]                          probe_node_kind_o,
+    output logic [NODE_SIZE_W-1:0]                       probe_node_size_log2_o,
+    output logic                                         probe_node_busy_o,
+    output logic                                         probe_node_psum_done_o,
+    output logic                                         probe_surv_valid_o,
+    output logic                                         probe_surv_node_o,
+    output logic                                         probe_surv_node_end_o,
+    output logic                                         probe_surv_all_frozen_o,
+    output logic                                         probe_stage_valid_o,
+    output logic                                         probe_stage_path_taken_o,
+    output logic                                         probe_stage_crc_taken_o
 );
 
   // ==========================================================================
@@ -493,27 +511,35 @@ module core_int_top
   assign node_done_o       = node_done;
 
 `ifdef CORE_INT_FAST
-  // The bench prunes symbols and node steps by replaying the reference
-  // model, until cfy_lpn takes node steps
-  always_comb begin
-    for (int p = 0; p < LMAX; p++) begin
-      surv[p].active = lpn_surv_active_i[p];
-      surv[p].source = lpn_surv_source_i[p];
-      surv[p].hyp    = lpn_surv_hyp_i[p];
-    end
-    surv_info            = '0;
-    surv_info.symbol     = lpn_surv_symbol_i;
-    surv_info.frozen     = lpn_surv_frozen_i;
-    surv_info.all_frozen = lpn_surv_all_frozen_i;
-    surv_info.last       = lpn_surv_last_i;
-    surv_info.node       = lpn_surv_node_i;
-    surv_info.node_end   = lpn_surv_node_end_i;
-  end
+  // Symbols and node steps are pruned by cfy_lpn, and the bench checks the
+  // costs that reach it against the reference model
+  logic unused_replay;
 
-  assign surv_valid = lpn_surv_valid_i;
-  assign pm         = lpn_pm_i;
-  assign offset     = lpn_offset_i;
-  assign pos_active = lpn_pos_active_i;
+  assign unused_replay = ^{lpn_surv_valid_i, lpn_surv_active_i, lpn_surv_source_i, lpn_surv_hyp_i,
+                           lpn_surv_symbol_i, lpn_surv_frozen_i, lpn_surv_all_frozen_i,
+                           lpn_surv_last_i, lpn_surv_node_i, lpn_surv_node_end_i, lpn_pm_i,
+                           lpn_offset_i, lpn_pos_active_i};
+
+  cfy_lpn u_lpn (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cand_start_i   (cand_start),
+      .cfg_i          (core_cfg),
+      .scr_valid_i    (scr_valid),
+      .scr_cost_i     (scr_cost),
+      .scr_hyp_valid_i(scr_hyp_valid),
+      .scr_info_i     (scr_info),
+      .node_valid_i   (step_valid),
+      .node_info_i    (step_info),
+      .node_upd_cost_i(step_upd_cost),
+      .node_cost_i    (step_cost),
+      .pos_active_o   (pos_active),
+      .surv_valid_o   (surv_valid),
+      .surv_o         (surv),
+      .surv_info_o    (surv_info),
+      .pm_o           (pm),
+      .offset_o       (offset)
+  );
 
   cfy_node u_node (
       .clk_i             (clk_i),
@@ -651,6 +677,27 @@ module core_int_top
   assign end_valid_o = end_valid;
   assign end_kind_o  = end_kind;
   assign cycles_o    = u_seq.cycles_q;
+
+  // ==========================================================================
+  // Probes
+  // ==========================================================================
+
+  assign probe_issue_o            = op_valid || ahead_valid;
+  assign probe_leaf_o             = op_valid && op_leaf && !op_pre;
+  assign probe_hold_o             = u_seq.u_sched.issue_slot && u_seq.u_sched.issue_hold;
+  assign probe_cap_valid_o        = cap_valid;
+  assign probe_cap_last_o         = cap_last;
+  assign probe_node_kind_o        = 3'(node_kind);
+  assign probe_node_size_log2_o   = node_size_log2;
+  assign probe_node_busy_o        = node_busy;
+  assign probe_node_psum_done_o   = node_psum_done;
+  assign probe_surv_valid_o       = surv_valid;
+  assign probe_surv_node_o        = surv_info.node;
+  assign probe_surv_node_end_o    = surv_info.node_end;
+  assign probe_surv_all_frozen_o  = surv_info.all_frozen;
+  assign probe_stage_valid_o      = stage_valid;
+  assign probe_stage_path_taken_o = stage_path_taken;
+  assign probe_stage_crc_taken_o  = stage_crc_taken;
 
   // ==========================================================================
   // Op trace
