@@ -6,8 +6,10 @@ ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/core_d1/int
 SEED      ?= 1
 COUNT     ?= 40
-# FAST=1 runs fast-node candidates against the model, with cfy_node, the node
-# ports of cfy_path and cfy_crc, and pruning replayed from the model's trace
+# FAST=1 runs fast-node candidates against the model, with cfy_node and the
+# node ports of cfy_lpn, cfy_path and cfy_crc. The costs that reach pruning
+# are checked against the model's trace, and perf also lists the cycles of
+# every node by class, size and list shape.
 FAST      ?= 0
 ifeq ($(FAST),1)
 BUILD     := $(BUILD)_fast
