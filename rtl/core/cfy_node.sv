@@ -114,6 +114,15 @@ module cfy_node
     end
   end
 
+  // A rate-0 node that does not end the codeword takes the short path: its
+  // one update leaves from a pipe of its own, so that the next node can be
+  // captured behind it, and it writes no staging register.
+  logic main_start;
+  logic zero_start;
+
+  assign zero_start = node_start_i && node_kind_i == NODE_RATE0 && !node_last_i;
+  assign main_start = node_start_i && !zero_start;
+
   // Splits of the node: rate-1 takes min(L - 1, Nv), SPC min(L, Nv) - 1
   assign list_size = STEP_W'(1) << l_log2_q;
   assign node_cap  = (32'(node_size_log2_i) > LOG2_LMAX) ? STEP_W'(LMAX)
@@ -154,7 +163,7 @@ module cfy_node
       steps_q        <= STEP_W'(1);
       splits_q       <= '0;
       search_count_q <= '0;
-    end else if (node_start_i) begin
+    end else if (main_start) begin
       kind_q         <= node_kind_i;
       steps_q        <= start_steps;
       splits_q       <= start_splits;
@@ -190,7 +199,14 @@ module cfy_node
   logic [   LANES-1:0]            lane_hard_q;
   logic [   LANES-1:0]            hard_aligned_q;
   logic                           lane_valid_q;
+  logic                           lane_first_q;
   logic                           lane_last_q;
+  logic                           cap_zero;
+  logic                           cap_zero_q;
+  logic                           cap_first;
+  logic                           first_pending_q;
+  logic                           zero_last;
+  logic                           main_last;
 
   assign chunk_end = (LANE_IDX_W + 1)'(cap_lane_lo_i) + ((LANE_IDX_W + 1)'(1) << cap_width_log2_i);
 
@@ -215,16 +231,32 @@ module cfy_node
     end
   end
 
+  // Chunks of a short-path node never mark the sums ready. The first chunk
+  // of a node may come with its start or after it.
+  assign cap_zero  = node_start_i ? zero_start : cap_zero_q;
+  assign cap_first = cap_valid_i && (node_start_i || first_pending_q);
+  assign zero_last = cap_valid_i && cap_last_i && cap_zero && !cand_start_i;
+  assign main_last = cap_valid_i && cap_last_i && !cap_zero && !cand_start_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_valid_q <= 1'b0;
-      lane_last_q  <= 1'b0;
+      lane_valid_q    <= 1'b0;
+      lane_first_q    <= 1'b0;
+      lane_last_q     <= 1'b0;
+      cap_zero_q      <= 1'b0;
+      first_pending_q <= 1'b0;
     end else if (cand_start_i) begin
-      lane_valid_q <= 1'b0;
-      lane_last_q  <= 1'b0;
+      lane_valid_q    <= 1'b0;
+      lane_first_q    <= 1'b0;
+      lane_last_q     <= 1'b0;
+      cap_zero_q      <= 1'b0;
+      first_pending_q <= 1'b0;
     end else begin
-      lane_valid_q <= cap_valid_i;
-      lane_last_q  <= cap_valid_i && cap_last_i;
+      lane_valid_q    <= cap_valid_i;
+      lane_first_q    <= cap_first;
+      lane_last_q     <= main_last;
+      cap_zero_q      <= cap_zero;
+      first_pending_q <= (node_start_i || first_pending_q) && !cap_valid_i;
     end
   end
 
@@ -264,9 +296,11 @@ module cfy_node
   ) u_sum (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (node_clear),
+      .clear_i     (cand_start_i),
+      .start_i     (node_start_i),
       .l_log2_i    (l_log2_q),
       .lane_valid_i(lane_valid_q),
+      .lane_first_i(lane_first_q),
       .lane_last_i (lane_last_q),
       .lane_mag_i  (lane_mag_q),
       .lane_hard_i (lane_hard_q),
@@ -286,7 +320,7 @@ module cfy_node
       .l_log2_i      (l_log2_q),
       .count_i       (search_count_q),
       .queue_first_i (is_rate1),
-      .load_i        (cap_valid_i && cap_last_i && !cand_start_i),
+      .load_i        (main_last),
       .load_mask_i   (chunk_mask),
       .load_lane_lo_i(cap_lane_lo_i),
       .lane_mag_i    (lane_mag_q),
@@ -401,8 +435,6 @@ module cfy_node
 
   node_phase_e                   phase_q;
   logic        [STEP_W-1:0]      sent_q;
-  logic                          flight_q;
-  step_kind_e                    flight_kind_q;
   logic                          table_ok_q;
   cost_t       [  LMAX-1:0][1:0] table_q;
   logic                          next_ready;
@@ -414,12 +446,34 @@ module cfy_node
   logic                          table_go;
   logic                          send;
   logic                          x_init;
+  logic                          stage_valid;
 
-  assign more_steps = (sent_q < steps_q);
-  assign released    = surv_valid_i && surv_info_i.node && flight_q && !cand_start_i;
-  assign released_split = released && (flight_kind_q == STEP_SPLIT);
-  assign released_last  = released && !more_steps;
-  assign split_ahead    = flight_q && (flight_kind_q == STEP_SPLIT);
+  // Steps in flight are updates, which keep every position in place, and
+  // at most one decision behind them. Node survivors come back in order, so
+  // they go to the oldest: the updates of short-path nodes, the update of
+  // this node, then its decision.
+  localparam int unsigned ZERO_STAGES = 3;
+  localparam int unsigned ZERO_FLIGHTS = 2;
+  localparam int unsigned ZERO_FLIGHT_W = $clog2(ZERO_FLIGHTS + 1);
+
+  logic [ZERO_FLIGHT_W-1:0] zero_flight_q;
+  logic                     upd_flight_q;
+  logic                     dec_flight_q;
+  step_kind_e               dec_kind_q;
+  logic                     node_surv;
+  logic                     zero_go;
+  logic                     zero_released;
+  logic                     upd_released;
+
+  assign node_surv     = surv_valid_i && surv_info_i.node && !cand_start_i;
+  assign zero_released = node_surv && zero_flight_q != '0;
+  assign upd_released  = node_surv && zero_flight_q == '0 && upd_flight_q;
+  assign released      = node_surv && zero_flight_q == '0 && !upd_flight_q && dec_flight_q;
+
+  assign more_steps     = (sent_q < steps_q);
+  assign released_split = released && (dec_kind_q == STEP_SPLIT);
+  assign released_last  = !more_steps && (released || (upd_released && !dec_flight_q));
+  assign split_ahead    = dec_flight_q && (dec_kind_q == STEP_SPLIT);
 
   always_comb begin
     if (sent_q == '0 && !(is_rate1 && splits_q != '0)) begin
@@ -436,13 +490,14 @@ module cfy_node
     endcase
   end
 
-  // A step is formed from the registered list state when no split is in
-  // flight. An all-frozen update keeps every position in place, so the step
-  // after it is formed in its released cycle. The step after a split is
-  // taken from the costs prepared for every survivor source and hypothesis,
-  // when they were ready before the released; otherwise one cycle later.
-  assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready
-                     && (!flight_q || (released && flight_kind_q == STEP_UPDATE));
+  // A step is formed from the registered list state when no decision is in
+  // flight, and once the staging register of the node before has been taken,
+  // so that no survivors reach cfy_path and cfy_crc before it. An update keeps every position in place, so the step after it
+  // leaves in the next cycle, behind it. The step after a split is taken
+  // from the costs prepared for every survivor source and hypothesis, when
+  // they were ready before the release; otherwise one cycle later.
+  assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready && !dec_flight_q
+                     && !stage_valid;
   assign table_go = released_split && more_steps && table_ok_q;
   assign send = direct_go || table_go;
   assign x_init = direct_go && (sent_q == '0) && (is_rate1 || is_spc);
@@ -450,21 +505,23 @@ module cfy_node
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q       <= PHASE_IDLE;
-      sent_q        <= '0;
-      flight_q      <= 1'b0;
-      flight_kind_q <= STEP_UPDATE;
-      table_ok_q    <= 1'b0;
+      phase_q      <= PHASE_IDLE;
+      sent_q       <= '0;
+      upd_flight_q <= 1'b0;
+      dec_flight_q <= 1'b0;
+      dec_kind_q   <= STEP_SPLIT;
+      table_ok_q   <= 1'b0;
     end else if (cand_start_i) begin
-      phase_q       <= PHASE_IDLE;
-      sent_q        <= '0;
-      flight_q      <= 1'b0;
-      flight_kind_q <= STEP_UPDATE;
-      table_ok_q    <= 1'b0;
+      phase_q      <= PHASE_IDLE;
+      sent_q       <= '0;
+      upd_flight_q <= 1'b0;
+      dec_flight_q <= 1'b0;
+      dec_kind_q   <= STEP_SPLIT;
+      table_ok_q   <= 1'b0;
     end else begin
       table_ok_q <= split_ahead && !released && more_steps
                     && (queue_count == QUEUE_W'(QUEUE_DEPTH));
-      if (node_start_i) begin
+      if (main_start) begin
         phase_q <= PHASE_RUN;
         sent_q  <= '0;
       end else if (released_last) begin
@@ -473,11 +530,18 @@ module cfy_node
         phase_q <= PHASE_IDLE;
       end
       if (send) begin
-        sent_q        <= sent_q + STEP_W'(1);
-        flight_q      <= 1'b1;
-        flight_kind_q <= table_go ? STEP_SPLIT : next_kind;
+        sent_q <= sent_q + STEP_W'(1);
+      end
+      if (send && !table_go && next_kind == STEP_UPDATE) begin
+        upd_flight_q <= 1'b1;
+      end else if (upd_released) begin
+        upd_flight_q <= 1'b0;
+      end
+      if (send && (table_go || next_kind != STEP_UPDATE)) begin
+        dec_flight_q <= 1'b1;
+        dec_kind_q   <= table_go ? STEP_SPLIT : next_kind;
       end else if (released) begin
-        flight_q <= 1'b0;
+        dec_flight_q <= 1'b0;
       end
     end
   end
@@ -486,6 +550,55 @@ module cfy_node
   // from position p with hypothesis v
   always_ff @(posedge clk_i) begin
     table_q <= pos_table;
+  end
+
+  // ==========================================================================
+  // Short-path update
+  // ==========================================================================
+
+  // The update of a short-path node is formed three cycles after its last
+  // capture, in the one cycle in which the sums hold its chunks, from the
+  // positions and slots registered at its start. No decision comes between
+  // its start and its update, so a node that starts behind it registers the
+  // same positions and slots.
+  logic      [ZERO_STAGES-1:0]            zero_pipe_q;
+  logic      [ZERO_STAGES-1:0][SYM_W-1:0] zero_symbol_q;
+  logic      [      SYM_W-1:0]            zero_symbol;
+  logic      [      SYM_W-1:0]            zero_start_symbol_q;
+  sym_info_t                              zero_info;
+  pm_t       [       LMAX-1:0]            zero_upd;
+
+  assign zero_symbol = node_start_i ? SYM_W'(node_base_i >> m_log2_q) : zero_start_symbol_q;
+  assign zero_go     = zero_pipe_q[ZERO_STAGES-1] && !cand_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_pipe_q   <= '0;
+      zero_flight_q <= '0;
+    end else if (cand_start_i) begin
+      zero_pipe_q   <= '0;
+      zero_flight_q <= '0;
+    end else begin
+      zero_pipe_q   <= {zero_pipe_q[ZERO_STAGES-2:0], zero_last};
+      zero_flight_q <= zero_flight_q + ZERO_FLIGHT_W'(zero_go) - ZERO_FLIGHT_W'(zero_released);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (node_start_i) zero_start_symbol_q <= zero_symbol;
+    zero_symbol_q <= {zero_symbol_q[ZERO_STAGES-2:0], zero_symbol};
+  end
+
+  always_comb begin
+    zero_info            = '0;
+    zero_info.node       = 1'b1;
+    zero_info.node_end   = 1'b1;
+    zero_info.symbol     = zero_symbol_q[ZERO_STAGES-1];
+    zero_info.all_frozen = 1'b1;
+    zero_info.frozen     = '1;
+    for (int p = 0; p < LMAX; p++) begin
+      zero_upd[p] = active_q[p] ? sum0_sat[origin_slot_q[p]] : '0;
+    end
   end
 
   // ==========================================================================
@@ -532,12 +645,16 @@ module cfy_node
     if (!rst_ni) begin
       step_valid_q <= 1'b0;
     end else begin
-      step_valid_q <= send && !cand_start_i;
+      step_valid_q <= (send || zero_go) && !cand_start_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (send) begin
+    if (zero_go) begin
+      step_info_q <= zero_info;
+      step_upd_q  <= zero_upd;
+      step_cost_q <= '0;
+    end else if (send) begin
       step_info_q <= step_info;
       step_upd_q  <= step_upd;
       step_cost_q <= step_cost;
@@ -564,13 +681,11 @@ module cfy_node
     end
     if (released) begin
       for (int p = 0; p < LMAX; p++) begin
-        active_d[p] = surv_i[p].active;
-        if (flight_kind_q != STEP_UPDATE) begin
-          origin_d[p]      = origin_q[surv_i[p].source];
-          origin_slot_d[p] = origin_slot_q[surv_i[p].source];
-          moved_d[p]       = moved_q[surv_i[p].source] ^ (is_spc && surv_i[p].hyp[0]);
-          rep_value_d[p]   = surv_i[p].hyp[0];
-        end
+        active_d[p]      = surv_i[p].active;
+        origin_d[p]      = origin_q[surv_i[p].source];
+        origin_slot_d[p] = origin_slot_q[surv_i[p].source];
+        moved_d[p]       = moved_q[surv_i[p].source] ^ (is_spc && surv_i[p].hyp[0]);
+        rep_value_d[p]   = surv_i[p].hyp[0];
       end
     end
   end
@@ -665,7 +780,6 @@ module cfy_node
   // ==========================================================================
 
   logic stage_write;
-  logic stage_valid;
 
   assign stage_write = (phase_q == PHASE_END);
 
@@ -703,17 +817,27 @@ module cfy_node
   // ==========================================================================
 
   `CFY_ASSERT_NEVER(a_start_busy, node_start_i && !cand_start_i && phase_q != PHASE_IDLE)
+  `CFY_ASSERT_NEVER(a_zero_with_step, zero_go && send)
+  `CFY_ASSERT_NEVER(a_zero_flights, zero_go && zero_flight_q == ZERO_FLIGHT_W'(ZERO_FLIGHTS)
+                                    && !zero_released)
+  `CFY_ASSERT(a_zero_surv_kind, zero_released |-> surv_info_i.all_frozen && surv_info_i.node_end)
   `CFY_ASSERT(a_start_kind,
               node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC})
-  `CFY_ASSERT_NEVER(a_capture_idle, cap_valid_i && !node_start_i && phase_q != PHASE_RUN)
-  `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && stage_valid)
+  `CFY_ASSERT_NEVER(a_capture_idle,
+                   cap_valid_i && !node_start_i && !cap_zero_q && phase_q != PHASE_RUN)
+  `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && cap_zero && stage_valid)
+  `CFY_ASSERT_NEVER(a_step_beside_stage, (send || zero_go) && stage_valid)
   `CFY_ASSERT(a_capture_slice, cap_valid_i |-> 32'(chunk_end) <= (32'(LANES) >> l_log2_q))
-  `CFY_ASSERT_NEVER(a_surv_unexpected, surv_valid_i && surv_info_i.node && !flight_q)
-  `CFY_ASSERT_NEVER(a_surv_other, surv_valid_i && !surv_info_i.node && flight_q)
-  `CFY_ASSERT(a_surv_kind, released |-> surv_info_i.all_frozen == (flight_kind_q == STEP_UPDATE))
-  `CFY_ASSERT(a_surv_end, released |-> surv_info_i.node_end == (sent_q == steps_q))
-  `CFY_ASSERT_NEVER(a_send_in_flight, send && flight_q && !released)
-  `CFY_ASSERT(a_end_released, stage_write |-> !flight_q && sent_q == steps_q)
+  `CFY_ASSERT_NEVER(a_surv_unexpected,
+                   node_surv && zero_flight_q == '0 && !upd_flight_q && !dec_flight_q)
+  `CFY_ASSERT_NEVER(a_surv_other, surv_valid_i && !surv_info_i.node
+                                  && (zero_flight_q != '0 || upd_flight_q || dec_flight_q))
+  `CFY_ASSERT(a_upd_kind, upd_released |-> surv_info_i.all_frozen)
+  `CFY_ASSERT(a_dec_kind, released |-> !surv_info_i.all_frozen)
+  `CFY_ASSERT(a_surv_end, upd_released || released |-> surv_info_i.node_end == released_last)
+  `CFY_ASSERT_NEVER(a_send_in_flight, send && dec_flight_q && !released)
+  `CFY_ASSERT_NEVER(a_update_twice, send && !table_go && next_kind == STEP_UPDATE && upd_flight_q)
+  `CFY_ASSERT(a_end_released, stage_write |-> !upd_flight_q && !dec_flight_q && sent_q == steps_q)
   `CFY_ASSERT_KNOWN(a_known_ctrl, {
                     node_start_i, cap_valid_i, surv_valid_i, step_valid_o, node_done_o,
                     stage_valid_o, stage_path_taken_i, stage_crc_taken_i})
@@ -732,14 +856,16 @@ module cfy_node
   logic [ELEM_W-1:0] elements_next;
   logic              captured_q;
   logic [       2:0] wait_q;
+  logic              stage_held_q;
 
   assign elements_next = elements_q + (ELEM_W'(1) << cap_width_log2_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      elements_q <= '0;
-      captured_q <= 1'b0;
-      wait_q     <= '0;
+      elements_q   <= '0;
+      captured_q   <= 1'b0;
+      wait_q       <= '0;
+      stage_held_q <= 1'b0;
     end else begin
       if (node_start_i || cand_start_i) begin
         elements_q <= cap_valid_i ? (ELEM_W'(1) << cap_width_log2_i) : '0;
@@ -751,7 +877,8 @@ module cfy_node
       end else if (cap_valid_i && cap_last_i) begin
         captured_q <= 1'b1;
       end
-      if (cap_valid_i && cap_last_i) begin
+      stage_held_q <= main_last ? stage_valid : (stage_held_q || stage_valid);
+      if (main_last) begin
         wait_q <= 3'd1;
       end else if (wait_q != '0 && wait_q != '1) begin
         wait_q <= wait_q + 3'd1;
@@ -766,13 +893,15 @@ module cfy_node
   assign chunk_in_node = ELEM_W'(cap_elem_i) + (ELEM_W'(1) << cap_width_log2_i)
                          <= (ELEM_W'(1) << size_log2_q);
 
-  `CFY_ASSERT(a_capture_single, cap_valid_i && !node_start_i && (is_rate1 || is_spc) |-> one_chunk)
+  `CFY_ASSERT(a_capture_single,
+              cap_valid_i && !node_start_i && !cap_zero_q && (is_rate1 || is_spc) |-> one_chunk)
   `CFY_ASSERT(
       a_capture_count,
       cap_valid_i && cap_last_i && !node_start_i |-> elements_next == (ELEM_W'(1) << size_log2_q))
   `CFY_ASSERT(a_capture_elem, cap_valid_i && !node_start_i |-> chunk_in_node)
   `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
-  `CFY_ASSERT_NEVER(a_first_step_late, wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN)
+  `CFY_ASSERT_NEVER(a_first_step_late,
+                   wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
   `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)
 
   // Every SPC codeword has even parity

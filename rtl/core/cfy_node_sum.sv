@@ -13,9 +13,11 @@ module cfy_node_sum
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           clear_i,
+    input  logic                           start_i,
     input  logic [L_LOG2_W-1:0]            l_log2_i,
     // captured chunk, masked to the node's lanes
     input  logic                           lane_valid_i,
+    input  logic                           lane_first_i,
     input  logic                           lane_last_i,
     input  logic [   LANES-1:0][MAG_W-1:0] lane_mag_i,
     input  logic [   LANES-1:0]            lane_hard_i,
@@ -39,6 +41,7 @@ module cfy_node_sum
   // ==========================================================================
 
   logic                         group_valid_q;
+  logic                         group_first_q;
   logic                         group_last_q;
   group_sum_t [     GROUPS-1:0] group0_q;
   group_sum_t [     GROUPS-1:0] group1_q;
@@ -79,12 +82,15 @@ module cfy_node_sum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_valid_q <= 1'b0;
+      group_first_q <= 1'b0;
       group_last_q  <= 1'b0;
     end else if (clear_i) begin
       group_valid_q <= 1'b0;
+      group_first_q <= 1'b0;
       group_last_q  <= 1'b0;
     end else begin
       group_valid_q <= lane_valid_i;
+      group_first_q <= lane_valid_i && lane_first_i;
       group_last_q  <= lane_valid_i && lane_last_i;
     end
   end
@@ -142,6 +148,9 @@ module cfy_node_sum
 
   // The sums are kept whole. Every term is non-negative, so saturating the
   // total where it is used gives the same value as saturating every step.
+  // The first chunk of a node loads the sums instead of adding to them, so
+  // that a node can start while the last chunk of the one before is still
+  // in the two stages.
   logic [LMAX-1:0][SUM_W-1:0] sum0_q;
   logic [LMAX-1:0][SUM_W-1:0] sum1_q;
   logic [LMAX-1:0]            parity_q;
@@ -152,19 +161,24 @@ module cfy_node_sum
       sum0_q   <= '0;
       sum1_q   <= '0;
       parity_q <= '0;
-      ready_q  <= 1'b0;
-    end else if (clear_i) begin
-      sum0_q   <= '0;
-      sum1_q   <= '0;
-      parity_q <= '0;
-      ready_q  <= 1'b0;
     end else if (group_valid_q) begin
       for (int s = 0; s < LMAX; s++) begin
-        sum0_q[s]   <= sum0_q[s] + SUM_W'(segment0[s]);
-        sum1_q[s]   <= sum1_q[s] + SUM_W'(segment1[s]);
-        parity_q[s] <= parity_q[s] ^ segment_parity[s];
+        sum0_q[s]   <= (group_first_q ? '0 : sum0_q[s]) + SUM_W'(segment0[s]);
+        sum1_q[s]   <= (group_first_q ? '0 : sum1_q[s]) + SUM_W'(segment1[s]);
+        parity_q[s] <= (group_first_q ? 1'b0 : parity_q[s]) ^ segment_parity[s];
       end
-      ready_q <= group_last_q;
+    end
+  end
+
+  // Ready is set by the last chunk of a node that lane_last_i marks, and
+  // cleared when the next such node starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else if (clear_i || start_i) begin
+      ready_q <= 1'b0;
+    end else if (group_valid_q && group_last_q) begin
+      ready_q <= 1'b1;
     end
   end
 
@@ -181,11 +195,12 @@ module cfy_node_sum
 
   for (genvar s = 0; s < LMAX; s++) begin : g_chk_sum
     `CFY_ASSERT(a_sum_range,
-                group_valid_q |-> 32'(sum0_q[s]) + 32'(segment0[s]) < (32'd1 << SUM_W)
+                group_valid_q && !group_first_q |-> 32'(sum0_q[s]) + 32'(segment0[s]) < (32'd1 << SUM_W)
                 && 32'(sum1_q[s]) + 32'(segment1[s]) < (32'd1 << SUM_W))
   end
 
   `CFY_ASSERT_NEVER(a_chunk_after_last, group_valid_q && ready_q)
+  `CFY_ASSERT_NEVER(a_start_with_last, start_i && group_valid_q && group_last_q)
   `CFY_ASSERT_KNOWN(a_known_ctrl, {lane_valid_i, group_valid_q, ready_q})
 
 endmodule

@@ -254,6 +254,7 @@ module cfy_seq
   logic                  leaf_issue;
   logic                  sched_done;
   logic                  symbol_surv;
+  logic                  node_end;
   logic                  node_open;
   logic [OUTSTAND_W-1:0] outstanding_q;
   logic [           1:0] settle_q;
@@ -267,6 +268,7 @@ module cfy_seq
 
   // Survivors of fast-node steps are cfy_node's, and never count here
   assign symbol_surv = surv_valid_i && !surv_info_i.node;
+  assign node_end    = surv_valid_i && surv_info_i.node && surv_info_i.node_end;
 
   cfy_seq_sched u_sched (
       .clk_i                (clk_i),
@@ -343,6 +345,7 @@ module cfy_seq
       .node_done_i          (node_done_i),
       .node_psum_done_i     (node_psum_done_i),
       .node_busy_i          (node_busy_i),
+      .node_end_i           (node_end),
       .node_open_o          (node_open)
   );
   // ==========================================================================
@@ -475,6 +478,6 @@ module cfy_seq
   `CFY_ASSERT_NEVER(a_outstanding_wrap, leaf_issue && outstanding_q == '1)
 
   logic unused_inputs;
-  assign unused_inputs = ^{surv_i, surv_info_i.frozen, surv_info_i.node_end, cycles_q};
+  assign unused_inputs = ^{surv_i, surv_info_i.frozen, cycles_q};
 
 endmodule

@@ -95,6 +95,7 @@ module cfy_seq_sched
     input  logic                          node_done_i,
     input  logic                          node_psum_done_i,
     input  logic                          node_busy_i,
+    input  logic                          node_end_i,
     output logic                          node_open_o
 );
 
@@ -106,6 +107,14 @@ module cfy_seq_sched
   localparam int unsigned L1_ROW_LOG2 = L1_LANE_LOG2;
   localparam int unsigned SINGLE_ROWS = LL_SINGLE_ROWS;
   localparam int unsigned CAP_STAGES = 3;
+
+  // The update of a short-path rate-0 node reaches cfy_lpn seven cycles
+  // after its last op, and the costs of a leaf op three cycles after its
+  // issue, four at M = 4. Leaf ops wait so that the costs come after it.
+  localparam int unsigned ZERO_HOLD = 4;
+  localparam int unsigned ZERO_HOLD_W = $clog2(ZERO_HOLD + 1);
+  // Short-path nodes end at least two cycles apart and stay open for eight
+  localparam int unsigned ZERO_OPEN_W = 3;
 
   typedef enum logic [2:0] {
     SCH_LOOKUP,
@@ -230,6 +239,7 @@ module cfy_seq_sched
   logic               last_symbol;
 
   logic               fast_here;
+  logic               zero_here;
 
   // A pass op reads the level-1 store for a node of level 1
   assign size_log2 = pass_q ? n_level - LEVEL_W'(1) : n_level - level_q;
@@ -246,6 +256,13 @@ module cfy_seq_sched
   assign row_index = element >> lane_log2;
   assign row_mask = (POS_W'(1) << lane_log2) - POS_W'(1);
   assign last_symbol = ((SYM_W + 1)'(sym_q) + (SYM_W + 1)'(span_q) == sym_count);
+
+  // A rate-0 node that does not end the codeword takes the short path. The
+  // walk goes on after its last op, and its partial sums are those of an
+  // all-frozen symbol at its first symbol. Its ops write no LL row, because
+  // nothing reads its level before the next g writes it, and that g may be
+  // the very next op on the same row.
+  assign zero_here = fast_here && (fast_class_q == NODE_RATE0) && !last_symbol;
 
   // Start of the next symbol, the first after a node: g at the common
   // ancestor, then f to the leaf or to its fast node
@@ -316,19 +333,26 @@ module cfy_seq_sched
   // Issue
   // ==========================================================================
 
-  logic issue_state;
-  logic issue_slot;
-  logic do_issue;
-  logic load_next;
-  logic load_ahead;
-  logic surv_mine;
-  logic surv_prev;
-  logic pre_issue;
-  logic sel_issue;
-  logic issue_hold;
-  logic node_finished;
-  logic psum_wait_q;
-  logic node_done_q;
+  logic                   issue_state;
+  logic                   issue_slot;
+  logic                   do_issue;
+  logic                   load_next;
+  logic                   load_ahead;
+  logic                   surv_mine;
+  logic                   surv_prev;
+  logic                   pre_issue;
+  logic                   sel_issue;
+  logic                   issue_hold;
+  logic                   node_finished;
+  logic                   psum_wait_q;
+  logic                   node_done_q;
+  logic                   zero_last;
+  logic                   zero_load;
+  logic                   zero_late_q;
+  logic                   zero_op;
+  logic [ZERO_HOLD_W-1:0] zero_hold_q;
+  logic [ZERO_OPEN_W-1:0] zero_open_q;
+  logic                   long_drain_q;
 
   // In SCH_PRE and SCH_AHEAD the state already holds the next symbol, and
   // the decision awaited is that of the symbol before
@@ -346,12 +370,40 @@ module cfy_seq_sched
                                    !node_busy_i));
 
   // After a node, the first op waits until the node's partial sums can be
-  // looked up. Costs reaching pruning and the next node's capture wait
-  // while the staging register of the node before still holds its bits.
-  assign node_finished = node_done_i || node_done_q;
+  // looked up. The capture of a short-path node waits while the staging
+  // register of the node before still holds its bits, because its update
+  // leaves at a fixed cycle. A node of the long path is captured beside the
+  // staging register and holds its steps instead. Leaf ops wait until the
+  // update of a short-path node is ahead of their costs.
+  //
+  // The survivors of a leaf op come at least four cycles after its issue,
+  // and the first leaf op after a node issues at least one cycle after
+  // node_done. cfy_path and cfy_crc take a staging register within four
+  // cycles of node_done unless it holds a rate-1 or SPC node of 32 symbols
+  // or more (five rows of survivor entries) or of 128 positions (eight CRC
+  // chunks), so leaf ops wait for the staging register only after such a
+  // node.
+  assign node_finished = node_done_i || node_done_q || zero_late_q;
   assign issue_hold    = (sched_q == SCH_ISSUE) &&
-                         (((is_leaf || fast_here) && node_busy_i) ||
-                          (psum_wait_q && !node_psum_done_i));
+                         ((((is_leaf && long_drain_q) || zero_here) && node_busy_i) ||
+                          (psum_wait_q && !node_done_i) ||
+                          (is_leaf && zero_hold_q != '0));
+
+  // The walk goes on once the last survivors of a node have come, and its
+  // first op issues with node_done. The staging register is written in the
+  // cycle before node_done, and cfy_path writes the partial sums in the
+  // first cycle of the staging register, where no decision can be applied,
+  // so a look-up from that cycle on sees them.
+  logic main_end;
+
+  assign main_end = node_end_i && zero_open_q == '0 && sched_q == SCH_NODE && !last_symbol;
+
+  // The walk goes on in the cycle after the last op of a short-path node,
+  // unless that op issued with a look-ahead select, whose decision takes the
+  // partial-sum update of the next cycle, or in the first cycle of the node,
+  // before the look-up of the symbol after it has returned
+  assign zero_last = issue_state && !issue_hold && last_chunk && zero_here;
+  assign zero_load = zero_last && !ahead_state && !first_cycle_q;
 
   // Symbol look-ups run one symbol ahead. A one-op symbol has no spare
   // cycle, so its successor is looked up when the one-op symbol is loaded.
@@ -364,9 +416,10 @@ module cfy_seq_sched
   // Look-ups ignore stop_i, which arrives late in the cycle. A look-up has
   // no side effect, and a stopped candidate starts over at SCH_LOOKUP.
   assign lookup_load = (issue_state && !issue_hold && last_chunk && is_leaf && !last_symbol &&
-                        (current_all_q || ahead_ok)) ||
+                        (current_all_q || ahead_ok)) || zero_load ||
                        (run_i && (sched_q == SCH_WAIT) && surv_mine) ||
-                       (run_i && (sched_q == SCH_NODE) && node_finished && !last_symbol);
+                       (run_i && (sched_q == SCH_NODE) && (node_finished || main_end) &&
+                        !last_symbol);
 
   always_comb begin
     sym_req_valid_o  = 1'b0;
@@ -437,7 +490,7 @@ module cfy_seq_sched
     op_rd_lo_row_o = rd_row_q;
     op_fold_o = 1'b0;
     op_fold_log2_o = LANE_LOG2_W'(size_log2);
-    op_wr_o = !is_leaf && (sched_q != SCH_PRE) && !pass_q;
+    op_wr_o = !is_leaf && (sched_q != SCH_PRE) && !pass_q && !zero_here;
     op_wr_bank_o = 1'b0;
     op_wr_row_o = LL_ROW_W'(SINGLE_ROWS) + LL_ROW_W'(level_q) - LL_ROW_W'(2);
 
@@ -474,6 +527,7 @@ module cfy_seq_sched
   logic frozen_now;
   logic frozen_early;
   logic frozen_ahead;
+  logic frozen_zero;
   logic surv_next;
 
   assign surv_next = (sched_q == SCH_WAIT) && surv_mine;
@@ -484,7 +538,9 @@ module cfy_seq_sched
   assign frozen_early       = next_single_frozen && !stop_i && run_i &&
                               ((do_issue && is_leaf && current_all_q) || surv_next);
   assign frozen_ahead = sel_issue && ahead_leaf_q && current_all_q;
-  assign frozen_valid_o = frozen_now || frozen_early || frozen_ahead;
+  assign frozen_zero = (zero_load && do_issue) ||
+                       (run_i && !stop_i && sched_q == SCH_NODE && zero_late_q);
+  assign frozen_valid_o = frozen_now || frozen_early || frozen_ahead || frozen_zero;
   assign frozen_symbol_o = frozen_early ? sym_next : sym_q;
 
   // Read pointers switch to the own slice from the operand cycle of the
@@ -498,7 +554,7 @@ module cfy_seq_sched
   logic               written_pending_q;
   logic [LEVEL_W-1:0] written_pending_level_q;
 
-  assign written_now = do_issue && last_chunk && !is_leaf && !pass_q;
+  assign written_now = do_issue && last_chunk && !is_leaf && !pass_q && !zero_here;
   assign written_pending = written_pending_q || (sel_issue && !ahead_leaf_q);
   assign written_pending_level = written_pending_q ? written_pending_level_q : ahead_level_q;
 
@@ -619,6 +675,8 @@ module cfy_seq_sched
             if (!last_chunk) begin
               chunk_d  = chunk_q + CHUNK_W'(1);
               rd_row_d = row_next_chunk;
+            end else if (zero_load) begin
+              load_next = 1'b1;
             end else if (fast_here) begin
               sched_d = SCH_NODE;
             end else if (!is_leaf) begin
@@ -655,7 +713,7 @@ module cfy_seq_sched
           end
         end
         SCH_NODE: begin
-          if (node_finished && !last_symbol) begin
+          if ((node_finished || main_end) && !last_symbol) begin
             load_next = 1'b1;
           end
         end
@@ -733,13 +791,30 @@ module cfy_seq_sched
   // Fast nodes
   // ==========================================================================
 
-  // Node waits. The partial sums are awaited from the node's last op to the
-  // first op after it. The node stays open from its last capture op to
-  // node_done, so that a stopped candidate ends only once its steps are out.
+  // Node waits. The partial sums are awaited from the node's last op to its
+  // node_done, in whose cycle they are written. The node stays open from its
+  // last capture op to node_done, so that a stopped candidate ends only once
+  // its steps are out.
   logic node_last_op;
   logic node_open_q;
 
   assign node_last_op = do_issue && fast_here && last_chunk;
+
+  logic long_drain;
+
+  assign long_drain = (fast_class_q == NODE_RATE1 || fast_class_q == NODE_SPC) &&
+                      ((leaf_level - fast_level_q) >= LEVEL_W'(5) ||
+                       (n_level - fast_level_q) >= LEVEL_W'(7));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      long_drain_q <= 1'b0;
+    end else if (cand_start_i) begin
+      long_drain_q <= 1'b0;
+    end else if (node_last_op && !zero_here) begin
+      long_drain_q <= long_drain;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -748,22 +823,55 @@ module cfy_seq_sched
       node_open_q <= 1'b0;
     end else begin
       node_done_q <= run_i && (sched_q == SCH_NODE) && node_finished && !load_next;
-      psum_wait_q <= run_i && ((psum_wait_q && !node_psum_done_i) || (node_last_op && !last_symbol));
-      node_open_q <= !cand_start_i && ((node_open_q && !node_done_i) || node_last_op);
+      psum_wait_q <= run_i && ((psum_wait_q && !node_done_i) ||
+                               (node_last_op && !last_symbol && !zero_here));
+      node_open_q <= !cand_start_i && ((node_open_q && !node_done_i) || (node_last_op && !zero_here));
     end
   end
 
-  assign node_open_o = node_open_q;
+  // Short-path nodes. A node stays open from its last op until its update
+  // has come back from pruning. Updates come back in order, and every
+  // short-path node open is older than a node of the long path.
+  assign zero_op = node_last_op && zero_here;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_late_q <= 1'b0;
+      zero_hold_q <= '0;
+      zero_open_q <= '0;
+    end else if (cand_start_i) begin
+      zero_late_q <= 1'b0;
+      zero_hold_q <= '0;
+      zero_open_q <= '0;
+    end else begin
+      zero_late_q <= run_i && zero_op && !zero_load;
+      if (zero_op) begin
+        zero_hold_q <= ZERO_HOLD_W'(ZERO_HOLD) - ZERO_HOLD_W'(m_log2_i == M_LOG2_W'(LOG2_MMAX));
+      end else if (zero_hold_q != '0) begin
+        zero_hold_q <= zero_hold_q - ZERO_HOLD_W'(1);
+      end
+      zero_open_q <= zero_open_q + ZERO_OPEN_W'(zero_op)
+                   - ZERO_OPEN_W'(node_end_i && zero_open_q != '0);
+    end
+  end
+
+  assign node_open_o = node_open_q || zero_open_q != '0;
 
   // Capture. The PU output register holds an op's chunk three cycles after
   // its issue. Level-1 ops of a slot wider than a level-1 row fill one lane
   // group of the slot per chunk.
+  // The node's descriptor travels with its chunks, because the walk may
+  // have moved on past a short-path node by its first capture
   typedef struct packed {
     logic                   first;
     logic                   last;
     logic [POS_W-1:0]       elem;
     logic [LANE_IDX_W-1:0]  lane_lo;
     logic [LANE_LOG2_W-1:0] width_log2;
+    node_class_e            kind;
+    logic [LEVEL_W-1:0]     level;
+    logic [SYM_W-1:0]       symbol;
+    logic                   node_last;
   } capture_t;
 
   capture_t                  cap_issue;
@@ -777,6 +885,10 @@ module cfy_seq_sched
     cap_issue.lane_lo = op_group_en_o ? LANE_IDX_W'(LANE_IDX_W'(op_group_o) << L1_ROW_LOG2) : '0;
     cap_issue.width_log2 = (size_log2 < chunk_log2) ? LANE_LOG2_W'(size_log2) :
                                                       LANE_LOG2_W'(chunk_log2);
+    cap_issue.kind = fast_class_q;
+    cap_issue.level = fast_level_q;
+    cap_issue.symbol = sym_q;
+    cap_issue.node_last = last_symbol;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -800,11 +912,11 @@ module cfy_seq_sched
   // The node starts with its first capture, by when the decision before it
   // has reached the slot table
   assign node_start_o     = cap_valid_o && cap_q[CAP_STAGES-1].first;
-  assign node_kind_o      = fast_class_q;
-  assign node_level_o     = fast_level_q;
-  assign node_size_log2_o = NODE_SIZE_W'(n_level - fast_level_q);
-  assign node_base_o      = POS_W'(POS_W'(sym_q) << m_log2_i);
-  assign node_last_o      = last_symbol;
+  assign node_kind_o      = cap_q[CAP_STAGES-1].kind;
+  assign node_level_o     = cap_q[CAP_STAGES-1].level;
+  assign node_size_log2_o = NODE_SIZE_W'(n_level - cap_q[CAP_STAGES-1].level);
+  assign node_base_o      = POS_W'(POS_W'(cap_q[CAP_STAGES-1].symbol) << m_log2_i);
+  assign node_last_o      = cap_q[CAP_STAGES-1].node_last;
 
 
   // ==========================================================================
@@ -833,20 +945,26 @@ module cfy_seq_sched
   // Fast nodes. The select and the op issued with it are never held, so no
   // staging register may be full and no partial sums awaited by then.
   `CFY_ASSERT_NEVER(a_node_leaf, issue_slot && fast_here && is_leaf)
-  `CFY_ASSERT_NEVER(a_node_ahead, (pre_issue || ahead_state) && (node_busy_i || psum_wait_q))
+  `CFY_ASSERT_NEVER(a_node_ahead,
+                   (pre_issue || ahead_state) && (psum_wait_q || (node_busy_i && long_drain_q)))
+  `CFY_ASSERT_NEVER(a_node_select_busy, ahead_state && node_busy_i)
   `CFY_ASSERT_NEVER(a_node_pre, pre_issue && fast_here)
   `CFY_ASSERT(
       a_node_level,
       fast_q && issue_slot |-> fast_level_q >= LEVEL_W'(1) && fast_level_q < leaf_level && level_q <= fast_level_q + 1)
   `CFY_ASSERT(a_pass_shape,
               pass_q && issue_slot |-> is_l1 && !g_op_q && fast_level_q == LEVEL_W'(1))
-  `CFY_ASSERT(a_node_done_wait, run_i && node_done_i |-> sched_q == SCH_NODE)
-  `CFY_ASSERT(a_psum_done_wait, node_psum_done_i |-> psum_wait_q || !run_i || last_symbol)
-  `CFY_ASSERT_NEVER(a_node_capture_busy, cap_valid_o && cap_q[CAP_STAGES-1].first && node_busy_i)
+  `CFY_ASSERT(a_node_done_wait, run_i && node_done_i |-> sched_q == SCH_NODE || psum_wait_q)
+  `CFY_ASSERT(a_psum_with_done, node_done_i |=> node_psum_done_i)
+  `CFY_ASSERT(a_psum_after_done, node_psum_done_i |-> $past(node_done_i))
   `CFY_ASSERT(
       a_capture_lanes,
       cap_valid_o |-> 32'(cap_lane_lo_o) + (32'd1 << cap_width_log2_o) <= (32'd1 << lane_log2))
   `CFY_ASSERT(a_node_span, fast_q |-> (32'(sym_q) & (32'(span_q) - 32'd1)) == 0)
+  `CFY_ASSERT_NEVER(a_zero_frozen_alone, frozen_zero && (frozen_now || frozen_early || frozen_ahead))
+  `CFY_ASSERT_NEVER(a_zero_open_wrap, zero_op && zero_open_q == '1)
+  `CFY_ASSERT_NEVER(a_zero_late_twice, zero_late_q && zero_op)
+  `CFY_ASSERT(a_zero_late_state, run_i && zero_late_q |-> sched_q == SCH_NODE)
 
   // ==========================================================================
   // Cover points
@@ -936,7 +1054,7 @@ module cfy_seq_sched
       node_q       <= '0;
     end else if (cand_start_i) begin
       node_known_q <= '0;
-    end else if ((do_issue || pre_issue) && last_chunk && !is_leaf && !pass_q) begin
+    end else if ((do_issue || pre_issue) && last_chunk && !is_leaf && !pass_q && !zero_here) begin
       node_known_q[level_q] <= 1'b1;
       node_q[level_q]       <= sym_q >> (leaf_level - level_q);
     end
@@ -949,6 +1067,6 @@ module cfy_seq_sched
 `endif
 
   logic unused_surv;
-  assign unused_surv = ^{surv_all_frozen_i, surv_i, early_term_i};
+  assign unused_surv = ^{surv_all_frozen_i, surv_i, early_term_i, node_psum_done_i};
 
 endmodule

@@ -223,7 +223,8 @@ struct PendingSurv {
   // with node_end
   bool node = false;
   bool node_end = false;
-  int split = -1;  // node element flipped by decision 1, -1 for REP
+  bool zero = false;  // update of a rate-0 node that does not end the codeword
+  int split = -1;     // node element flipped by decision 1, -1 for REP
 };
 
 // ============================================================================
@@ -239,6 +240,9 @@ class Bench {
 
   int failures() const { return failures_; }
   size_t last_nodes() const { return nodes_.size(); }
+
+  // A rate-0 node that does not end the codeword takes the short path
+  bool zero_node(const NodeRef& nr) const { return nr.cls == kRate0 && nr.first + nr.size != N_; }
 
   // Cycles from a node's first capture to node_done, by class
   void print_node_cycles() const {
@@ -384,10 +388,9 @@ class Bench {
       }
 #ifndef CORE_SMOKE_NODE
       // cfy_node writes the staging register after the last survivors
-      if (emit && emit->node_end) {
-        node_done_at_ = cycle_ + 1 + (fixed_latency_ > 0 ? 0 : rng_() % 3);
+      if (emit && emit->node_end && !emit->zero) {
+        node_done_at_ = cycle_ + 2 + (fixed_latency_ > 0 ? 0 : rng_() % 3);
         start_busy();
-        if (psum_done_at_ < cycle_ + 3) psum_done_at_ = cycle_ + 3;
       }
 #endif
       drive_node_flags();
@@ -450,8 +453,14 @@ class Bench {
         int s = top_->frozen_symbol_o;
         frozen_pulses++;
         if (!all_frozen(s)) fail("frozen pulse on symbol " + std::to_string(s));
-        if (node_of_symbol_[s] >= 0) fail("frozen pulse inside a node, symbol " + std::to_string(s));
-        schedule(2, [this]() { decided_ += M_; });
+        int k = node_of_symbol_[s];
+        if (k >= 0 && !(zero_node(nodes_[k]) && nodes_[k].first == s * M_)) {
+          fail("frozen pulse inside a node, symbol " + std::to_string(s));
+        }
+        // A rate-0 node off the end of the codeword takes its partial sums
+        // from a frozen pulse of its first symbol
+        int span = k >= 0 ? nodes_[k].size : M_;
+        schedule(2, [this, span]() { decided_ += span; });
       }
       if (top_->cap_valid_o) {
         on_capture(&lpn_queue, &last_emit, &reset_now);
@@ -601,6 +610,7 @@ class Bench {
 #ifdef CORE_SMOKE_NODE
     path_taken_at_ = 0;
     crc_taken_at_ = 0;
+    zero_expect_.clear();
 #endif
     for (int p = 0; p < kLmax; p++) node_x_[p].clear();
   }
@@ -630,18 +640,19 @@ class Bench {
     top_->stage_path_taken_i = path_taken_at_ != 0 && cycle_ == path_taken_at_;
     top_->stage_crc_taken_i = crc_taken_at_ != 0 && cycle_ == crc_taken_at_;
 #endif
+    // cfy_path writes a node's partial sums in the cycle of node_done, so a
+    // look-up from that cycle on sees them, and node_psum_done follows
     if (node_done_at_ != 0 && cycle_ == node_done_at_) {
       top_->node_done_i = 1;
+      decided_ += node_.size;
+      psum_done_at_ = cycle_ + 1;
       node_count_[node_.cls]++;
       node_cycles_[node_.cls] += cycle_ - node_cap_first_;
       node_min_size_[node_.cls] = std::min(node_min_size_[node_.cls], node_.size);
       node_max_size_[node_.cls] = std::max(node_max_size_[node_.cls], node_.size);
       if (node_steps_ == 0) finish_node();
     }
-    if (psum_done_at_ != 0 && cycle_ == psum_done_at_) {
-      top_->node_psum_done_i = 1;
-      decided_ += node_.size;
-    }
+    if (psum_done_at_ != 0 && cycle_ == psum_done_at_) top_->node_psum_done_i = 1;
     top_->node_busy_i = busy_from_ != 0 && cycle_ >= busy_from_ && cycle_ < busy_until_;
   }
 
@@ -727,9 +738,27 @@ class Bench {
 #ifdef CORE_SMOKE_NODE
     (void)queue;
     (void)last_emit;
+    if (zero_node(node_)) {
+      // The update of a short-path node is checked when it is sent, which
+      // may be after the next node has started
+      ZeroStep z;
+      z.symbol = node_.first / M_;
+      z.last_symbol = (node_.first + node_.size) / M_ - 1;
+      z.checked = node_checked_;
+      for (int p = 0; p < kLmax; p++) z.c0[p] = p < active_ ? origins_[p].c0 : 0;
+      zero_expect_.push_back(z);
+    }
 #else
     schedule_steps(queue, last_emit);
 #endif
+    if (zero_node(node_)) {
+      node_count_[node_.cls]++;
+      node_cycles_[node_.cls] += cycle_ - node_cap_first_;
+      node_min_size_[node_.cls] = std::min(node_min_size_[node_.cls], node_.size);
+      node_max_size_[node_.cls] = std::max(node_max_size_[node_.cls], node_.size);
+      node_live_ = false;
+      nodes_done_++;
+    }
   }
 
   // Steps as cfy_node and cfy_lpn would deliver them: rate-0 one update,
@@ -760,6 +789,7 @@ class Bench {
       ps.all_frozen = update && k == 0;
       ps.split = ps.all_frozen ? -1 : splits[k - (update ? 1 : 0)];
       ps.node_end = k == node_steps_ - 1;
+      ps.zero = zero_node(node_);
       ps.last = last && ps.node_end;
       ps.early_term = ps.node_end && cand_.event == Event::kEarlyTerm && !et_fired_ &&
                       last_symbol >= cand_.event_symbol;
@@ -783,9 +813,16 @@ class Bench {
 
   void start_busy() {
     bool perf = fixed_latency_ > 0;
-    psum_done_at_ = node_done_at_ + 1 + (perf ? 0 : rng_() % 5);
+    psum_done_at_ = node_done_at_ + 1;
     busy_from_ = node_done_at_;
-    busy_until_ = node_done_at_ + (perf ? 0 : rng_() % 13);
+    busy_until_ = node_done_at_ + (perf ? 0 : rng_() % (long_drain() ? 13 : 5));
+  }
+
+  // cfy_path and cfy_crc take a staging register within four cycles of
+  // node_done, except that of a rate-1 or SPC node of 32 symbols or more or
+  // of 128 positions, and the scheduler counts on it
+  bool long_drain() const {
+    return (node_.cls == kRate1 || node_.cls == kSpc) && (node_.size / M_ >= 32 || node_.size >= 128);
   }
 
   void node_emitted(const PendingSurv& ps) {
@@ -796,7 +833,7 @@ class Bench {
 #ifdef CORE_SMOKE_NODE
     follow_paths(ps);
 #else
-    if (!ps.node_end) return;
+    if (!ps.node_end || ps.zero) return;
     schedule(2, [this]() { finish_node(); });
 #endif
   }
@@ -857,6 +894,10 @@ class Bench {
   }
 
   void on_step(std::deque<PendingSurv>* queue, uint64_t* last_emit) {
+    if (!zero_expect_.empty()) {
+      on_zero_step(queue, last_emit);
+      return;
+    }
     if (!node_live_ || node_steps_seen_ >= int(node_kinds_.size())) {
       fail("node step outside a node");
       return;
@@ -888,6 +929,41 @@ class Bench {
     static const int kBitLatency[] = {1, 2, 4, 7};
     uint64_t at = cycle_ + (fixed_latency_ > 0 ? (kind == 'u' ? 1 : kBitLatency[cand_.l])
                                                : 1 + rng_() % 6);
+    if (at <= *last_emit) at = *last_emit + 1;
+    *last_emit = at;
+    ps.cycle = at;
+    queue->push_back(ps);
+  }
+
+  void on_zero_step(std::deque<PendingSurv>* queue, uint64_t* last_emit) {
+    ZeroStep z = zero_expect_.front();
+    zero_expect_.pop_front();
+    if (!top_->step_all_frozen_o || !top_->step_end_o || top_->step_last_o ||
+        int(top_->step_symbol_o) != z.symbol) {
+      fail("rate-0 node at symbol " + std::to_string(z.symbol) + ": step flags");
+    }
+    for (int p = 0; p < lpn_active_ && z.checked; p++) {
+      int got = int(get_bits(top_->step_upd_cost_o, p * 12, 12));
+      if (got != z.c0[p]) {
+        fail("rate-0 node at symbol " + std::to_string(z.symbol) + " position " +
+             std::to_string(p) + ": update " + std::to_string(got) + ", expected " +
+             std::to_string(z.c0[p]));
+        break;
+      }
+    }
+    if (z.checked) node_step_checks_++;
+    PendingSurv ps;
+    ps.node = true;
+    ps.zero = true;
+    ps.symbol = z.symbol;
+    ps.all_frozen = true;
+    ps.node_end = true;
+    ps.last = false;
+    ps.early_term = cand_.event == Event::kEarlyTerm && !et_fired_ &&
+                    z.last_symbol >= cand_.event_symbol;
+    et_fired_ = et_fired_ || ps.early_term;
+    // cfy_lpn releases an update in the cycle after it
+    uint64_t at = cycle_ + 1;
     if (at <= *last_emit) at = *last_emit + 1;
     *last_emit = at;
     ps.cycle = at;
@@ -1006,13 +1082,22 @@ class Bench {
     node_min_size_[node_.cls] = std::min(node_min_size_[node_.cls], node_.size);
     node_max_size_[node_.cls] = std::max(node_max_size_[node_.cls], node_.size);
     bool perf = fixed_latency_ > 0;
-    psum_done_at_ = cycle_ + 1 + (perf ? 0 : rng_() % 5);
-    path_taken_at_ = cycle_ + 1 + (perf ? 0 : rng_() % 6);
-    crc_taken_at_ = cycle_ + 1 + (perf ? 0 : rng_() % 10);
+    decided_ += node_.size;
+    psum_done_at_ = cycle_ + 1;
+    path_taken_at_ = cycle_ + 1 + (perf ? 0 : rng_() % (long_drain() ? 6 : 4));
+    crc_taken_at_ = cycle_ + 1 + (perf ? 0 : rng_() % (long_drain() ? 10 : 4));
     node_live_ = false;
     nodes_done_++;
   }
 
+  struct ZeroStep {
+    int symbol = 0;
+    int last_symbol = 0;
+    bool checked = true;
+    int c0[kLmax] = {};
+  };
+
+  std::deque<ZeroStep> zero_expect_;
   std::vector<Origin> origins_;
   NodePath node_path_[kLmax];
   std::vector<char> node_kinds_;
@@ -1285,6 +1370,7 @@ class Bench {
     if (node_next_ != nodes_.size()) fail("node count");
     int frozen_symbols = 0;
     for (int s : walked_) frozen_symbols += all_frozen(s);
+    for (const NodeRef& nr : nodes_) frozen_symbols += zero_node(nr);
     if (frozen_pulses != frozen_symbols) fail("frozen pulse count");
   }
 

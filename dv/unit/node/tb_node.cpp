@@ -349,6 +349,8 @@ struct Stats {
   uint64_t first_step_max = 0;
   uint64_t step_gap_max = 0;
   uint64_t step_gap[3] = {};  // steps 1, 2 and more cycles after the survivors before them
+  uint64_t behind_update = 0;  // steps sent before the survivors of the update before them
+  uint64_t behind_stage = 0;   // first steps held by the staging register of the node before
   // Cycles from the last capture to node_done, by class, log2 L and steps
   uint64_t node_min[5][4][kLmax + 1] = {};
   uint64_t node_max[5][4][kLmax + 1] = {};
@@ -605,11 +607,13 @@ void Bench::run_node(bool last_node) {
   const bool abort_node = opt_.aborts && rng_.chance(10);
   const uint64_t abort_at = cycle + rng_.below(40);
 
-  // Captures wait for the staging register of the node before
+  // Chunks, steps and the staging register of the node before
   size_t next_chunk = 0;
   uint64_t last_capture = 0;
   int sent = 0;
-  bool in_flight = false;
+  int updates_out = 0;
+  bool decision_out = false;
+  bool stage_blocked = false;
   uint64_t release_cycle = 0;
   uint64_t last_progress = cycle;
   struct Release {
@@ -622,6 +626,7 @@ void Bench::run_node(bool last_node) {
   std::deque<Release> releases;
   bool done = false;
   bool started = false;
+  const bool zero = kind == kRate0 && !last_node;
   Step expect;
   int symbol = base >> m_log2_;
 
@@ -629,17 +634,23 @@ void Bench::run_node(bool last_node) {
     // outputs of this cycle
     if (dut_->step_valid_o) {
       TB_CHECK(started, "step before the node's last capture");
-      TB_CHECK(!in_flight, "step %d while the survivors of step %d are outstanding", sent, sent - 1);
+      TB_CHECK(!stage_pending_, "step beside the staging register of the node before");
+      TB_CHECK(!decision_out, "step %d while the survivors of a decision are outstanding", sent);
       TB_CHECK(sent < model.steps(), "%s node sent more than %d steps", kind_name(kind),
                model.steps());
-      if (sent == 0) {
+      if (sent == 0 && stage_blocked) {
+        ++stats_.behind_stage;
+      } else if (sent == 0) {
         TB_CHECK(cycle - last_capture <= kFirstStepCycles,
                  "first step %" PRIu64 " cycles after the last capture", cycle - last_capture);
         stats_.first_step_max = std::max(stats_.first_step_max, cycle - last_capture);
-      } else {
-        TB_CHECK(cycle >= release_cycle, "step %d before the release of step %d", sent, sent - 1);
+      } else if (updates_out == 0) {
+        TB_CHECK(cycle > release_cycle, "step %d before the release of step %d", sent, sent - 1);
         stats_.step_gap_max = std::max(stats_.step_gap_max, cycle - release_cycle);
         ++stats_.step_gap[std::min<uint64_t>(cycle - release_cycle, 3) - 1];
+      } else {
+        // A step may follow an update before the update's survivors
+        ++stats_.behind_update;
       }
       expect = model.step(sent);
       check_step(model, sent, expect, last_node, symbol);
@@ -661,15 +672,21 @@ void Bench::run_node(bool last_node) {
       } else {
         latency = 1 + rng_.below(opt_.lat_max);
       }
-      r.at = cycle + latency;
+      r.at = std::max(cycle + latency, releases.empty() ? 0 : releases.back().at + 1);
       releases.push_back(r);
-      in_flight = true;
+      if (r.all_frozen) {
+        ++updates_out;
+      } else {
+        decision_out = true;
+      }
       ++sent;
       ++stats_.steps;
       last_progress = cycle;
     }
     if (dut_->node_done_o) {
-      TB_CHECK(!in_flight && sent == model.steps(), "node_done before the last step's survivors");
+      TB_CHECK(!zero, "node_done of a rate-0 node that does not end the codeword");
+      TB_CHECK(!decision_out && updates_out == 0 && sent == model.steps(),
+               "node_done before the last step's survivors");
       TB_CHECK(dut_->stage_valid_o && dut_->node_busy_o, "node_done without the staging register");
       check_stage(model, kind, nu, level, base, last_node);
       stage_pending_ = true;
@@ -707,7 +724,9 @@ void Bench::run_node(bool last_node) {
       node_started = true;
       capture_from = cycle + rng_.below(3);
     }
-    if (cycle >= capture_from && next_chunk < chunks.size() && !dut_->node_busy_o &&
+    // A node of the long path may be captured beside the staging register of
+    // the node before, and a short-path rate-0 node only once it is taken
+    if (cycle >= capture_from && next_chunk < chunks.size() && (!dut_->node_busy_o || !zero) &&
         rng_.chance(80)) {
       drive_chunk(chunks[next_chunk]);
       if (chunks[next_chunk].last) {
@@ -742,14 +761,38 @@ void Bench::run_node(bool last_node) {
         dut_->surv_hyp_i |= static_cast<uint64_t>(hyp) << (i * kHypW);
       }
       release_cycle = cycle;
-      in_flight = false;
+      if (r.all_frozen) {
+        --updates_out;
+      } else {
+        decision_out = false;
+      }
+      // A rate-0 node off the end of the codeword ends with its update's
+      // survivors, and writes no staging register
+      if (zero && r.node_end) {
+        const uint64_t took = cycle - last_capture;
+        uint64_t& count = stats_.node_count[kind][l_log2_][model.steps()];
+        uint64_t& least = stats_.node_min[kind][l_log2_][model.steps()];
+        uint64_t& most = stats_.node_max[kind][l_log2_][model.steps()];
+        least = count ? std::min(least, took) : took;
+        most = count ? std::max(most, took) : took;
+        ++count;
+        done = true;
+      }
       releases.pop_front();
       last_progress = cycle;
     }
+    if (started && sent == 0 && stage_pending_) stage_blocked = true;
     drain_stage();
     TB_CHECK(cycle - last_progress < kWatchdog, "%s node (nu %d, L %d) stalled after %d steps",
              kind_name(kind), nu, list, sent);
     tick();
+  }
+  if (zero) {
+    for (int i = 0; i < 3; ++i) {
+      TB_CHECK(!dut_->node_done_o && !dut_->stage_valid_o && !dut_->step_valid_o,
+               "output of a rate-0 node after its update");
+      tick();
+    }
   }
 
   // The list after the node
@@ -867,11 +910,13 @@ int Bench::run() {
               stats_.saturated, stats_.rep_clipped, stats_.ties, stats_.odd_parity, stats_.narrow,
               stats_.aborts);
   std::printf("first step at most %" PRIu64 " cycles after the last capture, a later step at most %"
-              PRIu64 " after the survivors (1: %" PRIu64 ", 2: %" PRIu64 ", more: %" PRIu64 ")\n",
+              PRIu64 " after the survivors (1: %" PRIu64 ", 2: %" PRIu64 ", more: %" PRIu64
+              "), %" PRIu64 " behind an update, %" PRIu64 " first steps held by a staging register\n",
               stats_.first_step_max, stats_.step_gap_max, stats_.step_gap[0], stats_.step_gap[1],
-              stats_.step_gap[2]);
+              stats_.step_gap[2], stats_.behind_update, stats_.behind_stage);
   if (opt_.report) {
-    std::printf("cycles from the last capture to node_done (class, L, steps: least, most, nodes)\n");
+    std::printf("cycles from the last capture to node_done, or to the survivors of a rate-0 node "
+                "off the end of the codeword (class, L, steps: least, most, nodes)\n");
     for (int kind = 1; kind <= 4; ++kind) {
       for (int l = 0; l <= kLog2Lmax; ++l) {
         for (int steps = 1; steps <= kLmax; ++steps) {
