@@ -621,10 +621,12 @@ class Bench {
         }
       }
     }
+    // Held op slots after the op stream has resumed; those before it are
+    // already in the cycle of the first op after the node
     if (top_->probe_hold_o) {
       for (auto it = open_.rbegin(); it != open_.rend(); ++it) {
         if (it->captured) {
-          it->hold++;
+          if (it->next_issue >= 0) it->hold++;
           break;
         }
       }
