@@ -114,7 +114,7 @@ module cfy_node
     end
   end
 
-  // A rate-0 node that does not end the codeword takes the short path: its
+  // A rate-0 node that does not end the codeword takes the short path. Its
   // one update leaves from a pipe of its own, so that the next node can be
   // captured behind it, and it writes no staging register.
   logic main_start;
@@ -491,11 +491,12 @@ module cfy_node
   end
 
   // A step is formed from the registered list state when no decision is in
-  // flight, and once the staging register of the node before has been taken,
-  // so that no survivors reach cfy_path and cfy_crc before it. An update keeps every position in place, so the step after it
-  // leaves in the next cycle, behind it. The step after a split is taken
-  // from the costs prepared for every survivor source and hypothesis, when
-  // they were ready before the release; otherwise one cycle later.
+  // flight, and once the staging register of the node before has been
+  // taken, so that no survivors reach cfy_path and cfy_crc before it. An
+  // update keeps every position in place, so the step after it leaves in
+  // the next cycle, behind it. The step after a split is taken from the
+  // costs prepared for every survivor source and hypothesis, when they were
+  // ready before the release; otherwise one cycle later.
   assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready && !dec_flight_q
                      && !stage_valid;
   assign table_go = released_split && more_steps && table_ok_q;

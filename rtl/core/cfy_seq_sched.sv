@@ -859,9 +859,9 @@ module cfy_seq_sched
 
   // Capture. The PU output register holds an op's chunk three cycles after
   // its issue. Level-1 ops of a slot wider than a level-1 row fill one lane
-  // group of the slot per chunk.
-  // The node's descriptor travels with its chunks, because the walk may
-  // have moved on past a short-path node by its first capture
+  // group of the slot per chunk. The node's descriptor travels with its
+  // chunks, because the walk may have moved on past a short-path node by its
+  // first capture.
   typedef struct packed {
     logic                   first;
     logic                   last;
