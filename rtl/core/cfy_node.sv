@@ -826,7 +826,6 @@ module cfy_node
               node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC})
   `CFY_ASSERT_NEVER(a_capture_idle,
                    cap_valid_i && !node_start_i && !cap_zero_q && phase_q != PHASE_RUN)
-  `CFY_ASSERT_NEVER(a_capture_busy, cap_valid_i && cap_zero && stage_valid)
   `CFY_ASSERT_NEVER(a_step_beside_stage, (send || zero_go) && stage_valid)
   `CFY_ASSERT(a_capture_slice, cap_valid_i |-> 32'(chunk_end) <= (32'(LANES) >> l_log2_q))
   `CFY_ASSERT_NEVER(a_surv_unexpected,

@@ -370,22 +370,22 @@ module cfy_seq_sched
                                    !node_busy_i));
 
   // After a node, the first op waits until the node's partial sums can be
-  // looked up. The capture of a short-path node waits while the staging
-  // register of the node before still holds its bits, because its update
-  // leaves at a fixed cycle. A node of the long path is captured beside the
-  // staging register and holds its steps instead. Leaf ops wait until the
-  // update of a short-path node is ahead of their costs.
+  // looked up. A node of the long path is captured beside the staging
+  // register of the node before and holds its steps instead. Leaf ops wait
+  // until the update of a short-path node is ahead of their costs.
   //
-  // The survivors of a leaf op come at least four cycles after its issue,
+  // No survivors may come before cfy_path and cfy_crc have taken the staging
+  // register. Those of a leaf op come at least four cycles after its issue,
   // and the first leaf op after a node issues at least one cycle after
-  // node_done. cfy_path and cfy_crc take a staging register within four
-  // cycles of node_done unless it holds a rate-1 or SPC node of 32 symbols
-  // or more (five rows of survivor entries) or of 128 positions (eight CRC
-  // chunks), so leaf ops wait for the staging register only after such a
-  // node.
+  // node_done. The update of a short-path node comes back eight cycles after
+  // its last op, which issues with node_done at the earliest. Both units
+  // take the register within four cycles of node_done unless it holds a
+  // rate-1 or SPC node of 32 symbols or more (five rows of survivor entries)
+  // or of 128 positions (eight CRC chunks), so leaf ops and short-path
+  // nodes wait for the staging register only after such a node.
   assign node_finished = node_done_i || node_done_q || zero_late_q;
   assign issue_hold    = (sched_q == SCH_ISSUE) &&
-                         ((((is_leaf && long_drain_q) || zero_here) && node_busy_i) ||
+                         (((is_leaf || zero_here) && long_drain_q && node_busy_i) ||
                           (psum_wait_q && !node_done_i) ||
                           (is_leaf && zero_hold_q != '0));
 
@@ -947,6 +947,7 @@ module cfy_seq_sched
   `CFY_ASSERT_NEVER(a_node_leaf, issue_slot && fast_here && is_leaf)
   `CFY_ASSERT_NEVER(a_node_ahead,
                    (pre_issue || ahead_state) && (psum_wait_q || (node_busy_i && long_drain_q)))
+  `CFY_ASSERT_NEVER(a_zero_beside_stage, zero_op && node_busy_i && long_drain_q)
   `CFY_ASSERT_NEVER(a_node_select_busy, ahead_state && node_busy_i)
   `CFY_ASSERT_NEVER(a_node_pre, pre_issue && fast_here)
   `CFY_ASSERT(
