@@ -597,7 +597,7 @@ class Bench {
     if (top_->scr_valid_o && !leaves_.empty()) {
       int d = int(cycle_ - leaves_.front());
       leaves_.pop_front();
-      leaf_min_[c.m] = std::min(leaf_min_[c.m], d);
+      if (!c.expect_et) leaf_min_[c.m] = std::min(leaf_min_[c.m], d);
     }
     if (top_->cand_start_o) leaves_.clear();
     if (top_->probe_cap_valid_o) {
@@ -632,15 +632,16 @@ class Bench {
       }
       if (open_.empty() && !done_.empty()) done_.back().hold++;
     }
+    // A rate-0 node sends one step, and a node captured behind it may send
+    // its first step in the cycle of that step's survivors
     NodeRec* oldest = nullptr;
+    NodeRec* sender = nullptr;
     for (NodeRec& r : open_) {
-      if (r.end_surv < 0) {
-        oldest = &r;
-        break;
-      }
+      if (r.end_surv < 0 && !oldest) oldest = &r;
+      if (r.end_surv < 0 && !sender && !(r.kind == 1 && r.steps > 0)) sender = &r;
     }
-    if (top_->step_valid_o && oldest) {
-      NodeRec& r = *oldest;
+    if (top_->step_valid_o && sender) {
+      NodeRec& r = *sender;
       if (r.first_step < 0) r.first_step = int64_t(cycle_ - r.cap_last);
       if (!top_->step_all_frozen_o && r.first_split < 0) r.first_split = int64_t(cycle_ - r.cap_last);
       if (r.released_once) r.reform_max = std::max(r.reform_max, int(cycle_ - r.released));
