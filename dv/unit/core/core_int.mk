@@ -23,7 +23,7 @@ RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(wildcard $(ROOT)/rtl/core/*.sv) \
        $(ROOT)/dv/unit/core/core_int_top.sv
 
-.PHONY: run perf build
+.PHONY: run perf nodes build
 
 run: build
 	$(BUILD)/Vcore_int_top --seed=$(SEED) --count=$(COUNT) +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -31,6 +31,11 @@ run: build
 # Cycle budget workloads, with the (1024, 480) case held to 2,000 cycles
 perf: build
 	$(BUILD)/Vcore_int_top --seed=$(SEED) --perf +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Random fast-node candidates against the model, with the cycles of every
+# node by class, size and list shape (FAST=1)
+nodes: build
+	$(BUILD)/Vcore_int_top --seed=$(SEED) --count=$(COUNT) --nodes +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 build: $(BUILD)/Vcore_int_top
 
