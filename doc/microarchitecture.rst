@@ -330,9 +330,10 @@ latency of a wider symbol (2, 3, 5 or 8), because those PMs are registered
 only at the end of that cycle. The symbol then takes the two-cycle ranking,
 and the decision is held for one cycle and ranked from the registered PMs,
 with the same survivors as in a later cycle. The decode core never sends a
-symbol that early, and ``cfy_node`` sends a step no earlier than the cycle
-after the survivors of the step before it (Section 6.4), so every split of
-a node takes the latency of the M = 1 column.
+symbol that early. ``cfy_node`` sends the step after a decision no earlier
+than the cycle after that decision's survivors, and the step after an update
+in the update's release cycle (Section 6.4), so every split of a node takes
+the latency of the M = 1 column.
 
 4.7 Decisions
 -------------
@@ -408,26 +409,89 @@ Level 2 or pass, W > 32          32·c        32·(c mod    min(ν, 5)
 
 ``node_start`` is pulsed with the first capture, by which time the decision
 before the node has reached the slot table. ``node_kind``, ``node_level``,
-``node_size_log2``, ``node_base`` and ``node_last`` hold from the node's
-first op until ``node_done``. The scheduler then holds ops as listed in the
-table below.
+``node_size_log2``, ``node_base`` and ``node_last`` travel with the node's
+chunks through the three capture stages and are valid with ``node_start``,
+because the walk may have moved on by then. The scheduler then holds ops as
+listed in the table below.
 
-====================  ===========================  ===========================
-Input                 Held until it is seen        Ops held
-====================  ===========================  ===========================
-``node_done``         Last step released, staging  Load of the next symbol
-                      register written
-``node_psum_done``    Partial sums can be looked   First op after the node
-                      up
-``node_busy`` low     Staging register drained     Every leaf op and every op
-                                                   that computes a node
-====================  ===========================  ===========================
+=================================  ===========================  ===========================
+Input                              Held until it is seen        Ops held
+=================================  ===========================  ===========================
+``surv_valid`` with ``node_end``   Last step released           Load of the next symbol
+``node_done``                      Staging register written     First op after the node
+``node_busy`` low                  Staging register drained     After a long drain, every
+                                                                leaf op and every op that
+                                                                computes a short-path
+                                                                rate-0 node
+=================================  ===========================  ===========================
+
+``cfy_path`` writes the node's partial sums in the first cycle of the
+staging register, which is the cycle of ``node_done``, so the first op
+after the node issues with ``node_done``. The scheduler checks that
+``node_psum_done`` follows in the next cycle. A node of the long path may be
+captured while the staging register of the node before drains, and
+``cfy_node`` holds its steps until the register has been taken.
+
+No survivors may reach ``cfy_path`` and ``cfy_crc`` before both have taken
+the staging register. The survivors of a leaf op come at least four cycles
+after its issue, and the first op after a node is never a leaf, so the
+first leaf op issues at least one cycle after ``node_done``. The update of
+a short-path node comes back eight cycles after its last op, which issues
+with ``node_done`` at the earliest. Both units take the register within
+four cycles of ``node_done`` (Section 4.10), except after a long drain: a
+rate-1 or SPC node of 32 symbols or more, whose entries can fill five rows,
+or of 128 positions, whose bits take eight CRC chunks. Only after such a
+node do leaf ops and short-path nodes wait for ``node_busy`` to fall.
+
+A rate-0 node that does not end the codeword takes the short path. It has
+no information bit, so it needs no staging register, and the walk goes on
+in the cycle after its last op, as after an all-frozen symbol. In that
+cycle ``frozen_valid`` is pulsed for the node's first symbol. By the rule
+of ``cfy_psum`` a block of zeros at the node's base clears every level that
+the node clears, and the levels inside the node that it clears as well are
+written again before they are read. The node's ops write no LL row, because
+the g after the node may write the same row in the next cycle and nothing
+reads the node's level before then. The walk goes on one cycle later in two
+cases: when the node's last op issues with a look-ahead select, whose
+decision takes the partial-sum update of the next cycle, and when that op
+issues in the first cycle of the node's symbol, before the look-up of the
+symbol after the node has returned.
+
+The update of a short-path node reaches ``cfy_lpn`` seven cycles after the
+node's last op. The costs of a leaf op reach it three cycles after the
+issue, four at M = 4, so a leaf op issues no earlier than five cycles after
+that op (four at M = 4). A short-path node stays open from its last op
+until the survivors of its update, and a node of the long path until
+``node_done``. Updates come back in order, and a short-path node that is
+open is older than any node of the long path.
+
+The cycles that a node adds to the op stream, from the cycle after its last
+op to the first op after it, held leaf ops included, are listed in the table
+below for nodes that are not held by the staging register of the node
+before. They were measured by ``make -f dv/unit/core/core_int.mk perf
+FAST=1`` and by its ``nodes`` target with seeds 1 and 2, over every node
+that does not end the codeword. A rate-1 node takes min(L - 1, Nv) splits
+and an SPC node min(L, Nv) - 1.
+
+=======  ==========  ==========  ==========  ==========
+Class    L = 1       L = 2       L = 4       L = 8
+=======  ==========  ==========  ==========  ==========
+Rate-0   0 to 2      0 to 2      0 to 2      0 to 2
+REP      10          11          13          16
+Rate-1   9           10          22 to 23    63
+SPC      9           12          24          65
+=======  ==========  ==========  ==========  ==========
+
+A rate-0 node adds cycles only where a leaf op waits for its update. For
+the other classes the figure is the node's path through the capture, sums
+and pruning, listed by step in Specification, Section 7, followed by two
+cycles from the last survivors to the first op.
 
 The op that computes a node never runs as a look-ahead op, and the first op
 after a node issues without one, because no decision comes before it. When
 a node ends the codeword, the candidate is decoded once ``node_done`` has
-come and ``node_busy`` has fallen. A stopped candidate ends only after a node
-whose last capture has issued has sent ``node_done`` and its staging
+come and ``node_busy`` has fallen. A stopped candidate ends only after every
+node whose last op has issued has come back from pruning and the staging
 register has drained. A node stopped during its capture never completes and
 is cleared by the next ``cand_start``. Survivors of node steps
 (``sym_info.node``) are not counted among the symbols awaited by
@@ -438,7 +502,9 @@ is cleared by the next ``cand_start``. Survivors of node steps
 
 A fast node (Specification, Section 4.9) reaches ``cfy_path`` and
 ``cfy_crc`` twice: as node steps, which come through pruning like symbols,
-and once at its end as the staging register of ``cfy_node``.
+and once at its end as the staging register of ``cfy_node``. A short-path
+rate-0 node (Section 4.9) comes only as its update, and its partial sums
+come from the frozen pulse of its first symbol.
 
 A node step is a ``surv_valid`` pulse whose ``sym_info_t`` has ``node`` set.
 A split is applied to the slot table, the forks and the read pointers as a
@@ -474,10 +540,11 @@ elements that the block reaches, and a node in which the block sits at
 offset zero starts afresh. A node's codeword is selected by slot through the
 slot table left by its last step. A REP node's codeword is its decision on
 every element and a rate-0 node's is zero, so both repeat bit 0 of the
-record. ``node_psum_done`` is asserted in the cycle after the write, and a
-look-up requested from that cycle on sees the sums. ``cfy_node`` writes the
-staging register two cycles after the last survivors, when their decision
-has been applied, so the write is never delayed.
+record. ``cfy_node`` writes the staging register in the cycle after the
+last survivors, and the sums are written in the first cycle of
+``stage_valid``, where no decision can be applied, so the write is never
+delayed. A look-up requested in that cycle sees the sums, and
+``node_psum_done`` is asserted in the cycle after the write.
 
 The survivor memory entries written for each class are listed in the table
 below. The decided symbol of an entry is the node's u bits of that symbol.
@@ -532,9 +599,10 @@ A node that ends the codeword carries ``last`` on its last step, so
 ``cfy_crc`` ranks the paths after the update of the node's last chunk. A
 staged node is taken whatever the state of its candidate. After an early
 termination at its ``node_end`` step or an abort, both units still take it
-and pulse, and ``cand_start`` clears a take in progress. The scheduler
-issues no survivor update while the staging register is held
-(``a_no_survivors_beside_node`` in both units).
+and pulse, and ``cand_start`` clears a take in progress. No survivors come
+while the staging register is held (``a_no_survivors_beside_node`` in both
+units), because the scheduler holds leaf ops and ``cfy_node`` holds the
+steps of the next node until it has been taken.
 
 5. Processing units and LL memory
 =================================
@@ -782,7 +850,8 @@ chunks, which together hold exactly its Nv elements.
 ``cfy_node_sum`` forms C0 = Σ h·m, C1 = Σ (1 - h)·m and the parity of h for
 every slot in two registered stages. The first sums each group of 16 lanes,
 and the second adds the groups of a slot (16, 32, 64 or 128 lanes by L)
-into a 16-bit sum that accumulates over the chunks. The sums are kept whole
+into a 16-bit sum that accumulates over the chunks, loaded by the node's
+first chunk. The sums are kept whole
 and saturated at 4,095 where they are used, which gives the value of the
 specification because every term is non-negative. A node of N/2 positions
 sums to at most 65,024, so the sums never wrap.
@@ -825,15 +894,23 @@ p in bit p·W + e. A split forks these fields and codewords by the survivors'
 sources and applies the split's flips in the release cycle.
 
 The first step is formed from the registered state three cycles after the
-last capture and leaves from the step register in the fourth. The step
-after an all-frozen update is formed in the update's release cycle, because
-an update keeps every position in place. While a split is in flight, the
-costs of the next split are prepared for every source position and decision
-and registered, and in the release cycle each new position selects its cost
-by its survivor's source and hypothesis. When the next position was not
-found in time, the step is formed from the updated state one cycle later.
-A step therefore leaves one or two cycles after the survivors before it,
-never in the same cycle. The costs of inactive positions are sent as 0.
+last capture and leaves from the step register in the fourth. An update
+keeps every position in place, so the step after it is formed in the next
+cycle and leaves right behind it, before the update's survivors. While a
+split is in flight, the costs of the next split are prepared for every
+source position and decision and registered, and in the release cycle each
+new position selects its cost by its survivor's source and hypothesis. When
+the next position was not found in time, the step is formed from the
+updated state one cycle later. A step after a decision therefore leaves one
+or two cycles after its survivors, never in the same cycle. The costs of
+inactive positions are sent as 0.
+
+A node may be captured while the staging register of the node before is
+still held. Its steps then wait until both units have taken that register,
+so that no survivors reach ``cfy_path`` or ``cfy_crc`` before they do.
+Node survivors come back in the order of the steps, and each goes to the
+oldest step in flight: the updates of short-path nodes (Section 6.6), the
+node's own update, then its decision.
 
 6.5 Node end
 ------------
@@ -843,22 +920,44 @@ survivors, and ``node_done`` pulses in the next cycle, as ``stage_valid``
 rises. The u bits are
 formed by the butterfly u = x·F^{⊗ν} within each position's W bits, where
 the bits beyond the node are zero. A REP node records its decision v in bit
-0 of x and u, and a rate-0 node records zeros. ``node_busy`` equals
+0 of x and u, and a rate-0 node, which then ends the codeword, records
+zeros. ``node_busy`` equals
 ``stage_valid`` and falls in the cycle after both ``stage_path_taken`` and
 ``stage_crc_taken`` have been seen, which can arrive in either order or
 together.
 
 With the pruning latencies of Section 4.6 (1 for an update, and 1, 2, 4
-or 7 for a one-bit decision at L = 1, 2, 4 or 8), a node of S steps whose
-latencies add up to P takes 5 + S + P cycles from the last capture to
-``node_done``. The cycles of a node that takes every split are listed in
-the table below, as measured by ``unit_node_lpn_latency``.
+or 7 for a one-bit decision at L = 1, 2, 4 or 8), a node whose first step
+is not held by the staging register of the node before takes the cycles
+listed in the table below from the last capture to ``node_done``, for a
+node that takes every split, as measured by ``unit_node_lpn_latency``.
 
 =======  =======  =======  =======  =======
 Class    L = 1    L = 2    L = 4    L = 8
 =======  =======  =======  =======  =======
 Rate-0   7        7        7        7
-REP      9        10       12       15
+REP      8        9        11       14
 Rate-1   7        8        20       61
 SPC      7        10       22       63
 =======  =======  =======  =======  =======
+
+These rate-0 figures are those of a node that ends the codeword. Any other
+rate-0 node takes the short path of Section 6.6.
+
+6.6 Short path
+--------------
+
+A rate-0 node that does not end the codeword (``node_kind`` rate-0 and
+``node_last`` low at ``node_start``) leaves the step sequencer and the
+staging register alone. Its chunks pass the capture and sum stages like
+those of any node, but they mark no sums ready. Three cycles after its last
+capture, the one cycle in which the sums hold its chunks, its update is
+formed from them and from the positions and slots registered at its start,
+and it leaves from the step register in the next cycle. No decision comes
+between its start and its update, so a node captured behind it registers
+the same positions and slots. The first chunk of every node loads the sums
+instead of adding to them, so that the next node can be captured in the
+cycle after the last chunk of a short-path node. Up to two short-path
+updates can be in flight. A short-path node pulses no ``node_done`` and
+writes no staging register.
+
