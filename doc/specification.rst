@@ -397,8 +397,8 @@ the 2,000 frames of the acceptance run (``long_codeword`` in
 cycles for its list of 32 candidates without early termination.
 
 Each unit is built to the budget listed in the table below. The measured
-column comes from ``make -f dv/unit/core/core_int.mk perf`` and from the unit
-benches.
+column comes from ``make -f dv/unit/core/core_int.mk perf``, with ``FAST=1``
+for the fast-node rows, and from the unit benches.
 
 =============================================  ===========================  ==========================
 Step                                           Budget (cycles)              Measured (cycles)
@@ -420,22 +420,35 @@ Normalization and survivor update              0 to 1                       0, n
 All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
 Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
-Fast rate-0 node                               the chunks of the op that    not measured
-                                               computes its messages, its
-                                               update beside the next ops
-Fast REP node                                  those chunks, at most 2 for  not measured
-                                               the sums, one one-bit
-                                               pruning
-Fast rate-1 or SPC node                        that chunk, at most 4 to     not measured
-                                               the first split, T one-bit
-                                               prunings
-One-bit pruning, L = 8 / 4 / 2 / 1             1 + 6 / 3 / 1 / 0, then the  not measured
-                                               survivor update as above
-Node end (partial sums, survivors, CRC)        beside the next ops, a       not measured
-                                               survivor update waits only
-                                               while the CRC or the
-                                               survivor memory still takes
-                                               the node's bits
+Fast rate-0 node                               the chunks of the op that    the chunks, the next op in
+                                               computes its messages, its   the cycle after; a leaf op
+                                               update beside the next ops   in the 4 cycles after (3
+                                                                            at M = 4) waits for the
+                                                                            update, 0 to 2 cycles in
+                                                                            all; 1 more when the
+                                                                            node's op is the first of
+                                                                            its symbol or comes with a
+                                                                            look-ahead select; at the
+                                                                            end of the codeword, an
+                                                                            update and the node end
+                                                                            below
+Fast REP node                                  those chunks, at most 2 for  the chunks, 2 for the sums,
+                                               the sums, one one-bit        1 for the update ahead of
+                                               pruning                      the decision, one one-bit
+                                                                            pruning
+Fast rate-1 or SPC node                        that chunk, at most 4 to     that chunk, 2 (rate-1) or
+                                               the first split, T one-bit   4 (SPC) to the first
+                                               prunings                     split, T one-bit prunings
+One-bit pruning, L = 8 / 4 / 2 / 1             1 + 6 / 3 / 1 / 0, then the  1 + 6 / 3 / 1 / 0, the
+                                               survivor update as above     next split 1 cycle after
+                                                                            the survivors
+Node end (partial sums, survivors, CRC)        beside the next ops, a       first op 2 cycles after the
+                                               survivor update waits only   last survivors, with the
+                                               while the CRC or the         partial sums; survivors
+                                               survivor memory still takes  and CRC beside the next
+                                               the node's bits              ops, which wait only after
+                                                                            a rate-1 or SPC node of 32
+                                                                            symbols or 128 positions
 =============================================  ===========================  ==========================
 
 At M = 1 the costs are the leaf messages' magnitudes, registered once in the
