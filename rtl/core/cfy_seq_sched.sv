@@ -292,9 +292,15 @@ module cfy_seq_sched
   logic               ahead_ok;
 
   assign start_size_log2 = n_level - start_level;
+  // No node shallower than the g starts at the next symbol, so the g
+  // computes a fast node exactly when the look-up sets the g's own level.
+  // The bit is selected by registered state, away from the priority encoder.
+  logic start_fast;
+
+  assign start_fast = next_fast_bits[start_level[$clog2(LEVELS)-1:0]];
   assign ahead_ok = !current_all_q && !last_symbol && (start_level >= LEVEL_W'(3)) &&
                     (start_size_log2 <= LEVEL_W'(lane_log2)) && (!next_all || next_single) &&
-                    !(next_fast && next_fast_level == start_level);
+                    !start_fast;
 
   // ==========================================================================
   // LL read row, one cycle ahead
@@ -421,17 +427,25 @@ module cfy_seq_sched
                        (run_i && (sched_q == SCH_NODE) && (node_finished || main_end) &&
                         !last_symbol);
 
+  // The symbol of a look-up is chosen from registered state alone, so that
+  // the look-up result of the cycle reaches only the valid. A look-up in the
+  // first cycle of a symbol never meets a load, which issues the symbol's
+  // leaf op in that cycle only for a one-op symbol, and SCH_AHEAD is never
+  // the first cycle.
+  logic sym_first;
+
+  assign sym_first = run_i && (sched_q == SCH_ISSUE || sched_q == SCH_PRE) && first_cycle_q &&
+                     !single_now;
+
   always_comb begin
     sym_req_valid_o  = 1'b0;
-    sym_req_symbol_o = sym_next;
+    sym_req_symbol_o = sym_first ? sym_next : sym_next + SYM_W'(1);
     if (run_i && sched_q == SCH_LOOKUP) begin
       sym_req_valid_o  = 1'b1;
       sym_req_symbol_o = '0;
     end else if (lookup_load && next_single) begin
-      sym_req_valid_o  = (32'(sym_next) + 32'd1 < 32'(sym_count));
-      sym_req_symbol_o = sym_next + SYM_W'(1);
-    end else if ((issue_state || (run_i && sched_q == SCH_PRE)) && first_cycle_q && !single_now &&
-                 !last_symbol) begin
+      sym_req_valid_o = (32'(sym_next) + 32'd1 < 32'(sym_count));
+    end else if (sym_first && !last_symbol) begin
       sym_req_valid_o = 1'b1;
     end
   end
@@ -541,7 +555,16 @@ module cfy_seq_sched
   assign frozen_zero = (zero_load && do_issue) ||
                        (run_i && !stop_i && sched_q == SCH_NODE && zero_late_q);
   assign frozen_valid_o = frozen_now || frozen_early || frozen_ahead || frozen_zero;
-  assign frozen_symbol_o = frozen_early ? sym_next : sym_q;
+
+  // The symbol is chosen from registered state alone, as for the look-ups.
+  // Only an early pulse names the next symbol, and it comes in SCH_WAIT or
+  // with an all-frozen leaf op that is not itself a select.
+  logic frozen_next;
+
+  assign frozen_next = (sched_q == SCH_WAIT) ||
+                       (is_leaf && current_all_q &&
+                        (sched_q == SCH_ISSUE || (sched_q == SCH_AHEAD && !ahead_leaf_q)));
+  assign frozen_symbol_o = frozen_next ? sym_next : sym_q;
 
   // Read pointers switch to the own slice from the operand cycle of the
   // level's last chunk. A look-ahead select shares its cycle with the op
@@ -938,8 +961,14 @@ module cfy_seq_sched
   `CFY_ASSERT_NEVER(a_pending_fork, written_pending_q && surv_valid_i && !surv_all_frozen_i)
   `CFY_ASSERT_NEVER(a_frozen_twice, frozen_now && frozen_early)
   `CFY_ASSERT_NEVER(a_frozen_ahead_twice, frozen_ahead && (frozen_now || frozen_early))
+  `CFY_ASSERT(a_frozen_symbol, frozen_valid_o |-> frozen_next == frozen_early)
   `CFY_ASSERT_NEVER(a_l1_leaf, psum_l1_req_valid_o && is_leaf)
   `CFY_ASSERT(a_lookup_load, load_next || load_ahead |-> lookup_load)
+  `CFY_ASSERT(a_start_fast,
+              run_i && issue_slot && is_leaf && !last_symbol |->
+              start_fast == (next_fast && next_fast_level == start_level))
+  `CFY_ASSERT_NEVER(a_lookup_first, lookup_load && next_single && sym_first)
+  `CFY_ASSERT_NEVER(a_ahead_first, sched_q == SCH_AHEAD && first_cycle_q)
   `CFY_ASSERT(a_row_ahead, issue_slot || pre_issue |-> rd_row_q == read_row(level_q, chunk_q))
 
   // Fast nodes. The select and the op issued with it are never held, so no
