@@ -136,112 +136,102 @@ carries another stamp than its part has in this run, when a port of a unit netli
 name, direction or width from the black box that ``cfy_top`` instantiates,
 and when a section of the timing report is missing or a line cannot be read.
 
-The ``make synth`` run of the RTL of commit 7d9f1c0 is listed unit by unit
-in the table below. Its stamp begins with 57de8b22, and it recorded commit
-3bf4469, which has the same RTL and flow setup. It has no latch and no Yosys
-check problem. The own
-logic of ``cfy_top`` is the two flops of the reset synchronizer and three
-cells beside them. Its group also holds the paths to the output ports, and
-its worst is from ``paddr_i`` through ``cfy_regs`` to ``pslverr_o``, with
-the port delays of Section 2 on both sides. Depth counts the cells between
-the start and end points of the worst WC path.
+The last ``make synth`` run is of commit f3cc1ad (stamp e6bbbb35), whose RTL
+is that of the shipped design. It took the netlists of 11 units from the
+run of commit 07307ba and synthesized ``cfy_seq`` and ``cfy_node`` again,
+and that run had in turn kept six units of the run of commit 9884695. Each
+kept netlist carries the stamp of its unit's files, which are the same in
+the three commits. The units are listed in the table below, with the worst
+WC setup slack of their path group in the assembled netlist, BC setup and
+hold, the logic depth of the worst WC path and the worst WC setup slack of
+the unit timed alone. The design has no latch and no Yosys check problem.
+The own logic of ``cfy_top`` is the reset synchronizer, and its group also
+holds the paths to the output ports, the worst being from ``paddr_i``
+through ``cfy_regs`` to ``pslverr_o``.
 
-=============  =========  ============  ======  ======  ==========  =====  ==========  ========
-Unit           Cells      Area (um2)    Flops   Macros  WC setup    Depth  BC setup    BC hold
-=============  =========  ============  ======  ======  ==========  =====  ==========  ========
-``cfy_top``    5          0.9           2       0       398.0 ps    10     650.4 ps    83.6 ps
-``cfy_seq``    2,490      349.8         383     0       867.2 ps    28     1,567.7 ps  35.9 ps
-``cfy_regs``   2,643      363.3         406     0       988.9 ps    12     1,285.1 ps  39.4 ps
-``cfy_pcms``   3,145      426.8         379     0       1,612.4 ps  10     1,929.4 ps  30.8 ps
-``cfy_crc``    12,240     1,374.4       549     0       435.8 ps    39     1,369.6 ps  38.1 ps
-``cfy_mask``   33,087     3,517.5       2,053   0       388.0 ps    39     1,335.6 ps  50.9 ps
-``cfy_enc``    60,808     7,398.2       5,249   0       817.5 ps    16     1,202.7 ps  36.1 ps
-``cfy_jobq``   84,353     12,593.0      15,441  3       764.2 ps    15     1,171.8 ps  -0.6 ps
-``cfy_lpn``    93,266     11,352.1      5,778   0       -444.8 ps   56     929.5 ps    38.1 ps
-``cfy_mpu``    105,268    11,894.1      5,074   0       -77.1 ps    51     1,120.0 ps  31.6 ps
-``cfy_lmem``   175,673    24,054.2      15,341  46      333.0 ps    22     1,339.9 ps  1.7 ps
-``cfy_llrin``  247,955    29,843.8      27,358  0       815.5 ps    30     1,408.6 ps  35.8 ps
-``cfy_path``   250,276    32,505.6      9,967   19      22.5 ps     48     1,169.2 ps  -2.0 ps
-Total          1,071,209  135,673.7     87,980  68      -444.8 ps          650.4 ps    -2.0 ps
-=============  =========  ============  ======  ======  ==========  =====  ==========  ========
+=============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
+Unit           Cells      Area (um2)    Flops   Macros  WC setup    BC setup    BC hold   Depth  Alone
+=============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
+``cfy_top``    5          0.9           2       0       386.6 ps    643.0 ps    80.8 ps   12     n/a
+``cfy_regs``   2,760      377.9         410     0       958.7 ps    1,268.8 ps  36.9 ps   12     386.6 ps
+``cfy_pcms``   3,145      426.8         379     0       1,612.4 ps  1,929.4 ps  30.8 ps   10     1,040.2 ps
+``cfy_seq``    3,286      473.0         558     0       689.8 ps    1,483.5 ps  28.3 ps   32     317.7 ps
+``cfy_crc``    32,658     3,744.5       1,202   0       577.3 ps    1,434.3 ps  37.2 ps   36     632.1 ps
+``cfy_node``   55,729     6,650.9       3,586   0       674.8 ps    1,495.8 ps  32.6 ps   30     432.3 ps
+``cfy_mask``   59,278     7,279.0       7,205   0       560.2 ps    1,420.3 ps  37.2 ps   34     587.3 ps
+``cfy_enc``    60,808     7,398.2       5,249   0       817.5 ps    1,202.7 ps  36.1 ps   16     817.5 ps
+``cfy_jobq``   81,030     12,459.7      14,069  5       725.1 ps    1,253.1 ps  -0.8 ps   27     589.8 ps
+``cfy_lpn``    94,197     11,524.1      5,943   0       563.6 ps    1,430.3 ps  37.0 ps   36     374.8 ps
+``cfy_mpu``    106,486    11,873.5      5,034   0       311.0 ps    1,301.3 ps  31.6 ps   36     352.0 ps
+``cfy_lmem``   167,468    23,245.8      15,346  46      154.9 ps    1,249.8 ps  2.6 ps    26     725.2 ps
+``cfy_llrin``  248,683    29,964.2      27,384  0       1,187.0 ps  1,408.1 ps  35.8 ps   20     513.4 ps
+``cfy_path``   277,841    35,181.7      10,078  19      163.2 ps    1,236.7 ps  -2.0 ps   41     141.7 ps
+Total          1,193,374  150,600.4     96,445  70      154.9 ps    643.0 ps    -2.0 ps
+=============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
 
-The macros are 3 fakeregfile_128x64 in ``cfy_jobq``, 46 fakeregfile_32x46
+The macros are 5 fakeregfile_128x64 in ``cfy_jobq``, 46 fakeregfile_32x46
 in ``cfy_lmem`` and 19 fakeregfile_128x64 in ``cfy_path``. The WC setup
-slack of the whole design is negative, at -444.8 ps with a TNS of
--177,163.9 ps. ``cfy_lpn`` (-444.8 ps) and ``cfy_mpu`` (-77.1 ps) fail
-setup, ``cfy_path`` (22.5 ps) passes below the 333 ps aim, and ``cfy_lmem``
-(333.0 ps) has no margin over it. All four worst paths come from another
-unit. BC setup is positive in every group. BC hold is negative in
-``cfy_path`` (-2.0 ps) and ``cfy_jobq`` (-0.6 ps), on a register that
-writes a RAM macro in the same unit, with ideal clocks before clock tree
-synthesis.
+slack is positive in every group, with no TNS. ``cfy_lmem`` (154.9 ps),
+``cfy_path`` (163.2 ps) and ``cfy_mpu`` (311.0 ps) are below the 333 ps aim,
+each on a path that comes from another unit. Alone, ``cfy_path`` (141.7 ps,
+a port path) and ``cfy_seq`` (317.7 ps, from ``surv_info_i`` to
+``sym_req_valid_o``) are below the aim. BC hold is negative in ``cfy_path``
+(-2.0 ps) and ``cfy_jobq`` (-0.8 ps), on a register that writes a RAM macro
+in the same unit, with ideal clocks before clock tree synthesis.
 
 The worst WC setup paths across units are listed in the table below, one
-per pair of start and end unit, down to 450 ps. The delay column splits the
+per pair of start and end unit, up to the aim. The delay column splits the
 arrival time among the units along the path, the clock-to-output delay of
 the start register included.
 
 ==========  =====  ======================  ==========================================
 WC setup    Depth  Delay by unit           Start and end point
 ==========  =====  ======================  ==========================================
--444.8 ps   56     ``cfy_mpu`` 1,331 ps,   List size register ``list_log2_q`` of
-                   ``cfy_mask`` 230 ps,    ``cfy_mpu``, through screening, to a
-                   ``cfy_lpn`` 1,097 ps    rank register of ``cfy_lpn``
--77.1 ps    51     ``cfy_path`` 826 ps,    ``u_ptr.pos_of_slot_q`` of ``cfy_path``,
-                   ``cfy_mpu`` 1,466 ps    through the look-ahead select, to a PU
-                                           output register of ``cfy_mpu``
-22.5 ps     48     ``cfy_lpn`` 906 ps,     Merge valid register of ``cfy_lpn``,
-                   ``cfy_path`` 1,285 ps   through the survivors, to
-                                           ``u_ptr.owner_fork_q`` of ``cfy_path``
-120.0 ps    43     ``cfy_path`` 447 ps,    ``u_end_fifo.rd_ptr_q`` of ``cfy_path``
-                   ``cfy_seq`` 205 ps,     to a rank register of ``cfy_lpn``
-                   ``cfy_mask`` 222 ps,
-                   ``cfy_lpn`` 1,220 ps
-181.0 ps    39     ``cfy_lmem`` 592 ps,    ``opnd_fold_log2_q`` of ``cfy_lmem`` to
-                   ``cfy_mpu`` 1,441 ps    a PU output register of ``cfy_mpu``
-333.0 ps    22     ``cfy_lpn`` 716 ps,     Merge valid register of ``cfy_lpn`` to
-                   ``cfy_seq`` 342 ps,     an LL bank macro of ``cfy_lmem``
-                   ``cfy_lmem`` 782 ps
-388.0 ps    39     ``cfy_lpn`` 716 ps,     Merge valid register of ``cfy_lpn`` to
-                   ``cfy_seq`` 488 ps,     ``sym_all_frozen_o`` of ``cfy_mask``
-                   ``cfy_mask`` 618 ps
-429.7 ps    6      ``cfy_seq`` 1,504 ps,   ``u_sched.op_rd_hi_row_o`` of ``cfy_seq``
-                   ``cfy_lmem`` 254 ps     to ``fwd_lo_write_q`` of ``cfy_lmem``
-435.8 ps    39     ``cfy_lpn`` 1,299 ps,   ``u_norm.frozen_sum`` of ``cfy_lpn`` to
-                   ``cfy_crc`` 479 ps      ``early_term_offset_o`` of ``cfy_crc``
-443.3 ps    37     ``cfy_seq`` 329 ps,     ``job_q`` of ``cfy_seq`` to a rank
-                   ``cfy_mask`` 222 ps,    register of ``cfy_lpn``
-                   ``cfy_lpn`` 1,220 ps
+154.9 ps    26     ``cfy_lpn`` 772 ps,     Merge valid register of ``cfy_lpn`` to
+                   ``cfy_seq`` 466 ps,     an LL bank macro of ``cfy_lmem``
+                   ``cfy_lmem`` 780 ps
+163.2 ps    41     ``cfy_lpn`` 797 ps,     Merge valid register of ``cfy_lpn``,
+                   ``cfy_path`` 1,253 ps   through the survivors, to
+                                           ``u_ptr.owner_source_q`` of ``cfy_path``
+311.0 ps    36     ``cfy_path`` 891 ps,    ``u_ptr.owner_source_q`` of ``cfy_path``,
+                   ``cfy_mpu`` 1,011 ps    through the look-ahead select, to a pair
+                                           register of ``cfy_mpu``
 ==========  =====  ======================  ==========================================
 
-The three worst paths carry long chains of buffers that abc builds on nets
-of high fanout. In the screening path, 20 buffers in series on the output
-of ``list_log2_q`` take 1,034 ps of the 1,331 ps in ``cfy_mpu``. Of the 17
-cells after the start register, 9 are buffers in ``cfy_path`` on the
-look-ahead select, and 14 in ``cfy_lpn`` on the survivor path. A unit
-synthesized alone also sizes the drivers of its outputs for a light load,
-so an output that fans out widely in the next unit is slow in the assembled
-netlist. For example, an INVx1 and a BUFx2 in ``cfy_seq`` take 1,406 ps to
-drive ``op_rd_hi_row`` into ``cfy_lmem``. The slack above is that of the
-netlists as synthesized. Whether placement, which rebuffers and resizes
-these nets, recovers it has not been measured.
+Every other pair of units has 429.1 ps or more. The merge valid register at
+the end of the list merge of L = 8 drives the release of the survivors, and
+seven buffers on it take most of its 772 ps in ``cfy_lpn``. In ``cfy_lmem``
+one AND3x1 takes 780 ps to drive the read enables of the LL bank macros, so
+the path into the macros is slow from any start. A unit synthesized alone
+sizes the drivers of its outputs for a light load, and whether placement,
+which rebuffers and resizes these nets, recovers them has not been measured.
 
-Every other pair of units has more than 450 ps. The worst BC hold path
-across units has 1.7 ps, from a PU output register of ``cfy_mpu`` to an LL
-bank macro of ``cfy_lmem``, and every other such path has more than 36 ps.
+Three runs were made on the way to this figure, all of the 1.2 RTL with the
+fast nodes. The run of commit 9884695 synthesized every unit in 80 min
+(``cfy_path`` 76 min) and had 111.0 ps worst, from the list size register
+of ``cfy_lpn`` through ``cfy_seq`` to the node class register of
+``cfy_mask``, with ``cfy_mpu`` at 128.2 ps (look-ahead select from
+``cfy_path``) and ``cfy_lpn`` at 212.8 ps. The run of commit 07307ba, with
+the registered configuration of ``cfy_mask``, the rank stage of ``cfy_lpn``
+on its own list state and the one-hot slot copy of the look-ahead, had
+7.5 ps worst on the path from the merge valid register of ``cfy_lpn``
+through the symbol compare of ``cfy_seq`` to the node class register of
+``cfy_mask``. ``cfy_seq`` of commit f3cc1ad chooses its look-up symbols from
+registered state, which took that path to 560.2 ps. The run of commit
+7d9f1c0 (release 1.1 RTL) had -444.8 ps, on the list size register of
+``cfy_mpu`` through screening into ``cfy_lpn``.
 
-The run took 101 min with the builds of other branches beside it (load
-average 12 to 24 on eight cores). The units took 82 min, four at a time,
-which is the time of ``cfy_path`` alone, the next longest being ``cfy_lmem``
-(39 min) and ``cfy_llrin`` (32 min). The yosys and abc processes of the run
-peaked at 4.8 GB together. The timing step took 19 min and 5.8 GB. An
-earlier run of the same RTL gave the same netlists.
+The timing step of the assembled netlist took 9 to 10 min and up to
+6.8 GB. The run of commit 07307ba synthesized 7 units in 37 min, and that
+of commit f3cc1ad 2 units in 9 min.
 
 4.2 Units alone
 ---------------
 
-The units synthesized alone (``make synth-unit``) are listed in the table
-below. A unit alone assumes 30% of the cycle on each side of its ports,
+The figures alone of the shipped RTL are those of the last column of the
+table in Section 4.1, from the same netlists. The units synthesized alone
+by ``make synth-unit`` in earlier runs are listed in the table below. A
+unit alone assumes 30% of the cycle on each side of its ports,
 which is not what its neighbour uses, so port-to-port and port-to-register
 paths are pessimistic here.
 
