@@ -10,10 +10,11 @@ Comfrey-SCL Known Issues
 =========
 
 Every test of ``make test`` passes, and no test is listed as a known
-failure (Section 4). Fast nodes decode bit-exact to the model in ``tb_fast_sweep``,
-``tb_fast_cases`` and ``tb_fast_jobs`` on their seeds, but their cycle
-budget, their acceptance runs and their mutants are not done, so a job should
-leave every kind off until they are. The items below are targets not yet
+failure (Section 4). Fast nodes decode bit-exact to the model in
+``tb_fast_sweep``, ``tb_fast_cases`` and ``tb_fast_jobs`` on seeds 1 to 6
+and in the acceptance runs, but three rows of their cycle budget are missed
+and their mutants are not in the table, so a job should leave every kind off
+until they are. The items below are targets not yet
 met, work not yet done, and weaknesses found by review, by the benches and
 by the runs named. Each line gives the item and its reason.
 
@@ -33,50 +34,58 @@ table below with the best figure measured.
      - Reason and state
    * - Clock at the slow corner, whole design assembled from the unit
        netlists
-     - 450 MHz (2,222 ps), no negative slack
-     - -444.8 ps worst WC setup slack on the release 1.1 RTL (commit
-       7d9f1c0, ``make synth``)
-     - The paths between units are slow, not the units: the screening path
-       from the list size register of ``cfy_mpu`` through ``cfy_mask`` into
-       a rank register of ``cfy_lpn`` (-444.8 ps, a chain of 20 buffers on
-       its high-fanout nets takes 1,034 ps), the look-ahead select from
-       ``cfy_path`` into ``cfy_mpu`` (-77.1 ps) and the survivors from
-       ``cfy_lpn`` into ``cfy_path`` (22.5 ps). None is fixed in the RTL yet.
-       A run of the RTL with the ``cfy_mpu`` and ``cfy_lpn`` fixes (commit
-       017181f) was stopped while ``cfy_path`` was still in synthesis, so
-       that the CI run had the machine, and the shipped RTL, which adds the
-       fast nodes and the job-queue changes, has no whole-design figure
-       (Timing, Section 4.1).
+     - 450 MHz (2,222 ps), no negative slack, 333 ps aim in every group
+     - 154.9 ps worst WC setup slack, BC hold -2.0 ps, on the shipped RTL
+       (commit f3cc1ad, ``make synth``)
+     - Setup is positive in every group. Three groups are below the aim,
+       each on a path from another unit: ``cfy_lmem`` 154.9 ps and
+       ``cfy_path`` 163.2 ps from the merge valid register of ``cfy_lpn``
+       (seven buffers on it, and one AND3x1 driving the read enables of the
+       LL bank macros), and ``cfy_mpu`` 311.0 ps on the look-ahead select
+       from the slot registers of ``cfy_ptr``. The ``cfy_mpu`` group was
+       -77.1 ps on release 1.1 and 128.2 ps on commit 9884695, and this is
+       the best figure after the second attempt at the look-ahead select
+       (Timing, Section 4.1). The BC hold misses of ``cfy_path`` (-2.0 ps)
+       and ``cfy_jobq`` (-0.8 ps) are register to RAM macro paths with
+       ideal clocks, which hold fixing after clock tree synthesis would
+       treat; no layout of these units was made.
    * - Slack before placement
      - 333 ps (15%) in every unit alone
-     - ``cfy_mpu`` alone 445.4 ps before the fast nodes, ``cfy_lpn`` 376.7
-       ps with a register of the best all-frozen position that the shipped
-       RTL lacks, ``cfy_node`` alone 488.7 ps, ``cfy_crc`` 632.1 ps and
-       ``cfy_path`` -3.6 ps on the shipped RTL (``make synth-unit``).
-       ``cfy_mask``, ``cfy_seq`` and ``cfy_jobq`` not synthesized alone on
-       the shipped RTL
-     - ``cfy_path`` fails on a port-to-port path alone, from the symbol
-       size bit of ``cfg_i`` to ``stage_path_taken_o``, and its ``cfy_ptr``
-       has 198.6 ps from the ``surv_i`` port, which predates the fast nodes.
-       Registering the symbol size and the node's entry count ahead of the
-       survivor rows is the planned fix and is not in the shipped RTL. The
-       ``cfy_lpn`` run after its fast-node inputs was stopped before it
-       finished, and the pass op of ``cfy_mpu`` came after its run.
+     - ``cfy_path`` 141.7 ps and ``cfy_seq`` 317.7 ps alone on the shipped
+       RTL; every other unit 352.0 ps (``cfy_mpu``) or more (``make synth``,
+       the alone column)
+     - ``cfy_path`` misses on a port path alone, with the 30% port budgets
+       of the timing notes on both sides. ``cfy_seq`` misses on the port to
+       port path from ``surv_info_i`` to ``sym_req_valid_o``. Neither was
+       changed for it this time.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
-     - Not measured at the top level (``make accept-fast``,
-       ``param_sweep_fast`` not run on the RTL that decodes fast nodes)
-     - A rate-0 node also waits for ``node_done`` and ``node_psum_done``
-       (about 7 cycles beyond its chunks in the core bench), against a
-       budget of its chunks with the update beside the next ops. The short
-       cut (a zero-node partial-sum update and no staging for rate-0) is
-       planned and not built. The long codeword with every kind took 1,288
-       cycles on two frames of ``tb_fast_jobs`` (1,731 with every kind off).
+     - Rate-1, SPC and one-bit pruning within budget. REP 1 cycle over,
+       node end 1 cycle over a walked decision, rate-0 0 to 2 cycles of leaf
+       waits (``make -f dv/unit/core/core_int.mk perf FAST=1`` and
+       ``nodes FAST=1``)
+     - The rate-0 short cut is built: a rate-0 node that does not end the
+       codeword writes no staging register and the walk goes on after its
+       last op, but a leaf op soon after it waits for its update. A REP node
+       spends one cycle on the update ahead of its decision, and the first
+       op after a node issues two cycles after its last survivors. The top
+       level sweep with every kind (``param_sweep_fast`` of
+       ``make accept-fast``) missed in 54 of 72 configurations on commit
+       9884695, before these changes.
    * - Mutants of the fast nodes
      - Rows drawn from the new and changed lines
-     - None drawn
-     - ``draw.py`` maps ``cfy_node`` to ``unit_node``, but no draw limited
-       to the new and changed lines has been made.
+     - A draw of 16 rows from the lines changed since release 1.1 was run
+       and is not in the table
+     - ``draw.py --since 7d9f1c0 --count 8`` drew 16 rows, which were run
+       before the table was committed. 13 were killed (the two in the node
+       look-up of ``cfy_mask`` by ``unit_core_smoke``, not by ``unit_lpn``
+       as the unit map gives), one did not build, and two survived: the
+       clear of ``first_pending_q`` at candidate start in ``cfy_node`` and
+       the reset value of ``node_psum_written_q`` in ``cfy_path``. Both are
+       equivalent by reasoning (no capture comes before a node start, and a
+       candidate start comes before any node), which neither eqy nor a
+       test can show without the protocol of the neighbours, and the two
+       waivers allowed are taken, so the draw was left out of the table.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
      - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
