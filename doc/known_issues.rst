@@ -60,7 +60,7 @@ table below with the best figure measured.
        changed for it this time.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
-     - Rate-1, SPC and one-bit pruning within budget. REP 1 cycle over,
+     - Rate-1, SPC and one-bit pruning within their rows. REP 1 cycle over,
        node end 1 cycle over a walked decision, rate-0 0 to 2 cycles of leaf
        waits (``make -f dv/unit/core/core_int.mk perf FAST=1`` and
        ``nodes FAST=1``)
@@ -70,8 +70,12 @@ table below with the best figure measured.
        spends one cycle on the update ahead of its decision, and the first
        op after a node issues two cycles after its last survivors. The top
        level sweep with every kind (``param_sweep_fast`` of
-       ``make accept-fast``) missed in 54 of 72 configurations on commit
-       9884695, before these changes.
+       ``make accept-fast``) misses in 41 of 72 configurations on commit
+       f3cc1ad, worst by 701 cycles at N = 1,024, L = 4, M = 1, against 54
+       and 988 cycles on commit 9884695 before the short cut. Its budget
+       counts each fast node at its rows, and the measured cycles a node
+       adds after its last op (10 to 16 for REP, 9 to 65 for rate-1 and SPC
+       from L = 1 to 8) are above them.
    * - Mutants of the fast nodes
      - Rows drawn from the new and changed lines
      - A draw of 16 rows from the lines changed since release 1.1 was run

@@ -124,9 +124,9 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Fast nodes at the top level, every kind alone and together, N 32 to 1,024, L 1 to 8, M 1, 2, 4 | bit-exact | `tb_fast_sweep` (40 jobs, 56 or 57 candidates), `tb_fast_cases` (53 jobs, 122 candidates) and `tb_fast_jobs` (41 jobs, 119 candidates) pass on seeds 1 to 6 (1.2 RTL, commit 9884695) | `make -f dv/tb/tb.mk tb-fast_sweep tb-fast_cases tb-fast_jobs TB_SEED=1` to `6` |
 | Same sweep at acceptance size, 1,000 jobs | bit-exact | 1,396 candidates exact, with 5,515 rate-0, 3,159 rate-1, 4,799 REP and 1,778 SPC nodes decoded fast in the model (commit 9884695) | `make accept-fast` (`fast_sweep`) |
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, the 2,000 frames of `long_codeword` with every fast-node kind off and then on | ≤ 2,000 cycles | kinds off worst 1,734, mean 1,728.6 cycles, 425 frames fail the CRC; every kind worst 1,296, mean 1,288.8 cycles, 422 fail; bit-exact both ways, frame digest 31f72f6bfee4dfbf (commit 9884695) | `make accept-fast` (`long_codeword_fast`) |
-| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,006, mean 5,003 cycles; every kind worst 6,708, mean 5,061 cycles, each pass with its own threshold (128 and 173); all three frames found in every list both ways. The lists differ from those of `blind_rate`, because their valid frames must decode both ways (commit 9884695) | `make accept-fast` (`blind_rate_fast`) |
+| Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,035, mean 4,654 cycles; every kind worst 5,930, mean 4,520 cycles; all three frames found in every list both ways (commit f3cc1ad). Commit 9884695 gave 6,006 and 5,003 off, 6,708 and 5,061 on. Each pass has its own threshold, and the lists differ from those of `blind_rate`, because their valid frames must decode both ways | `make accept-fast` (`blind_rate_fast`) |
 | Same lists, early termination off | ≤ 36,000 cycles | kinds off worst 19,447, mean 16,137 cycles; every kind worst 18,887, mean 15,672 cycles (commit 9884695) | `make accept-fast` (`blind_rate_full_fast`) |
-| Parameter sweep with every fast-node kind, 1,000 jobs | bit-exact, per-unit budget with fast nodes | 1,394 candidates exact and 72 of 72 configurations measured, but 54 configurations miss the budget, so the run fails. Every configuration at M = 1 or N ≥ 256 misses, worst by 988 cycles at N = 1,024, L = 4, M = 1. The 18 within it are at N ≤ 128 with M = 4 and at N ≤ 64 with M = 2, except N = 64 at L = 1 and 2 (commit 9884695) | `make accept-fast` (`param_sweep_fast`) |
+| Parameter sweep with every fast-node kind, 1,000 jobs | bit-exact, per-unit budget with fast nodes | 1,394 candidates exact and 72 of 72 configurations measured, but 41 configurations miss the budget, so the run fails; worst by 701 cycles at N = 1,024, L = 4, M = 1 (commit f3cc1ad, with the rate-0 short cut). Commit 9884695 missed in 54, worst by 988 | `make accept-fast` (`param_sweep_fast`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 154.9 ps on the shipped RTL (commit f3cc1ad), no TNS; below the aim `cfy_lmem` 154.9 ps and `cfy_path` 163.2 ps (from the merge valid register of `cfy_lpn`) and `cfy_mpu` 311.0 ps (look-ahead select from `cfy_path`); `cfy_lpn` 563.6 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,193,374 cells. Release 1.1 had -444.8 ps | `make synth` |
 | Worst setup slack of each unit alone, shipped RTL | ≥ 333 ps aim | `cfy_mpu` 352.0 ps (61.1 ps on release 1.1), `cfy_lpn` 374.8 ps (257.2 ps), `cfy_node` 432.3 ps; below the aim `cfy_path` 141.7 ps (a port path) and `cfy_seq` 317.7 ps; the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) (commit f3cc1ad) | `make synth` (alone column) |
@@ -151,8 +151,9 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   Alone, `cfy_path` (141.7 ps) and `cfy_seq` (317.7 ps) are below the aim.
 - Fast nodes: REP nodes take one cycle over their budget, the first op
   after a node one cycle over a walked decision, and a leaf op soon after a
-  rate-0 node waits 0 to 2 cycles for its update. `param_sweep_fast` missed
-  in 54 of 72 configurations before the rate-0 short cut. The mutants drawn
+  rate-0 node waits 0 to 2 cycles for its update. `param_sweep_fast` misses
+  in 41 of 72 configurations, by up to 701 cycles (54 before the rate-0
+  short cut). The mutants drawn
   from the fast-node lines are not in the table, because two survivors are
   equivalent by reasoning and both waivers are taken.
 - Only `cfy_regs` is laid out on release 1.1 RTL. The second layout
