@@ -72,10 +72,8 @@ table below with the best figure measured.
        level sweep with every kind (``param_sweep_fast`` of
        ``make accept-fast``) misses in 41 of 72 configurations on commit
        f3cc1ad, worst by 701 cycles at N = 1,024, L = 4, M = 1, against 54
-       and 988 cycles on commit 9884695 before the short cut. Its budget
-       counts each fast node at its rows, and the measured cycles a node
-       adds after its last op (10 to 16 for REP, 9 to 65 for rate-1 and SPC
-       from L = 1 to 8) are above them.
+       and 988 cycles on commit 9884695 before the short cut. Where the
+       sweep's excess goes, node by node, was not analysed on this RTL.
    * - Mutants of the fast nodes
      - Rows drawn from the new and changed lines
      - A draw of 16 rows from the lines changed since release 1.1 was run
