@@ -134,9 +134,9 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold, detailed routing not finished | `make pnr REDUCED=1` |
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
-| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 | `make formal` |
-| Mutants killed | 30, at most two waived | 28 killed, 2 waived (m38, m45, both by reasoning) on the 1.2 table, in which m45 and m46 replaced the rows whose lines were gone | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite of the 1.2 RTL: 99.5% lines, 98.7% branches, 185 of 185 cover points | `make test` then `make coverage-report` |
+| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5b8e642) | `make formal` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived (m38, m45, both by reasoning) on the 1.2 table, in which m47 and m48 replaced the rows whose lines were gone (commit 5b8e642) | `make mutants` |
+| Line and branch coverage | ≥ 90% | whole suite of the 1.2 RTL: 99.5% lines, 98.8% branches, 114 of 114 cover points and 93 of 93 required RTL cover properties, of which 72 for the fast nodes (commit 5b8e642) | `make test` then `make coverage-report` |
 | CI wall time, all steps | ≤ 30 min aim | 29 min 38 s on this machine kind (formal 29 min 38 s, its pruning proof with the node inputs 1,701 s), with other builds and a synthesis beside it | `.ci/run` |
 
 ## Known issues
