@@ -510,16 +510,7 @@ module core_int_top
   assign cand_start_o      = cand_start;
   assign node_done_o       = node_done;
 
-`ifdef CORE_INT_FAST
-  // Symbols and node steps are pruned by cfy_lpn, and the bench checks the
-  // costs that reach it against the reference model
-  logic unused_replay;
-
-  assign unused_replay = ^{lpn_surv_valid_i, lpn_surv_active_i, lpn_surv_source_i, lpn_surv_hyp_i,
-                           lpn_surv_symbol_i, lpn_surv_frozen_i, lpn_surv_all_frozen_i,
-                           lpn_surv_last_i, lpn_surv_node_i, lpn_surv_node_end_i, lpn_pm_i,
-                           lpn_offset_i, lpn_pos_active_i};
-
+  // Without fast nodes the step nets are tied off below
   cfy_lpn u_lpn (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -540,6 +531,16 @@ module core_int_top
       .pm_o           (pm),
       .offset_o       (offset)
   );
+
+`ifdef CORE_INT_FAST
+  // Symbols and node steps are pruned by cfy_lpn, and the bench checks the
+  // costs that reach it against the reference model
+  logic unused_replay;
+
+  assign unused_replay = ^{lpn_surv_valid_i, lpn_surv_active_i, lpn_surv_source_i, lpn_surv_hyp_i,
+                           lpn_surv_symbol_i, lpn_surv_frozen_i, lpn_surv_all_frozen_i,
+                           lpn_surv_last_i, lpn_surv_node_i, lpn_surv_node_end_i, lpn_pm_i,
+                           lpn_offset_i, lpn_pos_active_i};
 
   cfy_node u_node (
       .clk_i             (clk_i),
@@ -575,27 +576,6 @@ module core_int_top
       .stage_crc_taken_i (stage_crc_taken)
   );
 `else
-  cfy_lpn u_lpn (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cand_start_i   (cand_start),
-      .cfg_i          (core_cfg),
-      .scr_valid_i    (scr_valid),
-      .scr_cost_i     (scr_cost),
-      .scr_hyp_valid_i(scr_hyp_valid),
-      .scr_info_i     (scr_info),
-      .node_valid_i   (1'b0),
-      .node_info_i    ('0),
-      .node_upd_cost_i('0),
-      .node_cost_i    ('0),
-      .pos_active_o   (pos_active),
-      .surv_valid_o   (surv_valid),
-      .surv_o         (surv),
-      .surv_info_o    (surv_info),
-      .pm_o           (pm),
-      .offset_o       (offset)
-  );
-
   assign node_done     = 1'b0;
   assign node_busy     = 1'b0;
   assign step_valid    = 1'b0;
