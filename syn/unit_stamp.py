@@ -38,6 +38,10 @@ def main(argv):
                 sys.exit(f"unit_stamp: module {name} in {owner[name]} and {path}")
             owner[name] = path
     always = [p for p in files if p.parent.name in ("pkg", "include")]
+    reaches = {}
+    for path in files:
+        words = set(WORD.findall(COMMENT.sub(" ", text[path])))
+        reaches[path] = {owner[word] for word in words if word in owner}
 
     common = hashlib.sha256()
     for item in setup:
@@ -56,9 +60,7 @@ def main(argv):
             if path in reached:
                 continue
             reached.add(path)
-            for word in set(WORD.findall(COMMENT.sub(" ", text[path]))):
-                if word in owner and owner[word] not in reached:
-                    todo.append(owner[word])
+            todo.extend(reaches[path] - reached)
         digest = hashlib.sha256(common.digest())
         for path in sorted(reached):
             digest.update(str(path.relative_to(rtl)).encode() + b"\0")
