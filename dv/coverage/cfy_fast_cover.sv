@@ -26,12 +26,13 @@ module cfy_fast_cover
     input logic        [       LMAX-1:0]             pos_active_i,
 
     // node steps into cfy_lpn and the list after each
-    input logic                      step_valid_i,
-    input sym_info_t                 step_info_i,
-    input cost_t     [LMAX-1:0][1:0] step_cost_i,
-    input pm_t       [LMAX-1:0]      pm_i,
-    input logic                      surv_valid_i,
-    input sym_info_t                 surv_info_i,
+    input logic                          step_valid_i,
+    input sym_info_t                     step_info_i,
+    input cost_t     [    LMAX-1:0][1:0] step_cost_i,
+    input pm_t       [    LMAX-1:0]      pm_i,
+    input logic                          surv_valid_i,
+    input sym_info_t                     surv_info_i,
+    input logic      [OFFSET_W-1:0]      offset_i,
 
     // candidate end
     input logic                  early_term_i,
@@ -152,29 +153,93 @@ module cfy_fast_cover
 
   logic node_end;
   logic node_end_q;
-  logic splits_open_q;
-  logic abort_in_splits_q;
 
   assign node_end = surv_valid_i && surv_info_i.node && surv_info_i.node_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      node_end_q        <= 1'b0;
-      splits_open_q     <= 1'b0;
-      abort_in_splits_q <= 1'b0;
+      node_end_q <= 1'b0;
     end else if (cand_start_i) begin
-      node_end_q        <= 1'b0;
-      splits_open_q     <= 1'b0;
-      abort_in_splits_q <= 1'b0;
+      node_end_q <= 1'b0;
     end else begin
       node_end_q <= node_end;
+    end
+  end
+
+  // ==========================================================================
+  // Abort during splits
+  // ==========================================================================
+
+  // The splits of a rate-1 or SPC node are open from the cycle after its
+  // first split leaves for cfy_lpn up to the survivors of its last split. A
+  // short-path rate-0 update ahead of the node also carries node_end, and
+  // its survivors may come after the first split has left, so only the
+  // survivors of a split close the window.
+  logic split_end;
+  logic abort_seen;
+  logic splits_open_q;
+  logic stopped_q;
+  logic abort_in_splits_q;
+
+  assign split_end = node_end && !surv_info_i.all_frozen &&
+                     (kind_q == NODE_RATE1 || kind_q == NODE_SPC);
+
+  // cfy_seq takes the broadcast for its candidate by tag. Only the first
+  // abort or early termination stops the candidate, so a repeated broadcast
+  // after it is not counted.
+  assign abort_seen = abort_valid_i && abort_tag_i == cfg_i.tag && !stopped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      splits_open_q     <= 1'b0;
+      stopped_q         <= 1'b0;
+      abort_in_splits_q <= 1'b0;
+    end else if (cand_start_i) begin
+      splits_open_q     <= 1'b0;
+      stopped_q         <= 1'b0;
+      abort_in_splits_q <= 1'b0;
+    end else begin
       if (split_step) begin
         splits_open_q <= 1'b1;
-      end else if (node_end) begin
+      end else if (split_end) begin
         splits_open_q <= 1'b0;
       end
-      if (abort_valid_i && abort_tag_i == cfg_i.tag && (splits_open_q || split_step)) begin
+      if (abort_seen || early_term_i) begin
+        stopped_q <= 1'b1;
+      end
+      if (abort_seen && splits_open_q && !split_end) begin
         abort_in_splits_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Threshold passed inside a node
+  // ==========================================================================
+
+  // cfy_crc compares the offset with T at symbols and node ends only. The
+  // offset after every other node step is compared here as well, which is
+  // the accumulated metric because normalization leaves the best PM at 0.
+  logic step_over;
+  logic over_inside_q;
+  logic over_at_end_q;
+
+  assign step_over = surv_valid_i && surv_info_i.node && !surv_info_i.node_end &&
+                     cfg_i.et_threshold != '0 && offset_i > cfg_i.et_threshold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over_inside_q <= 1'b0;
+      over_at_end_q <= 1'b0;
+    end else if (cand_start_i) begin
+      over_inside_q <= 1'b0;
+      over_at_end_q <= 1'b0;
+    end else begin
+      over_at_end_q <= node_end && over_inside_q;
+      if (node_end) begin
+        over_inside_q <= 1'b0;
+      end else if (step_over) begin
+        over_inside_q <= 1'b1;
       end
     end
   end
@@ -229,6 +294,7 @@ module cfy_fast_cover
   `CFY_COVER(c_split_growth, split_growth)
   `CFY_COVER(c_split_tie, split_tie)
   `CFY_COVER(c_early_term, early_term_i && node_end_q)
+  `CFY_COVER(c_threshold_inside, early_term_i && over_at_end_q)
   `CFY_COVER(c_abort_splits, end_valid_i && end_kind_i == END_ABORTED && abort_in_splits_q)
 
   logic unused_inputs;
@@ -242,8 +308,9 @@ module cfy_fast_cover
   assign unused_inputs = ^{cand_start_i, cfg_i, node_start_i, node_kind_i, node_level_i,
                            node_size_log2_i, node_base_i, node_last_i, cap_lane_lo_i,
                            cap_width_log2_i, pu_out_i, slot_of_pos_i, pos_active_i, step_valid_i,
-                           step_info_i, step_cost_i, pm_i, surv_valid_i, surv_info_i, early_term_i,
-                           end_valid_i, end_kind_i, abort_valid_i, abort_tag_i, clk_i, rst_ni};
+                           step_info_i, step_cost_i, pm_i, surv_valid_i, surv_info_i, offset_i,
+                           early_term_i, end_valid_i, end_kind_i, abort_valid_i, abort_tag_i, clk_i,
+                           rst_ni};
 
 `endif
 
@@ -271,6 +338,7 @@ bind cfy_top cfy_fast_cover u_fast_cover (
     .pm_i            (pm),
     .surv_valid_i    (surv_valid),
     .surv_info_i     (surv_info),
+    .offset_i        (offset),
     .early_term_i    (early_term),
     .end_valid_i     (end_valid),
     .end_kind_i      (end_kind),
