@@ -281,7 +281,6 @@ the current RTL.
 - The specification does not state the survivor entries of the all-frozen
   symbols inside a fast node. The model records them as the walk does.
 - The fast-node cover properties are read from the nets between the units
-  in ``cfy_top``, not from inside ``cfy_node`` or the scheduler. Thirteen
-  fast-node points (among them the abort as the test fires it) are still
-  counted from the model's trace, so each is evidence only with its test
-  passing.
+  in ``cfy_top``, not from inside ``cfy_node`` or the scheduler. Eleven
+  fast-node points are still counted from the model's trace, so each is
+  evidence only with its test passing.

@@ -405,9 +405,8 @@ decided symbol, L = 2 and 4
 Back-to-back rate-1 and SPC     fast_cases                      fast_sweep
 nodes, N = 1,024, L = 1 and 2
 Early termination at a node     fast_jobs                       fast_sweep
-end, threshold passed inside
+end
 Kinds from DEF_FAST             fast_jobs                       None
-Abort during splits             fast_jobs                       None
 ==============================  ==============================  ========================
 
 The corner cases of the requirements (all-frozen symbols, a single
@@ -421,6 +420,13 @@ reaches 4,095. The offset limit of 1,048,575 cannot be reached at N of 1,024
 or less. The look-ahead points are counted from the tree walk of the code
 (a decided symbol whose next g is one chunk wide at level 3 or deeper is
 taken, a level-2 or wider g is skipped), not from the design.
+
+``fast_jobs`` also stops candidates at node ends whose threshold is passed
+by an earlier step of the same node, and aborts candidates while the splits
+of a rate-1 or SPC node are in progress. It checks their records and status
+words but does not count these two events. They are counted in the design
+by ``c_threshold_inside`` and ``c_abort_splits`` (Section 8), and the
+coverage report requires them.
 
 5. Targets
 ==========
@@ -848,11 +854,9 @@ the level-1 store, and its size class is narrower than the chunk, one chunk
 or several chunks. A sum is saturated when the sum of the node's message
 magnitudes before saturation is above 4,095. The look-ahead points are not
 counted for a decode with fast nodes, and neither is the metric tie at
-selection, because both follow the walked symbols only. The abort point is
-counted by ``fast_jobs`` when the abort, timed from a run without it, stops
-the second candidate. The report requires only the fast-node points that no
-cover property of the design counts, as listed in
-``dv/coverage/cover_points.txt``.
+selection, because both follow the walked symbols only. The report requires
+only the fast-node points that no cover property of the design counts, as
+listed in ``dv/coverage/cover_points.txt``.
 
 The look-ahead events of the scoreboard are also counted in the design, by
 the cover properties of ``cfy_seq_sched``. The report requires those of
@@ -881,18 +885,22 @@ Cover property                     Indices  Condition
 
 The fast-node events are counted in the design by the cover properties of
 ``cfy_fast_cover`` (``dv/coverage/cfy_fast_cover.sv``), which is bound into
-``cfy_top`` as ``u_fast_cover``. The module reads the nets between the
-units rather than their internal signals, because a split tie and an abort
-during splits involve several units. It takes the node start, capture and
-candidate end of ``cfy_seq``, the PU output of ``cfy_mpu``, the node steps
-of ``cfy_node``, the PMs, active positions and survivors of ``cfy_lpn``, the
+``cfy_top`` as ``u_fast_cover``. The module reads the nets between the units
+rather than their internal signals, because a split tie and an abort during
+splits involve several units. It takes the node start, capture and candidate
+end of ``cfy_seq``, the PU output of ``cfy_mpu``, the node steps of
+``cfy_node``, the PMs, active positions and survivors of ``cfy_lpn``, the
 slot table of ``cfy_path``, early termination of ``cfy_crc`` and the abort
-broadcast of ``cfy_jobq``. ``dv/tb/tb.mk`` compiles it into the top-level
-testbench (``TB_BIND``), and no synthesis or unit bench reads it. Its
-properties replace the scoreboard's points of the same events in the
-report, and they also count the nodes of candidates that the scoreboard
-does not check, such as aborted ones. They are listed in the table below by
-their names in ``u_fast_cover``, where m is log2 M and l is log2 L.
+broadcast of ``cfy_jobq``. ``cfy_crc`` compares the offset with the
+threshold only at symbols and node ends, so the module compares the offset
+of ``cfy_lpn`` after every other node step itself. The offset is the best
+path's accumulated metric, because normalization leaves the best PM at 0.
+``dv/tb/tb.mk`` compiles it into the top-level testbench (``TB_BIND``), and
+no synthesis or unit bench reads it. Its properties replace the points of
+the same events in the report, and they also count the nodes of candidates
+that the scoreboard does not check, such as aborted ones. They are listed in
+the table below by their names in ``u_fast_cover``, where m is log2 M and l
+is log2 L.
 
 =====================================  ==================  ====================================
 Cover property                         Indices             Condition
@@ -928,9 +936,15 @@ Cover property                         Indices             Condition
                                                            position, hold two equal sums
 ``c_early_term``                       None                Early termination follows the
                                                            survivors of a node's last step
-``c_abort_splits``                     None                A candidate ends aborted, its abort
-                                                           having arrived between the first
-                                                           split of a node and the node's end
+``c_threshold_inside``                 None                As ``c_early_term``, where the
+                                                           offset after an earlier step of
+                                                           the node is above the threshold
+``c_abort_splits``                     None                A candidate ends aborted by its
+                                                           first abort broadcast, which came
+                                                           after the cycle of a rate-1 or SPC
+                                                           node's first split into
+                                                           ``cfy_lpn`` and before the cycle
+                                                           of its last split's survivors
 =====================================  ==================  ====================================
 
 Every other cover property in the counts is listed with its count and is
