@@ -240,7 +240,9 @@ decoded as usual. A job that was not fetched ahead, or whose first token has
 been issued, issues its remaining tokens with the aborted status as
 described above. An abort that meets the failure of the same job's
 descriptor or list read, or its descriptor check, in one cycle gives either
-the ABORTED status or the error status, and which one is free.
+the ABORTED status or the error status, and which one is free. The
+combining reads that the candidates of an aborted job make are given in
+Section 7.3.
 
 4.5 Interrupt
 -------------
@@ -335,8 +337,9 @@ combining write-back whose 2N bytes overlap it has its write response, so a
 candidate that reads a buffer written back by an earlier candidate, of its
 own job or of another, sees the written data. Reads are issued in list
 order, one buffer at a time, so a read also waits for the combining read of
-the candidate ahead of it, but a read of a buffer that overlaps no pending
-write-back does not wait for any write response.
+the candidate ahead of it, or for the part of it that an abort left (Section
+7.3), but a read of a buffer that overlaps no pending write-back does not
+wait for any write response.
 
 A write-back whose response is SLVERR or DECERR gives its candidate the
 BUS_ERROR status with the updated flag clear. The buffer contents are then
@@ -526,18 +529,58 @@ packet is taken no later than the fourth cycle after the last beat of its
 combining read.
 
 The read of a buffer is requested in two parts, in list order, one buffer
-at a time. The first N/8 - 4 beats (none for N = 32) are requested at once,
-and they wait in the job queue's read buffer while the candidate has no
-bank. The last four beats are requested only once the candidate holds its
-bank and no beat that has arrived ahead of them still waits in that buffer.
-A candidate whose bank is freed late therefore waits, after its buffered
-beats are loaded, for the read of its last four beats. The next buffer is
-requested after them. A bank is held from the cycle it is taken until PCMS
-has read it, which is after the load, the packet, the write-back and its
-response, and the wait for the decoder.
-A candidate whose token carries an error status, or which is aborted before
-it takes a bank, takes no bank and no combining read, so its packet waits
-only for its token and for the finish stage.
+at a time. The body, the first N/8 - 4 beats (none for N = 32), is requested
+at once, and its beats wait in the job queue's read buffer while the
+candidate has no bank. The tail, the last four beats, is requested only once
+the candidate holds its bank and no beat that has arrived ahead of it still
+waits in that buffer. A candidate whose bank is freed late therefore waits,
+after its buffered beats are loaded, for the read of its tail. The next
+buffer is requested after the tail. A bank is held from the cycle it is
+taken until PCMS has read it, which is after the load, the packet, the
+write-back and its response, and the wait for the decoder. A candidate whose
+token carries an error status takes no bank and no combining read, so its
+packet waits only for its token and for the finish stage.
+
+Both parts are read with ID 2 in INCR bursts of at most four beats, in
+address order, and a burst that would cross a 4 KB boundary is split there
+(Section 8). For a buffer at address A the parts cover the bytes listed
+below.
+
+====  ===========================  ==============================================
+Part  Bytes                        Bursts
+====  ===========================  ==============================================
+Body  A to A + 2N - 65             N/32 - 1 of four beats, none for N = 32
+Tail  A + 2N - 64 to A + 2N - 1    One of four beats
+====  ===========================  ==============================================
+
+An abort stops the parts of a combining read that have not been requested.
+The front end sees an abort in the second cycle after the ABORT write
+completes on APB (the cycle with PSEL, PENABLE and PREADY high). From that
+cycle on no candidate of the aborted job requests a part, and none takes a
+bank. A part requested before that cycle is read whole, and the beats of a
+body are taken from the read buffer and discarded, so the next buffer is
+read as usual. The reads of a candidate of an aborted job therefore depend
+on how far its read had gone when the abort was seen, as listed below.
+
+=======================================  =====================================
+Read when the abort is seen              Parts read on AXI
+=======================================  =====================================
+Body not requested                       None
+Body requested, tail not requested       The body only, never the tail
+Tail requested                           Body and tail
+=======================================  =====================================
+
+The first row holds for every candidate whose token arrives after the abort
+is seen, and for every candidate of a job whose first token had not been
+issued. For N = 32 the read is the tail alone, so the candidate reads its
+whole buffer or nothing. The tail waits for the bank, so a candidate that
+holds no bank when the abort is seen never reads its tail. This is the case
+while both banks are held by earlier candidates, for example ones whose
+packets have not arrived. A requested part can still wait for the
+write-backs it overlaps, for space in the read buffer, for the read
+arbitration and for ARREADY, so its bursts may appear on the AR channel
+after the ABORT write. Each part is read whole or not at all, and a tail is
+never read without its body.
 
 7.4 LLR stall conditions
 ------------------------
