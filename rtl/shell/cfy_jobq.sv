@@ -645,6 +645,11 @@ module cfy_jobq
   `CFY_ASSERT(
       a_comb_drained,
       u_comb.drained |-> u_axi_rd.g_port[RD_COMB].stored_q == '0 && !u_axi_rd.rd_pend_q[RD_COMB] && u_axi_rd.g_port[RD_COMB].out_count <= 2'd1)
+  // Every combining request, the next buffer after a body dropped by an
+  // abort included, starts with the port's region of the read buffer empty.
+  `CFY_ASSERT(
+      a_comb_start_empty,
+      u_comb.piece_issue && u_comb.first_piece_q |-> u_axi_rd.g_port[RD_COMB].stored_q == '0)
 `endif
 `endif
 

@@ -168,10 +168,11 @@ module cfy_jobq_comb
 
   // The first piece of a request waits until no beat of the port is left in
   // the read engine's RAM. The front end asks for the last piece of a buffer
-  // only once it can load it, so from then on every beat passes the engine
-  // in two cycles and the buffer's last beat is loaded two cycles after the
-  // R channel. The count mirrors the engine: a beat spends one cycle in its
-  // R register and then goes to the output stage, which holds one beat while
+  // only once it can load it, or takes the beats of an aborted candidate's
+  // body as they come, so from then on every beat passes the engine in two
+  // cycles and the buffer's last beat is loaded two cycles after the R
+  // channel. The count mirrors the engine: a beat spends one cycle in its R
+  // register and then goes to the output stage, which holds one beat while
   // its consumer keeps up, or to the RAM.
   localparam int unsigned HELD_W = 6;
 
@@ -179,25 +180,25 @@ module cfy_jobq_comb
   logic [HELD_W-1:0] held_q;
   logic [HELD_W-1:0] held_behind;
   logic              drained;
-  logic              start_wait_q;
+  logic              first_piece_q;
   logic              piece_open;
   logic              beat_out;
 
   assign beat_out    = rd_valid_i && rd_ready_o;
   assign held_behind = held_q - HELD_W'(arrive_q);
   assign drained     = held_behind <= HELD_W'(rd_valid_i);
-  assign piece_open  = !start_wait_q || drained;
+  assign piece_open  = !first_piece_q || drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrive_q     <= 1'b0;
-      held_q       <= '0;
-      start_wait_q <= 1'b0;
+      arrive_q      <= 1'b0;
+      held_q        <= '0;
+      first_piece_q <= 1'b0;
     end else begin
       arrive_q <= rd_arrive_i;
       held_q   <= held_q + HELD_W'(rd_arrive_i) - HELD_W'(beat_out);
-      if (comb_rd_take) start_wait_q <= 1'b1;
-      else if (drained) start_wait_q <= 1'b0;
+      if (comb_rd_take) first_piece_q <= 1'b1;
+      else if (piece_issue) first_piece_q <= 1'b0;
     end
   end
 
@@ -261,7 +262,7 @@ module cfy_jobq_comb
   `CFY_ASSERT_NEVER(a_comb_hold_pending, (hold_mask_q & ~pend_valid_q) != '0)
   `CFY_ASSERT(a_comb_drained_hold, drained && comb_rd_ready_i |=> drained)
   `CFY_ASSERT_NEVER(a_comb_held_wrap, beat_out && held_q == '0)
-  `CFY_COVER(c_comb_start_waits, piece_busy_q && start_wait_q && !drained)
+  `CFY_COVER(c_comb_start_waits, piece_busy_q && first_piece_q && !drained)
   `CFY_COVER(c_comb_read_beside_write, rd_req_valid_o && rd_req_ready_i && (|pend_valid_q))
   `CFY_COVER(c_comb_read_held, piece_busy_q && comb_rd_hold)
 

@@ -90,13 +90,15 @@ module cfy_llrin_frame
 );
 
   // Combining read of the prepared candidate: the body ahead of the bank,
-  // then the tail once the bank is held
+  // then the tail once the bank is held, or the rest of the body dropped
+  // after an abort
   typedef enum logic [2:0] {
     P_DONE,
     P_WAIT,
     P_REQ,
     P_HOLD,
-    P_LOAD
+    P_LOAD,
+    P_DRAIN
   } prep_e;
 
   // Receive states
@@ -165,6 +167,9 @@ module cfy_llrin_frame
   // buffer are requested apart, once the bank is held, so that the read
   // engine never holds more than the beats passing through it when the
   // buffer's last beat arrives. The next buffer is requested after them.
+  // No part is requested once the candidate's abort is seen. A body already
+  // requested is then taken to its last beat and dropped, and the next
+  // buffer may be requested at once.
   localparam int unsigned PREP_SLOTS = 2;
 
   typedef struct packed {
@@ -177,50 +182,57 @@ module cfy_llrin_frame
     logic         bank;
   } prep_slot_t;
 
-  prep_slot_t   [ PREP_SLOTS-1:0]               slot_q;
-  prep_slot_t   [ PREP_SLOTS-1:0]               slot_d;
-  cand_token_t  [ PREP_SLOTS-1:0]               slot_tok_q;
-  logic         [ PREP_SLOTS-1:0][AXI_ADDR_W:0] slot_end_q;
-  logic         [ PREP_SLOTS-1:0]               slot_aborted;
-  logic         [ PREP_SLOTS-1:0]               slot_overlap;
-  logic         [ PREP_SLOTS-1:0]               slot_turn;
-  logic         [ PREP_SLOTS-1:0]               slot_wants_bank;
-  logic         [ PREP_SLOTS-1:0]               slot_body;
-  logic         [ PREP_SLOTS-1:0]               slot_tail_ready;
+  prep_slot_t   [ PREP_SLOTS-1:0]                  slot_q;
+  prep_slot_t   [ PREP_SLOTS-1:0]                  slot_d;
+  cand_token_t  [ PREP_SLOTS-1:0]                  slot_tok_q;
+  logic         [ PREP_SLOTS-1:0][   AXI_ADDR_W:0] slot_end_q;
+  logic         [ PREP_SLOTS-1:0]                  slot_aborted;
+  logic         [ PREP_SLOTS-1:0]                  slot_overlap;
+  logic         [ PREP_SLOTS-1:0]                  slot_turn;
+  logic         [ PREP_SLOTS-1:0]                  slot_wants_bank;
+  logic         [ PREP_SLOTS-1:0]                  slot_body;
+  logic         [ PREP_SLOTS-1:0]                  slot_tail_ready;
+  logic         [ PREP_SLOTS-1:0][COMB_BEAT_W-1:0] slot_body_count;
+  logic         [ PREP_SLOTS-1:0]                  slot_body_taken;
+  logic         [ PREP_SLOTS-1:0]                  slot_reading;
 
-  logic                                         prep_valid_q;
-  cand_token_t                                  prep_q;
-  cand_status_e                                 prep_status;
-  logic                                         prep_load_last;
-  logic                                         prep_has_bank_q;
-  logic                                         prep_bank_q;
-  logic         [   AXI_ADDR_W:0]               prep_end_q;
-  logic         [COMB_BEAT_W-1:0]               load_beat_q;
-  logic                                         load_error_q;
-  logic                                         pend_abort_q;
-  logic         [      TAG_W-1:0]               pend_abort_tag_q;
+  logic                                            prep_valid_q;
+  cand_token_t                                     prep_q;
+  cand_status_e                                    prep_status;
+  logic                                            prep_load_last;
+  logic                                            prep_has_bank_q;
+  logic                                            prep_bank_q;
+  logic         [   AXI_ADDR_W:0]                  prep_end_q;
+  logic         [COMB_BEAT_W-1:0]                  load_beat_q;
+  logic                                            load_error_q;
+  logic                                            pend_abort_q;
+  logic         [      TAG_W-1:0]                  pend_abort_tag_q;
 
-  logic                                         cand_take;
-  logic                                         cand_slot;
-  logic                                         cand_aborted;
-  logic                                         cand_ok;
-  logic                                         prep_aborted;
-  logic                                         prep_ready;
-  logic                                         recv_take;
-  logic                                         alloc_slot;
-  logic                                         req_slot;
-  logic                                         rd_slot;
-  logic                                         rd_active;
-  logic                                         rd_beat;
-  logic                                         load_beat;
-  logic         [  COMB_BEAT_W:0]               load_beats;
-  logic         [  COMB_BEAT_W:0]               body_beats;
-  logic                                         load_end;
-  logic                                         body_end;
-  logic                                         req_tail;
-  logic                                         req_open;
-  logic         [ AXI_ADDR_W-1:0]               tail_addr;
-  logic         [  COMB_BEAT_W:0]               body_req_beats;
+  logic                                            cand_take;
+  logic                                            cand_slot;
+  logic                                            cand_aborted;
+  logic                                            cand_ok;
+  logic                                            prep_aborted;
+  logic                                            prep_ready;
+  logic                                            recv_take;
+  logic                                            alloc_slot;
+  logic                                            req_slot;
+  logic                                            rd_slot;
+  logic                                            rd_active;
+  logic                                            rd_beat;
+  logic                                            load_beat;
+  logic         [  COMB_BEAT_W:0]                  load_beats;
+  logic         [  COMB_BEAT_W:0]                  body_beats;
+  logic                                            load_end;
+  logic                                            body_end;
+  logic                                            req_tail;
+  logic                                            req_open;
+  logic                                            req_pending;
+  logic                                            req_withdrawn;
+  logic                                            rd_dropped;
+  logic                                            body_close;
+  logic         [ AXI_ADDR_W-1:0]                  tail_addr;
+  logic         [  COMB_BEAT_W:0]                  body_req_beats;
 
   assign prep_valid_q = slot_q[0].valid;
   assign prep_q = slot_tok_q[0];
@@ -248,29 +260,39 @@ module cfy_llrin_frame
                                 (abort_valid_i && abort_tag_i == slot_tok_q[s].tag);
     assign slot_wants_bank[s] = slot_q[s].valid && slot_q[s].need_bank && !slot_q[s].has_bank &&
                                 !slot_aborted[s];
-    // An aborted candidate asks for its tail only to end a body on its way.
     assign slot_body[s] = comb_body_count(slot_tok_q[s].n_log2) != '0;
-    assign slot_tail_ready[s] = slot_q[s].has_bank || (slot_aborted[s] && slot_body[s]);
+    assign slot_tail_ready[s] = slot_q[s].has_bank && !slot_aborted[s];
+    // Only the slot whose data is due has taken beats of its body.
+    assign slot_body_count[s] = COMB_BEAT_W'(comb_body_count(slot_tok_q[s].n_log2));
+    assign slot_body_taken[s] = (rd_slot == 1'(s)) ? load_beat_q == slot_body_count[s] :
+                                !slot_body[s];
+    assign slot_reading[s] = slot_q[s].valid && slot_q[s].state inside {P_HOLD, P_LOAD, P_DRAIN};
   end
 
-  // The second slot requests its read once the first has its tail out.
+  // The second slot requests its read once the first has requested its last
+  // part.
   assign slot_turn[0] = 1'b1;
   assign slot_turn[1] = !(slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ, P_HOLD});
 
   // The head slot takes a bank first.
-  assign alloc_slot   = !slot_wants_bank[0];
-  assign alloc        = |slot_wants_bank && bank_free;
+  assign alloc_slot = !slot_wants_bank[0];
+  assign alloc = |slot_wants_bank && bank_free;
 
-  assign req_slot     = !(slot_q[0].valid && slot_q[0].state inside {P_REQ, P_HOLD});
-  assign req_tail     = slot_q[req_slot].state == P_HOLD;
-  assign rd_slot      = !(slot_q[0].valid && slot_q[0].state inside {P_HOLD, P_LOAD});
-  assign rd_active    = slot_q[rd_slot].valid && slot_q[rd_slot].state inside {P_HOLD, P_LOAD};
-  assign load_beats   = comb_beat_count(slot_tok_q[rd_slot].n_log2);
-  assign body_beats   = comb_body_count(slot_tok_q[rd_slot].n_log2);
-  assign load_end     = load_beat_q == COMB_BEAT_W'(load_beats - 1'b1);
-  assign body_end     = body_beats != '0 && load_beat_q == COMB_BEAT_W'(body_beats - 1'b1);
-  assign rd_beat      = comb_rd_valid_i && comb_rd_ready_o;
-  assign load_beat    = rd_beat && slot_q[rd_slot].has_bank;
+  assign req_slot = !(slot_q[0].valid && slot_q[0].state inside {P_REQ, P_HOLD});
+  assign req_tail = slot_q[req_slot].state == P_HOLD;
+  assign rd_slot = !slot_reading[0];
+  assign rd_active = slot_reading[rd_slot];
+  assign load_beats = comb_beat_count(slot_tok_q[rd_slot].n_log2);
+  assign body_beats = comb_body_count(slot_tok_q[rd_slot].n_log2);
+  assign load_end = load_beat_q == COMB_BEAT_W'(load_beats - 1'b1);
+  assign body_end = body_beats != '0 && load_beat_q == COMB_BEAT_W'(body_beats - 1'b1);
+  assign rd_beat = comb_rd_valid_i && comb_rd_ready_o;
+  assign load_beat = rd_beat && slot_q[rd_slot].has_bank;
+
+  // The read of an aborted candidate ends with its body.
+  assign rd_dropped   = rd_active && (slot_q[rd_slot].state == P_DRAIN ||
+                                      (slot_q[rd_slot].state == P_HOLD && slot_aborted[rd_slot]));
+  assign body_close = rd_dropped && (slot_body_taken[rd_slot] || (rd_beat && body_end));
 
   always_comb begin
     slot_d = slot_q;
@@ -289,13 +311,26 @@ module cfy_llrin_frame
             slot_d[s].state = slot_body[s] ? P_REQ : P_HOLD;
         end
 
+        // An abort withdraws a request not yet taken.
         P_REQ: begin
-          if (comb_rd_req_ready_i) slot_d[s].state = P_HOLD;
+          if (slot_aborted[s]) slot_d[s].state = P_DONE;
+          else if (comb_rd_req_ready_i) slot_d[s].state = P_HOLD;
         end
 
         P_HOLD: begin
-          if (slot_tail_ready[s] && comb_rd_req_ready_i) slot_d[s].state = P_LOAD;
-          else if (slot_aborted[s] && !slot_tail_ready[s]) slot_d[s].state = P_DONE;
+          if (slot_aborted[s]) begin
+            if (slot_body_taken[s] || (rd_beat && rd_slot == 1'(s) && body_end)) begin
+              slot_d[s].state = P_DONE;
+            end else begin
+              slot_d[s].state = P_DRAIN;
+            end
+          end else if (slot_tail_ready[s] && comb_rd_req_ready_i) begin
+            slot_d[s].state = P_LOAD;
+          end
+        end
+
+        P_DRAIN: begin
+          if (rd_beat && rd_slot == 1'(s) && body_end) slot_d[s].state = P_DONE;
         end
 
         // The load always runs to its last beat, so that no read data is
@@ -335,7 +370,10 @@ module cfy_llrin_frame
       pend_abort_q <= 1'b0;
     end else begin
       slot_q <= slot_d;
-      if (rd_beat) begin
+      if (body_close) begin
+        load_beat_q  <= '0;
+        load_error_q <= 1'b0;
+      end else if (rd_beat) begin
         load_beat_q  <= load_end ? '0 : load_beat_q + 1'b1;
         load_error_q <= !load_end && (load_error_q || comb_rd_error_i);
       end
@@ -688,10 +726,12 @@ module cfy_llrin_frame
   end
 
   assign load_bank_o = slot_q[rd_slot].bank;
-  assign req_open = slot_q[req_slot].state == P_REQ || (req_tail && slot_tail_ready[req_slot]);
+  assign req_open = slot_q[req_slot].state == P_REQ || (req_tail && slot_q[req_slot].has_bank);
+  assign req_pending = slot_q[req_slot].valid && req_open;
+  assign req_withdrawn = req_pending && slot_aborted[req_slot];
   assign tail_addr = AXI_ADDR_W'(slot_end_q[req_slot] - (AXI_ADDR_W + 1)'(COMB_TAIL_BYTES));
   assign body_req_beats = comb_body_count(slot_tok_q[req_slot].n_log2);
-  assign comb_rd_req_valid_o = slot_q[req_slot].valid && req_open;
+  assign comb_rd_req_valid_o = req_pending && !slot_aborted[req_slot];
   assign comb_rd_req_addr_o = req_tail ? tail_addr : slot_tok_q[req_slot].comb_addr;
   assign comb_rd_req_beats_o = req_tail ? 8'(COMB_TAIL) : 8'(body_req_beats);
   assign comb_rd_ready_o     = rd_active && (slot_q[rd_slot].has_bank ||
@@ -727,8 +767,11 @@ module cfy_llrin_frame
   end
 
   `CFY_ASSERT_STABLE_HS(a_cand_hs, cand_valid_i, cand_ready_o, cand_i)
-  `CFY_ASSERT_STABLE_HS(a_comb_rd_req_hs, comb_rd_req_valid_o, comb_rd_req_ready_i, {
-                        comb_rd_req_addr_o, comb_rd_req_beats_o})
+  // Only an abort may withdraw a combining read request.
+  `CFY_ASSERT(
+      a_comb_rd_req_hs,
+      comb_rd_req_valid_o && !comb_rd_req_ready_i |=> req_withdrawn || (comb_rd_req_valid_o && $stable
+      ({comb_rd_req_addr_o, comb_rd_req_beats_o})))
   // Only an abort may withdraw a beat offered to rate recovery.
   `CFY_ASSERT(a_route_hold, route_valid_o && !route_ready_i |=> (route_valid_o && $stable
                             (route_k0_o)) || recv_aborted)
@@ -739,7 +782,19 @@ module cfy_llrin_frame
   `CFY_ASSERT_NEVER(a_comb_rd_after_wb, comb_rd_req_valid_o && slot_overlap[req_slot])
   `CFY_ASSERT_NEVER(
       a_comb_req_order,
-      slot_q[1].valid && slot_q[1].state inside {P_REQ, P_HOLD, P_LOAD} && slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ, P_HOLD})
+      slot_q[1].valid && slot_q[1].state inside {P_REQ, P_HOLD, P_LOAD, P_DRAIN} && slot_q[0].valid && slot_q[0].state inside {P_WAIT, P_REQ, P_HOLD})
+  // No part of a read, the tail included, is requested once the abort of
+  // its candidate is seen.
+  `CFY_ASSERT_NEVER(a_comb_req_aborted, comb_rd_req_valid_o && slot_aborted[req_slot])
+  `CFY_ASSERT_NEVER(
+      a_comb_tail_aborted,
+      comb_rd_req_valid_o && req_tail && (slot_q[req_slot].aborted || !slot_q[req_slot].has_bank))
+  // The beat count is zero whenever no read is due, so the next buffer's
+  // first beat is counted from zero.
+  `CFY_ASSERT_NEVER(a_comb_count_closed, !rd_active && (load_beat_q != '0 || load_error_q))
+  `CFY_ASSERT_NEVER(
+      a_comb_drain_request,
+      slot_q[req_slot].valid && slot_q[req_slot].state == P_DRAIN && comb_rd_req_valid_o)
   `CFY_ASSERT_NEVER(a_release_free, bank_release_i && !bank_busy_q[bank_release_id_i])
   `CFY_ASSERT_NEVER(a_release_held,
                     bank_release_i && (|(held & ~(held_bank ^{HOLDERS{bank_release_id_i}}))))
@@ -758,5 +813,7 @@ module cfy_llrin_frame
   `CFY_COVER(c_packet_back_to_back, recv_hand && recv_take)
   `CFY_COVER(c_two_prepared_banks, slot_q[0].has_bank && slot_q[1].has_bank)
   `CFY_COVER(c_tail_waits_bank, slot_q[0].valid && slot_q[0].state == P_HOLD && !slot_tail_ready[0])
+  `CFY_COVER(c_body_dropped, rd_beat && rd_slot == 1'b0 && slot_q[0].state == P_DRAIN && body_end)
+  `CFY_COVER(c_req_withdrawn, req_withdrawn && comb_rd_req_ready_i)
 
 endmodule
