@@ -439,6 +439,9 @@ int main(int argc, char** argv) {
   bool aborts = tb::plusarg_u64(*ctx, "aborts", seed % 3 == 0) != 0;
   unsigned stall = (unsigned)tb::plusarg_u64(*ctx, "stall", 20);
   bool comb = tb::plusarg_u64(*ctx, "comb", 1) != 0;
+  // Combining reads as the front end makes them: a body, then a tail once a
+  // bank is held, and no tail once the abort of the read's job is seen
+  bool split = tb::plusarg_u64(*ctx, "comb_split", 0) != 0;
   max_cands = (unsigned)tb::plusarg_u64(*ctx, "maxcands", 24);
   fixed_n_log2 = (unsigned)tb::plusarg_u64(*ctx, "n_log2", 0);
   u64 reset_at = tb::plusarg_u64(*ctx, "reset_at", 0);
@@ -631,6 +634,20 @@ int main(int argc, char** argv) {
   std::vector<uint8_t> cr_expect;
   std::vector<bool> cr_expect_err;
   u64 comb_lo = COMB_BASE + 0x100000;
+  // Combining requests in order, against which every AR with ID 2 is matched
+  struct CombRange {
+    u64 addr;
+    unsigned beats;
+  };
+  std::deque<CombRange> comb_ar_expect;
+  // Split reads: 0 idle, 1 body, 2 waiting for the bank, 3 tail
+  unsigned sp_phase = 0, sp_tag = 0, sp_body = 0;
+  u64 sp_addr = 0, sp_bank_at = 0;
+  bool sp_aborted = false, sp_abort_sent = false;
+  int last_tok_tag = -1;
+  unsigned sp_tails = 0, sp_dropped = 0, sp_withdrawn = 0, sp_aborts = 0;
+  u64 dropped_tail_lo = 0;
+  bool dropped_tail_live = false;
   for (int i = 0; i < 8; i++) mem.rd_error.insert(comb_lo + 0x3000 + 0x10 * r.below(0x100));
   for (int i = 0; i < 8; i++) mem.wr_error.insert(comb_lo + 0x2000 + 0x10 * r.below(0x100));
   auto comb_byte = [&](u64 a) {
@@ -827,6 +844,23 @@ int main(int argc, char** argv) {
           ahead_aborts++;
         }
         abort_targets.pop_front();
+      }
+    }
+    // A split read's job is aborted while its tail is not yet requested.
+    if (split && !pend_abort && !sp_abort_sent && (sp_phase == 1 || sp_phase == 2) &&
+        r.chance(3)) {
+      for (unsigned n = 0; n < jobs.size(); n++) {
+        Job& x = jobs[n];
+        if ((x.number & 0xFF) != sp_tag || x.done || x.aborted || !x.fetched) continue;
+        top->abort_req_valid_i = 1;
+        top->abort_req_index_i = x.slot;
+        pend_abort = true;
+        pend_abort_slot = x.slot;
+        pend_abort_cycle = cycle;
+        pend_abort_job = (int)n;
+        sp_abort_sent = true;
+        sp_aborts++;
+        break;
       }
     }
     if (aborts && !pend_abort && r.below(1000) < 3 && cycle > 200) {
@@ -1058,7 +1092,39 @@ int main(int argc, char** argv) {
         cw_data.push_back(d);
       }
     }
-    if (comb && !cr_req && !cr_active && !cw_req && r.chance(cw_done_wait ? 20 : 2)) {
+    if (split) {
+      if (sp_phase == 0 && !cr_req && !cr_active && !cw_req && last_tok_tag >= 0 && finish_at == 0 &&
+          r.chance(5)) {
+        unsigned total = 1u << (2 + r.below(6));
+        sp_body = total - 4;
+        sp_addr = comb_lo + 0x10 * r.below(0x400);
+        sp_tag = (unsigned)last_tok_tag;
+        sp_bank_at = cycle + r.below(200);
+        sp_aborted = sp_abort_sent = false;
+        if (sp_body != 0) {
+          cr_addr = sp_addr;
+          cr_beats = sp_body;
+          cr_req = true;
+          sp_phase = 1;
+        } else {
+          sp_phase = 2;
+        }
+      }
+      if (sp_phase == 2 && sp_aborted) {
+        sp_phase = 0;
+        if (sp_body != 0) {
+          sp_dropped++;
+          dropped_tail_lo = sp_addr + 16ULL * sp_body;
+          dropped_tail_live = true;
+        }
+      } else if (sp_phase == 2 && cycle >= sp_bank_at && !cw_req) {
+        cr_addr = sp_addr + 16ULL * sp_body;
+        cr_beats = 4;
+        cr_req = true;
+        sp_phase = 3;
+      }
+    } else if (comb && !cr_req && !cr_active && !cw_req && finish_at == 0 &&
+               r.chance(cw_done_wait ? 20 : 2)) {
       cr_addr = (cw_done_wait && r.chance(70)) ? cw_addr : comb_lo + 0x10 * r.below(0x400);
       cr_beats = 1 + r.below(128);
       cr_req = true;
@@ -1075,6 +1141,8 @@ int main(int argc, char** argv) {
     top->comb_rd_req_addr_i = cr_addr;
     top->comb_rd_req_beats_i = cr_beats;
     top->comb_rd_ready_i = stall_ok();
+    // Body beats wait in the read buffer until the bank or the abort.
+    if (split && sp_phase == 1 && cycle < sp_bank_at && !sp_aborted) top->comb_rd_ready_i = 0;
 
     // ------------------------------------------------------------------------
     // Evaluate, then sample the transfers of this edge
@@ -1135,6 +1203,21 @@ int main(int argc, char** argv) {
       if (b.id == 0 && b.addr >= LIST_BASE && b.addr < TABLE_BASE)
         TB_CHECK((b.addr & 63) + 16 * (b.len + 1) <= 48, "list read of %u beats at %llx reaches "
                  "the reserved bytes of an entry", b.len + 1, (unsigned long long)b.addr);
+      if (b.id == 2) {
+        TB_CHECK(!comb_ar_expect.empty() && comb_ar_expect.front().addr == b.addr &&
+                 b.len + 1 <= comb_ar_expect.front().beats,
+                 "combining AR at %llx of %u beats matches no request", (unsigned long long)b.addr,
+                 b.len + 1);
+        TB_CHECK(!(dropped_tail_live && b.addr < dropped_tail_lo + 64 &&
+                   dropped_tail_lo < b.addr + 16ULL * (b.len + 1)),
+                 "tail AR at %llx after the abort of its candidate's job",
+                 (unsigned long long)b.addr);
+        if (!comb_ar_expect.empty()) {
+          comb_ar_expect.front().addr += 16ULL * (b.len + 1);
+          comb_ar_expect.front().beats -= std::min(comb_ar_expect.front().beats, b.len + 1);
+          if (comb_ar_expect.front().beats == 0) comb_ar_expect.pop_front();
+        }
+      }
       rq[b.id].push_back(b);
     }
     if (r_fire) r_beat_cycles.push_back(cycle);
@@ -1183,6 +1266,18 @@ int main(int argc, char** argv) {
       bq.pop_front();
     }
 
+    if (cand_fire) last_tok_tag = top->cand_tag_o;
+    // The abort of a split read's job, seen before its tail is requested,
+    // drops the tail. A tail request not yet taken is withdrawn.
+    if (split && top->abort_valid_o && top->abort_tag_o == sp_tag && !sp_aborted) {
+      if (sp_phase == 1 || sp_phase == 2) sp_aborted = true;
+      if (sp_phase == 3 && cr_req && !(top->comb_rd_req_valid_i && top->comb_rd_req_ready_o)) {
+        cr_req = false;
+        sp_aborted = true;
+        sp_phase = 2;
+        sp_withdrawn++;
+      }
+    }
     if (cand_fire) {
       token_cycles.push_back(cycle);
       if (stream) {
@@ -1316,6 +1411,8 @@ int main(int argc, char** argv) {
       cw_ops++;
     }
     if (top->comb_rd_req_valid_i && top->comb_rd_req_ready_o) {
+      comb_ar_expect.push_back({cr_addr, cr_beats});
+      dropped_tail_live = false;
       // Only a write-back to an overlapping range holds the read, which is
       // taken and then waits in the job queue for the write response.
       bool overlap = cr_addr < cw_addr + 16ULL * cw_beats && cw_addr < cr_addr + 16ULL * cr_beats;
@@ -1346,6 +1443,8 @@ int main(int argc, char** argv) {
       if (++cr_beat == cr_beats) {
         cr_active = false;
         cr_ops++;
+        if (split && sp_phase == 1) sp_phase = 2;
+        if (split && sp_phase == 3) sp_phase = 0, sp_tails++;
       }
     }
 
@@ -1433,7 +1532,7 @@ int main(int argc, char** argv) {
     // a few more cycles let the last events out
     if (jobs_done == njobs && enc_done_jobs == nenc && top->enc_head_o == enc_tail &&
         !top->dec_busy_o && !top->enc_busy_o && finish_at == 0 && !cw_req && !cw_done_wait &&
-        cw_data.empty() && !cr_req && !cr_active)
+        cw_data.empty() && !cr_req && !cr_active && sp_phase == 0)
       finish_at = cycle + 4;
     if (finish_at != 0 && cycle == finish_at) break;
   }
@@ -1680,6 +1779,15 @@ int main(int argc, char** argv) {
   }
   if (comb) std::printf("combining reads taken beside a write-back: %u, held for an overlapping "
                         "one: %u\n", cr_beside_cw, cr_held_ops);
+  TB_CHECK(comb_ar_expect.empty(), "combining request of %u beats at %llx not read",
+           comb_ar_expect.empty() ? 0 : comb_ar_expect.front().beats,
+           (unsigned long long)(comb_ar_expect.empty() ? 0 : comb_ar_expect.front().addr));
+  if (split) {
+    std::printf("split combining reads: %u tails read, %u aborts sent, %u bodies dropped after "
+                "an abort, %u tail requests withdrawn\n", sp_tails, sp_aborts, sp_dropped,
+                sp_withdrawn);
+    TB_CHECK(sp_tails > 0 && sp_dropped > 0, "no split read was both completed and dropped");
+  }
   unsigned silent_jobs = 0;
   for (auto& j : jobs) silent_jobs += j.aborted && j.tokens == 0 && has_tokens(j);
   std::printf("jobs fetched ahead and aborted before their first token: %u\n", silent_jobs);

@@ -315,6 +315,16 @@ int main(int argc, char** argv) {
       int beats = (c.e + 15) / 16;
       if (job_dead) {
         c.exp_status = (kind == 7 || kind == 8) ? ABORTED : FRAMING;
+        // A read behind the abort: its body may be on its way when the abort
+        // lands, and its tail must then not be requested.
+        if (kind == 7 && rng.chance(70)) {
+          c.comb_read = 1;
+          c.comb_write = 0;
+          c.comb_addr = addr_next;
+          addr_next += 0x1000;
+          model.buffer[c.comb_addr].assign(1 << c.n_log2, 3);
+          init_buffer[c.comb_addr] = model.buffer[c.comb_addr];
+        }
         if (kind == 7) packet(c, marker, 0, true);
         cands.push_back(c);
         continue;
@@ -446,7 +456,10 @@ int main(int argc, char** argv) {
   std::deque<Rd> rd_queue;
   constexpr int kTailBeats = 4;
   size_t tail_owner = SIZE_MAX;  // candidate whose tail is the next request
-  uint64_t tails_read = 0, tail_holds = 0;
+  uint64_t tails_read = 0, tail_holds = 0, bodies_dropped = 0;
+  // Cycle in which the front end saw the abort of each tag. The jobs of one
+  // run stay below 256, so a tag names one job.
+  std::vector<uint64_t> abort_seen(256, UINT64_MAX);
   struct Wr {
     uint64_t addr;
     int beats, got, delay;
@@ -509,6 +522,7 @@ int main(int argc, char** argv) {
     if (abort_next < aborts.size() && beats_taken >= aborts[abort_next].at_beat) {
       dut->abort_valid_i = 1;
       dut->abort_tag_i = aborts[abort_next].tag;
+      abort_seen[aborts[abort_next].tag & 0xFF] = std::min(abort_seen[aborts[abort_next].tag & 0xFF], cycle);
       abort_next++;
     }
     dut->bank_ready_i = rng.chance(p_bank);
@@ -578,17 +592,31 @@ int main(int argc, char** argv) {
       int beats = int(dut->comb_rd_req_beats_o);
       uint64_t base = a;
       bool tail = true;
-      size_t owner;
+      bool is_tail = false;
+      size_t owner = SIZE_MAX;
       if (tail_owner != SIZE_MAX) {
-        // The tail of the buffer whose body came last
-        owner = tail_owner;
-        base = cands[owner].comb_addr;
-        int total = 1 << (cands[owner].n_log2 - 3);
-        TB_CHECK(a == base + 16ull * (total - kTailBeats) && beats == kTailBeats,
+        // The tail of the buffer whose body came last, unless the abort of
+        // its candidate was seen before the tail was requested. The body is
+        // then dropped, and this request starts the next buffer.
+        size_t body_owner = tail_owner;
+        uint64_t tail_base = cands[body_owner].comb_addr;
+        int total = 1 << (cands[body_owner].n_log2 - 3);
+        bool aborted = abort_seen[cands[body_owner].tag & 0xFF] <= cycle;
+        is_tail = a == tail_base + 16ull * (total - kTailBeats) && beats == kTailBeats;
+        TB_CHECK(!(is_tail && aborted), "tail of 0x%llx requested after the abort of tag %d was seen",
+                 (unsigned long long)tail_base, cands[body_owner].tag);
+        TB_CHECK(is_tail || aborted,
                  "combining read of %d beats at 0x%llx, expected the tail of 0x%llx", beats,
-                 (unsigned long long)a, (unsigned long long)base);
+                 (unsigned long long)a, (unsigned long long)tail_base);
         tail_owner = SIZE_MAX;
-      } else {
+        if (is_tail) {
+          owner = body_owner;
+          base = tail_base;
+        } else {
+          bodies_dropped++;
+        }
+      }
+      if (!is_tail) {
         // The reading candidate is the next one in list order that reads
         // this buffer. No earlier write-back to an overlapping range may
         // still be outstanding or not yet requested.
@@ -601,6 +629,9 @@ int main(int argc, char** argv) {
                !(cands[owner].comb_read && cands[owner].status == CRC_PASS && cands[owner].comb_addr == a))
           owner++;
         TB_CHECK(owner < cands.size(), "combining read of 0x%llx by no candidate", (unsigned long long)a);
+        TB_CHECK(abort_seen[cands[owner].tag & 0xFF] > cycle,
+                 "combining read of 0x%llx requested after the abort of tag %d was seen",
+                 (unsigned long long)a, cands[owner].tag);
         rd_owner_next = owner + 1;
         tail = total == kTailBeats;
         if (!tail) tail_owner = owner;
@@ -816,7 +847,8 @@ int main(int argc, char** argv) {
                 (unsigned long long)rd_beside_wb);
   }
   // The tail is requested once the bank is held, so its beats never wait.
-  std::printf("combining tails read: %llu\n", (unsigned long long)tails_read);
+  std::printf("combining tails read: %llu, bodies dropped after an abort: %llu\n",
+              (unsigned long long)tails_read, (unsigned long long)bodies_dropped);
   TB_CHECK(tail_holds == 0, "combining tail beats refused in %llu cycles", (unsigned long long)tail_holds);
   std::printf("checked: %llu pre-computations, %llu pairs, %llu write-backs\n",
               (unsigned long long)pcms_runs, (unsigned long long)pairs_checked,
