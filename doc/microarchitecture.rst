@@ -55,22 +55,25 @@ write-back queue, the output queue and the comparison with pending write-backs
 are placed in ``cfy_llrin_comb``, below it. Each candidate owns at most one of
 the two banks. The prepare stage takes a token while its second place is free.
 It requests the body of the candidate's combining buffer, all but its last
-four beats, as soon as the place ahead of it has requested its whole buffer
-and no overlapping write-back is pending, so the first burst is on its way
-before a bank is free. The tail, the last four beats, is requested once the
-place holds its bank (or has been aborted with its body on its way), so the
-buffer's last beat never arrives before its bank can take it. The head place
-takes a free bank first, and the second place takes the other one when the
-head already has a bank, so a bank freed while the next candidate is still
+four beats, as soon as the place ahead of it has requested the last part of
+its read and no overlapping write-back is pending, so the first burst is on
+its way before a bank is free. The tail, the last four beats, is requested
+once the place holds its bank, so the buffer's last beat never arrives before
+its bank can take it. A place whose abort has been seen requests nothing more,
+and a request not yet taken is withdrawn. If its body is on its way, the place
+takes the remaining body beats as they arrive and drops them, and the second
+place may request its own buffer meanwhile, as it may behind a tail. The head
+place takes a free bank first, and the second place takes the other one when
+the head already has a bank, so a bank freed while the next candidate is still
 loading goes to the candidate after it. Reads are requested in list order and
 their beats are written into the bank of the place that requested them, or
-dropped if that candidate has been aborted without a bank. The rate-recovery
-pipeline (``cfy_llrin_route``) carries the bank and the candidate
-configuration with every beat, so the next packet follows the last beat of the
-previous one without a gap. The finish stage waits until no beat of its bank
-remains in that pipeline before it writes the bank back or hands it on.
-Write-back rows are read from the bank into a two-entry queue, so
-``comb_wr_data_o`` leaves from a register.
+dropped if that candidate has been aborted. The rate-recovery pipeline
+(``cfy_llrin_route``) carries the bank and the candidate configuration with
+every beat, so the next packet follows the last beat of the previous one
+without a gap. The finish stage waits until no beat of its bank remains in
+that pipeline before it writes the bank back or hands it on. Write-back rows
+are read from the bank into a two-entry queue, so ``comb_wr_data_o`` leaves
+from a register.
 
 Three rules order the combining traffic. A combining read is requested only
 when no earlier candidate with the write-back flag, in the head prepare place
@@ -80,8 +83,9 @@ once, and ``cfy_jobq`` holds a read behind the ranges of up to four write-backs
 that have no response yet in the same way. A bank is handed to ``cfy_seq``
 only after its write-back has the response, so PCMS never reads a bank that
 is still being written back, and the bank is free again only after PCMS has
-read it. A load runs to its last beat even when the candidate is aborted, so
-that no read data is left in the job queue.
+read it. Every part that has been requested is taken to its last beat, also
+for an aborted candidate, so that no read data is left in the job queue and
+the beat count starts from zero for the next buffer.
 
 The stall rule of the LLR stream (Interface, Sections 7.3 and 7.4) is
 checked by concurrent assertions in ``cfy_llrin`` on every beat, in the unit
@@ -117,8 +121,9 @@ Assertion               Check
 
 The last beat of a combining read is loaded two cycles after it arrives at
 the R channel, and the first packet beat is taken in the cycle after, the
-third after the read. The read engine's part of that path is checked in
-``cfy_jobq`` and ``cfy_llrin_frame`` by the assertions listed below.
+third after the read. The read engine's part of that path, and the end of
+the reads of aborted candidates, are checked in ``cfy_jobq`` and
+``cfy_llrin_frame`` by the assertions listed below.
 
 ======================  ==========================================================
 Assertion               Check
@@ -130,6 +135,16 @@ Assertion               Check
                         beat offered, so each beat passes in two cycles
 ``a_comb_drained``      The combining port's own count of the beats between the R
                         channel and its output agrees with the read engine
+``a_comb_start_empty``  The first piece of every request, including the next
+                        buffer after a dropped body, is issued with no beat of
+                        the port in the read engine's RAM
+``a_comb_req_aborted``  No part of a read is requested once the abort of its
+                        candidate is seen, and only an abort withdraws a request
+                        (``a_comb_rd_req_hs``)
+``a_comb_tail_aborted`` A tail is requested only by a place that holds its bank
+                        and has not been aborted
+``a_comb_count_closed`` The front end's beat count of the combining read is zero
+                        whenever no place is reading
 ======================  ==========================================================
 
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
