@@ -206,6 +206,7 @@ module cfy_llrin_frame
   logic         [COMB_BEAT_W-1:0]                  load_beat_q;
   logic                                            load_error_q;
   logic                                            pend_abort_q;
+  logic                                            cand_abort_q;
   logic         [      TAG_W-1:0]                  pend_abort_tag_q;
 
   logic                                            cand_take;
@@ -251,7 +252,7 @@ module cfy_llrin_frame
   assign cand_take = cand_valid_i && cand_ready_o;
   assign cand_slot = slot_q[0].valid && !recv_take;
   assign cand_aborted = (cand_i.status == CST_ABORTED) ||
-                        (pend_abort_q && pend_abort_tag_q == cand_i.tag) ||
+                        (pend_abort_q && pend_abort_tag_q == cand_i.tag) || cand_abort_q ||
                         (abort_valid_i && abort_tag_i == cand_i.tag);
   assign cand_ok = cand_i.status == CST_CRC_PASS && !cand_aborted;
 
@@ -368,6 +369,7 @@ module cfy_llrin_frame
       load_beat_q  <= '0;
       load_error_q <= 1'b0;
       pend_abort_q <= 1'b0;
+      cand_abort_q <= 1'b0;
     end else begin
       slot_q <= slot_d;
       if (body_close) begin
@@ -384,6 +386,14 @@ module cfy_llrin_frame
         pend_abort_q <= 1'b1;
       end else if (cand_take && pend_abort_q && !tag_is_older(cand_i.tag, pend_abort_tag_q)) begin
         pend_abort_q <= 1'b0;
+      end
+
+      // The token waiting at the port keeps its own abort, because a later
+      // abort of another job replaces the one kept above.
+      if (cand_take) begin
+        cand_abort_q <= 1'b0;
+      end else if (cand_valid_i && abort_valid_i && abort_tag_i == cand_i.tag) begin
+        cand_abort_q <= 1'b1;
       end
     end
   end
