@@ -322,6 +322,29 @@ node stands for the symbols that hold its information bits. The first of them na
 position at node start from which the path descends, through all of the
 node's splits, and each later one names the path's own position.
 
+The all-frozen symbols of a node are those ahead of its first information
+bit, or every symbol of a rate-0 node. Each of them is recorded as a walked
+all-frozen symbol is (Section 4.5): every list position active at node start
+names itself as the source, with the decided symbol zero and every bit
+frozen. The positions
+made by the node's splits need no entry in these symbols, because the first
+symbol with an information bit leads each path back to its position at node
+start. The symbols recorded for each class are listed in the table below,
+where the frozen bits of an entry are those of its symbol in the frozen set.
+
+==========  ============================  ===========================================
+Class       All-frozen symbols recorded   Symbols with information bits recorded
+==========  ============================  ===========================================
+Rate-0      Every symbol                  None
+REP         Every symbol but the last     The last, every bit but the last frozen
+SPC, M = 1  The first                     Every later symbol
+SPC, M ≥ 2  None                          Every symbol, bit 0 of the first frozen
+Rate-1      None                          Every symbol
+==========  ============================  ===========================================
+
+Such an entry changes neither the path that the traceback follows nor the
+information bits that it returns.
+
 Early termination (Section 4.6) is checked after each symbol and at the end of
 each node, not between the steps of a node. The offset recorded by an early
 stop at node end is the offset after the node's last step.
