@@ -18,12 +18,22 @@ else
 DEFINES   :=
 endif
 
+# CASES names a file of candidates written by the top-level parameter sweep
+# (+dump_jobs=), and the account target lists where the cycles of each go
+# against the per-unit budget (FAST=1). The build reads scheduler nets, so it
+# has its own folder.
+CASES     ?=
+ifneq ($(CASES),)
+BUILD     := $(BUILD)_acct
+DEFINES   += -CFLAGS -DCORE_INT_ACCT $(ROOT)/dv/unit/core/core_int_acct.vlt
+endif
+
 RTL := $(ROOT)/rtl/pkg/cfy_pkg.sv \
        $(wildcard $(ROOT)/rtl/common/*.sv) \
        $(wildcard $(ROOT)/rtl/core/*.sv) \
        $(ROOT)/dv/unit/core/core_int_top.sv
 
-.PHONY: run perf nodes build
+.PHONY: run perf nodes build account
 
 run: build
 	$(BUILD)/Vcore_int_top --seed=$(SEED) --count=$(COUNT) +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -37,6 +47,12 @@ perf: build
 nodes: build
 	$(BUILD)/Vcore_int_top --seed=$(SEED) --count=$(COUNT) --nodes +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Cycles of every walked symbol and node of the candidates in CASES
+account: build
+	$(if $(filter 1,$(FAST)),,$(error the account needs FAST=1))
+	$(if $(CASES),,$(error the account needs CASES))
+	$(BUILD)/Vcore_int_top --seed=$(SEED) --cases=$(CASES) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 build: $(BUILD)/Vcore_int_top
 
 MODEL := $(ROOT)/dv/model/cfy_model.cpp
@@ -47,3 +63,7 @@ $(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp $(MODEL) $(R
 	  -DCFY_ASSERT_ON $(DEFINES) -I$(ROOT)/rtl/include --top-module core_int_top \
 	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/model" $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp \
 	  $(MODEL)
+
+ifneq ($(CASES),)
+$(BUILD)/Vcore_int_top: $(ROOT)/dv/unit/core/core_int_acct.vlt
+endif

@@ -14,6 +14,9 @@
 #include <vector>
 
 #include "Vcore_int_top.h"
+#ifdef CORE_INT_ACCT
+#include "Vcore_int_top___024root.h"
+#endif
 #include "cfy_model.h"
 #include "verilated.h"
 
@@ -327,6 +330,9 @@ class Bench {
       if (top_->scr_valid_o) replay_symbol();
       if (top_->step_valid_o) replay_step();
       meter(list[started_ > 0 ? started_ - 1 : 0]);
+#endif
+#ifdef CORE_INT_ACCT
+      account_sample();
 #endif
 
       if (presented < list.size() && !token_up) {
@@ -737,6 +743,91 @@ class Bench {
  private:
 #endif
 
+#ifdef CORE_INT_ACCT
+  // ----------------------------------------------------------- cycle account
+  // Each walked symbol and node is a segment of the walk, from the first op
+  // that needs the decisions before it (an op issued ahead of them is left
+  // out, and a look-ahead select counts) to the first such op of the next
+  // segment, or to candidate end. The segments add up to the decode, and
+  // each is set against its share of the per-unit budget of the top-level
+  // parameter sweep.
+ public:
+  struct Issue {
+    uint64_t cycle;
+    int symbol;
+  };
+  struct Hold {
+    uint64_t cycle;
+    int cause;  // 0 partial sums after a node, 1 staging drain, 2 rate-0 update
+  };
+  struct Step {
+    uint64_t cycle;
+    int symbol;
+    bool all_frozen;
+  };
+  struct Surv {
+    uint64_t cycle;
+    int symbol;
+    bool node, node_end;
+  };
+  struct Record {
+    uint64_t pcms_start = 0, end = 0, result = 0;
+    bool pcms_seen = false, end_seen = false, result_seen = false;
+    std::vector<Issue> issues;
+    std::vector<Hold> holds;
+    std::vector<uint64_t> cap_last;
+    std::vector<Step> steps;
+    std::vector<Surv> survs;
+  };
+
+  void account_sample() {
+    auto* root = top_->rootp;
+    uint64_t t = cycle_;
+    if (top_->pcms_start_o && !acct_.pcms_seen) {
+      acct_.pcms_start = t;
+      acct_.pcms_seen = true;
+    }
+    bool op = root->core_int_top__DOT__op_valid;
+    bool pre = root->core_int_top__DOT__op_pre;
+    bool sel = root->core_int_top__DOT__ahead_valid;
+    int sym = int(root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__sym_q);
+    if ((op && !pre) || sel) acct_.issues.push_back({t, sym});
+    bool slot = root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__issue_slot;
+    bool hold = root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__issue_hold;
+    if (slot && hold) {
+      bool leaf = root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__is_leaf;
+      bool zero = root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__zero_here;
+      bool drain = root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__long_drain_q &&
+                   root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__node_busy_i && (leaf || zero);
+      bool psum = root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__psum_wait_q &&
+                  !root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__node_done_i;
+      acct_.holds.push_back({t, psum ? 0 : (drain ? 1 : 2)});
+    }
+    if (top_->probe_cap_valid_o && top_->probe_cap_last_o) acct_.cap_last.push_back(t);
+    if (top_->step_valid_o) {
+      acct_.steps.push_back({t, int(top_->step_symbol_o), bool(top_->step_all_frozen_o)});
+    }
+    // The scheduler sees the symbol of walked survivors only
+    if (top_->probe_surv_valid_o) {
+      acct_.survs.push_back({t, int(root->core_int_top__DOT__u_seq__DOT__u_sched__DOT__surv_symbol_i),
+                             bool(top_->probe_surv_node_o), bool(top_->probe_surv_node_end_o)});
+    }
+    if (top_->end_valid_o && !acct_.end_seen) {
+      acct_.end = t;
+      acct_.end_seen = true;
+    }
+    if (top_->res_valid_o && top_->res_ready_i && top_->res_last_o && !acct_.result_seen) {
+      acct_.result = t;
+      acct_.result_seen = true;
+    }
+  }
+
+  const Record& record() const { return acct_; }
+
+ private:
+  Record acct_;
+#endif
+
   std::mt19937_64 rng_;
   std::unique_ptr<Vcore_int_top> top_;
   uint64_t cycle_ = 0;
@@ -749,6 +840,357 @@ class Bench {
 // Cycles from the last LLR to the result of the (1024, 480) code
 constexpr int kLongCodewordBudget = 2000;
 
+#ifdef CORE_INT_ACCT
+// ============================================================================
+// Cycle account of sweep candidates
+// ============================================================================
+
+// One candidate of the top-level parameter sweep, written by +dump_jobs=
+struct SweepCase {
+  int job = 0, n = 0, l = 0, m = 0, q = 1, k = 0, crc_len = 0, fast = 0;
+  uint32_t et = 0;
+  long measured = 0, budget = 0;
+  std::vector<int> frozen, llr;
+};
+
+std::vector<SweepCase> read_cases(const std::string& path) {
+  std::vector<SweepCase> cases;
+  std::FILE* file = std::fopen(path.c_str(), "r");
+  if (!file) {
+    std::printf("FAIL cannot open %s\n", path.c_str());
+    std::exit(1);
+  }
+  std::string line;
+  int ch;
+  while (true) {
+    line.clear();
+    while ((ch = std::fgetc(file)) != EOF && ch != '\n') line.push_back(char(ch));
+    if (line.empty() && ch == EOF) break;
+    if (line.empty() || line[0] == '#') continue;
+    SweepCase c;
+    size_t at = 0;
+    int fields = 0;
+    while (at < line.size()) {
+      size_t end = line.find(' ', at);
+      if (end == std::string::npos) end = line.size();
+      std::string item = line.substr(at, end - at);
+      at = end + 1;
+      size_t eq = item.find('=');
+      if (eq == std::string::npos) continue;
+      std::string key = item.substr(0, eq), value = item.substr(eq + 1);
+      fields++;
+      if (key == "job") c.job = std::stoi(value);
+      else if (key == "n_log2") c.n = std::stoi(value);
+      else if (key == "l_log2") c.l = std::stoi(value);
+      else if (key == "m_log2") c.m = std::stoi(value);
+      else if (key == "q") c.q = std::stoi(value);
+      else if (key == "k") c.k = std::stoi(value);
+      else if (key == "crc_len") c.crc_len = std::stoi(value);
+      else if (key == "et") c.et = uint32_t(std::stoul(value));
+      else if (key == "fast") c.fast = std::stoi(value);
+      else if (key == "measured") c.measured = std::stol(value);
+      else if (key == "budget") c.budget = std::stol(value);
+      else if (key == "frozen") {
+        for (char b : value) c.frozen.push_back(b == '1');
+      } else if (key == "llr") {
+        size_t p = 0;
+        while (p < value.size()) {
+          size_t comma = value.find(',', p);
+          if (comma == std::string::npos) comma = value.size();
+          c.llr.push_back(std::stoi(value.substr(p, comma - p)));
+          p = comma + 1;
+        }
+      } else {
+        fields--;
+      }
+    }
+    if (fields != 13 || int(c.frozen.size()) != (1 << c.n) || int(c.llr.size()) != (1 << c.n)) {
+      std::printf("FAIL unparsed case line in %s: %.60s\n", path.c_str(), line.c_str());
+      std::exit(1);
+    }
+    cases.push_back(c);
+  }
+  std::fclose(file);
+  return cases;
+}
+
+Candidate case_candidate(const SweepCase& sc) {
+  Candidate c;
+  c.n = sc.n;
+  c.l = sc.l;
+  c.m = sc.m;
+  c.q = sc.q;
+  c.k = sc.k;
+  c.tag = sc.job % 256;
+  c.noisy = true;
+  c.fast = sc.fast;
+  c.frozen = sc.frozen;
+  c.y = sc.llr;
+  c.u.assign(1 << sc.n, 0);
+  cfy::CodeParams cp;
+  cp.n_log2 = c.n;
+  cp.k = c.k;
+  cp.e = 1 << c.n;
+  cp.frozen.assign(c.frozen.begin(), c.frozen.end());
+  for (int i = 0; i < 32; i++) cp.map[i] = uint8_t(i);
+  cfy::ListParams lp;
+  lp.l = 1 << c.l;
+  lp.m = 1 << c.m;
+  lp.q = c.q;
+  lp.fast = uint8_t(c.fast);
+  lp.et_threshold = sc.et;
+  cfy::DecResult r = cfy::decode_fixed(cp, lp, c.y, &c.trace);
+  c.et_threshold = sc.et;
+  c.directed = true;
+  c.expect_et = r.early_term;
+  c.offset = r.offset;
+  c.payload.assign(r.payload.begin(), r.payload.end());
+  return c;
+}
+
+int floor_log2(int value) {
+  int result = 0;
+  while ((2 << result) <= value) ++result;
+  return result;
+}
+
+// A walked symbol or a node, with its share of the per-unit budget: the
+// chunks of its ops, and the per-symbol or per-node steps
+struct Segment {
+  int symbol = 0, count = 1, size = 0, level = 0, splits = 0;
+  bool node = false, all_frozen = false, last = false;
+  cfy::NodeClass cls = cfy::NodeClass::Mixed;
+  int ops = 0, steps = 0;
+  // cycles: first op, last op, last capture, first step, last survivors, next segment
+  int64_t begin = -1, last_op = -1, capture = -1, decision = -1, survivors = -1, next = -1;
+  int held[3] = {0, 0, 0};
+};
+
+// Totals of one row of the account
+struct Tally {
+  int count = 0;
+  long budget = 0, measured = 0, ops = 0, capture = 0, sums = 0, decisions = 0, end = 0, walk = 0;
+  long held[3] = {0, 0, 0};
+  long excess() const { return measured - budget; }
+};
+
+const char* class_name(cfy::NodeClass cls) {
+  switch (cls) {
+    case cfy::NodeClass::Rate0: return "rate-0";
+    case cfy::NodeClass::Rate1: return "rate-1";
+    case cfy::NodeClass::Rep: return "REP";
+    case cfy::NodeClass::Spc: return "SPC";
+    default: return "walked";
+  }
+}
+
+// Returns the number of checks of the account that failed
+int account(const SweepCase& sc, const Candidate& c, const Bench::Record& rec, bool detail) {
+  const int second[] = {0, 1, 3, 6};
+  const int scombs[] = {0, 1, 2};
+  int n = 1 << c.n, l = 1 << c.l, leaf = c.n - c.m;
+  int width = 128 >> c.l, read = std::min(width, 32), one_bit = 1 + second[c.l] + 1;
+  int failed = 0;
+  auto check = [&](bool ok, const std::string& what) {
+    if (!ok) {
+      std::printf("  FAIL account of job %d: %s\n", sc.job, what.c_str());
+      failed++;
+    }
+  };
+
+  // Segments in walk order, from the model's trace
+  std::vector<Segment> segs;
+  size_t si = 0, ni = 0;
+  const cfy::Trace& t = c.trace;
+  while (si < t.symbols.size() || ni < t.nodes.size()) {
+    Segment g;
+    if (ni < t.nodes.size() && (si >= t.symbols.size() || t.nodes[ni].symbol < t.symbols[si].symbol)) {
+      const cfy::TraceNode& tn = t.nodes[ni++];
+      g.node = true;
+      g.symbol = tn.symbol;
+      g.count = tn.symbols;
+      g.size = tn.size;
+      g.level = tn.level;
+      g.cls = tn.cls;
+      g.last = tn.last_subtree;
+    } else {
+      const cfy::TraceSymbol& ts = t.symbols[si++];
+      g.symbol = ts.symbol;
+      g.level = leaf;
+      g.all_frozen = ts.all_frozen;
+      g.last = ts.symbol == (n >> c.m) - 1;
+    }
+    int first = g.symbol > 0 ? leaf - floor_log2(g.symbol ^ (g.symbol - 1)) : 1;
+    for (int at = std::max(2, first); at <= g.level; ++at) {
+      int chunk = at == 2 ? read : width;
+      g.ops += ((n >> at) + chunk - 1) / chunk;
+    }
+    if (g.node && g.level == 1) g.ops += (g.size + read - 1) / read;
+    if (!g.node) {
+      g.steps = g.all_frozen ? 0 : scombs[c.m] + 2 + second[c.l] + 1;
+    } else if (g.cls == cfy::NodeClass::Rep) {
+      g.steps = 2 + one_bit;
+    } else if (g.cls == cfy::NodeClass::Rate1) {
+      g.splits = std::min(l - 1, g.size);
+      g.steps = 4 + g.splits * one_bit;
+    } else if (g.cls == cfy::NodeClass::Spc) {
+      g.splits = std::min(l, g.size) - 1;
+      g.steps = 4 + g.splits * one_bit;
+    }
+    segs.push_back(g);
+  }
+  std::vector<int> seg_of(n >> c.m, -1);
+  for (size_t i = 0; i < segs.size(); i++) {
+    for (int s = 0; s < segs[i].count; s++) seg_of[segs[i].symbol + s] = int(i);
+  }
+
+  // Events onto segments
+  for (const auto& is : rec.issues) {
+    if (is.symbol >= int(seg_of.size()) || seg_of[is.symbol] < 0) continue;
+    Segment& g = segs[seg_of[is.symbol]];
+    if (g.begin < 0) g.begin = int64_t(is.cycle);
+    g.last_op = int64_t(is.cycle);
+  }
+  size_t capture_index = 0;
+  for (Segment& g : segs) {
+    if (!g.node || capture_index >= rec.cap_last.size()) continue;
+    g.capture = int64_t(rec.cap_last[capture_index++]);
+  }
+  for (const auto& st : rec.steps) {
+    if (st.symbol >= int(seg_of.size()) || seg_of[st.symbol] < 0) continue;
+    Segment& g = segs[seg_of[st.symbol]];
+    if (g.decision < 0 && !st.all_frozen) g.decision = int64_t(st.cycle);
+  }
+  // Node ends come back in walk order, short-path updates included
+  size_t node_index = 0;
+  for (const auto& sv : rec.survs) {
+    if (!sv.node || !sv.node_end) continue;
+    while (node_index < segs.size() && !segs[node_index].node) node_index++;
+    if (node_index == segs.size()) break;
+    segs[node_index++].survivors = int64_t(sv.cycle);
+  }
+  check(rec.pcms_seen && rec.end_seen && rec.result_seen, "no PCMS start, candidate end or result");
+  check(!c.expect_et, "the candidate stopped early, which the sweep does not measure");
+  for (size_t i = 0; i < segs.size(); i++) {
+    check(segs[i].begin >= 0, "segment at symbol " + std::to_string(segs[i].symbol) + " issued no op");
+    segs[i].next = i + 1 < segs.size() ? segs[i + 1].begin : int64_t(rec.end);
+    check(segs[i].next > segs[i].begin, "segment at symbol " + std::to_string(segs[i].symbol) +
+                                            " does not come before the next");
+  }
+  for (const Segment& g : segs) {
+    if (!g.node) continue;
+    bool short_zero = g.cls == cfy::NodeClass::Rate0 && !g.last;
+    check(g.capture > g.last_op && g.survivors > g.capture && (short_zero || g.survivors < g.next),
+          "node at symbol " + std::to_string(g.symbol) + " has its capture or end out of order");
+  }
+  if (failed) return failed;
+  size_t hold_index = 0;
+  for (Segment& g : segs) {
+    while (hold_index < rec.holds.size() && int64_t(rec.holds[hold_index].cycle) < g.next) {
+      if (int64_t(rec.holds[hold_index].cycle) >= g.begin) g.held[rec.holds[hold_index].cause]++;
+      hold_index++;
+    }
+  }
+
+  // Rows: nodes by class, size and path, walked symbols by kind and the
+  // segment before them
+  std::map<std::string, Tally> rows;
+  long decode = 0, budget_steps = 0;
+  std::string previous = "start";
+  for (Segment& g : segs) {
+    long measured = long(g.next - g.begin);
+    long budget = g.ops + g.steps;
+    decode += measured;
+    budget_steps += budget;
+    bool short_zero = g.node && g.cls == cfy::NodeClass::Rate0 && !g.last;
+    char key[96];
+    if (g.node) {
+      std::snprintf(key, sizeof key, "1 %-6s %4d %s", class_name(g.cls), g.size,
+                    short_zero ? "short" : (g.last ? "last" : "long"));
+    } else {
+      std::snprintf(key, sizeof key, "2 %-6s after %s", g.all_frozen ? "frozen" : "info", previous.c_str());
+    }
+    Tally& r = rows[key];
+    r.count++;
+    r.budget += budget;
+    r.measured += measured;
+    for (int h = 0; h < 3; h++) r.held[h] += g.held[h];
+    if (g.node) {
+      // Phases: the ops down to the node, the capture, the sums up to the
+      // first one-bit decision (an update ahead of it included), the
+      // decisions to the last survivors, and the cycles from the cycle after
+      // the survivors to the next op. The sums are allowed 2 cycles (REP) or
+      // 4 (rate-1 and SPC), every decision its one-bit pruning, and the
+      // capture and the node end nothing.
+      long ops = (g.last_op + 1 - g.begin) - g.ops;
+      r.ops += ops;
+      if (short_zero) {
+        r.end += measured - budget - ops;
+      } else {
+        check(g.capture >= 0 && g.survivors >= 0, "node at symbol " + std::to_string(g.symbol) +
+                                                      " has no capture or last survivors");
+        int allowance = g.cls == cfy::NodeClass::Rep ? 2 : (g.cls == cfy::NodeClass::Rate0 ? 0 : 4);
+        int decisions = g.cls == cfy::NodeClass::Rep ? 1 : g.splits;
+        int64_t decision = decisions > 0 ? g.decision : g.survivors + 1;
+        check(decisions == 0 || (g.decision > g.capture && g.decision <= g.survivors),
+              "node at symbol " + std::to_string(g.symbol) + " has its first decision out of order");
+        r.capture += g.capture - g.last_op;
+        r.sums += (decision - 1 - g.capture) - allowance;
+        r.decisions += (g.survivors + 1 - decision) - long(decisions) * one_bit;
+        r.end += g.next - g.survivors - 1;
+      }
+      if (detail) {
+        std::printf("    node %-6s Nv %4d at symbol %4d: cycles %4ld budget %4ld (ops %d, steps %d), first op %lld, "
+                    "last op %+lld, capture %+lld, first decision %+lld, last survivors %+lld, next op %+lld\n",
+                    class_name(g.cls), g.size, g.symbol, measured, budget, g.ops, g.steps, (long long)g.begin,
+                    (long long)(g.last_op - g.begin), (long long)(g.capture - g.last_op),
+                    (long long)(g.decision - g.capture), (long long)(g.survivors - g.capture),
+                    (long long)(g.next - g.survivors));
+      }
+    } else {
+      r.walk += measured - budget - g.held[0] - g.held[1] - g.held[2];
+    }
+    previous = g.node ? std::string(short_zero ? "rate-0 short" : class_name(g.cls)) : "walked";
+  }
+
+  for (const auto& kv : rows) {
+    const Tally& r = kv.second;
+    check(r.ops + r.capture + r.sums + r.decisions + r.end + r.held[0] + r.held[1] + r.held[2] + r.walk ==
+              r.excess() + (kv.first[0] == '1' ? r.held[0] + r.held[1] + r.held[2] : 0),
+          "the parts of row " + kv.first.substr(2) + " do not add up to its excess");
+  }
+  long head = long(segs.front().begin) - long(rec.pcms_start);
+  long tail = long(rec.result) - long(rec.end);
+  long pcms_budget = n / 32 + 8;
+  long budget = pcms_budget + budget_steps + 100;
+  long measured = head + decode + tail;
+  check(budget == sc.budget, "budget " + std::to_string(budget) + " against the sweep's " + std::to_string(sc.budget));
+
+  std::printf("job %d: N %d, L %d, M %d, q %d, K %d, kinds %d, %zu walked symbols and %zu nodes\n", sc.job, n, l,
+              1 << c.m, c.q, c.k, c.fast, t.symbols.size(), t.nodes.size());
+  std::printf("  %-28s %5s %7s %8s %7s %6s %7s %6s %9s %6s %6s %6s %6s %6s\n", "segment", "count", "budget",
+              "measured", "excess", "ops", "capture", "sums", "decisions", "end", "held-0", "held-d", "held-p",
+              "walk");
+  for (const auto& kv : rows) {
+    const Tally& r = kv.second;
+    std::printf("  %-28s %5d %7ld %8ld %+7ld %+6ld %+7ld %+6ld %+9ld %+6ld %6ld %6ld %6ld %+6ld\n", kv.first.c_str() + 2,
+                r.count, r.budget, r.measured, r.excess(), r.ops, r.capture, r.sums, r.decisions, r.end, r.held[2],
+                r.held[1], r.held[0], r.walk);
+  }
+  std::printf("  %-32s %6s %8ld %8ld %+7ld\n", "head (PCMS start to first op)", "", pcms_budget, head,
+              head - pcms_budget);
+  std::printf("  %-32s %6s %8ld %8ld %+7ld\n", "walk (first op to candidate end)", "", budget_steps, decode,
+              decode - budget_steps);
+  std::printf("  %-32s %6s %8ld %8ld %+7ld\n", "tail (candidate end to result)", "", 100L, tail, tail - 100);
+  std::printf("  %-32s %6s %8ld %8ld %+7ld\n", "decode core", "", budget, measured, measured - budget);
+  std::printf("  %-32s %6s %8ld %8ld %+7ld\n", "top-level sweep", "", sc.budget, sc.measured,
+              sc.measured - sc.budget);
+  std::printf("  job %d: excess %+ld in the sweep, %+ld in the decode core, %+ld outside it\n", sc.job,
+              sc.measured - sc.budget, measured - budget, sc.measured - measured);
+  return failed;
+}
+#endif
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -758,6 +1200,10 @@ int main(int argc, char** argv) {
   int fast_count = 80;
   bool perf = false;
   bool print_nodes = false;
+#ifdef CORE_INT_ACCT
+  std::string cases_path;
+  bool detail = false;
+#endif
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
@@ -765,7 +1211,28 @@ int main(int argc, char** argv) {
     if (arg == "--perf") perf = true;
     if (arg == "--nodes") print_nodes = true;
     if (arg.rfind("--fast-count=", 0) == 0) fast_count = std::stoi(arg.substr(13));
+#ifdef CORE_INT_ACCT
+    if (arg.rfind("--cases=", 0) == 0) cases_path = arg.substr(8);
+    if (arg == "--detail") detail = true;
+#endif
   }
+#ifdef CORE_INT_ACCT
+  // Sweep candidates, each on its own bench as the sweep runs one job at a time
+  if (!cases_path.empty()) {
+    int failed = 0;
+    std::vector<SweepCase> cases = read_cases(cases_path);
+    for (const SweepCase& sc : cases) {
+      Candidate c = case_candidate(sc);
+      Bench bench(seed ^ 0x77);
+      bench.set_ready_always(true);
+      bench.run({c});
+      failed += bench.failures() + account(sc, c, bench.record(), detail);
+    }
+    std::printf("core integration: %zu sweep candidates accounted, %d failures\n%s\n", cases.size(), failed,
+                failed == 0 && !cases.empty() ? "PASS" : "FAIL");
+    return failed == 0 && !cases.empty() ? 0 : 1;
+  }
+#endif
   std::printf("core integration: seed %llu\n", (unsigned long long)seed);
   std::mt19937_64 rng(seed);
   std::vector<Candidate> list;
