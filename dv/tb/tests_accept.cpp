@@ -10,6 +10,7 @@
 #include <numeric>
 #include <set>
 
+#include "job_dump.h"
 #include "tests.h"
 
 namespace tb {
@@ -739,6 +740,7 @@ TB_TEST(param_sweep) {
          j, point_name(cp, done.params).c_str(), measured, fetch > last ? "table read" : "last LLR",
          budget.total(), budget.pcms, budget.ops, budget.symbols, budget.nodes[0], budget.nodes[1],
          budget.nodes[2], budget.nodes[3], budget.splits);
+    dump_job(env, j, done, cand, measured, budget.total());
   }
 
   // Every configuration against the per-unit budget. A configuration that a
