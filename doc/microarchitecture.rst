@@ -657,6 +657,107 @@ while the staging register is held (``a_no_survivors_beside_node`` in both
 units), because the scheduler holds leaf ops and ``cfy_node`` holds the
 steps of the next node until it has been taken.
 
+4.11 Cycles of fast nodes in the parameter sweep
+------------------------------------------------
+
+The parameter sweep with every fast-node kind misses the per-unit budget of
+Specification, Section 7, in 41 of its 72 configurations. The three
+configurations with the worst margin and the candidate that sets each margin
+are listed in the table below. They were measured on commit d1c6900 by
+``build/tb/top/Vtb +test=param_sweep_fast +frames=1000`` with the run
+arguments of ``dv/tb/tb.mk`` (seed 1) and ``+dump_jobs=``, which writes the
+decoder inputs of every measured candidate. Those candidates were decoded
+again by ``make -f dv/unit/core/core_int.mk account FAST=1 CASES=`` with
+the dump of the three configurations.
+
+=======================  ==========  ==========  ==========
+Configuration            N = 1,024   N = 1,024   N = 1,024
+                         L = 4       L = 1       L = 8
+                         M = 1       M = 1       M = 1
+=======================  ==========  ==========  ==========
+Sweep job                776         704         334
+K                        614         413         875
+Nodes / walked symbols   118 / 2     113 / 0     101 / 42
+Budget (cycles)          2,046       842         4,846
+Measured (cycles)        2,747       1,505       5,458
+Excess (cycles)          701         663         612
+=======================  ==========  ==========  ==========
+
+The account divides the decode into segments, one for every walked symbol
+and every node, in walk order. A segment runs from its first op that needs
+the decisions before it to that op of the next segment, or to candidate
+end. An op issued ahead of a decision is not counted, and a look-ahead
+select is. Each segment is set against its share of the sweep's budget,
+which is the chunks of its ops and the steps of its symbol or node. The
+cycles of a node are split into phases: its ops, the capture (from the
+issue of its last chunk to the capture), the sums (to its first one-bit
+decision, an update ahead of it included), the decisions (to its last
+survivors) and the node end (from the cycle after the last survivors to the
+next op). The sums are allowed 2 cycles for REP and 4 for rate-1 and SPC,
+every decision its one-bit pruning, and the capture and the node end
+nothing. Cycles in which a ready node step waits for the staging register
+of the node before, and held op slots by cause, are counted apart. The head
+(PCMS start to the first op, budget N/32 + 8) and the tail (candidate end
+to the last result beat, budget 100) complete the share of the decode core.
+The bench models PCMS, so its head is not that of ``cfy_top``. The front end
+from the last LLR to PCMS start and the result write to its AW accept are
+taken as the difference between the sweep and the bench.
+
+The cycles over budget of each candidate are listed by cause in the table
+below. For every one of the 37 measured candidates of the three
+configurations the causes add up to the sweep's excess exactly, with 8 to
+13 cycles outside the decode core.
+
+================================================  ======  ======  ======
+Cause                                             Job     Job     Job
+                                                  776     704     334
+================================================  ======  ======  ======
+Capture, last chunk issue to the capture          +342    +339    +300
+Sums, capture to the first decision               +158    +178    +65
+Steps held by the staging register before         0       0       0
+One-bit decisions                                 0       0       0
+Node end, first op after the node                 +113    +112    +99
+End of the last node, to candidate end            +10     +14     +8
+Leaf ops held by a rate-0 update                  +3      0       +3
+Leaf ops held by a staging drain                  0       0       0
+Ops and walked symbols                            0       0       −4
+Head, PCMS start to the first op                  −1      −1      −1
+Tail, candidate end to the last result beat       +64     +13     +132
+Outside the decode core                           +12     +8      +10
+Total                                             +701    +663    +612
+================================================  ======  ======  ======
+
+Every node of the long path that is not held by the node before takes the
+same excess at every size, listed by class in the table below. The capture
+comes three cycles after the issue of its chunk, which no row of the budget
+covers. The first step leaves in the fourth cycle after the capture
+(Section 6.4), so a REP node spends 4 cycles to its decision against the 2
+of its sums, one of them on the update, and an SPC node 5 against 4. The
+staging register is written in the cycle after the last survivors and the
+first op issues with ``node_done`` one cycle later, where a walked symbol
+lets the next op issue in the cycle after its survivors. The decisions take
+exactly their one-bit prunings.
+
+=============  =======  =====  ========  =====
+Class          Capture  Sums   Node end  Total
+=============  =======  =====  ========  =====
+REP            +3       +2     +1        +6
+SPC            +3       +1     +1        +5
+Rate-1, L = 1  +3       +1     +1        +5
+Rate-1, L > 1  +3       −1     +1        +3
+=============  =======  =====  ========  =====
+
+In the three candidates 99 to 113 nodes of the long path, the last node not
+counted, take these figures. Short-path rate-0 nodes took their budget, and
+their updates held leaf ops for 3 cycles in each of jobs 776 and 334. The last node adds 8
+to 14 cycles from its last survivors to candidate end, while the staging
+register drains. The tail at M = 1 is not a fast-node figure: the traceback
+reads one row per 8 information symbols, so it takes 113, 164 and 232 cycles
+for 413, 614 and 875 information bits against the 100 of the budget.
+Elsewhere in these configurations, at L = 1 with rate-1 nodes of 32
+positions and more, steps held by the staging register before and ops held
+by a drain add 41 cycles to sweep job 183 and 56 to job 195.
+
 5. Processing units and LL memory
 =================================
 

@@ -19,3 +19,8 @@ public_flat_rd -module "cfy_seq_sched" -var "node_busy_i"
 public_flat_rd -module "cfy_seq_sched" -var "node_done_i"
 public_flat_rd -module "cfy_seq_sched" -var "surv_valid_i"
 public_flat_rd -module "cfy_seq_sched" -var "surv_symbol_i"
+public_flat_rd -module "cfy_node" -var "phase_q"
+public_flat_rd -module "cfy_node" -var "more_steps"
+public_flat_rd -module "cfy_node" -var "next_ready"
+public_flat_rd -module "cfy_node" -var "dec_flight_q"
+public_flat_rd -module "cfy_node" -var "stage_valid"

@@ -778,6 +778,7 @@ class Bench {
     std::vector<uint64_t> cap_last;
     std::vector<Step> steps;
     std::vector<Surv> survs;
+    std::vector<uint64_t> stage_waits;
   };
 
   void account_sample() {
@@ -804,6 +805,12 @@ class Bench {
       acct_.holds.push_back({t, psum ? 0 : (drain ? 1 : 2)});
     }
     if (top_->probe_cap_valid_o && top_->probe_cap_last_o) acct_.cap_last.push_back(t);
+    // A node step that is ready but waits for the staging register of the node before
+    if (root->core_int_top__DOT__u_node__DOT__phase_q == kPhaseRun && root->core_int_top__DOT__u_node__DOT__more_steps &&
+        root->core_int_top__DOT__u_node__DOT__next_ready && !root->core_int_top__DOT__u_node__DOT__dec_flight_q &&
+        root->core_int_top__DOT__u_node__DOT__stage_valid) {
+      acct_.stage_waits.push_back(t);
+    }
     if (top_->step_valid_o) {
       acct_.steps.push_back({t, int(top_->step_symbol_o), bool(top_->step_all_frozen_o)});
     }
@@ -823,6 +830,9 @@ class Bench {
   }
 
   const Record& record() const { return acct_; }
+
+  // Encoding of PHASE_RUN in cfy_node
+  static constexpr int kPhaseRun = 1;
 
  private:
   Record acct_;
@@ -964,12 +974,13 @@ struct Segment {
   // cycles: first op, last op, last capture, first step, last survivors, next segment
   int64_t begin = -1, last_op = -1, capture = -1, decision = -1, survivors = -1, next = -1;
   int held[3] = {0, 0, 0};
+  int stage_waits = 0;
 };
 
 // Totals of one row of the account
 struct Tally {
   int count = 0;
-  long budget = 0, measured = 0, ops = 0, capture = 0, sums = 0, decisions = 0, end = 0, walk = 0;
+  long budget = 0, measured = 0, ops = 0, capture = 0, sums = 0, decisions = 0, end = 0, walk = 0, stage = 0;
   long held[3] = {0, 0, 0};
   long excess() const { return measured - budget; }
 };
@@ -1084,6 +1095,12 @@ int account(const SweepCase& sc, const Candidate& c, const Bench::Record& rec, b
           "node at symbol " + std::to_string(g.symbol) + " has its capture or end out of order");
   }
   if (failed) return failed;
+  for (Segment& g : segs) {
+    if (!g.node || g.capture < 0) continue;
+    for (uint64_t w : rec.stage_waits) {
+      if (int64_t(w) > g.capture && int64_t(w) <= g.survivors) g.stage_waits++;
+    }
+  }
   size_t hold_index = 0;
   for (Segment& g : segs) {
     while (hold_index < rec.holds.size() && int64_t(rec.holds[hold_index].cycle) < g.next) {
@@ -1135,7 +1152,8 @@ int account(const SweepCase& sc, const Candidate& c, const Bench::Record& rec, b
         check(decisions == 0 || (g.decision > g.capture && g.decision <= g.survivors),
               "node at symbol " + std::to_string(g.symbol) + " has its first decision out of order");
         r.capture += g.capture - g.last_op;
-        r.sums += (decision - 1 - g.capture) - allowance;
+        r.stage += g.stage_waits;
+        r.sums += (decision - 1 - g.capture) - allowance - g.stage_waits;
         r.decisions += (g.survivors + 1 - decision) - long(decisions) * one_bit;
         r.end += g.next - g.survivors - 1;
       }
@@ -1155,7 +1173,7 @@ int account(const SweepCase& sc, const Candidate& c, const Bench::Record& rec, b
 
   for (const auto& kv : rows) {
     const Tally& r = kv.second;
-    check(r.ops + r.capture + r.sums + r.decisions + r.end + r.held[0] + r.held[1] + r.held[2] + r.walk ==
+    check(r.ops + r.capture + r.sums + r.stage + r.decisions + r.end + r.held[0] + r.held[1] + r.held[2] + r.walk ==
               r.excess() + (kv.first[0] == '1' ? r.held[0] + r.held[1] + r.held[2] : 0),
           "the parts of row " + kv.first.substr(2) + " do not add up to its excess");
   }
@@ -1168,14 +1186,14 @@ int account(const SweepCase& sc, const Candidate& c, const Bench::Record& rec, b
 
   std::printf("job %d: N %d, L %d, M %d, q %d, K %d, kinds %d, %zu walked symbols and %zu nodes\n", sc.job, n, l,
               1 << c.m, c.q, c.k, c.fast, t.symbols.size(), t.nodes.size());
-  std::printf("  %-28s %5s %7s %8s %7s %6s %7s %6s %9s %6s %6s %6s %6s %6s\n", "segment", "count", "budget",
-              "measured", "excess", "ops", "capture", "sums", "decisions", "end", "held-0", "held-d", "held-p",
-              "walk");
+  std::printf("  %-28s %5s %7s %8s %7s %6s %7s %6s %6s %9s %6s %6s %6s %6s %6s\n", "segment", "count",
+              "budget", "measured", "excess", "ops", "capture", "sums", "stage", "decisions", "end", "held-0",
+              "held-d", "held-p", "walk");
   for (const auto& kv : rows) {
     const Tally& r = kv.second;
-    std::printf("  %-28s %5d %7ld %8ld %+7ld %+6ld %+7ld %+6ld %+9ld %+6ld %6ld %6ld %6ld %+6ld\n", kv.first.c_str() + 2,
-                r.count, r.budget, r.measured, r.excess(), r.ops, r.capture, r.sums, r.decisions, r.end, r.held[2],
-                r.held[1], r.held[0], r.walk);
+    std::printf("  %-28s %5d %7ld %8ld %+7ld %+6ld %+7ld %+6ld %+6ld %+9ld %+6ld %6ld %6ld %6ld %+6ld\n",
+                kv.first.c_str() + 2, r.count, r.budget, r.measured, r.excess(), r.ops, r.capture, r.sums, r.stage,
+                r.decisions, r.end, r.held[2], r.held[1], r.held[0], r.walk);
   }
   std::printf("  %-32s %6s %8ld %8ld %+7ld\n", "head (PCMS start to first op)", "", pcms_budget, head,
               head - pcms_budget);
