@@ -323,17 +323,14 @@ position at node start from which the path descends, through all of the
 node's splits, and each later one names the path's own position.
 
 The all-frozen symbols of a node are those ahead of its first information
-bit, or every symbol of a rate-0 node. Each of them is recorded as a walked
-all-frozen symbol is (Section 4.5): every list position active at node start
-names itself as the source, with the decided symbol zero and every bit
-frozen. The positions
-made by the node's splits need no entry in these symbols, because the first
-symbol with an information bit leads each path back to its position at node
-start. The symbols recorded for each class are listed in the table below,
-where the frozen bits of an entry are those of its symbol in the frozen set.
+bit, or every symbol of a rate-0 node. Like walked all-frozen symbols, they
+have no survivor entry. Every path keeps its list position through them and
+their u bits are zero, so the first symbol with an information bit leads
+each path back to its position at node start. The symbols of each class
+with and without an entry are listed in the table below.
 
 ==========  ============================  ===========================================
-Class       All-frozen symbols recorded   Symbols with information bits recorded
+Class       All-frozen symbols, no entry  Symbols with an entry
 ==========  ============================  ===========================================
 Rate-0      Every symbol                  None
 REP         Every symbol but the last     The last, every bit but the last frozen
@@ -342,8 +339,10 @@ SPC, M ≥ 2  None                          Every symbol, bit 0 of the first fro
 Rate-1      None                          Every symbol
 ==========  ============================  ===========================================
 
-Such an entry changes neither the path that the traceback follows nor the
-information bits that it returns.
+A record that holds an entry for an all-frozen symbol, in which every
+position active at node start names itself as the source with the decided
+symbol zero, traces back to the same path and information bits. The
+reference model keeps such entries.
 
 Early termination (Section 4.6) is checked after each symbol and at the end of
 each node, not between the steps of a node. The offset recorded by an early
