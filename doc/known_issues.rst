@@ -198,8 +198,13 @@ the current RTL.
   engine's buffer from a copy of its pipeline (R register and one output
   place). A change to that pipeline in ``cfy_axi_rd`` must change the count,
   which the assertion ``a_comb_drained`` checks.
-- A candidate aborted after its body was requested still reads its tail,
-  although the interface says an aborted candidate takes no combining read.
+- A candidate aborted after its combining body was requested, and before
+  its tail was, still reads its whole body, which the front end drops. Its
+  tail is not read (Interface, Section 7.3). A requested body is not
+  cancelled, so up to N/8 - 4 beats (124 at N = 1,024) are read for nothing.
+  A tail requested just before the abort can appear on the read channel
+  any number of cycles later, so the rule bounds which reads are made, not
+  when.
 - A candidate aborted after its combining write-back has started (aborted
   status with the combining flag set) is not modelled by the scoreboard, so
   ``tb_jobs_abort_ahead`` aims its aborts at read-only buffers.
@@ -278,8 +283,11 @@ the current RTL.
   apart from it. The
   top-level fast-node tests use the reference model, which was written
   apart from the RTL.
-- The specification does not state the survivor entries of the all-frozen
-  symbols inside a fast node. The model records them as the walk does.
+- The reference model writes a survivor entry for each all-frozen symbol
+  inside a fast node, every position naming itself, where the RTL writes
+  none (Specification, Section 4.9.2). The traceback gives the same path
+  and bits either way, which the top-level tests check on every result,
+  but the survivor memory itself is not compared.
 - The fast-node cover properties are read from the nets between the units
   in ``cfy_top``, not from inside ``cfy_node`` or the scheduler. Eleven
   fast-node points are still counted from the model's trace, so each is
