@@ -23,13 +23,15 @@ accept:
 # Use cases with fast nodes
 # ============================================================================
 
-# Each list and frame of the use cases is decoded with the fast-node kinds
-# off and then with every kind, so that each log gives both figures. The
-# parameter sweep with every kind checks the budget with fast nodes.
-ACCEPT_FAST_RUNS := blind_rate_fast:+frames=20 blind_rate_full_fast:+frames=20 \
-                    long_codeword_fast:+frames=2000 param_sweep_fast:+frames=1000 fast_sweep:+frames=1000
+# Each list, frame and sweep job of the use cases is decoded with the
+# fast-node kinds off and then with every kind, so that each log gives both
+# figures. The parameter sweep also checks the budget with fast nodes, and
+# fails where every kind is slower on average than the kinds off.
+ACCEPT_SWEEP_FAST := +frames=1000
+ACCEPT_FAST_RUNS  := blind_rate_fast:+frames=20 blind_rate_full_fast:+frames=20 \
+                     long_codeword_fast:+frames=2000 param_sweep_fast:$(ACCEPT_SWEEP_FAST) fast_sweep:+frames=1000
 
-.PHONY: accept-fast
+.PHONY: accept-fast accept-sweep-fast
 accept-fast:
 	$(MAKE) -f dv/tb/tb.mk tb-build
 	@mkdir -p $(ACCEPT_DIR); fail=0; \
@@ -40,6 +42,16 @@ accept-fast:
 	  echo "accept-fast: $$result $$test $$args in $$(( $$(date +%s) - start )) s (log $$log)"; \
 	done; \
 	[[ $$fail == 0 ]]
+
+# The parameter sweep alone, with its whole table
+accept-sweep-fast:
+	$(MAKE) -f dv/tb/tb.mk tb-build
+	@mkdir -p $(ACCEPT_DIR); log=$(ACCEPT_DIR)/param_sweep_fast.log; start=$$(date +%s); result=PASS; \
+	$(TB_BIN) +test=param_sweep_fast $(ACCEPT_SWEEP_FAST) $(TB_RUN) > $$log 2>&1 || result=FAIL; \
+	if grep -q '^param sweep:' $$log; then grep -v '^cover:\|^mismatch:' $$log | sed -n '/^param sweep:/,$$p'; \
+	else tail -n 20 $$log; fi; \
+	echo "accept-sweep-fast: $$result param_sweep_fast $(ACCEPT_SWEEP_FAST) in $$(( $$(date +%s) - start )) s (log $$log)"; \
+	[[ $$result == PASS ]]
 
 # ============================================================================
 # Long-codeword frames

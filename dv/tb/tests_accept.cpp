@@ -650,18 +650,43 @@ TB_TEST(param_sweep) {
   env.set_backpressure(20);
   int jobs_to_run = options.frames > 0 ? options.frames : (options.large ? 1000 : 40);
 
-  // Margin is the budget less the cycles measured, negative when over
+  // With fast-node kinds in the options every job is decoded with the kinds
+  // off and then with those kinds, and the budget is that of the last pass
+  bool                 paired = options.fast != 0;
+  std::vector<uint8_t> kinds  = {0};
+  if (paired) kinds.push_back(options.fast);
+  const size_t last = kinds.size() - 1;
+
+  // Hang limit for the decodes of both passes
+  if (paired) env.cycle_limit = std::max<uint64_t>(env.cycle_limit, 40'000ULL * jobs_to_run * kinds.size());
+
+  // Margin is the budget less the cycles of the last pass, negative when over
   struct Row {
-    Figures     measured;
-    Figures     budget;
-    int         missed       = 0;
-    int64_t     worst_margin = 0;
-    int         worst_job    = -1;
-    std::string worst_point;
+    std::array<Figures, 2> cycles;
+    Figures                budget;
+    int                    missed       = 0;
+    int64_t                worst_margin = 0;
+    int                    worst_job    = -1;
+    std::string            worst_point;
+  };
+  struct Measure {
+    bool     complete = false;
+    uint64_t cycles   = 0;
+    Budget   budget;
   };
   using Config = std::tuple<int, int, int>;
   std::map<Config, Row> rows;
   std::set<Config>      drawn;
+  std::array<size_t, 2> differ{};
+  int                   one_pass = 0;
+
+  // The job whose first candidate gains most cycles with the kinds on
+  struct Excess {
+    int         job = -1;
+    int64_t     cycles = 0;
+    uint64_t    off = 0, on = 0;
+    std::string point;
+  } excess;
 
   for (int j = 0; j < jobs_to_run; ++j) {
     // Points from the seed and job index alone, not from the harness timing
@@ -686,9 +711,9 @@ TB_TEST(param_sweep) {
       cands.push_back(make_candidate(make_code(other.choice, stimulus), other.snr, stimulus));
     }
     DecJob job = single_job(cands, point.l_log2, point.m_log2, point.q);
-    job.params.fast = options.fast;
 
-    // Early termination on some jobs, below the first candidate's final offset
+    // Early termination on some jobs, below the first candidate's final
+    // offset with the kinds off, at the same threshold in every pass
     if (stimulus.chance(15)) {
       uint32_t offset = model_decode(first, job.params).offset;
       job.params.et   = std::max<uint32_t>(1, offset * static_cast<uint32_t>(stimulus.range(3, 9)) / 10);
@@ -696,96 +721,171 @@ TB_TEST(param_sweep) {
     cover_point(env, job.params, cp);
     drawn.insert({cp.n_log2, point.l_log2, point.m_log2});
 
-    std::vector<DecJob> jobs = {job};
-    run_decode(env, jobs, 1);
-    check_list_order(env, jobs[0]);
+    // Each pass of a job starts the harness models from the same state, so
+    // that the passes differ in the kinds alone
+    uint64_t harness = stimulus.bits(64);
 
-    // Inputs to the result of the first candidate. A packet of up to 32 LLRs
-    // fits in the two-beat input buffer and is taken before the job is
-    // fetched, and no unit budget covers the fetch, so the interval starts at
-    // the later of the last LLR and the last read request of the candidate's
-    // list entry and tables.
-    const DecJob&   done   = jobs[0];
-    const CandSpec& cand   = done.cands[0];
-    uint32_t        word   = env.mem.read32(cand.result_addr);
-    int             status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
-    if (status != kCandCrcPass && status != kCandCrcFail) continue;
-    uint64_t last  = env.llr.packets[done.packet_ids.front()].last_accept;
-    uint64_t fetch = last_read_request(env, {done.list_addr, cand.frozen_addr, cand.map_addr},
-                                       done.submit_cycle);
-    uint64_t start  = std::max(last, fetch);
-    int      bits   = std::max(1, cp.k - done.params.crc_len);
-    uint64_t high   = cand.result_addr + 16 + 16ULL * ((bits + 127) / 128);
-    uint64_t result = last_result_accept(env, cand.result_addr, high, start);
-    TB_CHECK(result > start, "param sweep job %d: no result write after the last LLR and table read", j);
-    Budget budget = unit_budget(Scoreboard::code_params(cand, done.params), point.l_log2, point.m_log2);
-    if (options.fast != 0) {
-      budget = fast_budget(Scoreboard::code_params(cand, done.params), point.l_log2, point.m_log2,
-                           done.effective.fast);
+    std::array<Measure, 2> measures;
+    for (size_t pass = 0; pass < kinds.size(); ++pass) {
+      std::vector<DecJob> jobs = {job};
+      jobs[0].params.fast      = kinds[pass];
+      if (paired) env.rng.seed(harness);
+      size_t before = env.sb.mismatches.size();
+      run_decode(env, jobs, 1);
+      differ[pass] += env.sb.mismatches.size() - before;
+      check_list_order(env, jobs[0]);
+
+      // Inputs to the result of the first candidate. A packet of up to 32
+      // LLRs fits in the two-beat input buffer and is taken before the job
+      // is fetched, and no unit budget covers the fetch, so the interval
+      // starts at the later of the last LLR and the last read request of the
+      // candidate's list entry and tables.
+      const DecJob&   done   = jobs[0];
+      const CandSpec& cand   = done.cands[0];
+      uint32_t        word   = env.mem.read32(cand.result_addr);
+      int             status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+      if (status != kCandCrcPass && status != kCandCrcFail) continue;
+      uint64_t last_llr = env.llr.packets[done.packet_ids.front()].last_accept;
+      uint64_t fetch    = last_read_request(env, {done.list_addr, cand.frozen_addr, cand.map_addr},
+                                            done.submit_cycle);
+      uint64_t start    = std::max(last_llr, fetch);
+      int      bits     = std::max(1, cp.k - done.params.crc_len);
+      uint64_t high     = cand.result_addr + 16 + 16ULL * ((bits + 127) / 128);
+      uint64_t result   = last_result_accept(env, cand.result_addr, high, start);
+      TB_CHECK(result > start, "param sweep job %d: no result write after the last LLR and table read", j);
+
+      Measure& measure = measures[pass];
+      measure.complete = true;
+      measure.cycles   = result - start;
+      cfy::CodeParams code = Scoreboard::code_params(cand, done.params);
+      measure.budget       = kinds[pass] != 0
+                                 ? fast_budget(code, point.l_log2, point.m_log2, done.effective.fast)
+                                 : unit_budget(code, point.l_log2, point.m_log2);
+      const Budget& budget = measure.budget;
+      note("param sweep job %d: %s%s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
+           "symbols %d), fast nodes rate-0 %d, rate-1 %d, REP %d, SPC %d with %d splits",
+           j, paired ? (kinds[pass] ? "every kind, " : "kinds off, ") : "",
+           point_name(cp, done.params).c_str(), measure.cycles, fetch > last_llr ? "table read" : "last LLR",
+           budget.total(), budget.pcms, budget.ops, budget.symbols, budget.nodes[0], budget.nodes[1],
+           budget.nodes[2], budget.nodes[3], budget.splits);
     }
-    uint64_t measured = result - start;
-    Row&     row      = rows[{cp.n_log2, point.l_log2, point.m_log2}];
-    row.measured.add(measured);
-    row.budget.add(static_cast<uint64_t>(budget.total()));
-    int64_t margin = budget.total() - static_cast<int64_t>(measured);
+
+    // A job counts only when every pass measured it, so that the passes
+    // share one window
+    int complete = 0;
+    for (size_t pass = 0; pass < kinds.size(); ++pass) complete += measures[pass].complete ? 1 : 0;
+    if (complete != static_cast<int>(kinds.size())) {
+      if (complete > 0) ++one_pass;
+      continue;
+    }
+    const Measure& checked = measures[last];
+    Row&           row     = rows[{cp.n_log2, point.l_log2, point.m_log2}];
+    for (size_t pass = 0; pass < kinds.size(); ++pass) row.cycles[pass].add(measures[pass].cycles);
+    int64_t gain = static_cast<int64_t>(measures[last].cycles) - static_cast<int64_t>(measures[0].cycles);
+    if (paired && (excess.job < 0 || gain > excess.cycles)) {
+      excess = {j, gain, measures[0].cycles, measures[last].cycles, point_name(cp, job.params)};
+    }
+    row.budget.add(static_cast<uint64_t>(checked.budget.total()));
+    int64_t margin = checked.budget.total() - static_cast<int64_t>(checked.cycles);
     if (margin < 0) ++row.missed;
     if (row.worst_job < 0 || margin < row.worst_margin) {
       row.worst_margin = margin;
       row.worst_job    = j;
-      row.worst_point  = point_name(cp, done.params);
+      row.worst_point  = point_name(cp, job.params);
     }
-    note("param sweep job %d: %s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
-         "symbols %d), fast nodes rate-0 %d, rate-1 %d, REP %d, SPC %d with %d splits",
-         j, point_name(cp, done.params).c_str(), measured, fetch > last ? "table read" : "last LLR",
-         budget.total(), budget.pcms, budget.ops, budget.symbols, budget.nodes[0], budget.nodes[1],
-         budget.nodes[2], budget.nodes[3], budget.splits);
   }
 
   // Every configuration against the per-unit budget. A configuration that a
   // job drew must be measured, and a run of the acceptance size must draw
   // every configuration.
   bool full = jobs_to_run >= kSweepFullJobs;
-  std::printf("param sweep: last LLR or table read to result write against the per-unit budget, "
-              "margin is the budget less the cycles measured\n");
-  std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst margin  worst job\n");
+  if (paired) {
+    std::printf("param sweep: last LLR or table read to result write, mean cycles with the kinds off "
+                "and with every kind, against the per-unit budget with fast nodes. Margin is the "
+                "budget less the cycles with every kind\n");
+    std::printf("     N  L  M  measured  missed  mean off  mean on  on - off  mean budget  worst margin  "
+                "worst job  on > off\n");
+  } else {
+    std::printf("param sweep: last LLR or table read to result write against the per-unit budget, "
+                "margin is the budget less the cycles measured\n");
+    std::printf("     N  L  M  measured  missed  mean cycles  mean budget  worst margin  worst job\n");
+  }
   int         measured_total = 0, measured_rows = 0, missed_rows = 0, configurations = 0;
-  int         unmeasured = 0;
-  std::string unmeasured_list;
-  const Row*  worst = nullptr;
+  int         unmeasured = 0, slower_rows = 0;
+  std::string unmeasured_list, slower_list;
+  const Row*  worst        = nullptr;
+  double      worst_slower = 0.0;
   for (int n_log2 = 5; n_log2 <= 10; ++n_log2) {
     for (int l_log2 = 0; l_log2 <= 3; ++l_log2) {
       for (int m_log2 = 0; m_log2 <= 2; ++m_log2) {
         ++configurations;
-        Config config = {n_log2, l_log2, m_log2};
-        auto   found  = rows.find(config);
+        Config      config = {n_log2, l_log2, m_log2};
+        auto        found  = rows.find(config);
+        std::string name   = "(" + std::to_string(1 << n_log2) + ", " + std::to_string(1 << l_log2) + ", " +
+                           std::to_string(1 << m_log2) + ")";
         if (found == rows.end()) {
           bool required = full || drawn.count(config) > 0;
           std::printf("  %4d  %d  %d  %s\n", 1 << n_log2, 1 << l_log2, 1 << m_log2,
                       drawn.count(config) ? "not measured" : "not drawn");
           if (!required) continue;
           ++unmeasured;
-          unmeasured_list += " (" + std::to_string(1 << n_log2) + ", " + std::to_string(1 << l_log2) +
-                             ", " + std::to_string(1 << m_log2) + ")";
+          unmeasured_list += " " + name;
           continue;
         }
         const Row& row = found->second;
         ++measured_rows;
-        measured_total += static_cast<int>(row.measured.count);
+        measured_total += static_cast<int>(row.cycles[0].count);
         if (row.missed > 0) ++missed_rows;
         if (!worst || row.worst_margin < worst->worst_margin) worst = &row;
-        std::printf("  %4d  %d  %d  %8" PRIu64 "  %6d  %11.0f  %11.0f  %+12" PRId64 "  %9d\n",
-                    1 << n_log2, 1 << l_log2, 1 << m_log2, row.measured.count, row.missed,
-                    row.measured.mean(), row.budget.mean(), row.worst_margin, row.worst_job);
+        if (!paired) {
+          std::printf("  %4d  %d  %d  %8" PRIu64 "  %6d  %11.0f  %11.0f  %+12" PRId64 "  %9d\n",
+                      1 << n_log2, 1 << l_log2, 1 << m_log2, row.cycles[0].count, row.missed,
+                      row.cycles[0].mean(), row.budget.mean(), row.worst_margin, row.worst_job);
+          continue;
+        }
+
+        // Both passes measured the same candidates, so totals compare as means
+        double difference = row.cycles[1].mean() - row.cycles[0].mean();
+        bool   slower     = row.cycles[1].total > row.cycles[0].total;
+        if (slower) {
+          ++slower_rows;
+          slower_list += " " + name;
+          worst_slower = std::max(worst_slower, difference);
+        }
+        std::printf("  %4d  %d  %d  %8" PRIu64 "  %6d  %8.1f  %7.1f  %+8.1f  %11.1f  %+12" PRId64
+                    "  %9d  %s\n",
+                    1 << n_log2, 1 << l_log2, 1 << m_log2, row.cycles[0].count, row.missed,
+                    row.cycles[0].mean(), row.cycles[1].mean(), difference, row.budget.mean(),
+                    row.worst_margin, row.worst_job, slower ? "yes" : "no");
       }
     }
   }
-  std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations (%zu "
-              "drawn), %d configurations miss the budget\n",
-              jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), missed_rows);
   TB_CHECK(worst != nullptr, "param sweep: no first candidate was measured against its budget");
-  std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
-              worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
-              worst->worst_point.c_str());
+  if (paired) {
+    std::printf("param sweep: %d jobs, %d first candidates measured with the kinds off and with every "
+                "kind in %d of %d configurations (%zu drawn), %d measured in one pass only and left out\n",
+                jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), one_pass);
+    std::printf("param sweep: %zu checks differ from the model with the kinds off and %zu with every kind\n",
+                differ[0], differ[1]);
+    std::printf("param sweep: with every kind %d of %d configurations miss the budget with fast nodes, "
+                "worst margin %+" PRId64 " cycles, job %d: %s\n",
+                missed_rows, measured_rows, worst->worst_margin, worst->worst_job, worst->worst_point.c_str());
+    std::printf("param sweep: with every kind %d of %d configurations are slower than with the kinds off%s",
+                slower_rows, measured_rows, slower_rows ? "," : "\n");
+    if (slower_rows) {
+      std::printf(" worst by %.1f cycles a candidate, at (N, L, M)%s\n", worst_slower, slower_list.c_str());
+    }
+    std::printf("param sweep: largest excess of one job with every kind %+" PRId64 " cycles, job %d: %s, "
+                "%" PRIu64 " cycles with the kinds off and %" PRIu64 " with every kind\n",
+                excess.cycles, excess.job, excess.point.c_str(), excess.off, excess.on);
+  } else {
+    std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations (%zu "
+                "drawn), %d configurations miss the budget\n",
+                jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), missed_rows);
+    std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
+                worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
+                worst->worst_point.c_str());
+  }
 
   // Counters and cover points ahead of the budget, which would hide them
   check_counters(env);
@@ -793,12 +893,15 @@ TB_TEST(param_sweep) {
   env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
   TB_CHECK(unmeasured == 0, "param sweep: %d (N, L, M) configurations %s no measured first candidate:%s",
            unmeasured, full ? "of the full sweep have" : "drawn have", unmeasured_list.c_str());
-  if (options.fast != 0) {
-    TB_CHECK(missed_rows == 0, "param sweep: %d configurations miss the budget with fast nodes", missed_rows);
-  }
+  TB_CHECK(!paired || (missed_rows == 0 && slower_rows == 0),
+           "param sweep: with every kind %d configurations miss the budget with fast nodes, worst margin "
+           "%+" PRId64 " cycles at job %d, and %d are slower than with the kinds off:%s",
+           missed_rows, worst->worst_margin, worst->worst_job, slower_rows,
+           slower_rows ? slower_list.c_str() : " none");
 }
 
-// The same points with every kind, against the budget with fast nodes
+// The points of param_sweep with the kinds off and with every kind, against
+// the budget with fast nodes and against each other
 TB_TEST(param_sweep_fast) {
   Options fast      = options;
   fast.fast         = cfy::kFastAll;
