@@ -533,7 +533,7 @@ None       comb_ingest      Full         Full         LLR beats per cycle throug
 =========  ===============  ===========  ===========  ==================================================
 
 ``make accept-fast`` runs the use cases with fast nodes, listed in the table
-below. Each list and frame of the first three is decoded with every kind
+below. Each list, frame and job of the first four is decoded with every kind
 off and then with every kind, each pass checked against the model, and the
 log gives the figures of both passes against the same targets. The valid
 frames of a blind-search list decode to their payload in the model both
@@ -548,11 +548,15 @@ Use case   Test                  CI size       Accept size  Stimulus and checks
 1          blind_rate_full_fast  None          20 lists     The lists of blind_rate_full
 2          long_codeword_fast    2 frames, in  2,000        The frames of long_codeword, 5% to 95% of
                                  fast_jobs     frames       them failing the CRC with every kind
-4          param_sweep_fast      None          1,000 jobs   The points of param_sweep with every kind,
-                                                            every configuration within the budget with
-                                                            fast nodes (Section 7.1)
+4          param_sweep_fast      None          1,000 jobs   The jobs of param_sweep. Every configuration
+                                                            within the budget with fast nodes, and no
+                                                            slower with every kind than with the kinds
+                                                            off (Section 7.1)
 None       fast_sweep            40 jobs       1,000 jobs   Section 3
 =========  ====================  ============  ===========  =============================================
+
+``make accept-sweep-fast`` runs param_sweep_fast alone at its acceptance size
+and prints its whole table.
 
 Use cases 3 (accuracy) and 6 (recovery) are not part of ``make accept``. The
 accuracy comparison runs on the model alone, and recovery is covered by the
@@ -593,10 +597,16 @@ Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first p
 Selection and result                   100
 =====================================  ==============================================
 
-param_sweep_fast builds the budget of each candidate from the nodes that the
-model decodes fast, with the rows of the specification for fast nodes, as
-listed below. A symbol that no node holds keeps the steps above, and the
-test fails when any configuration misses its budget.
+param_sweep_fast decodes each job of param_sweep twice, with the kinds off
+and then with every kind. Both passes use the same descriptor, candidates and
+early-termination threshold, which is set from the model's decode with the
+kinds off. Each pass of a job starts the harness models from a state drawn
+from the seed and the job index, so that the passes differ in the kinds
+alone. A first candidate is measured only when it completes its decode in
+both passes, so the two means of a configuration cover the same candidates.
+The budget with every kind is built from the nodes that the model decodes
+fast, with the rows of the specification for fast nodes, as listed below. A
+symbol that no node holds keeps the steps above.
 
 =====================================  ==============================================
 Step                                   Cycles
@@ -613,17 +623,37 @@ One-bit pruning                        1, second stage (6, 3, 1, 0 at L = 8, 4, 
                                        1), normalization 1
 =====================================  ==============================================
 
-The test prints every configuration (N, L, M) with the number of candidates
+param_sweep_fast fails when a configuration misses its budget with every
+kind, and when a configuration's mean with every kind is above its mean with
+the kinds off. A rate-1 or SPC node is decoded fast only where it is faster
+than the walk, and a rate-0 or REP node saves the ops below it
+(Specification, Section 4.9), so a configuration that is slower with every
+kind points at the fit rule or at the scheduler, whatever its budget margin.
+
+Both tests print every configuration (N, L, M) with the number of candidates
 measured and over budget, the mean measured and budget figures, and the
 worst margin with its job. The margin is the budget less the measured
-cycles, negative when the budget is missed. A configuration without a
-measured candidate is printed as not measured, and the last line gives the
-worst margin of the run with its point. Both tests fail when a configuration
-that a job drew has no measured candidate, and at 1,000 jobs or more every
-one of the 72 configurations must have one. param_sweep reports a missed
-budget without failing, while param_sweep_fast fails on it. With
-``+verbose`` each job's line also gives the fast nodes by class and their
-splits.
+cycles, negative when the budget is missed. param_sweep_fast prints the mean
+with the kinds off, the mean with every kind, their difference and whether
+every kind is slower, and its budget and margin are those with every kind.
+A configuration without a measured candidate is printed as not measured, and
+one that no job drew as not drawn. The closing lines give the counts of the
+run, listed below.
+
+- Jobs, first candidates measured, configurations measured and drawn, and
+  for param_sweep_fast the jobs measured in one pass only, which are left
+  out of both.
+- For param_sweep_fast, the checks that differ from the model in each pass.
+- Configurations that miss the budget, with the worst margin, its job and
+  point.
+- For param_sweep_fast, configurations slower with every kind, with the
+  largest difference and the list of them.
+
+Both tests fail when a configuration that a job drew has no measured
+candidate, and at 1,000 jobs or more every one of the 72 configurations must
+have one. A shorter run does not fail on a configuration that no job drew.
+param_sweep reports a missed budget without failing. With ``+verbose`` each
+job's line also gives the fast nodes by class and their splits.
 
 7.2 Ingest of combined candidates
 ---------------------------------
