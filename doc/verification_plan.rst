@@ -580,8 +580,9 @@ draws, and that the first 64 frames of seed 1 keep the digest recorded in
 ----------------
 
 param_sweep measures, for the first candidate of each job that completes its
-decode, the cycles from its last LLR beat to the address handshake of its
-last result burst. The budget for the same candidate is built from the
+decode, the cycles from the later of its last LLR beat and the last read
+request of its list entry and tables to the address handshake of its last
+result burst. The budget for the same candidate is built from the
 per-unit budget of the specification (Section 7) as listed below.
 
 =====================================  ==============================================
@@ -647,7 +648,9 @@ run, listed below.
 - Configurations that miss the budget, with the worst margin, its job and
   point.
 - For param_sweep_fast, configurations slower with every kind, with the
-  largest difference and the list of them.
+  largest difference and the list of them, and the job whose first
+  candidate takes the most cycles more with every kind than with the kinds
+  off.
 
 Both tests fail when a configuration that a job drew has no measured
 candidate, and at 1,000 jobs or more every one of the 72 configurations must
@@ -709,8 +712,8 @@ comb_ingest      5 jobs     Pass    1.000 beats per cycle at (N, E) = (512, 2,04
 The cause of the one miss at M = 2 was not analysed.
 
 The results of ``make accept-fast`` on seed 1, of the 1.2 RTL of commit
-9884695, are listed in the table below. Every candidate of every run matched
-the model. The blind-search lists are not those of blind_rate, because each
+9884695, are listed in the table below, apart from param_sweep_fast, whose
+paired passes came later. Every candidate of every run matched the model. The blind-search lists are not those of blind_rate, because each
 valid frame must decode to its payload with the kinds off and on.
 
 ====================  =========  ======  ============================================
@@ -727,24 +730,50 @@ long_codeword_fast    2,000      Pass    Kinds off worst 1,734 and mean 1,728.6
                       frames             cycles, 425 frames failed the CRC. Every
                                          kind worst 1,296 and mean 1,288.8 cycles,
                                          422 failed. Digest 31f72f6bfee4dfbf
-param_sweep_fast      1,000      Fail    1,394 candidates and the counters exact,
-                      jobs               cover points reached, 961 first
-                                         candidates measured in all 72
-                                         configurations. 54 miss the budget with
-                                         fast nodes, worst by 988 cycles (job 776,
-                                         N = 1,024, L = 4, M = 1, 3,034 cycles
-                                         against 2,046)
 fast_sweep            1,000      Pass    1,396 candidates exact, with 5,515 rate-0,
                       jobs               3,159 rate-1, 4,799 REP and 1,778 SPC nodes
                                          decoded fast in the model
 ====================  =========  ======  ============================================
 
-In param_sweep_fast every configuration at M = 1 or at N ≥ 256 misses the
-budget. The 18 within it are at N ≤ 128 with M = 4 and at N ≤ 64 with M = 2,
-except N = 64 at L = 1 and 2. A least-squares fit of the excess over the
-budget against the counts of the 961 measured candidates gives 8 to 11
-cycles for each fast node of every class and none for each split, so the
-excess is spent once per node rather than in the one-bit prunings.
+On commit 9884695, before the paired passes, param_sweep_fast decoded each
+job with every kind only and missed the budget in 54 configurations, worst
+by 988 cycles (job 776, N = 1,024, L = 4, M = 1, 3,034 cycles against
+2,046). A least-squares fit of the excess over the budget against the counts
+of its 961 measured candidates gave 8 to 11 cycles for each fast node of
+every class and none for each split, so the excess was spent once per node
+rather than in the one-bit prunings.
+
+param_sweep_fast with the paired passes was run on commit d1c6900 with
+``make accept-sweep-fast`` (seed 1, 1,000 jobs, 467 s). It fails, with the
+figures listed in the table below.
+
+===============================================  ==============================================
+Figure                                           Value
+===============================================  ==============================================
+Candidates checked against the model             1,394 in each pass, none differing, counters
+                                                 exact, cover points reached
+First candidates measured in both passes         961, in all 72 configurations, none in one
+                                                 pass only
+Configurations over the budget with every kind   41 of 72, worst margin -700 cycles (job 697,
+                                                 N = 1,024, L = 4, M = 1, q = 1)
+Configurations slower with every kind            1 of 72, (32, 8, 4) by 0.5 cycles a candidate
+Largest excess of one job with every kind        35 cycles (job 53, N = 32, L = 8, M = 1), 230
+                                                 cycles with the kinds off and 265 with every
+                                                 kind
+===============================================  ==============================================
+
+Every configuration at M = 1 and N ≥ 128 misses the budget, and at N ≥ 256
+only (256, 4, 4), (256, 8, 4) and (512, 8, 4) are within it. At N ≤ 64 only
+(32, 8, 1) and (64, 1, 1) miss. The largest saving is at (1,024, 8, 1), a
+mean of 6,993 cycles with the kinds off against 3,454 with every kind. The
+means with the kinds off differ by up to 1.2 cycles a candidate from those of
+param_sweep on the same commit, which decodes the same candidates under
+other harness timing, so the excess at (32, 8, 4) is within that spread.
+
+param_sweep on commit d1c6900 (``+frames=1000``, as in ``make accept``)
+passes, with 961 first candidates measured in all 72 configurations, none
+over the budget, and a worst margin of +44 cycles (job 47, N = 64, L = 2,
+M = 2).
 
 8. Coverage
 ===========
