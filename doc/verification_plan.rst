@@ -743,9 +743,9 @@ of its 961 measured candidates gave 8 to 11 cycles for each fast node of
 every class and none for each split, so the excess was spent once per node
 rather than in the one-bit prunings.
 
-param_sweep_fast with the paired passes was run on commit d1c6900 with
-``make accept-sweep-fast`` (seed 1, 1,000 jobs, 467 s). It fails, with the
-figures listed in the table below.
+param_sweep_fast with the paired passes was run on the RTL of commit
+d1c6900 with ``make accept-sweep-fast`` (seed 1, 1,000 jobs, 467 s). It
+fails, with the figures listed in the table below.
 
 ===============================================  ==============================================
 Figure                                           Value
@@ -770,10 +770,10 @@ means with the kinds off differ by up to 1.2 cycles a candidate from those of
 param_sweep on the same commit, which decodes the same candidates under
 other harness timing, so the excess at (32, 8, 4) is within that spread.
 
-param_sweep on commit d1c6900 (``+frames=1000``, as in ``make accept``)
-passes, with 961 first candidates measured in all 72 configurations, none
-over the budget, and a worst margin of +44 cycles (job 47, N = 64, L = 2,
-M = 2).
+param_sweep on the RTL of commit d1c6900 (``+frames=1000``, as in
+``make accept``) passes, with 1,394 candidates exact and 961 first
+candidates measured in all 72 configurations, none over the budget, and a
+worst margin of +44 cycles (job 47, N = 64, L = 2, M = 2).
 
 8. Coverage
 ===========
