@@ -43,12 +43,12 @@ accept-fast:
 	done; \
 	[[ $$fail == 0 ]]
 
-# The parameter sweep alone, with its whole table
+# The parameter sweep alone, with its whole table and the first mismatches
 accept-sweep-fast:
 	$(MAKE) -f dv/tb/tb.mk tb-build
 	@mkdir -p $(ACCEPT_DIR); log=$(ACCEPT_DIR)/param_sweep_fast.log; start=$$(date +%s); result=PASS; \
 	$(TB_BIN) +test=param_sweep_fast $(ACCEPT_SWEEP_FAST) $(TB_RUN) > $$log 2>&1 || result=FAIL; \
-	if grep -q '^param sweep:' $$log; then grep -v '^cover:\|^mismatch:' $$log | sed -n '/^param sweep:/,$$p'; \
+	if grep -q '^param sweep:' $$log; then grep -v '^cover:' $$log | sed -n '/^param sweep:/,$$p'; \
 	else tail -n 20 $$log; fi; \
 	echo "accept-sweep-fast: $$result param_sweep_fast $(ACCEPT_SWEEP_FAST) in $$(( $$(date +%s) - start )) s (log $$log)"; \
 	[[ $$result == PASS ]]
