@@ -768,7 +768,11 @@ only (256, 4, 4), (256, 8, 4) and (512, 8, 4) are within it. At N ≤ 64 only
 mean of 6,993 cycles with the kinds off against 3,454 with every kind. The
 means with the kinds off differ by up to 1.2 cycles a candidate from those of
 param_sweep on the same commit, which decodes the same candidates under
-other harness timing, so the excess at (32, 8, 4) is within that spread.
+other harness timing, so the excess at (32, 8, 4) alone is within that
+spread. A run of seed 2 on the same RTL finds (32, 8, 4) and (64, 8, 4)
+slower with every kind, by 0.4 and 0.3 cycles a candidate, and 43
+configurations over the budget, worst by 774 cycles. At L = 8 and M = 4
+only rate-0 and REP nodes are decoded fast (Specification, Section 4.9).
 
 param_sweep on the RTL of commit d1c6900 (``+frames=1000``, as in
 ``make accept``) passes, with 1,394 candidates exact and 961 first
