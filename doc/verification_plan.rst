@@ -539,7 +539,7 @@ None       comb_ingest      Full         Full         LLR beats per cycle throug
 =========  ===============  ===========  ===========  ==================================================
 
 ``make accept-fast`` runs the use cases with fast nodes, listed in the table
-below. Each list and frame of the first three is decoded with every kind
+below. Each list, frame and job of the first four is decoded with every kind
 off and then with every kind, each pass checked against the model, and the
 log gives the figures of both passes against the same targets. The valid
 frames of a blind-search list decode to their payload in the model both
@@ -554,11 +554,15 @@ Use case   Test                  CI size       Accept size  Stimulus and checks
 1          blind_rate_full_fast  None          20 lists     The lists of blind_rate_full
 2          long_codeword_fast    2 frames, in  2,000        The frames of long_codeword, 5% to 95% of
                                  fast_jobs     frames       them failing the CRC with every kind
-4          param_sweep_fast      None          1,000 jobs   The points of param_sweep with every kind,
-                                                            every configuration within the budget with
-                                                            fast nodes (Section 7.1)
+4          param_sweep_fast      None          1,000 jobs   The jobs of param_sweep. Every configuration
+                                                            within the budget with fast nodes, and no
+                                                            slower with every kind than with the kinds
+                                                            off (Section 7.1)
 None       fast_sweep            40 jobs       1,000 jobs   Section 3
 =========  ====================  ============  ===========  =============================================
+
+``make accept-sweep-fast`` runs param_sweep_fast alone at its acceptance size
+and prints its whole table.
 
 Use cases 3 (accuracy) and 6 (recovery) are not part of ``make accept``. The
 accuracy comparison runs on the model alone, and recovery is covered by the
@@ -582,8 +586,9 @@ draws, and that the first 64 frames of seed 1 keep the digest recorded in
 ----------------
 
 param_sweep measures, for the first candidate of each job that completes its
-decode, the cycles from its last LLR beat to the address handshake of its
-last result burst. The budget for the same candidate is built from the
+decode, the cycles from the later of its last LLR beat and the last read
+request of its list entry and tables to the address handshake of its last
+result burst. The budget for the same candidate is built from the
 per-unit budget of the specification (Section 7) as listed below.
 
 =====================================  ==============================================
@@ -599,10 +604,16 @@ Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first p
 Selection and result                   100
 =====================================  ==============================================
 
-param_sweep_fast builds the budget of each candidate from the nodes that the
-model decodes fast, with the rows of the specification for fast nodes, as
-listed below. A symbol that no node holds keeps the steps above, and the
-test fails when any configuration misses its budget.
+param_sweep_fast decodes each job of param_sweep twice, with the kinds off
+and then with every kind. Both passes use the same descriptor, candidates and
+early-termination threshold, which is set from the model's decode with the
+kinds off. Each pass of a job starts the harness models from a state drawn
+from the seed and the job index, so that the passes differ in the kinds
+alone. A first candidate is measured only when it completes its decode in
+both passes, so the two means of a configuration cover the same candidates.
+The budget with every kind is built from the nodes that the model decodes
+fast, with the rows of the specification for fast nodes, as listed below. A
+symbol that no node holds keeps the steps above.
 
 =====================================  ==============================================
 Step                                   Cycles
@@ -619,17 +630,39 @@ One-bit pruning                        1, second stage (6, 3, 1, 0 at L = 8, 4, 
                                        1), normalization 1
 =====================================  ==============================================
 
-The test prints every configuration (N, L, M) with the number of candidates
+param_sweep_fast fails when a configuration misses its budget with every
+kind, and when a configuration's mean with every kind is above its mean with
+the kinds off. A rate-1 or SPC node is decoded fast only where it is faster
+than the walk, and a rate-0 or REP node saves the ops below it
+(Specification, Section 4.9), so a configuration that is slower with every
+kind points at the fit rule or at the scheduler, whatever its budget margin.
+
+Both tests print every configuration (N, L, M) with the number of candidates
 measured and over budget, the mean measured and budget figures, and the
 worst margin with its job. The margin is the budget less the measured
-cycles, negative when the budget is missed. A configuration without a
-measured candidate is printed as not measured, and the last line gives the
-worst margin of the run with its point. Both tests fail when a configuration
-that a job drew has no measured candidate, and at 1,000 jobs or more every
-one of the 72 configurations must have one. param_sweep reports a missed
-budget without failing, while param_sweep_fast fails on it. With
-``+verbose`` each job's line also gives the fast nodes by class and their
-splits.
+cycles, negative when the budget is missed. param_sweep_fast prints the mean
+with the kinds off, the mean with every kind, their difference and whether
+every kind is slower, and its budget and margin are those with every kind.
+A configuration without a measured candidate is printed as not measured, and
+one that no job drew as not drawn. The closing lines give the counts of the
+run, listed below.
+
+- Jobs, first candidates measured, configurations measured and drawn, and
+  for param_sweep_fast the jobs measured in one pass only, which are left
+  out of both.
+- For param_sweep_fast, the checks that differ from the model in each pass.
+- Configurations that miss the budget, with the worst margin, its job and
+  point.
+- For param_sweep_fast, configurations slower with every kind, with the
+  largest difference and the list of them, and the job whose first
+  candidate takes the most cycles more with every kind than with the kinds
+  off.
+
+Both tests fail when a configuration that a job drew has no measured
+candidate, and at 1,000 jobs or more every one of the 72 configurations must
+have one. A shorter run does not fail on a configuration that no job drew.
+param_sweep reports a missed budget without failing. With ``+verbose`` each
+job's line also gives the fast nodes by class and their splits.
 
 7.2 Ingest of combined candidates
 ---------------------------------
@@ -685,8 +718,8 @@ comb_ingest      5 jobs     Pass    1.000 beats per cycle at (N, E) = (512, 2,04
 The cause of the one miss at M = 2 was not analysed.
 
 The results of ``make accept-fast`` on seed 1, of the 1.2 RTL of commit
-9884695, are listed in the table below. Every candidate of every run matched
-the model. The blind-search lists are not those of blind_rate, because each
+9884695, are listed in the table below, apart from param_sweep_fast, whose
+paired passes came later. Every candidate of every run matched the model. The blind-search lists are not those of blind_rate, because each
 valid frame must decode to its payload with the kinds off and on.
 
 ====================  =========  ======  ============================================
@@ -703,24 +736,54 @@ long_codeword_fast    2,000      Pass    Kinds off worst 1,734 and mean 1,728.6
                       frames             cycles, 425 frames failed the CRC. Every
                                          kind worst 1,296 and mean 1,288.8 cycles,
                                          422 failed. Digest 31f72f6bfee4dfbf
-param_sweep_fast      1,000      Fail    1,394 candidates and the counters exact,
-                      jobs               cover points reached, 961 first
-                                         candidates measured in all 72
-                                         configurations. 54 miss the budget with
-                                         fast nodes, worst by 988 cycles (job 776,
-                                         N = 1,024, L = 4, M = 1, 3,034 cycles
-                                         against 2,046)
 fast_sweep            1,000      Pass    1,396 candidates exact, with 5,515 rate-0,
                       jobs               3,159 rate-1, 4,799 REP and 1,778 SPC nodes
                                          decoded fast in the model
 ====================  =========  ======  ============================================
 
-In param_sweep_fast every configuration at M = 1 or at N ≥ 256 misses the
-budget. The 18 within it are at N ≤ 128 with M = 4 and at N ≤ 64 with M = 2,
-except N = 64 at L = 1 and 2. A least-squares fit of the excess over the
-budget against the counts of the 961 measured candidates gives 8 to 11
-cycles for each fast node of every class and none for each split, so the
-excess is spent once per node rather than in the one-bit prunings.
+On commit 9884695, before the paired passes, param_sweep_fast decoded each
+job with every kind only and missed the budget in 54 configurations, worst
+by 988 cycles (job 776, N = 1,024, L = 4, M = 1, 3,034 cycles against
+2,046). A least-squares fit of the excess over the budget against the counts
+of its 961 measured candidates gave 8 to 11 cycles for each fast node of
+every class and none for each split, so the excess was spent once per node
+rather than in the one-bit prunings.
+
+param_sweep_fast with the paired passes was run on the RTL of commit
+d1c6900 with ``make accept-sweep-fast`` (seed 1, 1,000 jobs, 467 s). It
+fails, with the figures listed in the table below.
+
+===============================================  ==============================================
+Figure                                           Value
+===============================================  ==============================================
+Candidates checked against the model             1,394 in each pass, none differing, counters
+                                                 exact, cover points reached
+First candidates measured in both passes         961, in all 72 configurations, none in one
+                                                 pass only
+Configurations over the budget with every kind   41 of 72, worst margin -700 cycles (job 697,
+                                                 N = 1,024, L = 4, M = 1, q = 1)
+Configurations slower with every kind            1 of 72, (32, 8, 4) by 0.5 cycles a candidate
+Largest excess of one job with every kind        35 cycles (job 53, N = 32, L = 8, M = 1), 230
+                                                 cycles with the kinds off and 265 with every
+                                                 kind
+===============================================  ==============================================
+
+Every configuration at M = 1 and N ≥ 128 misses the budget, and at N ≥ 256
+only (256, 4, 4), (256, 8, 4) and (512, 8, 4) are within it. At N ≤ 64 only
+(32, 8, 1) and (64, 1, 1) miss. The largest saving is at (1,024, 8, 1), a
+mean of 6,993 cycles with the kinds off against 3,454 with every kind. The
+means with the kinds off differ by up to 1.2 cycles a candidate from those of
+param_sweep on the same commit, which decodes the same candidates under
+other harness timing, so the excess at (32, 8, 4) alone is within that
+spread. A run of seed 2 on the same RTL finds (32, 8, 4) and (64, 8, 4)
+slower with every kind, by 0.4 and 0.3 cycles a candidate, and 43
+configurations over the budget, worst by 774 cycles. At L = 8 and M = 4
+only rate-0 and REP nodes are decoded fast (Specification, Section 4.9).
+
+param_sweep on the RTL of commit d1c6900 (``+frames=1000``, as in
+``make accept``) passes, with 1,394 candidates exact and 961 first
+candidates measured in all 72 configurations, none over the budget, and a
+worst margin of +44 cycles (job 47, N = 64, L = 2, M = 2).
 
 8. Coverage
 ===========
