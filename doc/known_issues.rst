@@ -216,8 +216,11 @@ the current RTL.
 - Only the long-codeword and parameter-sweep acceptance cases draw their
   frames from the seed and the frame or job index alone. The other cases
   still draw stimulus from the generator that the memory and stream models
-  share, so their figures move when the RTL timing changes. The sweep
-  reports a configuration that no job measured but does not fail on it.
+  share, so their figures move when the RTL timing changes. The parameter
+  sweeps fail on a configuration (N, L, M) that a job drew but none
+  measured, and from 1,000 jobs on every one of the 72 must be measured,
+  but the 40 jobs of the CI run draw only 34 configurations and pass over
+  the other 38.
 - The port delays of the timing constraints count from the clock at the
   first register that ``all_registers`` returns. Its insertion delay stands
   for that of the neighbouring units, and other registers of the unit see
