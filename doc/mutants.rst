@@ -59,7 +59,9 @@ regs        ``cfy_regs``                                     ``unit_regs``
 jobq        ``cfy_jobq*``, ``cfy_axi_rd``, ``cfy_axi_wr``    ``unit_jobq``
 llrin       ``cfy_llrin*``, ``cfy_pcms``                     ``unit_llrin``
 enc         ``cfy_enc*``                                     ``unit_enc``
-lpn         ``cfy_lpn*``, ``cfy_cmp_swap``, ``cfy_mask``     ``unit_lpn``
+lpn         ``cfy_lpn*``, ``cfy_cmp_swap``                   ``unit_lpn``
+lpn         ``cfy_mask``                                     ``unit_core_smoke``
+node        ``cfy_node*``                                    ``unit_node``
 core        ``cfy_seq*``, ``cfy_pu``, ``cfy_mpu``,           ``unit_core_smoke``
             ``cfy_l1_store``, ``cfy_lmem``
 path        ``cfy_ptr``                                      ``unit_ptr``
@@ -70,6 +72,14 @@ path        ``cfy_psum``, ``cfy_trace``, ``cfy_path``,       ``unit_path``
 A line in the combinational read branch of ``cfy_lane_ram`` is run with
 ``unit_lane_ram_comb`` and every other line of that cell with
 ``unit_lane_ram_reg``.
+
+The lines of ``cfy_mask`` count towards the limits of the lpn unit, whose
+screening inputs they produce, but are run with ``unit_core_smoke``. The lpn
+bench leaves the node look-up outputs of ``cfy_mask`` unchecked, and the
+core bench decodes fast nodes through them. Up to and including the draw of
+m49 to m64 the map gave ``unit_lpn`` for these lines, so a repeat of that
+draw with the present script gives the same rows except the test of m58 and
+m60.
 
 3. Operators
 ============

@@ -75,7 +75,10 @@ UNIT_OF = {
     "cfy_lpn_merge": ("lpn", "unit_lpn"),
     "cfy_lpn_norm": ("lpn", "unit_lpn"),
     "cfy_lpn_rank": ("lpn", "unit_lpn"),
-    "cfy_mask": ("lpn", "unit_lpn"),
+    # Counted with the lpn unit, whose screening it feeds, but run with the
+    # core bench, the only unit bench that decodes fast nodes through its
+    # node look-up.
+    "cfy_mask": ("lpn", "unit_core_smoke"),
     "cfy_node": ("node", "unit_node"),
     "cfy_node_sum": ("node", "unit_node"),
     "cfy_node_search": ("node", "unit_node"),
