@@ -9,8 +9,9 @@ FORMAL_TIMEOUT ?= 3600
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_EXPECT  := dv/formal/lpn dv/formal/ptr dv/formal/jobq
 
+# The equivalence proofs of mutants (dv/formal/mut_*) run with make mutants
 FORMAL_SBY      = $(foreach dir,$(FORMAL_EXPECT),$(sort $(wildcard $(dir)/*.sby))) \
-                  $(filter-out $(addsuffix /%,$(FORMAL_EXPECT)),$(sort $(wildcard dv/formal/*/*.sby)))
+                  $(filter-out $(addsuffix /%,$(FORMAL_EXPECT)) dv/formal/mut_%,$(sort $(wildcard dv/formal/*/*.sby)))
 
 # Longest tasks first, by their last measured time, then every other task
 FORMAL_FIRST   ?= cfy_lpn_fv_bmc cfy_jobq_done_fv_prove cfy_jobq_res_fv_order \

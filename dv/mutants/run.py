@@ -23,9 +23,12 @@ TESTS = os.path.join(ROOT, "dv", "tests.txt")
 COPIED = ["rtl", "dv", "include", "syn", "mk", "Makefile"]
 MAX_PARALLEL = 3
 DEFAULT_TIMEOUT = 900.0
+PROOF_TIMEOUT = 1800.0
+SBY = os.environ.get("SBY", "sby")
 
-# Results that count as a pass of the run. A survivor passes only when waived.
-PASSING = {"killed"}
+# Results that count as a pass of the run. A survivor passes only when waived
+# or when the equivalence proof of its row passes (result "equivalent").
+PASSING = {"killed", "equivalent"}
 
 _procs = set()
 _lock = threading.Lock()
@@ -214,6 +217,76 @@ def kill_group(proc):
 
 
 # ----------------------------------------------------------------------------
+# Equivalence proofs
+# ----------------------------------------------------------------------------
+
+# A survivor may have a miter of its unit against the mutant, in
+# dv/formal/mut_<unit>/<id>.sby. Every task of it must pass.
+def proof_of(ident):
+    found = []
+    formal = os.path.join(ROOT, "dv", "formal")
+    if os.path.isdir(formal):
+        for folder in sorted(os.listdir(formal)):
+            path = os.path.join(formal, folder, f"{ident}.sby")
+            if folder.startswith("mut_") and os.path.exists(path):
+                found.append(os.path.relpath(path, ROOT))
+    return found[0] if len(found) == 1 else None
+
+
+def run_proof(row, sby_file, rev, timeout, keep):
+    """(passed, seconds, log) of every task of the row's proof on a copy."""
+    label = f"proof_{row['id']}"
+    dest = os.path.join(WORK, label)
+    start = time.monotonic()
+    make_copy(dest, rev)
+    log = os.path.join(WORK, label + ".log")
+    folder = os.path.join(dest, os.path.dirname(sby_file))
+    name = os.path.basename(sby_file)
+    passed = True
+    with open(log, "w") as f:
+        f.write(f"# proof: {sby_file}\n# tree: {rev or 'work tree'}\n")
+        f.flush()
+        listing = subprocess.run([SBY, "--dumptasks", name], cwd=folder, env=test_env(),
+                                 capture_output=True, text=True)
+        tasks = listing.stdout.split() if listing.returncode == 0 else None
+        if not tasks:
+            f.write(f"# no tasks read (exit {listing.returncode})\n{listing.stderr}")
+            passed = False
+        for task in tasks or []:
+            work = os.path.join(dest, "sby", task)
+            f.write(f"# task {task}\n")
+            f.flush()
+            proc = subprocess.Popen([SBY, "-f", "-d", work, name, task], cwd=folder,
+                                    env=test_env(), stdin=subprocess.DEVNULL, stdout=f,
+                                    stderr=subprocess.STDOUT, start_new_session=True)
+            with _lock:
+                _procs.add(proc)
+            try:
+                rc = proc.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                kill_group(proc)
+                rc = proc.wait()
+                f.write(f"\n# task {task}: time-out\n")
+            finally:
+                with _lock:
+                    _procs.discard(proc)
+            kill_group(proc)
+            try:
+                with open(os.path.join(work, "status")) as status_file:
+                    status = status_file.read().split()[0]
+            except (OSError, IndexError):
+                status = "ERROR"
+            f.write(f"\n# task {task}: exit {rc}, status {status}\n")
+            if rc != 0 or status != "PASS":
+                passed = False
+        secs = time.monotonic() - start
+        f.write(f"# proof {'PASS' if passed else 'FAIL'}, {secs:.1f} s\n")
+    if not keep:
+        shutil.rmtree(dest, ignore_errors=True)
+    return passed, secs, os.path.relpath(log, ROOT)
+
+
+# ----------------------------------------------------------------------------
 # Schedule
 # ----------------------------------------------------------------------------
 
@@ -251,6 +324,8 @@ def main():
     ap.add_argument("--rev", help="copy this git revision instead of the work tree")
     ap.add_argument("--setup", help="shell command run in each copy before its test")
     ap.add_argument("--update", action="store_true", help="write the results into the table")
+    ap.add_argument("--proof-timeout", type=float, default=PROOF_TIMEOUT,
+                    help="wall limit of each task of an equivalence proof, seconds")
     args = ap.parse_args()
 
     rows = draw.read_table(draw.TABLE)
@@ -306,8 +381,10 @@ def main():
     cond = threading.Condition()
     errors = []
 
+    proofs = {}
+
     def ready(run):
-        return run["kind"] == "base" or not reuse or run["test"] in base_done
+        return run["kind"] != "mutant" or not reuse or run["test"] in base_done
 
     def worker():
         while True:
@@ -320,6 +397,19 @@ def main():
                         pending.remove(run)
                         break
                     cond.wait()
+            if run["kind"] == "proof":
+                try:
+                    passed, secs, log = run_proof(run["row"], run["sby"], args.rev,
+                                                  args.proof_timeout, args.keep)
+                except Exception as exc:  # noqa: BLE001 (reported and fails the run)
+                    passed, secs, log = False, 0.0, str(exc)
+                with cond:
+                    proofs[run["key"]] = passed
+                    state = "PASS" if passed else "FAIL"
+                    print(f"proof    {run['key']:<20} {state:<10} {secs:6.1f} s  {log}",
+                          flush=True)
+                    cond.notify_all()
+                continue
             test = run["test"]
             base = None
             if run["kind"] == "mutant" and reuse:
@@ -345,6 +435,11 @@ def main():
                     outcome[run["key"]] = (result, secs, log)
                     print(f"mutant   {run['key']:<20} {result:<10} {secs:6.1f} s  {log}",
                           flush=True)
+                    # A survivor's equivalence proof goes ahead of the runs left
+                    sby_file = proof_of(run["key"])
+                    if result == "survived" and sby_file:
+                        pending.insert(0, {"kind": "proof", "key": run["key"], "row": run["row"],
+                                           "sby": sby_file, "test": test})
                 cond.notify_all()
 
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
@@ -378,6 +473,8 @@ def main():
         result, secs, _ = outcome[row["id"]]
         if not args.no_baseline and not baseline.get(row["test"], False):
             result = "baseline-fail"
+        if result == "survived" and proofs.get(row["id"]):
+            result = "equivalent"
         shown = result
         if result == "survived" and row["waiver"]:
             shown = "survived (waived)"
