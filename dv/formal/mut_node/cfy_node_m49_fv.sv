@@ -155,6 +155,26 @@ module cfy_node_m49_fv
   end
 
 `ifdef CFY_MITER_OUTPUTS
+  // Every register that the mutated one reaches agrees in both copies. A
+  // proven step of these lets the solver reach the outputs through the
+  // duplicated sums and decisions. The list is the output cone of
+  // first_pending_q in the flattened design.
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_orig.lane_first_q == u_mut.lane_first_q);
+      assert (u_orig.u_sum.group_first_q == u_mut.u_sum.group_first_q);
+      assert (u_orig.u_sum.sum0_q == u_mut.u_sum.sum0_q);
+      assert (u_orig.u_sum.sum1_q == u_mut.u_sum.sum1_q);
+      assert (u_orig.u_sum.parity_q == u_mut.u_sum.parity_q);
+      assert (u_orig.moved_q == u_mut.moved_q);
+      assert (u_orig.step_cost_q == u_mut.step_cost_q);
+      assert (u_orig.step_upd_q == u_mut.step_upd_q);
+      assert (u_orig.table_q == u_mut.table_q);
+      assert (u_orig.x_q == u_mut.x_q);
+      assert (u_orig.u_stage.stage_q == u_mut.u_stage.stage_q);
+    end
+  end
+
   // Every output agrees in every cycle after reset. A step and the staging
   // register are defined only with their valid, as on the ports of cfy_lpn
   // and cfy_path.

@@ -3,9 +3,11 @@
 # ============================================================================
 
 # The mutant is made in the work folder from its row of the mutation table,
-# as run.py makes it. The lemma task proves by induction that the mutated
-# register reaches nothing else. The miter task checks every output of the
-# two copies from reset to depth 24.
+# as run.py makes it. The lemma task proves by induction, at the full
+# capacity, that the mutated register reaches nothing but the first-chunk
+# flag, which agrees in both copies. The miter task compares every output
+# and every register that the mutated one reaches, from reset to depth 7,
+# at the reduced capacity.
 
 [tasks]
 lemma

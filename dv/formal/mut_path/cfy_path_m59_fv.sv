@@ -191,7 +191,8 @@ module cfy_path_m59_fv
   end
 
 `ifdef CFY_MITER_OUTPUTS
-  // Every output agrees in every cycle after reset
+  // Every output agrees in every cycle after reset. The update to the
+  // survivor memory and the result beat are defined only with their valid.
   always_comb begin
     if (rst_ni) begin
       assert (path_ready[0] == path_ready[1]);
@@ -201,13 +202,17 @@ module cfy_path_m59_fv
       assert (slot_of_pos[0] == slot_of_pos[1]);
       assert (rd_ptr[0] == rd_ptr[1]);
       assert (apply_valid[0] == apply_valid[1]);
-      assert (apply_source[0] == apply_source[1]);
-      assert (apply_hyp[0] == apply_hyp[1]);
-      assert (apply_active[0] == apply_active[1]);
       assert (stage_path_taken[0] == stage_path_taken[1]);
       assert (node_psum_done[0] == node_psum_done[1]);
       assert (res_valid[0] == res_valid[1]);
-      assert (res[0] == res[1]);
+      if (apply_valid[0]) begin
+        assert (apply_source[0] == apply_source[1]);
+        assert (apply_hyp[0] == apply_hyp[1]);
+        assert (apply_active[0] == apply_active[1]);
+      end
+      if (res_valid[0]) begin
+        assert (res[0] == res[1]);
+      end
     end
   end
 `endif

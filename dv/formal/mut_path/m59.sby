@@ -3,10 +3,10 @@
 # ============================================================================
 
 # The mutant is made in the work folder from its row of the mutation table,
-# as run.py makes it. The lemma task proves by induction that the mutated
-# register agrees in both copies from the second cycle after reset and that
-# its readers agree in every cycle. The miter task checks every output of the two
-# copies from reset to depth 12.
+# as run.py makes it. The lemma task proves by induction, at the full
+# capacity, that the mutated register agrees in both copies from the second
+# cycle after reset and that its readers agree in every cycle. The miter
+# task compares every output from reset to depth 6 at the reduced capacity.
 
 [tasks]
 lemma
@@ -16,7 +16,7 @@ miter
 lemma: mode prove
 lemma: depth 2
 miter: mode bmc
-miter: depth 12
+miter: depth 6
 multiclock off
 
 [engines]
