@@ -125,10 +125,16 @@ operator    name from the operator list
 old         the whole line as drawn
 new         the whole line with the fault
 test        test name from ``dv/tests.txt`` that is expected to kill it
-result      ``killed``, ``survived``, ``no-build``, ``timeout`` or
-            ``line-gone``, empty until run
+result      ``killed``, ``equivalent``, ``survived``, ``no-build``,
+            ``timeout`` or ``line-gone``, empty until run
 waiver      empty, or the reason a survivor is accepted
 ==========  ==================================================================
+
+The ``old`` and ``new`` text of a row never change. The test is the one the
+unit map gives when the row is drawn. Only a survivor's test may change
+afterwards, to a test that kills it, and the change is recorded in Section
+6 with the survivor's result against the test drawn. m04 was moved to a new
+test in this way, and m58 and m60 to ``unit_core_smoke``.
 
 5. Running
 ==========
@@ -175,11 +181,27 @@ survived       the test passed                                  no
 no-build       no simulator was built (compile error)           no
 timeout        the wall-clock limit was reached                 no
 line-gone      the ``old`` text is no longer in the file         no
+equivalent     the test passed and every task of the row's      no
+               equivalence proof passed
 =============  ===============================================  ==========
 
-The target fails unless every mutant is killed or is a waived survivor. At
-most two survivors may be waived. Any other survivor needs a new test, or a
-proof with eqy or mcy that it is equivalent to the original design.
+The target fails unless every mutant is killed, is proved equivalent, or is
+a waived survivor. At most two survivors may be waived. Any other survivor
+needs a new test, or a proof that it is equivalent to the original design.
+
+A proof of equivalence is a miter in the manner of mcy, kept as
+``dv/formal/mut_<unit>/<id>.sby``. The original unit and its mutant are
+instantiated side by side on the same inputs, and the protocol of the
+neighbours is written as assumptions. The mutant is made in the proof's work
+folder by ``dv/mutants/mutant_src.py`` from the row of the table, with the
+same search for the ``old`` text as above, so the proof fails once the line
+is gone. When a mutant survives and its row has a proof, ``run.py`` runs
+every task of the proof in a copy of its own, ahead of the runs still
+waiting, with a wall-clock limit of 1,800 s a task (``--proof-timeout``).
+Only a passed task counts, so a failed, undecided, timed-out or missing
+proof leaves the row as ``survived``, and the target fails. The log is kept
+in ``build/mutants/proof_<id>.log``. The proofs are not part of
+``make formal``, because a proof leaves with its row.
 
 6. Results
 ==========
@@ -324,6 +346,99 @@ draw was repeated on commit d1c6900, whose RTL is that of f3cc1ad, and it
 gives the same 16 lines, operators and tests. Drawn on f3cc1ad itself, before
 m47 and m48 were added, the same rows are numbered from m47.
 
+The committed rows were then run with ``dv/mutants/run.py -j 3 --update``
+and their ids (the command of ``make mutants``) on commit 0074f30, at a
+machine load of about 25 on eight cores. The outcome is that of the run
+before the table was committed, and is listed below.
+
+=====  ==========================  =======  =========  ===================  ========
+Id     Line                        Class    Operator   Test                 Result
+=====  ==========================  =======  =========  ===================  ========
+m49    ``cfy_node.sv`` 253         control  const-bit  ``unit_node``        survived
+m50    ``cfy_node.sv`` 654         control  invert     ``unit_node``        killed
+m51    ``cfy_node.sv`` 259         control  logic      ``unit_node``        killed
+m52    ``cfy_seq_sched.sv`` 937    control  logic      ``unit_core_smoke``  killed
+m53    ``cfy_lpn.sv`` 153          control  const-bit  ``unit_lpn``         killed
+m54    ``cfy_crc.sv`` 198          control  gt         ``unit_path``        killed
+m55    ``cfy_jobq_fload.sv`` 142   control  add        ``unit_jobq``        killed
+m56    ``cfy_crc.sv`` 234          control  invert     ``unit_path``        killed
+m57    ``cfy_mpu.sv`` 390          data     invert     ``unit_core_smoke``  killed
+m58    ``cfy_mask.sv`` 191         data     invert     ``unit_lpn``         survived
+m59    ``cfy_path.sv`` 202         data     const-bit  ``unit_path``        survived
+m60    ``cfy_mask.sv`` 328         data     logic      ``unit_lpn``         survived
+m61    ``cfy_mpu.sv`` 545          data     invert     ``unit_core_smoke``  killed
+m62    ``cfy_node.sv`` 746         data     logic      ``unit_node``        killed
+m63    ``cfy_crc.sv`` 189          data     add        ``unit_path``        no-build
+m64    ``cfy_jobq_desc.sv`` 191    data     const-bit  ``unit_jobq``        killed
+=====  ==========================  =======  =========  ===================  ========
+
+m63 narrows the cast ``(LOG2_NMAX + 1)'(1)`` to ``(LOG2_NMAX - 1)'(1)``,
+which Verilator rejects under ``-Wall`` as a width expansion, so the row
+moved to the removed rows. m58 (the rate-0 test of the node class inverted)
+and m60 (an AND turned into an OR in the rate-0 fast flag) survived
+``unit_lpn``, which leaves the node look-up outputs of ``cfy_mask``
+unchecked. Their test was changed to ``unit_core_smoke`` as Section 4
+allows, and a run of both with it (commit 4c0348a) killed them, because
+that bench compares the class and fast flag of every node with its model.
+
+m49 and m59 are proved equivalent to the original design under the protocol
+of the neighbours, by the proofs described below.
+
+m49 sets ``first_pending_q`` instead of clearing it at candidate start. The
+register is read only by the first-chunk flag ``cap_first`` of a capture
+that comes without a node start. The proof ``dv/formal/mut_node/m49.sby``
+assumes that after a candidate start no capture comes without a node start
+until the next node start. ``cfy_node`` checks the same rule in every bench
+that runs with assertions (``a_capture_idle``, a capture without a node
+start while the node is idle). Its lemma task proves by induction that the
+mutated register differs only between a candidate start and the next node
+start, where the original holds zero, and that ``cap_first`` agrees in both
+copies in every cycle. Because ``first_pending_q`` has no other reader, the
+two designs then agree in every cycle. The miter task compares every output
+from reset to depth 7, and also every register in the output cone of
+``first_pending_q`` (eleven registers of ``cfy_node`` and ``cfy_node_sum``,
+named in the harness). Without the assumption this miter fails at step 2,
+and a miter of the outputs alone fails at step 8, the earliest step at which
+an output can show the fault. Step 7 did not finish within ten minutes,
+with or without the cone registers, so the outputs are compared only before
+the fault could reach them. The equivalence rests on the lemma and on the
+cone registers, which the fault reaches from step 2.
+
+m59 resets ``node_psum_written_q`` to one instead of zero. The proof
+``dv/formal/mut_path/m59.sby`` assumes only that ``stage_valid_i`` is low in
+the reset cycle and the cycle after it, which holds because it is a register
+of ``cfy_node`` reset to zero. Its lemma task proves by induction that the
+register agrees in both copies from the second cycle after reset, that
+``node_psum_write`` agrees in every cycle after reset, and that
+``node_psum_ok`` agrees whenever ``stage_valid_i`` is high. These are the
+only readers of the register, so from the second cycle on the two designs
+hold the same state. The miter task compares every output from reset to
+depth 6. Without the assumption a miter of the outputs alone fails at step 1
+(``psum_l1_hi_o``).
+
+The lemma tasks run at the full capacity. The miter tasks run with
+``CFY_REDUCED`` (N = 256, L = 4, 64 lanes), because the full ``cfy_path``
+miter ended in an error after nine minutes of elaboration in Yosys, and the
+full ``cfy_node`` miter took more than six minutes at step 5. The logic of both mutated registers is one bit
+wide and reads no signal whose width depends on the capacity, so the
+reduced miter exercises the same logic. In the miter tasks the registers
+without reset start from zero in both copies (``setundef -zero -init``),
+and a payload is compared only with its valid (a step, the staging register,
+an update and a result beat), as the ports define them. The proofs are
+listed below, with their run times in ``make mutants MUTANTS_ARGS='m49 m59
+--update'`` on commit 5963d7c, which took 714 s with three jobs at a machine
+load of about 18. The proofs of a survivor run after its mutant, so the
+``unit_path`` chain grows by the 151 s of the m59 proof.
+
+=====  ======  ===========  =====  =================  ========
+Id     Task    Mode         Depth  Capacity           Time
+=====  ======  ===========  =====  =================  ========
+m49    lemma   k-induction  2      full               12 s
+m49    miter   BMC          7      ``CFY_REDUCED``    85 s
+m59    lemma   k-induction  2      full               54 s
+m59    miter   BMC          6      ``CFY_REDUCED``    95 s
+=====  ======  ===========  =====  =================  ========
+
 Once each mutant started from the build of its unmutated copy (Section 5),
 ``make mutants MUTANTS_JOBS=2`` took 1,150 s at a machine load of 16 to 20
 on eight cores, with the same outcome of 28 killed rows and the two waived
@@ -349,3 +464,28 @@ The ``unit_path`` chain sets the length of the run, because its build is the
 largest and its Verilator step alone takes over a minute. The mutants took
 1,520 s of job time in all. Built from scratch, each would have taken about
 as long as the unmutated run of its test, 2,730 s in all.
+
+The table now holds 45 rows, whose outcome in the runs above is summarized
+below by class. Rows m01 to m48 are counted with the results recorded for
+them before this draw, and were not run again.
+
+=======================================  =======  ====  =====
+Outcome                                  Control  Data  Total
+=======================================  =======  ====  =====
+Killed by the unit test drawn            21       18    39
+Killed by another test (m58, m60)        0        2     2
+Proved equivalent                        1        1     2
+Survived, waived as equivalent           1        1     2
+No-build, time-out or line gone          0        0     0
+=======================================  =======  ====  =====
+
+The rows that are not killed are listed below.
+
+=====  ===========================  ==========  ==============================
+Id     Line                         Result      Basis
+=====  ===========================  ==========  ==============================
+m38    ``cfy_axi_wr.sv`` 103        survived    waived, by reasoning
+m45    ``cfy_jobq_enc.sv`` 196      survived    waived, by reasoning
+m49    ``cfy_node.sv`` 253          equivalent  ``dv/formal/mut_node/m49.sby``
+m59    ``cfy_path.sv`` 202          equivalent  ``dv/formal/mut_path/m59.sby``
+=====  ===========================  ==========  ==============================
