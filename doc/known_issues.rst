@@ -12,11 +12,10 @@ Comfrey-SCL Known Issues
 Every test of ``make test`` passes, and no test is listed as a known
 failure (Section 4). Fast nodes decode bit-exact to the model in
 ``tb_fast_sweep``, ``tb_fast_cases`` and ``tb_fast_jobs`` on seeds 1 to 6
-and in the acceptance runs, but three rows of their cycle budget are missed
-and their mutants are not in the table, so a job should leave every kind off
-until they are. The items below are targets not yet
-met, work not yet done, and weaknesses found by review, by the benches and
-by the runs named. Each line gives the item and its reason.
+and in the acceptance runs, but three rows of their cycle budget are missed,
+so a job should leave every kind off until they are met. The items below are
+targets not yet met, work not yet done, and weaknesses found by review, by
+the benches and by the runs named. Each line gives the item and its reason.
 
 2. Missed targets and missing work
 ==================================
@@ -74,20 +73,6 @@ table below with the best figure measured.
        f3cc1ad, worst by 701 cycles at N = 1,024, L = 4, M = 1, against 54
        and 988 cycles on commit 9884695 before the short cut. Where the
        sweep's excess goes, node by node, was not analysed on this RTL.
-   * - Mutants of the fast nodes
-     - Rows drawn from the new and changed lines
-     - A draw of 16 rows from the lines changed since release 1.1 was run
-       and is not in the table
-     - ``draw.py --since 7d9f1c0 --count 8`` drew 16 rows, which were run
-       before the table was committed. 13 were killed (the two in the node
-       look-up of ``cfy_mask`` by ``unit_core_smoke``, not by ``unit_lpn``
-       as the unit map gives), one did not build, and two survived: the
-       clear of ``first_pending_q`` at candidate start in ``cfy_node`` and
-       the reset value of ``node_psum_written_q`` in ``cfy_path``. Both are
-       equivalent by reasoning (no capture comes before a node start, and a
-       candidate start comes before any node), which neither eqy nor a
-       test can show without the protocol of the neighbours, and the two
-       waivers allowed are taken, so the draw was left out of the table.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
      - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
@@ -137,7 +122,7 @@ entered the bank one per cycle. It passes on seeds 1 to 7 since.
 5. Mutants
 ==========
 
-The mutation table (deliberate test bugs, applied to copies) holds 30 rows.
+The mutation table (deliberate test bugs, applied to copies) holds 45 rows.
 The lines of m04 (moved to ``cfy_jobq_fload``) and m22 (changed in
 ``cfy_crc`` for the node bits) are gone, so both rows left the table, and a
 new draw added m45 (``cfy_jobq_enc.sv``, a reset value) and m46
@@ -145,8 +130,12 @@ new draw added m45 (``cfy_jobq_enc.sv``, a reset value) and m46
 m45 survives and is waived as equivalent by reasoning: the register is read
 only in a state that is entered through the assignment that clears it. The
 two waived rows are m38 and m45, both by reasoning and not by a tool proof
-(Mutation Testing, Section 6). ``make mutants`` in CI rebuilds every row on
-the current RTL.
+(Mutation Testing, Section 6). The 16 rows drawn from the lines changed
+since release 1.1 (m49 to m64) are in the table as drawn, although they were
+run once before it was committed. m63 did not build and left it, m58 and m60
+are killed by ``unit_core_smoke``, and the survivors m49 and m59 are proved
+equivalent by a miter against their unit under the neighbours' protocol.
+``make mutants`` in CI rebuilds every row on the current RTL.
 
 6. Weaknesses
 =============

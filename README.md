@@ -153,9 +153,7 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   after a node one cycle over a walked decision, and a leaf op soon after a
   rate-0 node waits 0 to 2 cycles for its update. `param_sweep_fast` misses
   in 41 of 72 configurations, by up to 701 cycles (54 before the rate-0
-  short cut). The mutants drawn
-  from the fast-node lines are not in the table, because two survivors are
-  equivalent by reasoning and both waivers are taken.
+  short cut).
 - Only `cfy_regs` is laid out on release 1.1 RTL. The second layout
   attempts of the reduced `cfy_mpu` and `cfy_lpn`, on their fixed RTL,
   have not been made, and `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_node`,
