@@ -347,7 +347,7 @@ gives the same 16 lines, operators and tests. Drawn on f3cc1ad itself, before
 m47 and m48 were added, the same rows are numbered from m47.
 
 The committed rows were then run with ``dv/mutants/run.py -j 3 --update``
-and their ids (the command of ``make mutants``) on commit 0074f30, at a
+and their ids (the command of ``make mutants``) on commit 82d7066, at a
 machine load of about 25 on eight cores. The outcome is that of the run
 before the table was committed, and is listed below.
 
