@@ -402,7 +402,9 @@ and a miter of the outputs alone fails at step 8, the earliest step at which
 an output can show the fault. Step 7 did not finish within ten minutes,
 with or without the cone registers, so the outputs are compared only before
 the fault could reach them. The equivalence rests on the lemma and on the
-cone registers, which the fault reaches from step 2.
+cone registers, which the fault reaches from step 2. An unbounded proof of
+the same miter with abc pdr was tried and had not finished after ten
+minutes, so it is not part of the task.
 
 m59 resets ``node_psum_written_q`` to one instead of zero. The proof
 ``dv/formal/mut_path/m59.sby`` assumes only that ``stage_valid_i`` is low in
