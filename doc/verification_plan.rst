@@ -286,6 +286,25 @@ jobs_long_packets     30 jobs of one or two candidates queued with one TAIL     
                       of 1, so that the packets outlast the decodes and the
                       tokens of every job wait for the front end. Beats per
                       cycle counted as in jobs_short_chain
+abort_comb_reads      Rounds of three jobs whose candidates all read a            R7
+                      combining buffer (N = 256 to 1,024, every rate-recovery
+                      mode, one in four buffers split by a 4 KB boundary), the
+                      middle job aborted: fetched ahead behind four or more
+                      candidates without packets, with both banks held by
+                      candidates without packets once its first body read has
+                      been accepted, and after a body read, a tail read, the
+                      first beat of a packet or the doorbell while the job
+                      ahead decodes at N = 1,024 and L = 8. Read latencies of
+                      1 to 30 cycles, stalls up to 30%. Every combining read
+                      burst matched to a body or tail of four beats. An
+                      aborted candidate reads none, its body or both, none
+                      when its job had issued no token, never the tail when
+                      it held no bank, and none after a candidate that read
+                      less. Every other candidate reads its whole buffer, all
+                      in list order. Results, status words and counters
+                      exact, including the job behind, which reads a buffer
+                      written back by the job ahead. Fails unless some
+                      aborted candidate read its body without its tail
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build

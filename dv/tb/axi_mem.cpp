@@ -243,6 +243,7 @@ void AxiMem::sample() {
   }
 
   // Read address
+  if (d->m_axi_arvalid_o && !ar_held_.valid) ar_first_ = g_cycle;
   if (d->m_axi_arvalid_o && ar_ready_) {
     uint64_t address = d->m_axi_araddr_o;
     int      len     = d->m_axi_arlen_o;
@@ -259,7 +260,7 @@ void AxiMem::sample() {
       burst.resp.push_back(error_for(at, at + 16, true));
     }
     read_queue_[id].push_back(std::move(burst));
-    read_log.push_back({g_cycle, id, address, len + 1});
+    read_log.push_back({g_cycle, id, address, len + 1, ar_first_});
     note("AR id %d addr 0x%010" PRIx64 " len %d", id, address, len);
   }
   ar_held_.valid = d->m_axi_arvalid_o && !ar_ready_;

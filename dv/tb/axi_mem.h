@@ -64,6 +64,7 @@ struct AxiReadEvent {
   int      id           = 0;
   uint64_t address      = 0;
   int      beats        = 0;
+  uint64_t cycle_valid  = 0;  // first cycle with ARVALID for this burst
 };
 
 // ============================================================================
@@ -193,6 +194,9 @@ class AxiMem {
   Held ar_held_;
   Held aw_held_;
   Held w_held_;
+
+  // First ARVALID cycle of the burst on the AR channel
+  uint64_t ar_first_ = 0;
 };
 
 }  // namespace tb

@@ -71,6 +71,7 @@ TB_TESTS   += stream_rate
 TB_TESTS   += jobs_back_to_back jobs_table_rewrite jobs_abort_ahead jobs_error_ahead jobs_ring_ahead
 TB_TESTS   += jobs_short_chain jobs_token_rate
 TB_TESTS   += jobs_long_packets
+TB_TESTS   += abort_comb_reads
 TB_TESTS   += regs_rules
 TB_TESTS   += fast_sweep fast_cases fast_jobs
 TB_TESTS   += blind_rate_fast blind_rate_full_fast long_codeword_fast param_sweep_fast

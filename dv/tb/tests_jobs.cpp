@@ -5,6 +5,7 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
+#include <iterator>
 #include <map>
 
 #include "tests.h"
@@ -460,6 +461,493 @@ void tail_ahead(Env& env, ReadWatch& watch) {
   check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2], &jobs[3]}, "ring_ahead tail");
 }
 
+// ============================================================================
+// Combining reads of aborted candidates
+// ============================================================================
+
+constexpr int kBody = 0;
+constexpr int kTail = 1;
+
+struct Burst {
+  uint64_t address = 0;
+  int      beats   = 0;
+  int      part    = kBody;
+};
+
+// Bursts of the combining read of N entries at address, in address order:
+// four-beat steps from the buffer start, each split at a 4 KB boundary
+std::vector<Burst> comb_bursts(uint64_t address, int n) {
+  std::vector<Burst> bursts;
+  uint64_t           end  = address + 2ULL * n;
+  uint64_t           tail = end - 64;
+  for (uint64_t at = address; at < end; at += 64) {
+    int      part = at < tail ? kBody : kTail;
+    uint64_t page = (at | 0xFFF) + 1;
+    if (page < at + 64) {
+      bursts.push_back({at, static_cast<int>((page - at) / 16), part});
+      bursts.push_back({page, static_cast<int>((at + 64 - page) / 16), part});
+    } else {
+      bursts.push_back({at, 4, part});
+    }
+  }
+  return bursts;
+}
+
+// One candidate with the read flag, in list order across the round's jobs
+struct Reader {
+  DecJob* job   = nullptr;
+  int     index = 0;
+  int     order = 0;
+
+  // Spec outcome known from the stimulus: the job issued no token before
+  // the abort was seen, or the candidate held no bank then
+  bool none    = false;
+  bool no_tail = false;
+
+  // Observed
+  int      status      = -1;
+  int      parts       = 0;  // 0 none, 1 body, 2 body and tail
+  uint64_t body_accept = 0;
+  uint64_t tail_accept = 0;
+  uint64_t tail_valid  = 0;
+
+  const CandSpec& cand() const { return job->cands[index]; }
+  int             n() const { return 1 << cand().cp.n_log2; }
+};
+
+struct AbortTally {
+  int rounds        = 0;
+  int aborted       = 0;  // aborted candidates judged
+  int none          = 0;
+  int body_only     = 0;
+  int body_and_tail = 0;
+  int strict_none   = 0;  // judged against a job that had issued no token
+  int strict_body   = 0;  // body read, judged against a candidate without a bank
+  int late_tails    = 0;  // tails whose ARVALID rose after the abort was seen
+  int missed        = 0;
+  uint64_t late_tail_max = 0;
+};
+
+// Memory and AXI timing of a round
+struct BusTiming {
+  int  latency_min;
+  int  latency_max;
+  int  stall;
+  bool interleave;
+};
+
+constexpr BusTiming kBusTimings[] = {
+    {1, 1, 0, true}, {1, 12, 10, true}, {12, 12, 0, false}, {4, 30, 30, true}, {30, 30, 10, false}};
+
+void set_timing(Env& env, const BusTiming& timing) {
+  env.set_backpressure(timing.stall);
+  env.mem.config.read_latency_min  = timing.latency_min;
+  env.mem.config.read_latency_max  = timing.latency_max;
+  env.mem.config.write_latency_min = timing.latency_min;
+  env.mem.config.write_latency_max = timing.latency_max;
+  env.mem.config.interleave_reads  = timing.interleave;
+}
+
+// Fresh buffer of n entries in [-60, 60]. One in four starts 16 to 112
+// bytes below a 4 KB boundary, off the 64-byte grid, so that a burst is
+// split there.
+uint64_t fresh_buffer(Env& env, int n) {
+  uint64_t address;
+  if (env.rng.chance(25)) {
+    uint64_t region = env.fw.alloc(2ULL * n + 8192, 4096);
+    int      below  = env.rng.pick(std::vector<int>{1, 2, 3, 5, 6, 7});
+    address         = region + 4096 - 16ULL * below;
+  } else {
+    address = env.fw.alloc(2ULL * n, 64);
+  }
+  for (int i = 0; i < n; ++i) {
+    int16_t value    = static_cast<int16_t>(env.rng.range(-60, 60));
+    uint8_t bytes[2] = {static_cast<uint8_t>(value), static_cast<uint8_t>(static_cast<uint16_t>(value) >> 8)};
+    env.mem.write_bytes(address + 2ULL * i, bytes, 2);
+  }
+  env.sb.comb_state.erase(address);
+  return address;
+}
+
+// Combined candidate of N = 2^n_log2 in a random rate-recovery mode
+CandSpec comb_candidate(Env& env, int n_log2, int crc_len, uint32_t crc_poly, bool write_back,
+                        uint64_t buffer = 0) {
+  int        n = 1 << n_log2;
+  CodeChoice choice;
+  choice.n_log2     = n_log2;
+  choice.crc_len    = crc_len;
+  choice.crc_poly   = crc_poly;
+  choice.k          = env.rng.range(crc_len + 8, n / 2);
+  choice.llr_shift  = env.rng.range(0, 3);
+  choice.id         = static_cast<uint16_t>(env.rng.bits(16));
+  choice.random_map = true;
+  switch (env.rng.range(0, 2)) {
+    case 0:
+      choice.mode = cfy::RrMode::Repeat;
+      choice.e    = env.rng.range(n, 2 * n);
+      break;
+    case 1:
+      choice.mode = cfy::RrMode::Puncture;
+      choice.e    = env.rng.range(n * 5 / 8, n);
+      break;
+    default:
+      choice.mode = cfy::RrMode::Shorten;
+      choice.e    = env.rng.range(n * 5 / 8, n);
+      break;
+  }
+  CandSpec cand   = make_candidate(make_code(choice, env.rng), env.rng.chance(50) ? 100.0 : 2.0, env.rng);
+  cand.comb_read  = true;
+  cand.comb_write = write_back;
+  cand.comb_addr  = buffer != 0 ? buffer : fresh_buffer(env, n);
+  return cand;
+}
+
+DecJob comb_job(Env& env, const std::vector<int>& n_log2s, bool write_back, int l_log2, int m_log2) {
+  int                   crc_len  = env.rng.pick(std::vector<int>{6, 11, 16});
+  uint32_t              crc_poly = crc_poly_for(crc_len, env.rng);
+  std::vector<CandSpec> cands;
+  for (int n_log2 : n_log2s) cands.push_back(comb_candidate(env, n_log2, crc_len, crc_poly, write_back));
+  int q = env.rng.range(1, 1 << (1 << m_log2));
+  return make_job(cands, l_log2, m_log2, std::min(q, 4));
+}
+
+// ABORT write, returning the cycle in which the front end sees it: the
+// second after the APB completion
+uint64_t write_abort(Env& env, int slot) {
+  ApbAccess access;
+  access.write = true;
+  access.addr  = CFY_REG_ABORT;
+  access.data  = static_cast<uint32_t>(slot);
+  env.apb.start(access);
+  env.wait_until([&] { return env.apb.done(); }, 1000, "APB write of ABORT");
+  ApbAccess result = env.apb.take();
+  TB_CHECK(!result.slverr, "ABORT write completed with PSLVERR");
+  return result.finish + 2;
+}
+
+// Reads of every reader's buffer since the round started, matched against
+// the body and tail bursts in list order. A buffer named by several readers
+// (a write-back read again by a later job) is read whole by each in turn.
+void match_reads(const Env& env, std::vector<Reader>& readers, uint64_t since, const char* what) {
+  std::map<uint64_t, std::vector<Reader*>> groups;
+  for (auto& reader : readers) groups[reader.cand().comb_addr].push_back(&reader);
+
+  // Order of every matched burst, by its place in the read log
+  std::map<size_t, std::pair<int, int>> sequence;
+  for (auto& [address, group] : groups) {
+    int n = group.front()->n();
+    for (Reader* reader : group) {
+      TB_CHECK(reader->n() == n, "%s: buffer 0x%010" PRIx64 " named with N %d and %d", what, address, n, reader->n());
+    }
+    std::vector<Burst>  expected = comb_bursts(address, n);
+    std::vector<size_t> events;
+    for (size_t i = 0; i < env.mem.read_log.size(); ++i) {
+      const AxiReadEvent& event = env.mem.read_log[i];
+      if (event.cycle_accept < since) continue;
+      if (event.address >= address + 2ULL * n || event.address + 16ULL * event.beats <= address) continue;
+      events.push_back(i);
+    }
+    size_t body_bursts = 0;
+    for (const Burst& burst : expected) body_bursts += burst.part == kBody ? 1 : 0;
+
+    size_t position = 0;
+    for (Reader* reader : group) {
+      size_t matched = 0;
+      while (position < events.size() && matched < expected.size()) {
+        const AxiReadEvent& event = env.mem.read_log[events[position]];
+        const Burst&        want  = expected[matched];
+        if (event.id != AxiMem::kIdComb || event.address != want.address || event.beats != want.beats) {
+          TB_CHECK(matched == 0 || matched == body_bursts,
+                   "%s: job %u cand %d (N %d, buffer 0x%010" PRIx64 "): read ID %d at 0x%010" PRIx64 " of %d beats "
+                   "in cycle %" PRIu64 ", expected its %s burst at 0x%010" PRIx64 " of %d beats",
+                   what, reader->job->number, reader->index, n, address, event.id, event.address, event.beats,
+                   event.cycle_accept, want.part == kBody ? "body" : "tail", want.address, want.beats);
+          break;
+        }
+        if (matched == 0) reader->body_accept = event.cycle_accept;
+        if (want.part == kTail && reader->tail_accept == 0) {
+          reader->tail_accept = event.cycle_accept;
+          reader->tail_valid  = event.cycle_valid;
+        }
+        sequence[events[position]] = {reader->order, want.part};
+        ++matched;
+        ++position;
+      }
+      TB_CHECK(matched == 0 || matched == body_bursts || matched == expected.size(),
+               "%s: job %u cand %d (N %d, buffer 0x%010" PRIx64 "): %zu of the %zu body bursts and %zu of the "
+               "tail's read, a part is read whole or not at all",
+               what, reader->job->number, reader->index, n, address, std::min(matched, body_bursts), body_bursts,
+               matched > body_bursts ? matched - body_bursts : 0);
+      reader->parts = matched == 0 ? 0 : (matched == body_bursts ? 1 : 2);
+    }
+    if (position < events.size()) {
+      const AxiReadEvent& event = env.mem.read_log[events[position]];
+      fail("%s: read ID %d at 0x%010" PRIx64 " of %d beats in cycle %" PRIu64 " on the buffer at 0x%010" PRIx64
+           " (N %d) of job %u cand %d, past the parts its readers may make",
+           what, event.id, event.address, event.beats, event.cycle_accept, address, n, group.back()->job->number,
+           group.back()->index);
+    }
+  }
+
+  // One buffer at a time in list order, the tail after the body
+  std::pair<int, int> last{-1, -1};
+  for (const auto& [index, place] : sequence) {
+    if (place < last) {
+      const AxiReadEvent& event = env.mem.read_log[index];
+      const Reader&       later = readers[place.first];
+      const Reader&       ahead = readers[last.first];
+      fail("%s: %s burst at 0x%010" PRIx64 " of job %u cand %d read in cycle %" PRIu64 " after a %s burst of job %u "
+           "cand %d, reads are issued in list order",
+           what, place.second == kBody ? "body" : "tail", event.address, later.job->number, later.index,
+           event.cycle_accept, last.second == kBody ? "body" : "tail", ahead.job->number, ahead.index);
+    }
+    last = place;
+  }
+}
+
+// Spec outcome of every reader once the round's jobs are checked
+void judge_reads(Env& env, std::vector<Reader>& readers, const DecJob& aborted, uint64_t seen, bool took,
+                 AbortTally& tally, uint64_t since, const char* what) {
+  for (auto& reader : readers) {
+    reader.status = static_cast<int>(get(env.mem.read32(reader.cand().result_addr), CFY_REC_STATUS_MASK,
+                                         CFY_REC_STATUS_LSB));
+  }
+  match_reads(env, readers, since, what);
+
+  // Fewest parts read so far by a candidate of the aborted job
+  int shortest = 2;
+  for (auto& reader : readers) {
+    bool of_aborted = took && reader.job == &aborted;
+    if (!of_aborted || reader.status != kCandAborted) {
+      TB_CHECK(reader.parts == 2, "%s: job %u cand %d with status %d read %s of its buffer, the whole is expected",
+               what, reader.job->number, reader.index, reader.status, reader.parts == 0 ? "none" : "only the body");
+      continue;
+    }
+
+    // Aborted candidate
+    ++tally.aborted;
+    const char* outcome = reader.parts == 0 ? "none" : (reader.parts == 1 ? "the body only" : "body and tail");
+    TB_CHECK(!reader.none || reader.parts == 0,
+             "%s: job %u cand %d read %s (first burst accepted in cycle %" PRIu64 "), its job had issued no token "
+             "when the abort was seen in cycle %" PRIu64,
+             what, reader.job->number, reader.index, outcome, reader.body_accept, seen);
+    TB_CHECK(!reader.no_tail || reader.parts < 2,
+             "%s: job %u cand %d (N %d) read its tail, ARVALID from cycle %" PRIu64 " and accepted in %" PRIu64
+             " (body from %" PRIu64 "), though it held no bank when the abort was seen in cycle %" PRIu64,
+             what, reader.job->number, reader.index, reader.n(), reader.tail_valid, reader.tail_accept,
+             reader.body_accept, seen);
+    TB_CHECK(shortest == 2 || reader.parts == 0,
+             "%s: job %u cand %d read %s although a candidate ahead of it in the aborted job read %s", what,
+             reader.job->number, reader.index, outcome, shortest == 0 ? "none" : "only its body");
+    shortest = std::min(shortest, reader.parts);
+
+    if (reader.none) ++tally.strict_none;
+    if (reader.no_tail && reader.parts == 1) ++tally.strict_body;
+    switch (reader.parts) {
+      case 0: ++tally.none; break;
+      case 1: ++tally.body_only; break;
+      default:
+        ++tally.body_and_tail;
+        if (reader.tail_valid > seen) {
+          ++tally.late_tails;
+          tally.late_tail_max = std::max(tally.late_tail_max, reader.tail_valid - seen);
+        }
+        break;
+    }
+  }
+}
+
+struct LogCursor {
+  size_t   next  = 0;
+  uint64_t found = 0;
+};
+
+enum class AbortAt { kAhead, kHeldBanks, kBody, kTail, kPacket, kDoorbell };
+
+const char* abort_at_name(AbortAt at) {
+  switch (at) {
+    case AbortAt::kAhead: return "fetched ahead, no token";
+    case AbortAt::kHeldBanks: return "both banks held";
+    case AbortAt::kBody: return "after a body read";
+    case AbortAt::kTail: return "after a tail read";
+    case AbortAt::kPacket: return "after a packet starts";
+    default: return "after the doorbell";
+  }
+}
+
+// One round: job A ahead, job B aborted, job C behind. Every candidate
+// reads its combining buffer, A and C write theirs back, and C's first
+// candidate reads the buffer of A's last.
+void abort_round(Env& env, ReadWatch& watch, AbortAt at, const BusTiming& timing, AbortTally& tally) {
+  set_timing(env, timing);
+  char what[120];
+  std::snprintf(what, sizeof what, "abort_comb_reads (%s, latency %d to %d, stalls %d%%)", abort_at_name(at),
+                timing.latency_min, timing.latency_max, timing.stall);
+
+  auto sizes = [&](int count) {
+    std::vector<int> n_log2s;
+    for (int c = 0; c < count; ++c) n_log2s.push_back(env.rng.range(8, 10));
+    return n_log2s;
+  };
+
+  // A holds back tokens without packets (ahead), fills both banks without
+  // packets (held banks), or decodes slowly at N = 1,024 and L = 8
+  int a_sent  = 0;
+  int a_count = 2;
+  std::vector<DecJob> jobs;
+  if (at == AbortAt::kAhead) {
+    a_sent  = env.rng.range(0, 2);
+    a_count = a_sent + 4;
+    jobs.push_back(comb_job(env, sizes(a_count), true, env.rng.range(0, 1), 0));
+  } else if (at == AbortAt::kHeldBanks) {
+    a_count = env.rng.range(1, 2);
+    jobs.push_back(comb_job(env, sizes(a_count), true, env.rng.range(0, 2), 1));
+  } else {
+    jobs.push_back(comb_job(env, std::vector<int>(a_count, 10), true, 3, 1));
+  }
+  jobs.push_back(comb_job(env, sizes(env.rng.range(2, 4)), false, env.rng.range(0, 2), env.rng.range(0, 2)));
+  jobs.push_back(comb_job(env, sizes(env.rng.range(1, 2)), true, env.rng.range(0, 1), 1));
+  DecJob &ahead = jobs[0], &aborted = jobs[1], &behind = jobs[2];
+
+  // C's first candidate reads A's last buffer again
+  const CandSpec& shared = ahead.cands.back();
+  CandSpec        again  = comb_candidate(env, shared.cp.n_log2, behind.params.crc_len, behind.params.crc_poly, true,
+                                          shared.comb_addr);
+  again.cp.crc_init      = behind.params.crc_init;
+  behind.cands.front()   = again;
+
+  std::vector<Reader> readers;
+  for (auto* job : {&ahead, &aborted, &behind}) {
+    for (size_t c = 0; c < job->cands.size(); ++c) {
+      Reader reader;
+      reader.job   = job;
+      reader.index = static_cast<int>(c);
+      reader.order = static_cast<int>(readers.size());
+      readers.push_back(reader);
+    }
+  }
+
+  env.fw.causes_seen = 0;
+  uint64_t since     = g_cycle;
+  for (auto& job : jobs) env.fw.submit(job, false);
+  env.fw.doorbell_decode();
+  uint64_t doorbell = g_cycle;
+
+  // Abort trigger
+  size_t   target  = static_cast<size_t>(env.rng.range(0, static_cast<int>(aborted.cands.size()) - 1));
+  int      delay   = env.rng.range(0, 80);
+  uint64_t address = aborted.cands[target].comb_addr;
+  int      n       = 1 << aborted.cands[target].cp.n_log2;
+  size_t   log_start = env.mem.read_log.size();
+  auto     read_of   = [&](LogCursor& cursor, uint64_t low, uint64_t high) {
+    const auto& log = env.mem.read_log;
+    if (cursor.next < log_start) cursor.next = log_start;
+    for (; cursor.found == 0 && cursor.next < log.size(); ++cursor.next) {
+      const AxiReadEvent& event = log[cursor.next];
+      if (event.id == AxiMem::kIdComb && event.address >= low && event.address < high) cursor.found = event.cycle_accept;
+    }
+    return cursor.found;
+  };
+  uint64_t  status_addr = dec_slot_addr(env, aborted) + CFY_JOB_STATUS_OFS;
+  LogCursor status_cursor;
+  auto      aborted_done = [&] {
+    const auto& log = env.mem.write_log;
+    for (; status_cursor.found == 0 && status_cursor.next < log.size(); ++status_cursor.next) {
+      const AxiWriteEvent& event = log[status_cursor.next];
+      if (event.id == AxiMem::kIdStatus && event.address == status_addr && event.cycle_accept >= since) {
+        status_cursor.found = event.cycle_accept;
+      }
+    }
+    return status_cursor.found != 0;
+  };
+
+  uint64_t seen = 0;
+  switch (at) {
+    case AbortAt::kAhead: {
+      send_some(env, ahead, 0, a_sent);
+      uint64_t slot = dec_slot_addr(env, aborted);
+      env.wait_until([&] { return watch.returned(env, 0, slot, slot + 32, since); }, kWaitLimit,
+                     "descriptor read of the job fetched ahead");
+      env.ticks(static_cast<uint64_t>(env.rng.range(0, 300)));
+      seen = write_abort(env, aborted.slot);
+      for (auto& cand : aborted.cands) cand.expect_status = kCandAborted;
+      for (auto& reader : readers) reader.none = reader.job == &aborted;
+      send_some(env, ahead, a_sent, ahead.cands.size());
+      break;
+    }
+    case AbortAt::kHeldBanks: {
+      // The candidate third in the round finds both banks held by the two
+      // ahead of it, whose packets are not sent before the abort
+      size_t first_blocked = a_count == 1 ? 1 : 0;
+      target               = first_blocked;
+      address              = aborted.cands[target].comb_addr;
+      n                    = 1 << aborted.cands[target].cp.n_log2;
+      uint64_t  start = g_cycle;
+      LogCursor body;
+      while (read_of(body, address, address + 2ULL * n) == 0 && g_cycle - start < 20000) env.tick();
+      env.ticks(static_cast<uint64_t>(delay));
+      seen = write_abort(env, aborted.slot);
+      for (auto& cand : aborted.cands) cand.expect_status = kCandAborted;
+      for (size_t c = first_blocked; c < aborted.cands.size(); ++c) readers[a_count + c].no_tail = true;
+      env.ticks(static_cast<uint64_t>(env.rng.range(0, 400)));
+      env.fw.send_packets(ahead);
+      break;
+    }
+    default: {
+      env.fw.send_packets(ahead);
+      env.fw.send_packets(aborted);
+      env.fw.send_packets(behind);
+      uint64_t tail_low = address + 2ULL * n - 64;
+      int      packet   = aborted.packet_ids[target];
+      uint64_t wait     = static_cast<uint64_t>(env.rng.range(0, 12000));
+      LogCursor cursor;
+      auto     fired    = [&] {
+        switch (at) {
+          case AbortAt::kBody: return read_of(cursor, address, tail_low) != 0;
+          case AbortAt::kTail: return read_of(cursor, tail_low, tail_low + 64) != 0;
+          case AbortAt::kPacket: return env.llr.packets[packet].first_accept != 0;
+          default: return g_cycle - doorbell >= wait;
+        }
+      };
+      env.wait_until([&] { return fired() || aborted_done(); }, kWaitLimit, "abort trigger");
+      env.ticks(static_cast<uint64_t>(delay));
+      seen = write_abort(env, aborted.slot);
+      break;
+    }
+  }
+  if (at == AbortAt::kAhead || at == AbortAt::kHeldBanks) {
+    env.fw.send_packets(aborted);
+    env.fw.send_packets(behind);
+  }
+
+  // Outcome of the abort
+  env.fw.wait_decode(aborted, kWaitLimit);
+  uint32_t status = get(env.mem.read32(dec_slot_addr(env, aborted) + CFY_JOB_STATUS_OFS), CFY_JSW_STATUS_MASK,
+                        CFY_JSW_STATUS_LSB);
+  bool     missed = (env.fw.causes_seen & kCauseAbortMissed) != 0;
+  bool     took   = status == kJobAborted;
+  if (at == AbortAt::kAhead || at == AbortAt::kHeldBanks) {
+    TB_CHECK(took && !missed, "%s: job %u status %u, abort-missed %d, it was queued and had no packet", what,
+             aborted.number, status, missed);
+  }
+  if (took) {
+    TB_CHECK(!missed, "%s: abort of job %u took and was also reported missed", what, aborted.number);
+    aborted.expect_job_status = kJobAborted;
+    aborted.expect_completed  = static_cast<int>(aborted.cands.size());
+    aborted.abort_race        = at != AbortAt::kAhead && at != AbortAt::kHeldBanks;
+  } else {
+    TB_CHECK(missed, "%s: job %u completed (status %u) after the abort without abort-missed", what, aborted.number,
+             status);
+    ++tally.missed;
+  }
+  env.fw.wait_decode(behind, kWaitLimit);
+  for (auto& job : jobs) finish_decode(env, job);
+  check_drained(env, aborted, what);
+  check_ring_order(env, {&ahead, &aborted, &behind}, what);
+  judge_reads(env, readers, aborted, seen, took, tally, since, what);
+  ++tally.rounds;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -554,6 +1042,32 @@ TB_TEST(jobs_ring_ahead) {
   disable_ahead(env, watch);
   tail_ahead(env, watch);
   check_counters(env);
+  env.on_sample = nullptr;
+}
+
+TB_TEST(abort_comb_reads) {
+  ReadWatch watch;
+  prepare_run(env, watch);
+  const std::vector<AbortAt> plan = {AbortAt::kAhead,    AbortAt::kHeldBanks, AbortAt::kBody,   AbortAt::kTail,
+                                     AbortAt::kHeldBanks, AbortAt::kBody,      AbortAt::kPacket, AbortAt::kDoorbell,
+                                     AbortAt::kAhead,    AbortAt::kHeldBanks, AbortAt::kTail,   AbortAt::kBody,
+                                     AbortAt::kHeldBanks, AbortAt::kDoorbell,  AbortAt::kPacket, AbortAt::kBody};
+  int        repeats = options.large ? 4 : 1;
+  AbortTally tally;
+  for (int repeat = 0; repeat < repeats; ++repeat) {
+    for (size_t i = 0; i < plan.size(); ++i) {
+      abort_round(env, watch, plan[i], kBusTimings[(i + repeat) % std::size(kBusTimings)], tally);
+    }
+  }
+  std::printf("abort_comb_reads: %d rounds, %d aborts missed, %d aborted candidates judged: %d read none (%d of a "
+              "job without tokens), %d the body only (%d without a bank), %d body and tail (%d tails requested on "
+              "AR after the abort was seen, up to %" PRIu64 " cycles)\n",
+              tally.rounds, tally.missed, tally.aborted, tally.none, tally.strict_none, tally.body_only,
+              tally.strict_body, tally.body_and_tail, tally.late_tails, tally.late_tail_max);
+  check_counters(env);
+  env.sb.require_cover({"status 7", "job status 5", "combining write-back"});
+  TB_CHECK(tally.body_only > 0, "abort_comb_reads: no aborted candidate read its body without its tail");
+  TB_CHECK(tally.strict_none > 0, "abort_comb_reads: no candidate of a job without tokens judged");
   env.on_sample = nullptr;
 }
 
