@@ -304,7 +304,8 @@ abort_comb_reads      Rounds of three jobs whose candidates all read a          
                       in list order. Results, status words and counters
                       exact, including the job behind, which reads a buffer
                       written back by the job ahead. Fails unless some
-                      aborted candidate read its body without its tail
+                      aborted candidate without a bank read its body and not
+                      its tail
 reduced_smoke         The reduced capacity (``CFY_REDUCED``, build with           None
                       ``TB_REDUCED=1``) at its largest N and L, capacity taken
                       from the package of the build

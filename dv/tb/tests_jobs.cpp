@@ -5,6 +5,7 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
+#include <array>
 #include <iterator>
 #include <map>
 
@@ -526,6 +527,9 @@ struct AbortTally {
   int late_tails    = 0;  // tails whose ARVALID rose after the abort was seen
   int missed        = 0;
   uint64_t late_tail_max = 0;
+
+  // Rounds and aborted candidates reading none, the body, both, by trigger
+  std::map<int, std::array<int, 4>> by_trigger;
 };
 
 // Memory and AXI timing of a round
@@ -707,7 +711,7 @@ void match_reads(const Env& env, std::vector<Reader>& readers, uint64_t since, c
 
 // Spec outcome of every reader once the round's jobs are checked
 void judge_reads(Env& env, std::vector<Reader>& readers, const DecJob& aborted, uint64_t seen, bool took,
-                 AbortTally& tally, uint64_t since, const char* what) {
+                 AbortTally& tally, std::array<int, 4>& outcomes, uint64_t since, const char* what) {
   for (auto& reader : readers) {
     reader.status = static_cast<int>(get(env.mem.read32(reader.cand().result_addr), CFY_REC_STATUS_MASK,
                                          CFY_REC_STATUS_LSB));
@@ -740,6 +744,7 @@ void judge_reads(Env& env, std::vector<Reader>& readers, const DecJob& aborted, 
              "%s: job %u cand %d read %s although a candidate ahead of it in the aborted job read %s", what,
              reader.job->number, reader.index, outcome, shortest == 0 ? "none" : "only its body");
     shortest = std::min(shortest, reader.parts);
+    ++outcomes[1 + reader.parts];
 
     if (reader.none) ++tally.strict_none;
     if (reader.no_tail && reader.parts == 1) ++tally.strict_body;
@@ -944,7 +949,9 @@ void abort_round(Env& env, ReadWatch& watch, AbortAt at, const BusTiming& timing
   for (auto& job : jobs) finish_decode(env, job);
   check_drained(env, aborted, what);
   check_ring_order(env, {&ahead, &aborted, &behind}, what);
-  judge_reads(env, readers, aborted, seen, took, tally, since, what);
+  std::array<int, 4>& outcomes = tally.by_trigger[static_cast<int>(at)];
+  judge_reads(env, readers, aborted, seen, took, tally, outcomes, since, what);
+  ++outcomes[0];
   ++tally.rounds;
 }
 
@@ -1052,7 +1059,7 @@ TB_TEST(abort_comb_reads) {
                                      AbortAt::kHeldBanks, AbortAt::kBody,      AbortAt::kPacket, AbortAt::kDoorbell,
                                      AbortAt::kAhead,    AbortAt::kHeldBanks, AbortAt::kTail,   AbortAt::kBody,
                                      AbortAt::kHeldBanks, AbortAt::kDoorbell,  AbortAt::kPacket, AbortAt::kBody};
-  int        repeats = options.large ? 4 : 1;
+  int        repeats = options.large ? 12 : 3;
   AbortTally tally;
   for (int repeat = 0; repeat < repeats; ++repeat) {
     for (size_t i = 0; i < plan.size(); ++i) {
@@ -1064,9 +1071,16 @@ TB_TEST(abort_comb_reads) {
               "AR after the abort was seen, up to %" PRIu64 " cycles)\n",
               tally.rounds, tally.missed, tally.aborted, tally.none, tally.strict_none, tally.body_only,
               tally.strict_body, tally.body_and_tail, tally.late_tails, tally.late_tail_max);
+  for (const auto& [at, counts] : tally.by_trigger) {
+    std::printf("abort_comb_reads: abort %-24s %2d rounds, aborted candidates reading none %2d, the body %2d, both %2d\n",
+                abort_at_name(static_cast<AbortAt>(at)), counts[0], counts[1], counts[2], counts[3]);
+  }
   check_counters(env);
   env.sb.require_cover({"status 7", "job status 5", "combining write-back"});
-  TB_CHECK(tally.body_only > 0, "abort_comb_reads: no aborted candidate read its body without its tail");
+  TB_CHECK(tally.body_only > 0 && tally.strict_body > 0,
+           "abort_comb_reads: %d aborted candidates read their body without their tail, %d of them without a bank, "
+           "some of each are needed",
+           tally.body_only, tally.strict_body);
   TB_CHECK(tally.strict_none > 0, "abort_comb_reads: no candidate of a job without tokens judged");
   env.on_sample = nullptr;
 }
