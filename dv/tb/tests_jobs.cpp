@@ -517,15 +517,15 @@ struct Reader {
 };
 
 struct AbortTally {
-  int rounds        = 0;
-  int aborted       = 0;  // aborted candidates judged
-  int none          = 0;
-  int body_only     = 0;
-  int body_and_tail = 0;
-  int strict_none   = 0;  // judged against a job that had issued no token
-  int strict_body   = 0;  // body read, judged against a candidate without a bank
-  int late_tails    = 0;  // tails whose ARVALID rose after the abort was seen
-  int missed        = 0;
+  int      rounds        = 0;
+  int      aborted       = 0;  // aborted candidates judged
+  int      none          = 0;
+  int      body_only     = 0;
+  int      body_and_tail = 0;
+  int      strict_none   = 0;  // judged against a job that had issued no token
+  int      strict_body   = 0;  // body read, judged against a candidate without a bank
+  int      late_tails    = 0;  // tails whose ARVALID rose after the abort was seen
+  int      missed        = 0;
   uint64_t late_tail_max = 0;
 
   // Rounds and aborted candidates reading none, the body, both, by trigger
