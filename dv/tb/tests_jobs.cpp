@@ -839,10 +839,10 @@ void abort_round(Env& env, ReadWatch& watch, AbortAt at, const BusTiming& timing
   uint64_t doorbell = g_cycle;
 
   // Abort trigger
-  size_t   target  = static_cast<size_t>(env.rng.range(0, static_cast<int>(aborted.cands.size()) - 1));
-  int      delay   = env.rng.range(0, 80);
-  uint64_t address = aborted.cands[target].comb_addr;
-  int      n       = 1 << aborted.cands[target].cp.n_log2;
+  size_t   target    = static_cast<size_t>(env.rng.range(0, static_cast<int>(aborted.cands.size()) - 1));
+  int      delay     = env.rng.range(0, 80);
+  uint64_t address   = aborted.cands[target].comb_addr;
+  int      n         = 1 << aborted.cands[target].cp.n_log2;
   size_t   log_start = env.mem.read_log.size();
   auto     read_of   = [&](LogCursor& cursor, uint64_t low, uint64_t high) {
     const auto& log = env.mem.read_log;
@@ -902,11 +902,11 @@ void abort_round(Env& env, ReadWatch& watch, AbortAt at, const BusTiming& timing
       env.fw.send_packets(ahead);
       env.fw.send_packets(aborted);
       env.fw.send_packets(behind);
-      uint64_t tail_low = address + 2ULL * n - 64;
-      int      packet   = aborted.packet_ids[target];
-      uint64_t wait     = static_cast<uint64_t>(env.rng.range(0, 12000));
+      uint64_t  tail_low = address + 2ULL * n - 64;
+      int       packet   = aborted.packet_ids[target];
+      uint64_t  wait     = static_cast<uint64_t>(env.rng.range(0, 12000));
       LogCursor cursor;
-      auto     fired    = [&] {
+      auto      fired    = [&] {
         switch (at) {
           case AbortAt::kBody: return read_of(cursor, address, tail_low) != 0;
           case AbortAt::kTail: return read_of(cursor, tail_low, tail_low + 64) != 0;
