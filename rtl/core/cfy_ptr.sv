@@ -29,12 +29,36 @@ module cfy_ptr
     output logic      [  SLOTS-1:0]                              apply_active_o
 );
 
-  localparam int unsigned RANK_W = $clog2(SLOTS + 1);
+  localparam int unsigned TREE = 1 << $clog2(SLOTS);
 
   `CFY_ELAB_ASSERT(g_slots_chk, SLOTS >= 2 && SLOTS <= LMAX, "cfy_ptr: SLOTS must lie in 2 to LMAX")
 
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [TREE:0] count_t;
+
+  // One-hot count of the set bits below position n, added up as a tree so
+  // that no carry ripples through the positions
+  function automatic count_t count_below(input logic [SLOTS-1:0] bits, input int unsigned n);
+    logic   [TREE-1:0] below;
+    count_t            part  [TREE];
+    below = TREE'(bits) & TREE'((64'd1 << n) - 64'd1);
+    for (int b = 0; b < TREE; b++) begin
+      part[b] = below[b] ? count_t'(2) : count_t'(1);
+    end
+    for (int w = 1; w < TREE; w = w * 2) begin
+      for (int g = 0; g + w < TREE; g = g + 2 * w) begin
+        count_t sum;
+        sum = '0;
+        for (int a = 0; a <= w; a++) begin
+          for (int c = 0; c <= w; c++) begin
+            sum[a+c] = sum[a+c] | (part[g][a] & part[g+w][c]);
+          end
+        end
+        part[g] = sum;
+      end
+    end
+    return part[0];
+  endfunction
 
   // ==========================================================================
   // Survivor classification, by position
@@ -42,61 +66,67 @@ module cfy_ptr
 
   // Every new position takes the slot of exactly one old position. The first
   // survivor of a source keeps the source's slot, and the other new positions
-  // take the slots of the dropped old positions, both in ascending order.
-  logic  [SLOTS-1:0] surv_active;
-  slot_t [SLOTS-1:0] surv_source;
-  logic  [SLOTS-1:0] keeper;
-  logic  [SLOTS-1:0] is_source;
-  rank_t [SLOTS-1:0] taker_rank;
-  rank_t [SLOTS-1:0] dropped_rank;
-  slot_t [SLOTS-1:0] take_pos;
-  slot_t [SLOTS-1:0] owner_pos;
+  // take the slots of the dropped old positions, both in ascending order. The
+  // pairing is kept one-hot, so that every owner field is one AND-OR level
+  // behind the match, with no priority chain over positions.
+  logic  [SLOTS-1:0]            surv_active;
+  slot_t [SLOTS-1:0]            surv_source;
+  logic  [SLOTS-1:0][SLOTS-1:0] source_hot;
+  logic  [SLOTS-1:0][SLOTS-1:0] keep_hot;
+  logic  [SLOTS-1:0][SLOTS-1:0] take_hot;
+  logic  [SLOTS-1:0][SLOTS-1:0] owner_hot;
+  logic  [SLOTS-1:0]            keeper;
+  logic  [SLOTS-1:0]            is_source;
+  count_t [SLOTS-1:0]           taker_rank;
+  count_t [SLOTS-1:0]           dropped_rank;
+  slot_t [SLOTS-1:0]            take_pos;
+  slot_t [SLOTS-1:0]            owner_pos;
 
+  // source_hot[i][p]: new position i descends from old position p
   always_comb begin
+    logic [SLOTS-1:0] seen;
+    seen = '0;
     for (int i = 0; i < SLOTS; i++) begin
       surv_active[i] = surv_i[i].active;
       surv_source[i] = surv_i[i].source;
+      for (int p = 0; p < SLOTS; p++) begin
+        source_hot[i][p] = surv_active[i] && surv_source[i] == slot_t'(p);
+      end
+      keep_hot[i]    = source_hot[i] & ~seen;
+      keeper[i]      = |keep_hot[i];
+      seen           = seen | source_hot[i];
     end
+    is_source = seen;
+  end
 
+  // Ranks among the takers and among the dropped old positions, one-hot
+  always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      keeper[i] = surv_active[i];
-      for (int j = 0; j < i; j++) begin
-        if (surv_active[j] && surv_source[j] == surv_source[i]) keeper[i] = 1'b0;
+      taker_rank[i]   = count_below(~keeper, i);
+      dropped_rank[i] = count_below(~is_source, i);
+    end
+  end
+
+  // owner_hot[p][i]: new position i takes the slot of old position p
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      for (int p = 0; p < SLOTS; p++) begin
+        take_hot[i][p]  = !keeper[i] && !is_source[p] && (taker_rank[i] & dropped_rank[p]) != '0;
+        owner_hot[p][i] = keep_hot[i][p] || take_hot[i][p];
       end
     end
 
-    for (int p = 0; p < SLOTS; p++) begin
-      is_source[p] = 1'b0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (surv_active[i] && surv_source[i] == slot_t'(p)) is_source[p] = 1'b1;
-      end
-    end
-
     for (int i = 0; i < SLOTS; i++) begin
-      taker_rank[i]   = '0;
-      dropped_rank[i] = '0;
-      for (int j = 0; j < i; j++) begin
-        taker_rank[i]   = taker_rank[i] + rank_t'(!keeper[j]);
-        dropped_rank[i] = dropped_rank[i] + rank_t'(!is_source[j]);
-      end
-    end
-
-    for (int i = 0; i < SLOTS; i++) begin
-      take_pos[i] = surv_source[i];
-      if (!keeper[i]) begin
-        for (int p = 0; p < SLOTS; p++) begin
-          if (!is_source[p] && dropped_rank[p] == taker_rank[i]) take_pos[i] = slot_t'(p);
-        end
+      take_pos[i] = '0;
+      for (int p = 0; p < SLOTS; p++) begin
+        take_pos[i] = take_pos[i] | ({SLOT_W{owner_hot[p][i]}} & slot_t'(p));
       end
     end
 
     for (int p = 0; p < SLOTS; p++) begin
       owner_pos[p] = '0;
       for (int i = 0; i < SLOTS; i++) begin
-        if (is_source[p] && keeper[i] && surv_source[i] == slot_t'(p)) owner_pos[p] = slot_t'(i);
-        if (!is_source[p] && !keeper[i] && taker_rank[i] == dropped_rank[p]) begin
-          owner_pos[p] = slot_t'(i);
-        end
+        owner_pos[p] = owner_pos[p] | ({SLOT_W{owner_hot[p][i]}} & slot_t'(i));
       end
     end
   end
@@ -105,8 +135,9 @@ module cfy_ptr
   // Decision register
   // ==========================================================================
 
-  // owner_pos[p] is the new position that takes the slot of old position p
-
+  // owner_pos[p] is the new position that takes the slot of old position p.
+  // A source's slot goes to its keeper, which is active, comes from p and
+  // does not fork. A dropped slot goes to a taker, which forks when active.
   logic                         apply_q;
   slot_t [SLOTS-1:0]            take_pos_q;
   slot_t [SLOTS-1:0]            owner_pos_q;
@@ -114,6 +145,22 @@ module cfy_ptr
   logic  [SLOTS-1:0]            owner_active_q;
   slot_t [SLOTS-1:0]            owner_source_q;
   logic  [SLOTS-1:0][HYP_W-1:0] owner_hyp_q;
+  logic  [SLOTS-1:0]            owner_fork;
+  slot_t [SLOTS-1:0]            owner_source;
+  logic  [SLOTS-1:0][HYP_W-1:0] owner_hyp;
+
+  always_comb begin
+    for (int p = 0; p < SLOTS; p++) begin
+      owner_fork[p]   = 1'b0;
+      owner_source[p] = is_source[p] ? slot_t'(p) : '0;
+      owner_hyp[p]    = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        owner_fork[p]   = owner_fork[p] | (take_hot[i][p] & surv_active[i]);
+        owner_source[p] = owner_source[p] | ({SLOT_W{take_hot[i][p]}} & surv_source[i]);
+        owner_hyp[p]    = owner_hyp[p] | ({HYP_W{owner_hot[p][i]}} & surv_i[i].hyp);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,14 +172,12 @@ module cfy_ptr
 
   always_ff @(posedge clk_i) begin
     if (surv_valid_i && !surv_all_frozen_i) begin
-      take_pos_q <= take_pos;
-      for (int p = 0; p < SLOTS; p++) begin
-        owner_pos_q[p]    <= owner_pos[p];
-        owner_fork_q[p]   <= surv_active[owner_pos[p]] && !keeper[owner_pos[p]];
-        owner_active_q[p] <= surv_active[owner_pos[p]];
-        owner_source_q[p] <= surv_source[owner_pos[p]];
-        owner_hyp_q[p]    <= surv_i[owner_pos[p]].hyp;
-      end
+      take_pos_q     <= take_pos;
+      owner_pos_q    <= owner_pos;
+      owner_fork_q   <= owner_fork;
+      owner_active_q <= is_source | owner_fork;
+      owner_source_q <= owner_source;
+      owner_hyp_q    <= owner_hyp;
     end
   end
 
@@ -294,5 +339,11 @@ module cfy_ptr
   `CFY_ASSERT(a_surv_source_in_range, surv_valid_i |-> sources_valid)
   `CFY_ASSERT(a_surv_first_active, surv_valid_i |-> surv_i[0].active)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, surv_valid_i, level_written_i})
+
+  for (genvar p = 0; p < SLOTS; p++) begin : g_chk_owner
+    `CFY_ASSERT(a_owner_one_hot, surv_valid_i && !surv_all_frozen_i |-> $onehot(owner_hot[p]))
+    `CFY_ASSERT(a_take_one_hot,
+                surv_valid_i && !surv_all_frozen_i |-> $onehot(keep_hot[p] | take_hot[p]))
+  end
 
 endmodule
