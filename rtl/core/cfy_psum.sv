@@ -154,20 +154,32 @@ module cfy_psum
   assign port_base_d  = {psum_l1_hi_base_i, psum_l1_lo_base_i, psum_req_base_i};
   assign req_level_ok = psum_req_level_i != '0 && psum_req_level_i <= LEVEL_W'(cfg_i.n_log2);
 
-  // The look-up takes the list size and N from registers loaded at
+  // The look-up takes the list size, M and N from registers loaded at
   // candidate start, so that the late configuration stays out of the lanes.
   logic [L_LOG2_W-1:0] look_l_log2_q;
+  logic [M_LOG2_W-1:0] look_m_log2_q;
   logic [N_LOG2_W-1:0] look_n_log2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_l_log2_q <= '0;
+      look_m_log2_q <= '0;
       look_n_log2_q <= N_LOG2_W'(LOG2_NMIN);
     end else if (cand_start_i) begin
       look_l_log2_q <= cfg_i.l_log2;
+      look_m_log2_q <= cfg_i.m_log2;
       look_n_log2_q <= cfg_i.n_log2;
     end
   end
+
+  // The first op after a fast node issues in the cycle after the node's
+  // last survivors, one cycle before the node's codeword is written, so a
+  // node write in the select cycle is applied to the selected lanes as it
+  // is to the registers. Only a node end writes a block wider than a
+  // symbol, and it keeps every slot's own sums.
+  logic node_bypass;
+
+  assign node_bypass = upd_valid_i && upd_write_i && (32'(upd_size_log2_i) > 32'(look_m_log2_q));
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -198,6 +210,7 @@ module cfy_psum
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       logic [LIST_SIZES-1:0][      BLOCK-1:0] raw_by_size;
       logic [LIST_SIZES-1:0][BLOCK_NUM_W-1:0] block_by_size;
+      logic [LIST_SIZES-1:0][      BLOCK-1:0] code_by_size;
 
       for (genvar l = 0; l < LIST_SIZES; l++) begin : g_size
         localparam int unsigned SLOT = g >> (LOG2_LMAX - l);
@@ -217,20 +230,38 @@ module cfy_psum
             if (block_addr == BLOCK_ADDR_W'(b)) raw_by_size[l] = raw_by_size[l] | blocks[b];
           end
         end
+
+        // Node codeword of the group's slot, by element
+        always_comb begin
+          for (int k = 0; k < BLOCK; k++) begin
+            logic [LANE_IDX_W-1:0] lane_element;
+            lane_element = narrow_level ? LANE_IDX_W'(k)
+                                        : LANE_IDX_W'({block_by_size[l], BLOCK_W'(k)});
+            code_by_size[l][k] = upd_code_i[SLOT][lane_element];
+          end
+        end
       end
 
       // A level narrower than a block starts at bit level_base of block 0
       always_comb begin
         logic [      BLOCK-1:0] raw;
+        logic [      BLOCK-1:0] code;
         logic [BLOCK_NUM_W-1:0] block;
         raw   = raw_by_size[look_l_log2_q];
+        code  = code_by_size[look_l_log2_q];
         block = block_by_size[look_l_log2_q];
         for (int k = 0; k < BLOCK; k++) begin
           logic [ELEM_W-1:0] element;
+          logic [ POS_W-1:0] reach_element;
+          logic              lane;
           element = {block, BLOCK_W'(k)};
-          if (narrow_level) port_lanes[port][g*BLOCK+k] = raw[BLOCK_W'(level_base)+BLOCK_W'(k)];
-          else port_lanes[port][g*BLOCK+k] = raw[k];
-          if (!level_ok || element >= ELEM_W'(node_size)) port_lanes[port][g*BLOCK+k] = 1'b0;
+          reach_element = narrow_level ? POS_W'(k) : POS_W'(element);
+          lane = narrow_level ? raw[BLOCK_W'(level_base)+BLOCK_W'(k)] : raw[k];
+          if (node_bypass && level_ok && level_on[level]) begin
+            lane = (lane && !level_clear[level]) ^ (code[k] && (reach_element & ~reach_mask) == '0);
+          end
+          if (!level_ok || element >= ELEM_W'(node_size)) lane = 1'b0;
+          port_lanes[port][g*BLOCK+k] = lane;
         end
       end
     end
@@ -242,7 +273,7 @@ module cfy_psum
 
   logic unused_cfg;
 
-  assign unused_cfg = ^{cfg_i.m_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,
+  assign unused_cfg = ^{cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,
                         cfg_i.crc_init, cfg_i.id, cfg_i.et_threshold, cfg_i.table_half, cfg_i.tag,
                         cfg_i.index, cfg_i.comb_updated, cfg_i.fast};
 
@@ -262,5 +293,11 @@ module cfy_psum
   `CFY_ASSERT_KNOWN(a_ctrl_known, {cand_start_i, upd_valid_i})
   `CFY_ASSERT(a_upd_known, upd_valid_i |-> !$isunknown({upd_write_i, upd_base_i, upd_size_log2_i}))
   `CFY_ASSERT_KNOWN(a_req_known, {psum_req_valid_i, psum_l1_req_valid_i})
+
+  // A node write keeps every slot's sums in place, as the bypass assumes
+  for (genvar s = 0; s < LMAX; s++) begin : g_chk_bypass
+    `CFY_ASSERT(a_bypass_own_slot, node_bypass |-> upd_source_i[s] == SLOT_W'(s))
+  end
+  `CFY_COVER(c_node_bypass, node_bypass && $past(psum_req_valid_i))
 
 endmodule

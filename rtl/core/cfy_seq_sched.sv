@@ -351,11 +351,15 @@ module cfy_seq_sched
   logic                   issue_hold;
   logic                   node_finished;
   logic                   psum_wait_q;
+  logic                   psum_bypass_q;
+  logic                   bypass_done_q;
+  logic                   node_done;
   logic                   node_done_q;
   logic                   zero_last;
   logic                   zero_load;
   logic                   zero_late_q;
   logic                   zero_op;
+  logic                   frozen_op;
   logic [ZERO_HOLD_W-1:0] zero_hold_q;
   logic [ZERO_OPEN_W-1:0] zero_open_q;
   logic                   long_drain_q;
@@ -382,27 +386,37 @@ module cfy_seq_sched
   //
   // No survivors may come before cfy_path and cfy_crc have taken the staging
   // register. Those of a leaf op come at least four cycles after its issue,
-  // and the first leaf op after a node issues at least one cycle after
-  // node_done. The update of a short-path node comes back eight cycles after
-  // its last op, which issues with node_done at the earliest. Both units
-  // take the register within four cycles of node_done unless it holds a
+  // and the first leaf op after a node issues with node_done at the
+  // earliest, because the first op is never a leaf. The update of a
+  // short-path node comes back eight cycles after its last op, which issues
+  // one cycle before node_done at the earliest. Both units take the register
+  // within four cycles of node_done, node_done included, unless it holds a
   // rate-1 or SPC node of 32 symbols or more (five rows of survivor entries)
   // or of 128 positions (eight CRC chunks), so leaf ops and short-path
-  // nodes wait for the staging register only after such a node.
-  assign node_finished = node_done_i || node_done_q || zero_late_q;
+  // nodes wait for the staging register only after such a node, from the
+  // cycle before node_done.
+  //
+  // The node_done that follows a first op issued at the last survivors
+  // belongs to the node before, which the walk has left already. The op may
+  // have started the next node.
+  assign node_done = node_done_i && !bypass_done_q;
+  assign node_finished = node_done || node_done_q || zero_late_q;
   assign issue_hold    = (sched_q == SCH_ISSUE) &&
-                         (((is_leaf || zero_here) && long_drain_q && node_busy_i) ||
-                          (psum_wait_q && !node_done_i) ||
+                         (((is_leaf || zero_here) && long_drain_q &&
+                           (node_busy_i || psum_bypass_q)) ||
+                          (psum_bypass_q && frozen_op) ||
+                          (psum_wait_q && !node_done) ||
                           (is_leaf && zero_hold_q != '0));
 
   // The walk goes on once the last survivors of a node have come, and its
-  // first op issues with node_done. The staging register is written in the
-  // cycle before node_done, and cfy_path writes the partial sums in the
-  // first cycle of the staging register, where no decision can be applied,
-  // so a look-up from that cycle on sees them.
+  // first op issues in the next cycle, as after a decision. The staging
+  // register is written in that cycle, and cfy_path writes the partial sums
+  // in the first cycle of the staging register, where no decision can be
+  // applied. The look-up of the first op selects its lanes in that cycle
+  // and takes the node's codeword beside the write.
   logic main_end;
 
-  assign main_end = node_end_i && zero_open_q == '0 && sched_q == SCH_NODE && !last_symbol;
+  assign main_end  = node_end_i && zero_open_q == '0 && sched_q == SCH_NODE && !last_symbol;
 
   // The walk goes on in the cycle after the last op of a short-path node,
   // unless that op issued with a look-ahead select, whose decision takes the
@@ -547,8 +561,12 @@ module cfy_seq_sched
   assign surv_next = (sched_q == SCH_WAIT) && surv_mine;
 
   assign next_single_frozen = next_all && next_single && !last_symbol;
-  assign frozen_now         = do_issue && current_all_q && last_chunk && !is_leaf && !fast_q &&
+  // The partial sums of a node are written in the cycle after the first op
+  // after it, where a frozen pulse of that op would land as well, so such
+  // an op waits a cycle
+  assign frozen_op          = current_all_q && last_chunk && !is_leaf && !fast_q &&
                               (level_q == leaf_level - LEVEL_W'(1));
+  assign frozen_now = do_issue && frozen_op;
   assign frozen_early       = next_single_frozen && !stop_i && run_i &&
                               ((do_issue && is_leaf && current_all_q) || surv_next);
   assign frozen_ahead = sel_issue && ahead_leaf_q && current_all_q;
@@ -815,11 +833,15 @@ module cfy_seq_sched
   // ==========================================================================
 
   // Node waits. The partial sums are awaited from the node's last op to its
-  // node_done, in whose cycle they are written. The node stays open from its
-  // last capture op to node_done, so that a stopped candidate ends only once
-  // its steps are out.
+  // last survivors, after which the look-up takes them beside their write,
+  // or to its node_done, in whose cycle they are written. The node stays
+  // open from its last capture op to node_done, so that a stopped candidate
+  // ends only once its steps are out. The node_done of the node before
+  // closes it, so a node whose last op issued in the cycle after the last
+  // survivors of the node before is opened again behind that node_done.
   logic node_last_op;
   logic node_open_q;
+  logic open_carry_q;
 
   assign node_last_op = do_issue && fast_here && last_chunk;
 
@@ -841,14 +863,21 @@ module cfy_seq_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      node_done_q <= 1'b0;
-      psum_wait_q <= 1'b0;
-      node_open_q <= 1'b0;
+      node_done_q   <= 1'b0;
+      psum_wait_q   <= 1'b0;
+      psum_bypass_q <= 1'b0;
+      bypass_done_q <= 1'b0;
+      open_carry_q  <= 1'b0;
+      node_open_q   <= 1'b0;
     end else begin
       node_done_q <= run_i && (sched_q == SCH_NODE) && node_finished && !load_next;
-      psum_wait_q <= run_i && ((psum_wait_q && !node_done_i) ||
-                               (node_last_op && !last_symbol && !zero_here));
-      node_open_q <= !cand_start_i && ((node_open_q && !node_done_i) || (node_last_op && !zero_here));
+      psum_wait_q   <= run_i && ((psum_wait_q && !node_done && !main_end) ||
+                                 (node_last_op && !last_symbol && !zero_here));
+      psum_bypass_q <= run_i && psum_wait_q && main_end && !node_done;
+      bypass_done_q <= psum_bypass_q;
+      open_carry_q <= node_last_op && !zero_here && psum_bypass_q;
+      node_open_q   <= !cand_start_i && ((node_open_q && !node_done_i) || open_carry_q ||
+                                         (node_last_op && !zero_here));
     end
   end
 
@@ -984,7 +1013,13 @@ module cfy_seq_sched
       fast_q && issue_slot |-> fast_level_q >= LEVEL_W'(1) && fast_level_q < leaf_level && level_q <= fast_level_q + 1)
   `CFY_ASSERT(a_pass_shape,
               pass_q && issue_slot |-> is_l1 && !g_op_q && fast_level_q == LEVEL_W'(1))
-  `CFY_ASSERT(a_node_done_wait, run_i && node_done_i |-> sched_q == SCH_NODE || psum_wait_q)
+  `CFY_ASSERT(a_node_done_wait,
+              run_i && node_done_i |-> sched_q == SCH_NODE || psum_wait_q || $past(psum_bypass_q))
+  // The partial sums of a node reach the look-up of its first op only when
+  // they are written in the cycle after its issue, the select cycle
+  `CFY_ASSERT(a_psum_bypass, psum_bypass_q |=> node_done_i)
+  `CFY_ASSERT(a_bypass_after_end, psum_bypass_q |-> $past(main_end))
+  `CFY_ASSERT_NEVER(a_frozen_beside_node_write, psum_bypass_q && frozen_valid_o)
   `CFY_ASSERT(a_psum_with_done, node_done_i |=> node_psum_done_i)
   `CFY_ASSERT(a_psum_after_done, node_psum_done_i |-> $past(node_done_i))
   `CFY_ASSERT(
@@ -1056,7 +1091,8 @@ module cfy_seq_sched
 
   `CFY_COVER(c_node_pass, node_start_o && node_level_o == LEVEL_W'(1))
   `CFY_COVER(c_node_chunks, cap_valid_o && !cap_last_o)
-  `CFY_COVER(c_node_after_node, do_issue && fast_here && psum_wait_q)
+  `CFY_COVER(c_node_after_node, do_issue && fast_here && (psum_wait_q || psum_bypass_q))
+  `CFY_COVER(c_node_bypass_issue, do_issue && psum_bypass_q)
   `CFY_COVER(c_node_hold_busy, issue_slot && issue_hold && node_busy_i)
   `CFY_COVER(c_node_hold_psum, issue_slot && issue_hold && psum_wait_q)
   `CFY_COVER(c_node_last, done_o && sched_q == SCH_NODE)

@@ -357,6 +357,12 @@ class Bench {
         if (cand.fast) drive_node_lookup(sym_symbol);
       }
 
+#ifdef CORE_SMOKE_NODE
+      // node_done is a register output. The node's partial sums are written
+      // in its cycle, and a look-up of the cycle before selects its lanes
+      // beside the write, so the node is taken before the lanes are driven.
+      if (top_->node_done_o) on_node_done();
+#endif
       if (psum_pending) drive_psum(top_->psum_lanes_i, psum_level, psum_base, psum_pre);
       if (l1_pending) {
         drive_psum(top_->psum_l1_lo_i, 1, l1_lo_base);
@@ -387,9 +393,10 @@ class Bench {
         top_->early_term_i = emit->early_term;
       }
 #ifndef CORE_SMOKE_NODE
-      // cfy_node writes the staging register after the last survivors
+      // cfy_node writes the staging register in the cycle after the last
+      // survivors, and node_done follows, as the scheduler counts on
       if (emit && emit->node_end && !emit->zero) {
-        node_done_at_ = cycle_ + 2 + (fixed_latency_ > 0 ? 0 : rng_() % 3);
+        node_done_at_ = cycle_ + 2;
         start_busy();
       }
 #endif
@@ -467,7 +474,6 @@ class Bench {
       }
 #ifdef CORE_SMOKE_NODE
       if (top_->step_valid_o) on_step(&lpn_queue, &last_emit);
-      if (top_->node_done_o) on_node_done();
 #endif
       if (top_->cost_valid_o) {
         int s = top_->cost_symbol_o;
@@ -641,7 +647,7 @@ class Bench {
     top_->stage_crc_taken_i = crc_taken_at_ != 0 && cycle_ == crc_taken_at_;
 #endif
     // cfy_path writes a node's partial sums in the cycle of node_done, so a
-    // look-up from that cycle on sees them, and node_psum_done follows
+    // look-up from the cycle before on sees them, and node_psum_done follows
     if (node_done_at_ != 0 && cycle_ == node_done_at_) {
       top_->node_done_i = 1;
       decided_ += node_.size;
@@ -1170,8 +1176,11 @@ class Bench {
   // symbol being decided.
   template <typename W>
   void drive_psum(W& lanes, int level, int base, bool pre = false) {
+    // A look-up selects its lanes beside the write of a node's partial sums
+    // in the cycle of node_done
+    int node_now = (node_done_at_ != 0 && cycle_ == node_done_at_) ? node_.size : 0;
     int S = N_ >> level;
-    int done = (decided_ + (pre ? M_ : 0)) / S;
+    int done = (decided_ + node_now + (pre ? M_ : 0)) / S;
     int left = (done & 1) ? done - 1 : done - 2;
     for (int slot = 0; slot < L_; slot++) {
       int p = pos_of_slot(slot);
