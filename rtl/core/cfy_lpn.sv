@@ -40,10 +40,10 @@ module cfy_lpn
   logic                                 info_valid;
   logic                                 frozen_valid;
   sym_info_t                            in_info;
+  sym_info_t                            frozen_info;
   logic      [HYP_MAX-1:0]              hyp_in_range;
   logic      [   LMAX-1:0][HYP_MAX-1:0] hyp_valid;
   logic      [   LMAX-1:0]              pos_active;
-  pm_t       [   LMAX-1:0]              pm;
   pm_t       [   LMAX-1:0]              pm_now;
   logic      [   LMAX-1:0]              pos_state;
   pm_t       [   LMAX-1:0]              frozen_cost;
@@ -70,7 +70,12 @@ module cfy_lpn
   assign node_decision = node_valid_i && !node_info_i.all_frozen;
   assign info_valid    = symbol_valid || node_decision;
   assign frozen_valid  = (scr_valid_i && scr_info_i.all_frozen) || node_update;
-  assign in_info       = node_valid_i ? node_info_i : scr_info_i;
+  assign in_info       = node_decision ? node_info_i : scr_info_i;
+  assign frozen_info   = node_update ? node_info_i : scr_info_i;
+
+  // A node update may come with the costs of a wider symbol, ahead of it in
+  // decoding order. The update is released in the next cycle, where the
+  // symbol's ranks are placed with the updated PMs.
 
   // The list size, the symbol size and q arrive late from cfy_seq, so what
   // the network takes from them is registered at candidate start.
@@ -181,7 +186,6 @@ module cfy_lpn
         .cost_i      (scr_cost_i[p]),
         .hyp_valid_i (hyp_valid[p]),
         .q_i         (q_q),
-        .pm_i        (pm[p]),
         .bit_symbol_i(bit_fast),
         .pm_now_i    (pm_now[p]),
         .node_valid_i(node_rank_valid),
@@ -298,12 +302,11 @@ module cfy_lpn
       .list_best_i   (list_best),
       .frozen_valid_i(frozen_valid),
       .frozen_cost_i (frozen_cost),
-      .frozen_info_i (in_info),
+      .frozen_info_i (frozen_info),
       .surv_valid_o  (surv_valid_o),
       .surv_o        (surv_o),
       .surv_info_o   (surv_info_o),
       .pm_o          (pm_o),
-      .pm_state_o    (pm),
       .pm_now_o      (pm_now),
       .offset_o      (offset_o),
       .pos_active_o  (pos_active),
@@ -318,7 +321,10 @@ module cfy_lpn
 
   `CFY_ASSERT_NEVER(a_input_while_busy, (scr_valid_i || node_valid_i) && busy_q && !merge_valid)
   `CFY_ASSERT_NEVER(a_input_at_start, (scr_valid_i || node_valid_i) && cand_start_i)
-  `CFY_ASSERT_NEVER(a_node_with_symbol, node_valid_i && scr_valid_i)
+  `CFY_ASSERT_NEVER(a_node_with_symbol, node_decision && scr_valid_i)
+  `CFY_ASSERT_NEVER(a_update_with_frozen, node_update && scr_valid_i && scr_info_i.all_frozen)
+  `CFY_ASSERT_NEVER(a_update_with_bit, node_update && symbol_valid && bit_symbol_q)
+  `CFY_COVER(c_update_with_symbol, node_update && symbol_valid)
   `CFY_ASSERT(a_node_flag, node_valid_i |-> node_info_i.node)
   `CFY_ASSERT(a_cfg_q, scr_valid_i || node_valid_i |-> cfg_i.q >= Q_W'(1) && cfg_i.q <= Q_W'(QMAX))
   `CFY_ASSERT(a_cfg_m, scr_valid_i || node_valid_i |-> cfg_i.m_log2 <= 2'd2)

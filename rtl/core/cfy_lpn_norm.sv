@@ -29,7 +29,6 @@ module cfy_lpn_norm
     output survivor_t [    LMAX-1:0]            surv_o,
     output sym_info_t                           surv_info_o,
     output pm_t       [    LMAX-1:0]            pm_o,
-    output pm_t       [    LMAX-1:0]            pm_state_o,
     output pm_t       [    LMAX-1:0]            pm_now_o,
     output logic      [OFFSET_W-1:0]            offset_o,
     output logic      [    LMAX-1:0]            pos_active_o,
@@ -295,11 +294,11 @@ module cfy_lpn_norm
     assign pm_zero[i] = pm_o[i] == '0;
   end
 
-  assign pm_state_o = pm_q;
   assign pos_state_o = pos_active_q;
 
   // PMs with the all-frozen update of this cycle, for a symbol of one bit or
-  // a node decision ranked in the cycle after an all-frozen update
+  // a node decision ranked in the cycle after an all-frozen update, and for
+  // the ranks of a wider symbol placed in it
   assign pm_now_o = frozen_valid_q ? frozen_pm : pm_q;
 
   always_comb begin

@@ -17,7 +17,6 @@ module cfy_lpn_rank
     input  cost_t [HYP_MAX-1:0]            cost_i,
     input  logic  [HYP_MAX-1:0]            hyp_valid_i,
     input  logic  [    Q_W-1:0]            q_i,
-    input  pm_t                            pm_i,
     input  logic                           bit_symbol_i,
     input  pm_t                            pm_now_i,
     input  logic                           node_valid_i,
@@ -131,8 +130,9 @@ module cfy_lpn_rank
   end
 
   // The PM and the position flag are read here, a cycle after the costs, so
-  // that an all-frozen update or a release in the cycle of the costs has
-  // already landed in pm_i and active_i.
+  // that a release in the cycle of the costs has already landed in the PM
+  // and active_i. A node update that came with the costs is released in
+  // this cycle, so the PM is taken with it.
   always_comb begin
     for (int r = 0; r < LMAX; r++) begin
       logic              pick_valid;
@@ -150,7 +150,7 @@ module cfy_lpn_rank
       end
       if (pick_valid && active_i && (Q_W'(r) < q_i)) begin
         key_d[r].invalid = 1'b0;
-        key_d[r].sum     = pm_sum_t'(pm_i) + pm_sum_t'(pick_cost);
+        key_d[r].sum     = pm_sum_t'(pm_now_i) + pm_sum_t'(pick_cost);
         key_d[r].source  = SLOT_W'(POSITION);
         key_d[r].hyp     = pick_hyp;
       end else begin

@@ -110,7 +110,9 @@ module cfy_seq_sched
 
   // The update of a short-path rate-0 node reaches cfy_lpn seven cycles
   // after its last op, and the costs of a leaf op three cycles after its
-  // issue, four at M = 4. Leaf ops wait so that the costs come after it.
+  // issue, four at M = 4. Leaf ops wait so that the costs come after it,
+  // or with it for a decided symbol of two or four bits, whose ranks are
+  // placed with the updated PMs.
   localparam int unsigned ZERO_HOLD = 4;
   localparam int unsigned ZERO_HOLD_W = $clog2(ZERO_HOLD + 1);
   // Short-path nodes end at least two cycles apart and stay open for eight
@@ -359,6 +361,7 @@ module cfy_seq_sched
   logic                   zero_load;
   logic                   zero_late_q;
   logic                   zero_op;
+  logic                   zero_beside;
   logic                   frozen_op;
   logic [ZERO_HOLD_W-1:0] zero_hold_q;
   logic [ZERO_OPEN_W-1:0] zero_open_q;
@@ -401,12 +404,13 @@ module cfy_seq_sched
   // have started the next node.
   assign node_done = node_done_i && !bypass_done_q;
   assign node_finished = node_done || node_done_q || zero_late_q;
+  assign zero_beside = !current_all_q && (m_log2_i != '0);
   assign issue_hold    = (sched_q == SCH_ISSUE) &&
                          (((is_leaf || zero_here) && long_drain_q &&
                            (node_busy_i || psum_bypass_q)) ||
                           (psum_bypass_q && frozen_op) ||
                           (psum_wait_q && !node_done) ||
-                          (is_leaf && zero_hold_q != '0));
+                          (is_leaf && zero_hold_q > ZERO_HOLD_W'(zero_beside)));
 
   // The walk goes on once the last survivors of a node have come, and its
   // first op issues in the next cycle, as after a decision. The staging

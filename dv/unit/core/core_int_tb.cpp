@@ -324,8 +324,9 @@ class Bench {
 
 #ifdef CORE_INT_FAST
       if (top_->cand_start_o) start_replay(list[started_ < list.size() ? started_ : 0]), started_++;
-      if (top_->scr_valid_o) replay_symbol();
+      // A node update may reach pruning with the costs of the symbol after it
       if (top_->step_valid_o) replay_step();
+      if (top_->scr_valid_o) replay_symbol();
       meter(list[started_ > 0 ? started_ - 1 : 0]);
 #endif
 
