@@ -313,7 +313,8 @@ candidate start does not reach them.
 ``cfy_lpn`` accepts one input per cycle, keeps inputs in order, and makes
 each input see the PMs left by every earlier input. An input comes either
 from screening (``scr_valid``) or from ``cfy_node`` as a fast-node step
-(``node_valid``), and the two never arrive in one cycle. After an input
+(``node_valid``). The two arrive in one cycle only as a node update ahead
+of the costs of a decided symbol of two or four bits. After an input
 with an information bit or a node decision, the next input may arrive from
 the cycle in which its survivors are released. For each input it pulses
 ``surv_valid`` with ``surv[position]`` (active, source position,
@@ -327,7 +328,7 @@ The node step inputs are listed in the table below, by list position.
 =====================  =====================  ===============================================
 Port                   Type                   Use
 =====================  =====================  ===============================================
-``node_valid_i``       ``logic``              Step valid, never with ``scr_valid_i``
+``node_valid_i``       ``logic``              Step valid, with ``scr_valid_i`` only as an update
 ``node_info_i``        ``sym_info_t``         ``node`` set, passed through to ``surv_info_o``
 ``node_upd_cost_i``    ``pm_t [LMAX]``        Update cost, with ``all_frozen`` set
 ``node_cost_i``        ``cost_t [LMAX][2]``   Costs of the values 0 and 1 of a decision
@@ -345,7 +346,8 @@ candidate start. The first stage ranks the hypotheses of every position
 without its active flag, and drops the keys of an inactive position where
 they are formed, from the list state register. The two-cycle ranking forms
 its keys in the cycle after the costs, when a release in the cycle of the
-costs has been registered. A symbol of one bit or a node decision is keyed
+costs has been registered, and with the PMs of a node update that came with
+the costs and is released in that cycle. A symbol of one bit or a node decision is keyed
 in its own cycle only when no release shares it.
 
 Normalization runs in the release cycle, beside the survivors, and its
@@ -470,31 +472,44 @@ listed in the table below.
 =================================  ===========================  ===========================
 Input                              Held until it is seen        Ops held
 =================================  ===========================  ===========================
-``surv_valid`` with ``node_end``   Last step released           Load of the next symbol
-``node_done``                      Staging register written     First op after the node
+``surv_valid`` with ``node_end``   Last step released           Load of the next symbol and
+                                                                its first op
+``node_done``                      Staging register written     First op after the node,
+                                                                when a short-path node was
+                                                                open at the node's end
 ``node_busy`` low                  Staging register drained     After a long drain, every
                                                                 leaf op and every op that
                                                                 computes a short-path
-                                                                rate-0 node
+                                                                rate-0 node, from the cycle
+                                                                after the last survivors
 =================================  ===========================  ===========================
 
-``cfy_path`` writes the node's partial sums in the first cycle of the
-staging register, which is the cycle of ``node_done``, so the first op
-after the node issues with ``node_done``. The scheduler checks that
-``node_psum_done`` follows in the next cycle. A node of the long path may be
-captured while the staging register of the node before drains, and
-``cfy_node`` holds its steps until the register has been taken.
+The first op after the node issues in the cycle after the last survivors,
+as after a walked decision, and its partial-sum look-up selects its lanes
+in the next cycle. That is the first cycle of the staging register and the
+cycle of ``node_done``, in which ``cfy_path`` writes the node's partial
+sums. ``cfy_psum`` applies a node write of the select cycle to the selected
+lanes by the rule of the registers, so the look-up sees the node's codeword
+one cycle before the registers hold it. Only a node end writes a block
+wider than a symbol, which is how ``cfy_psum`` tells it from a decision.
+The scheduler checks that ``node_done`` follows the cycle of that first op
+(``a_psum_bypass``) and that ``node_psum_done`` follows ``node_done``. When
+a short-path node is open at the node's end, the walk waits for
+``node_done`` as before. A node of the long path may be captured while the
+staging register of the node before drains, and ``cfy_node`` holds its
+steps until the register has been taken.
 
 No survivors may reach ``cfy_path`` and ``cfy_crc`` before both have taken
 the staging register. The survivors of a leaf op come at least four cycles
 after its issue, and the first op after a node is never a leaf, so the
-first leaf op issues at least one cycle after ``node_done``. The update of
-a short-path node comes back eight cycles after its last op, which issues
-with ``node_done`` at the earliest. Both units take the register within
-four cycles of ``node_done`` (Section 4.10), except after a long drain: a
-rate-1 or SPC node of 32 symbols or more, whose entries can fill five rows,
-or of 128 positions, whose bits take eight CRC chunks. Only after such a
-node do leaf ops and short-path nodes wait for ``node_busy`` to fall.
+first leaf op issues with ``node_done`` at the earliest. The update of a
+short-path node comes back eight cycles after its last op, which issues one
+cycle before ``node_done`` at the earliest. Both units take the register
+within four cycles of ``node_done``, that cycle included (Section 4.10),
+except after a long drain: a rate-1 or SPC node of 32 symbols or more,
+whose entries can fill five rows, or of 128 positions, whose bits take
+eight CRC chunks. Only after such a node do leaf ops and short-path nodes
+wait for ``node_busy`` to fall, from the cycle after the last survivors.
 
 A rate-0 node that does not end the codeword takes the short path. It has
 no information bit, so it needs no staging register, and the walk goes on
@@ -512,8 +527,15 @@ symbol after the node has returned.
 
 The update of a short-path node reaches ``cfy_lpn`` seven cycles after the
 node's last op. The costs of a leaf op reach it three cycles after the
-issue, four at M = 4, so a leaf op issues no earlier than five cycles after
-that op (four at M = 4). A short-path node stays open from its last op
+issue, four at M = 4. At M = 1, and for an all-frozen symbol, they must
+come after the update, so such a leaf op issues no earlier than five cycles
+after the node's last op (four at M = 4). The costs of a decided symbol of
+two or four bits may come with the update, so its leaf op issues one cycle
+earlier. ``cfy_lpn`` then releases the update in the next cycle, which is
+the cycle in which the symbol's ranks are placed, and the first ranking
+stage adds the PMs of that release. A symbol of one bit is ranked in the
+cycle of its costs and cannot take the update of the same cycle. A
+short-path node stays open from its last op
 until the survivors of its update, and a node of the long path until
 ``node_done``. Updates come back in order, and a short-path node that is
 open is older than any node of the long path.
@@ -522,23 +544,26 @@ The cycles that a node adds to the op stream, from the cycle after its last
 op to the first op after it, held leaf ops included, are listed in the table
 below for nodes that are not held by the staging register of the node
 before. They were measured by ``make -f dv/unit/core/core_int.mk perf
-FAST=1`` and by its ``nodes`` target with seeds 1 and 2, over every node
-that does not end the codeword. A rate-1 node takes min(L - 1, Nv) splits
-and an SPC node min(L, Nv) - 1.
+FAST=1`` and by its ``nodes`` target with seeds 1 and 2 (``COUNT=60``),
+over every node that does not end the codeword, on commit f5769d7. A
+rate-1 node takes min(L - 1, Nv) splits and an SPC node min(L, Nv) - 1.
 
 =======  ==========  ==========  ==========  ==========
 Class    L = 1       L = 2       L = 4       L = 8
 =======  ==========  ==========  ==========  ==========
 Rate-0   0 to 2      0 to 2      0 to 2      0 to 2
-REP      10          11          13          16
-Rate-1   9           10          22 to 23    63
-SPC      9           12          24          65
+REP      9 to 10     10 to 11    12          15 to 16
+Rate-1   8 to 12     9 to 10     21 to 22    62
+SPC      8 to 9      11 to 12    23          64
 =======  ==========  ==========  ==========  ==========
 
 A rate-0 node adds cycles only where a leaf op waits for its update. For
 the other classes the figure is the node's path through the capture, sums
-and pruning, listed by step in Specification, Section 7, followed by two
-cycles from the last survivors to the first op.
+and pruning, listed by step in Specification, Section 7, followed by one
+cycle from the last survivors to the first op. The larger figures of a
+range are nodes whose first op waited a cycle more, because a short-path
+node was open at the node's end or because that op ends an all-frozen
+symbol.
 
 The op that computes a node never runs as a look-ahead op, and the first op
 after a node issues without one, because no decision comes before it. When
@@ -596,8 +621,10 @@ every element and a rate-0 node's is zero, so both repeat bit 0 of the
 record. ``cfy_node`` writes the staging register in the cycle after the
 last survivors, and the sums are written in the first cycle of
 ``stage_valid``, where no decision can be applied, so the write is never
-delayed. A look-up requested in that cycle sees the sums, and
-``node_psum_done`` is asserted in the cycle after the write.
+delayed. A look-up requested in that cycle sees the sums, and so does one
+requested in the cycle before, whose lanes ``cfy_psum`` selects beside the
+write (Section 4.9). ``node_psum_done`` is asserted in the cycle after the
+write.
 
 The survivor memory entries written for each class are listed in the table
 below. The decided symbol of an entry is the node's u bits of that symbol.

@@ -398,7 +398,9 @@ cycles for its list of 32 candidates without early termination.
 
 Each unit is built to the budget listed in the table below. The measured
 column comes from ``make -f dv/unit/core/core_int.mk perf``, with ``FAST=1``
-for the fast-node rows, and from the unit benches.
+for the fast-node rows, and from the unit benches. The fast-node rows were
+measured on commit f5769d7, with the ``nodes`` target of the same bench
+(``FAST=1``, seeds 1 and 2).
 
 =============================================  ===========================  ==========================
 Step                                           Budget (cycles)              Measured (cycles)
@@ -424,14 +426,18 @@ Fast rate-0 node                               the chunks of the op that    the 
                                                computes its messages, its   the cycle after; a leaf op
                                                update beside the next ops   in the 4 cycles after (3
                                                                             at M = 4) waits for the
-                                                                            update, 0 to 2 cycles in
-                                                                            all; 1 more when the
-                                                                            node's op is the first of
-                                                                            its symbol or comes with a
-                                                                            look-ahead select; at the
-                                                                            end of the codeword, an
-                                                                            update and the node end
-                                                                            below
+                                                                            update at M = 1 and for an
+                                                                            all-frozen symbol, in the
+                                                                            3 cycles after (2 at
+                                                                            M = 4) for a decided
+                                                                            symbol at M = 2 and 4,
+                                                                            0 to 2 cycles in all;
+                                                                            1 more when the node's op
+                                                                            is the first of its symbol
+                                                                            or comes with a look-ahead
+                                                                            select; at the end of the
+                                                                            codeword, an update and
+                                                                            the node end below
 Fast REP node                                  those chunks, at most 2 for  the chunks, 2 for the sums,
                                                the sums, one one-bit        1 for the update ahead of
                                                pruning                      the decision, one one-bit
@@ -442,13 +448,18 @@ Fast rate-1 or SPC node                        that chunk, at most 4 to     that
 One-bit pruning, L = 8 / 4 / 2 / 1             1 + 6 / 3 / 1 / 0, then the  1 + 6 / 3 / 1 / 0, the
                                                survivor update as above     next split 1 cycle after
                                                                             the survivors
-Node end (partial sums, survivors, CRC)        beside the next ops, a       first op 2 cycles after the
-                                               survivor update waits only   last survivors, with the
-                                               while the CRC or the         partial sums; survivors
-                                               survivor memory still takes  and CRC beside the next
-                                               the node's bits              ops, which wait only after
-                                                                            a rate-1 or SPC node of 32
-                                                                            symbols or 128 positions
+Node end (partial sums, survivors, CRC)        beside the next ops, a       first op 1 cycle after the
+                                               survivor update waits only   last survivors, its look-up
+                                               while the CRC or the         taking the partial sums
+                                               survivor memory still takes  beside their write, 2 when
+                                               the node's bits              a short-path node is open
+                                                                            or that op ends an
+                                                                            all-frozen symbol;
+                                                                            survivors and CRC beside
+                                                                            the next ops, which wait
+                                                                            only after a rate-1 or SPC
+                                                                            node of 32 symbols or 128
+                                                                            positions
 =============================================  ===========================  ==========================
 
 At M = 1 the costs are the leaf messages' magnitudes, registered once in the
