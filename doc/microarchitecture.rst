@@ -96,28 +96,28 @@ which is the number of cycles it holds lane issue. The token condition is the
 presence of the next candidate's token in the prepare stage, whatever delayed
 it. The assertions are listed in the table below.
 
-======================  ==========================================================
-Assertion               Check
-======================  ==========================================================
-``a_stall_in_packet``   A beat of the packet in the receive stage is taken in the
-                        cycle it waits, unless rate recovery holds a beat behind
-                        one that still has two LLRs or more left on one lane
-``a_stall_discard``     A beat that is discarded (before the job marker, after a
-                        long packet, or of a candidate that failed its checks) is
-                        taken in the cycle it waits
-``a_stall_large_n``     From N = 512 up a beat places at most one LLR on each lane
-``a_stall_lane_count``  Rate recovery takes no beat before the count allows, which
-                        keeps the count in step with the pipeline
-``a_stall_first_beat``  When a packet ends while the next candidate has its
-                        token, a bank or no need of one, its combining read
-                        complete and the finish stage free, that candidate is in
-                        the receive stage in the next cycle and its first beat,
-                        if waiting, is taken
-``a_stall_after_read``  When the last beat of the next candidate's combining read
-                        is loaded with no packet open, its bank held and the
-                        finish stage free, that candidate is in the receive stage
-                        in the next cycle and its first beat, if waiting, is taken
-======================  ==========================================================
+=========================  ==========================================================
+Assertion                  Check
+=========================  ==========================================================
+``a_stall_in_packet``      A beat of the packet in the receive stage is taken in the
+                           cycle it waits, unless rate recovery holds a beat behind
+                           one that still has two LLRs or more left on one lane
+``a_stall_discard``        A beat that is discarded (before the job marker, after a
+                           long packet, or of a candidate that failed its checks) is
+                           taken in the cycle it waits
+``a_stall_large_n``        From N = 512 up a beat places at most one LLR on each lane
+``a_stall_lane_count``     Rate recovery takes no beat before the count allows, which
+                           keeps the count in step with the pipeline
+``a_stall_first_beat``     When a packet ends while the next candidate has its
+                           token, a bank or no need of one, its combining read
+                           complete and the finish stage free, that candidate is in
+                           the receive stage in the next cycle and its first beat,
+                           if waiting, is taken
+``a_stall_after_read``     When the last beat of the next candidate's combining read
+                           is loaded with no packet open, its bank held and the
+                           finish stage free, that candidate is in the receive stage
+                           in the next cycle and its first beat, if waiting, is taken
+=========================  ==========================================================
 
 The last beat of a combining read is loaded two cycles after it arrives at
 the R channel, and the first packet beat is taken in the cycle after, the
@@ -125,27 +125,27 @@ third after the read. The read engine's part of that path, and the end of
 the reads of aborted candidates, are checked in ``cfy_jobq`` and
 ``cfy_llrin_frame`` by the assertions listed below.
 
-======================  ==========================================================
-Assertion               Check
-======================  ==========================================================
-``a_comb_tail_taken``   From the tail request of a buffer to its last beat, every
-                        beat offered to ``cfy_llrin_frame`` is taken
-``a_comb_drained_hold`` Once no beat of the combining port waits in the read
-                        engine's RAM, none does while the front end takes every
-                        beat offered, so each beat passes in two cycles
-``a_comb_drained``      The combining port's own count of the beats between the R
-                        channel and its output agrees with the read engine
-``a_comb_start_empty``  The first piece of every request, including the next
-                        buffer after a dropped body, is issued with no beat of
-                        the port in the read engine's RAM
-``a_comb_req_aborted``  No part of a read is requested once the abort of its
-                        candidate is seen, and only an abort withdraws a request
-                        (``a_comb_rd_req_hs``)
-``a_comb_tail_aborted`` A tail is requested only by a place that holds its bank
-                        and has not been aborted
-``a_comb_count_closed`` The front end's beat count of the combining read is zero
-                        whenever no place is reading
-======================  ==========================================================
+=========================  ==========================================================
+Assertion                  Check
+=========================  ==========================================================
+``a_comb_tail_taken``      From the tail request of a buffer to its last beat, every
+                           beat offered to ``cfy_llrin_frame`` is taken
+``a_comb_drained_hold``    Once no beat of the combining port waits in the read
+                           engine's RAM, none does while the front end takes every
+                           beat offered, so each beat passes in two cycles
+``a_comb_drained``         The combining port's own count of the beats between the R
+                           channel and its output agrees with the read engine
+``a_comb_start_empty``     The first piece of every request, including the next
+                           buffer after a dropped body, is issued with no beat of
+                           the port in the read engine's RAM
+``a_comb_req_aborted``     No part of a read is requested once the abort of its
+                           candidate is seen, and only an abort withdraws a request
+                           (``a_comb_rd_req_hs``)
+``a_comb_tail_aborted``    A tail is requested only by a place that holds its bank
+                           and has not been aborted
+``a_comb_count_closed``    The front end's beat count of the combining read is zero
+                           whenever no place is reading
+=========================  ==========================================================
 
 The tokens come from the table stage of ``cfy_jobq`` (``cfy_jobq_tab``, with
 its cache in ``cfy_jobq_tcache`` and its frozen-set load in
