@@ -532,6 +532,10 @@ Unit           Instances  After the clock tree        After global      State
                                                                         detailed-routing pass, at
                                                                         3,789 violations
 ``cfy_mpu``    46,628     0.1 ps, 9.6 ps              -6.0 ps, 20.8 ps  Detailed routing not finished
+``cfy_mpu``,   45,879     135.8 ps, 9.8 ps            99.1 ps, 16.9 ps  Stopped by the memory limit at
+second                    (synthesis)                                   70% of the first detailed-
+attempt                                                                 routing pass, at 5,801
+                                                                        violations and 12.9 GB
 =============  =========  ==========================  ================  ==============================
 
 The reduced ``cfy_mpu`` synthesizes to 44,273 cells, above the 40,000 aimed
@@ -541,6 +545,16 @@ input paths reached the resizer's limit (Section 2). The ``cfy_lpn`` layout
 used the constraints from the clock port and inserted 3,812 hold buffers.
 Each unit had one attempt with the current constraints, and neither has a
 routed figure or a reset check.
+
+The second attempt of the reduced ``cfy_mpu`` was made on commit d1c6900,
+the RTL of the look-ahead select that ships, by ``make pnr PNR_UNITS=cfy_mpu
+REDUCED=1 PNR_CORES=4``. Its setup and hold slack were positive after the
+clock tree and after global routing, but detailed routing grew to 12.9 GB
+in its first pass and was stopped by the machine's memory limit after
+66 minutes, with the whole-design synthesis and test builds running beside
+it. It has no routed figure and no reset check. The second attempt of the
+reduced ``cfy_lpn`` and the first of the reduced ``cfy_node`` were not
+started.
 
 6.2 Reduced layouts
 -------------------
