@@ -533,7 +533,7 @@ Unit           Instances  After the clock tree        After global      State
                                                                         3,789 violations
 ``cfy_mpu``    46,628     0.1 ps, 9.6 ps              -6.0 ps, 20.8 ps  Detailed routing not finished
 ``cfy_mpu``,   45,879     135.8 ps, 9.8 ps            99.1 ps, 16.9 ps  Stopped by the memory limit at
-second                    (synthesis)                                   70% of the first detailed-
+second         (cells)                                                  70% of the first detailed-
 attempt                                                                 routing pass, at 5,801
                                                                         violations and 12.9 GB
 =============  =========  ==========================  ================  ==============================
