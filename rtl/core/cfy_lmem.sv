@@ -146,17 +146,11 @@ module cfy_lmem
   // Lower and upper LL banks
   // ==========================================================================
 
-  logic                re_lo;
-  logic                re_hi;
+  logic                re_ll;
   logic [ROW_BITS-1:0] ram_lo_rdata;
   logic [ROW_BITS-1:0] ram_hi_rdata;
 
-  // The banks are read whenever the op descriptor names an LL row, whether
-  // the op issues or not. The valid of an op that issues with a look-ahead
-  // decision arrives late, and the read enables load every macro of a bank.
-  // A read has no side effect, and its data is used only by an issued op.
-  assign re_lo = !op_l1_i && 32'(op_rd_lo_row_i) < LL_ROWS;
-  assign re_hi = !op_l1_i && !op_fold_i && 32'(op_rd_hi_row_i) < LL_ROWS;
+  assign re_ll = op_valid_i && !op_l1_i;
 
   cfy_ram_1r1w #(
       .WIDTH       (ROW_BITS),
@@ -168,7 +162,7 @@ module cfy_lmem
       .we_i   (write_valid_q && !write_bank_q),
       .waddr_i(write_row_q),
       .wdata_i(pu_out_i),
-      .re_i   (re_lo),
+      .re_i   (re_ll),
       .raddr_i(op_rd_lo_row_i),
       .rdata_o(ram_lo_rdata)
   );
@@ -183,7 +177,7 @@ module cfy_lmem
       .we_i   (write_valid_q && write_bank_q),
       .waddr_i(write_row_q),
       .wdata_i(pu_out_i),
-      .re_i   (re_hi),
+      .re_i   (re_ll && !op_fold_i),
       .raddr_i(op_rd_hi_row_i),
       .rdata_o(ram_hi_rdata)
   );
@@ -447,7 +441,6 @@ module cfy_lmem
   `CFY_ASSERT_NEVER(a_l1_busy, l1_wr_valid_i && op_valid_i && op_l1_i)
   `CFY_ASSERT_NEVER(a_rd_stale, exec_valid_q && !exec_l1_q && fwd_lo_write_q && fwd_lo_prev_q)
   `CFY_ASSERT_NEVER(a_select_slot, sel_valid_i && exec_valid_q)
-  `CFY_ASSERT(a_read_issued, op_valid_i && !op_l1_i |-> re_lo && (re_hi || op_fold_i))
 
 `ifdef CFY_ASSERT_ON
 `ifndef SYNTHESIS
