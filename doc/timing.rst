@@ -221,6 +221,29 @@ registered state, which took that path to 560.2 ps. The run of commit
 7d9f1c0 (release 1.1 RTL) had -444.8 ps, on the list size register of
 ``cfy_mpu`` through screening into ``cfy_lpn``.
 
+A second ``make synth`` of the same RTL, of commit d1c6900 (stamp
+e6bbbb35), synthesized every unit again in 114 min and gave the same figures
+in both tables above, alone and assembled. Two port paths are below the aim
+only alone, and their figures in its assembled netlist are listed in the
+table below.
+
+=====================================  ========  ==========  ==================================
+Path                                   Alone     Assembled   End point in the design
+=====================================  ========  ==========  ==================================
+``cfy_seq``, ``surv_info_i`` to        317.7 ps  560.2 ps    Node class register of
+``sym_req_valid_o``                                          ``cfy_mask``
+``cfy_path``, ``u_psum`` level         141.7 ps  798.9 ps    Partial-sum operand register
+register to ``psum_lanes_o``                                 of ``cfy_lmem``
+=====================================  ========  ==========  ==================================
+
+Both are above the aim in the design, so neither was changed. The first
+starts at the merge valid register of ``cfy_lpn`` and spends 772 ps there,
+586 ps in ``cfy_seq`` and 267 ps in ``cfy_mask``, the path of 560.2 ps in
+the table of paths across units. The second ends at a register right behind
+the port. The assembled figures were taken from the netlist of that run
+with an OpenSTA script that reports the worst path through the named unit
+ports at WC.
+
 The timing step of the assembled netlist took 9 to 10 min and up to
 6.8 GB. The run of commit 07307ba synthesized 7 units in 37 min, and that
 of commit f3cc1ad 2 units in 9 min.
@@ -454,8 +477,90 @@ The rest is the input skid buffer, the 32 channel-LLR converters (round,
 shift and clamp) and the read registers. The finish stage and its output
 queue now keep only the token fields that ``cfy_seq`` reads.
 
+4.6 Survivor release paths
+--------------------------
+
+The survivors of a decision leave the merge valid register of ``cfy_lpn``
+(Section 4.1) and reach three units in the same cycle: the op issue of
+``cfy_seq``, which drives the LL bank read enables of ``cfy_lmem`` when an op
+issues with a look-ahead decision, the decision registers of ``cfy_ptr`` in
+``cfy_path``, and the symbol look-up of ``cfy_mask`` through ``cfy_seq``.
+
+``cfy_ptr`` pairs the new list positions with the slots of the old ones
+one-hot. The ranks of the takers and of the dropped positions are one-hot
+counts added as a tree, and each decision register takes its value through
+one AND-OR level, where the encoded owner position used to select through a
+priority chain. The registers and their values are the same as before, no
+register is added, and the cycle counts are unchanged.
+
+A second change, of commit 23ddea9, read the LL banks of ``cfy_lmem`` in
+every cycle whose op descriptor named a level above level 1 and a row inside
+the bank, so that the read enables no longer waited for the op valid. It was
+taken out again in commit f2cb464, because the row bits of the descriptor
+already drive the addresses of all 46 macros through two cells of
+``cfy_seq`` (1,416 ps), and the AOI21x1 of the range check added 1,329 ps
+on top, for -649.2 ps in the assembled netlist. The read enables of
+``cfy_lmem`` are therefore those of Section 4.1.
+
+The figures of the units alone, from ``make synth-unit``, are listed in the
+table below. The rows of commit d1c6900 (whose RTL is that of Section 4.1)
+are the figures alone of its ``make synth`` run, except ``cfy_ptr``, which
+was synthesized alone as the top.
+
+=============  =======  =========  ==========  =====  ==============================================
+Unit           Commit   Cells      WC setup    Depth  Worst path
+=============  =======  =========  ==========  =====  ==============================================
+``cfy_ptr``    d1c6900  8,741      602.2 ps    21     ``surv_i`` to ``owner_fork_q``
+``cfy_ptr``    23ddea9  7,770      739.6 ps    15     ``surv_i`` to ``take_pos_q``
+``cfy_path``   d1c6900  277,841    141.7 ps    28     ``u_psum`` level register to
+                                                      ``psum_lanes_o``, ``u_ptr`` 309.3 ps
+``cfy_path``   23ddea9  283,427    121.6 ps    28     ``u_psum`` level register to
+                                                      ``psum_lanes_o``, ``u_ptr`` 443.3 ps
+``cfy_lmem``   d1c6900  167,468    725.2 ps    4      ``pu_out_i`` to ``opnd_b_o``
+``cfy_lmem``   23ddea9  166,198    405.8 ps    1      ``op_rd_hi_row_i`` to the read enable of the
+                                                      upper bank
+=============  =======  =========  ==========  =====  ==============================================
+
+The ``psum_lanes_o`` path of ``cfy_path`` is in ``cfy_psum``, which neither
+commit touches, and it moved by 20.1 ps between the two syntheses.
+
+The unit netlists of the d1c6900 run, with ``cfy_lmem`` and ``cfy_path``
+replaced by those of commit 23ddea9, were timed together by
+``make synth-timing`` (13.6 min, 6.6 GB). ``syn/report.py`` refuses this
+mix, because the stamps differ from the run's, so the figures below were
+read from the timing report. They are listed with those of the d1c6900 run
+in the table below.
+
+==============  ==========  ==========  ==========================================
+Group           d1c6900     Mixed       Worst path in the mixed netlist
+==============  ==========  ==========  ==========================================
+``cfy_path``    163.2 ps    302.5 ps    Merge valid register of ``cfy_lpn``
+                                        (802 ps) to ``u_ptr.owner_hyp_q``
+                                        (1,108 ps), 41 cells
+``cfy_mpu``     311.0 ps    299.8 ps    ``u_ptr.owner_source_q`` of ``cfy_path``
+                                        to a pair register of ``cfy_mpu``
+``cfy_lmem``    154.9 ps    -649.2 ps   Read row register of ``cfy_seq`` to a
+                                        read enable of the lower bank
+==============  ==========  ==========  ==========================================
+
+The ``cfy_path`` group gains 139.3 ps from the one-hot pairing and stays
+below the aim. The rest of the path is the merge valid register of
+``cfy_lpn`` and its buffer tree, which also selects the survivor outputs of
+the list state, and the survivor inputs of ``cfy_path``. The ``cfy_lmem``
+row is of the change that was taken out again.
+
 5. Open timing items
 ====================
+
+In the assembled netlist ``cfy_lmem`` (154.9 ps) and ``cfy_path``
+(302.5 ps with the one-hot pairing of Section 4.6) stay below the 333 ps
+aim, both on paths from the merge valid register of ``cfy_lpn``. That
+register selects the survivor, PM and offset outputs of the list state and
+its own next state, so its buffer tree takes about 770 ps before any other
+unit. A copy of the register for the survivor output select alone, and
+another for the op issue path, has not been made. The read enables of the
+LL banks could be taken off the op valid without the range check on the row
+bits, which are already heavily loaded. Neither has been synthesized.
 
 ``cfy_mpu`` alone is below the 333 ps aim (61.1 ps) on a port-to-register
 path through shared adders that carries no live data in that cycle, and
