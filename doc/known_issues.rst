@@ -12,8 +12,9 @@ Comfrey-SCL Known Issues
 Every test of ``make test`` passes, and no test is listed as a known
 failure (Section 4). Fast nodes decode bit-exact to the model in
 ``tb_fast_sweep``, ``tb_fast_cases`` and ``tb_fast_jobs`` on seeds 1 to 6
-and in the acceptance runs, but three rows of their cycle budget are missed,
-so a job should leave every kind off until they are met. The items below are
+and in the acceptance runs. In the parameter sweep with every kind no
+configuration is slower than with every kind off, but the fast-node budget
+rows are still missed in 41 of 72 configurations (Section 2). The items below are
 targets not yet met, work not yet done, and weaknesses found by review, by
 the benches and by the runs named. Each line gives the item and its reason.
 
@@ -59,32 +60,49 @@ table below with the best figure measured.
        changed for it this time.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
-     - Rate-1, SPC and one-bit pruning within their rows. REP 1 cycle over,
-       node end 1 cycle over a walked decision, rate-0 0 to 2 cycles of leaf
-       waits (``make -f dv/unit/core/core_int.mk perf FAST=1`` and
-       ``nodes FAST=1``)
-     - The rate-0 short cut is built: a rate-0 node that does not end the
-       codeword writes no staging register and the walk goes on after its
-       last op, but a leaf op soon after it waits for its update. A REP node
-       spends one cycle on the update ahead of its decision, and the first
-       op after a node issues two cycles after its last survivors. The top
-       level sweep with every kind (``param_sweep_fast`` of
-       ``make accept-fast``) misses in 41 of 72 configurations on commit
-       f3cc1ad, worst by 701 cycles at N = 1,024, L = 4, M = 1, against 54
-       and 988 cycles on commit 9884695 before the short cut. Where the
-       sweep's excess goes, node by node, was not analysed on this RTL.
+     - ``param_sweep_fast`` (``make accept-sweep-fast``, seed 1, commit
+       fa9c0ae): 41 of 72 configurations over the budget with fast nodes,
+       worst by 589 cycles at N = 1,024, L = 4, M = 1, and none slower than
+       with every kind off
+     - The account of Microarchitecture, Section 4.11 (commit d1c6900, worst
+       701 cycles) sets every cycle of the excess of the three worst
+       configurations against a budget row. Most of it is the capture of a
+       node's messages three cycles after the issue of its last chunk, which
+       no row of the budget covers (about 3 cycles a node), then the sums (2
+       more for REP, 1 for SPC) and the first op after a node. The first op
+       after a node now issues in the cycle after the last survivors, and a
+       leaf op at M = 2 and 4 no longer waits for a short-path rate-0 update
+       (commit f5769d7), which took the worst margin from 701 to 589 cycles.
+       Folding the REP update into the decision was tried and stopped,
+       because the specification saturates the PM at 4,095 after the update
+       and before the decision costs, so a single ranking would keep a
+       different last survivor. REP stays one cycle over its row and the
+       capture three cycles over every row, after one attempt of this
+       release at each.
+   * - Selection, traceback and result at M = 1
+     - At most 100 cycles after the last symbol, N = 1,024
+     - 139 cycles for K = 512 at L = 1 (``make -f dv/unit/core/core_int.mk
+       perf``), 113 to 232 cycles for 413 to 875 information bits in the
+       sweep (Microarchitecture, Section 4.11)
+     - The traceback reads one survivor row of eight symbols a cycle, which
+       is eight information bits at M = 1. The walk's slack hides the excess
+       when every fast-node kind is off.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
      - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
        ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced
-       ``cfy_lpn`` 63.3 ps setup and 14.5 ps hold, reduced ``cfy_mpu``
-       -6.0 ps setup and 20.8 ps hold, both after global routing, before
-       their timing fixes
+       ``cfy_lpn`` 63.3 ps setup and 14.5 ps hold after global routing,
+       before its timing fixes. Reduced ``cfy_mpu`` 99.1 ps setup and
+       16.9 ps hold after global routing on commit d1c6900
      - The reduced ``cfy_lpn`` layout was stopped by the memory limit in
-       detailed routing, and the reduced ``cfy_mpu`` layout had not finished
-       detailed routing, each on its first attempt (Timing, Section 6.1).
-       Their second attempts, on the fixed RTL, each need the machine to
-       themselves for several hours and have not been made. ``cfy_mask``,
+       detailed routing on its first attempt. The reduced ``cfy_mpu`` did
+       not finish detailed routing on its first attempt and was stopped by
+       the memory limit (12.9 GB) in the first detailed-routing pass of its
+       second, with a synthesis and test builds beside it (Timing,
+       Section 6.1). After two attempts it stays listed with the figures
+       after global routing. The second attempt of the reduced ``cfy_lpn``
+       and the first of the reduced ``cfy_node`` have not been made.
+       ``cfy_mask``,
        ``cfy_path``, ``cfy_enc``, ``cfy_node`` and the sub-units of
        ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.
    * - Gate-level top-level decode
@@ -284,3 +302,33 @@ equivalent by a miter against their unit under the neighbours' protocol.
   in ``cfy_top``, not from inside ``cfy_node`` or the scheduler. Eleven
   fast-node points are still counted from the model's trace, so each is
   evidence only with its test passing.
+- The pruning proof's environment never offers a short-path update in the
+  cycle of a decided symbol, which ``cfy_lpn`` now accepts at M = 2 and 4.
+  That case is checked by the decode-core and top-level benches only.
+- The first leaf op after a fast node can issue with ``node_done``, so its
+  survivors can come in the cycle after the staging register is taken,
+  with no cycle to spare. The assertions ``a_no_survivors_beside_node`` of
+  ``cfy_path`` and ``cfy_crc`` guard it. The smoke bench delivers
+  ``node_done`` exactly two cycles after the last survivors.
+- The cover property of an early-termination threshold passed inside a node
+  compares the offset alone with the threshold, because normalization
+  leaves the best PM at zero. The abort-during-splits property assumes that
+  no other node starts between a node's first split and its last
+  survivors. Only ``tb_fast_jobs`` reaches either, and only the coverage
+  report fails if it stops doing so.
+- The miters of m49 and m59 are bounded at depth 6, on the reduced size,
+  with an induction lemma each. That ``first_pending_q`` has no reader but
+  ``cap_first`` was read from the RTL, not shown by the tool. The
+  harnesses name internal signals of ``cfy_node`` and ``cfy_path``, so a
+  rename there fails ``make mutants`` until they are updated.
+- ``tb_abort_comb_reads`` fails on a late tail by itself only in its rounds
+  with both banks held. Its other rounds catch a tail read after the abort
+  only through the count at the end of the run. It aborts no job with a
+  combining write-back and no candidate of N = 32.
+- Duplicated registers do not survive synthesis as written: Yosys merges
+  flops of the same input even with ``keep`` on their nets (a two-flop
+  test case). The register per consumer that the survivor release of
+  ``cfy_lpn`` needs must therefore differ in its logic.
+- The fast-node account replays the sweep's candidates in the decode-core
+  bench with CRC length 0. Its totals match the sweep, but the CRC length
+  was not varied on its own.
