@@ -443,7 +443,9 @@ Normalization and survivor update              0 to 1                       0, n
                                                                             in the cycle after otherwise
 All-frozen symbol, beyond its ops              0                            0
 Level-1 pre-computation, per candidate         N/32 + 8                     N/32 + 4
-Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats
+Selection, traceback and result, N = 1,024     ≤ 100                        about 50 plus the beats at
+                                                                            M = 4, 139 for K = 512 at
+                                                                            M = 1
 Fast rate-0 node                               the chunks of the op that    the chunks, the next op in
                                                computes its messages, its   the cycle after; a leaf op
                                                update beside the next ops   in the 4 cycles after (3
