@@ -800,6 +800,14 @@ Elsewhere in these configurations, at L = 1 with rate-1 nodes of 32
 positions and more, steps held by the staging register before and ops held
 by a drain add 41 cycles to sweep job 183 and 56 to job 195.
 
+Since this account, the first op after a node issues in the cycle after the
+last survivors, and a leaf op at M = 2 and 4 takes a short-path update in the
+cycle of its costs (Section 4.9). On commit fa9c0ae the same sweep (seed 1)
+misses in 41 configurations, worst by 589 cycles for job 776, and with every
+kind no configuration is slower than with every kind off
+(``make accept-sweep-fast``). The capture, the sums and the M = 1 tail
+remain.
+
 5. Processing units and LL memory
 =================================
 
