@@ -126,15 +126,16 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, the 2,000 frames of `long_codeword` with every fast-node kind off and then on | ≤ 2,000 cycles | kinds off worst 1,734, mean 1,728.6 cycles, 425 frames fail the CRC; every kind worst 1,296, mean 1,288.8 cycles, 422 fail; bit-exact both ways, frame digest 31f72f6bfee4dfbf (commit 9884695) | `make accept-fast` (`long_codeword_fast`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,035, mean 4,654 cycles; every kind worst 5,930, mean 4,520 cycles; all three frames found in every list both ways (commit f3cc1ad). Commit 9884695 gave 6,006 and 5,003 off, 6,708 and 5,061 on. Each pass has its own threshold, and the lists differ from those of `blind_rate`, because their valid frames must decode both ways | `make accept-fast` (`blind_rate_fast`) |
 | Same lists, early termination off | ≤ 36,000 cycles | kinds off worst 19,447, mean 16,137 cycles; every kind worst 18,887, mean 15,672 cycles (commit 9884695) | `make accept-fast` (`blind_rate_full_fast`) |
-| Parameter sweep with every fast-node kind, 1,000 jobs | bit-exact, per-unit budget with fast nodes | 1,394 candidates exact and 72 of 72 configurations measured, but 41 configurations miss the budget, so the run fails; worst by 701 cycles at N = 1,024, L = 4, M = 1 (commit f3cc1ad, with the rate-0 short cut). Commit 9884695 missed in 54, worst by 988 | `make accept-fast` (`param_sweep_fast`) |
+| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 961 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind (largest single job +23 cycles), but 41 configurations miss the budget, so the run fails; worst by 589 cycles at N = 1,024, L = 4, M = 1 (seed 1, commit fa9c0ae). Commit d1c6900 missed in 41, worst by 700, with one configuration slower by 0.5 cycles | `make accept-sweep-fast` |
+| Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 154.9 ps on the shipped RTL (commit f3cc1ad), no TNS; below the aim `cfy_lmem` 154.9 ps and `cfy_path` 163.2 ps (from the merge valid register of `cfy_lpn`) and `cfy_mpu` 311.0 ps (look-ahead select from `cfy_path`); `cfy_lpn` 563.6 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,193,374 cells. Release 1.1 had -444.8 ps | `make synth` |
 | Worst setup slack of each unit alone, shipped RTL | ≥ 333 ps aim | `cfy_mpu` 352.0 ps (61.1 ps on release 1.1), `cfy_lpn` 374.8 ps (257.2 ps), `cfy_node` 432.3 ps; below the aim `cfy_path` 141.7 ps (a port path) and `cfy_seq` 317.7 ps; the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) (commit f3cc1ad) | `make synth` (alone column) |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL | `make pnr` |
-| Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold, detailed routing not finished | `make pnr REDUCED=1` |
+| Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
-| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5b8e642) | `make formal` |
+| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit fa9c0ae) | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (m38, m45, both by reasoning) on the 1.2 table, in which m47 and m48 replaced the rows whose lines were gone (commit 5b8e642) | `make mutants` |
 | Line and branch coverage | ≥ 90% | whole suite of the 1.2 RTL: 99.5% lines, 98.8% branches, 114 of 114 cover points and 93 of 93 required RTL cover properties, of which 72 for the fast nodes (commit 5b8e642) | `make test` then `make coverage-report` |
 | CI wall time, all steps | ≤ 30 min aim | 29 min 38 s on this machine kind (formal 29 min 38 s, its pruning proof with the node inputs 1,701 s), with other builds and a synthesis beside it | `.ci/run` |
@@ -149,18 +150,23 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   select) are below the 333 ps aim on paths from other units, and BC hold
   is -2.0 ps on a register to RAM macro path before clock tree synthesis.
   Alone, `cfy_path` (141.7 ps) and `cfy_seq` (317.7 ps) are below the aim.
-- Fast nodes: REP nodes take one cycle over their budget, the first op
-  after a node one cycle over a walked decision, and a leaf op soon after a
-  rate-0 node waits 0 to 2 cycles for its update. `param_sweep_fast` misses
-  in 41 of 72 configurations, by up to 701 cycles (54 before the rate-0
-  short cut).
-- Only `cfy_regs` is laid out on release 1.1 RTL. The second layout
-  attempts of the reduced `cfy_mpu` and `cfy_lpn`, on their fixed RTL,
-  have not been made, and `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_node`,
-  `cfy_lmem`, `cfy_llrin` and `cfy_jobq` were not started.
+- Fast nodes: no configuration of the parameter sweep is slower with
+  every kind on, but the capture of a node's messages (3 cycles after its
+  last chunk) is in no budget row and a REP node spends one cycle on its
+  update, so `param_sweep_fast` misses its budget in 41 of 72
+  configurations, by up to 589 cycles.
+- At M = 1 the traceback takes more than the 100 cycles of its budget row
+  for K above about 400 (139 cycles at K = 512).
+- Only `cfy_regs` is laid out on release 1.1 RTL. The reduced `cfy_mpu`
+  stopped in detailed routing on both attempts, the second by the memory
+  limit. The second attempt of the reduced `cfy_lpn` and the first of the
+  reduced `cfy_node` have not been made, and `cfy_mask`, `cfy_path`,
+  `cfy_enc`, `cfy_lmem`, `cfy_llrin` and `cfy_jobq` were not started.
 - The gate-level top-level decode runs netlists of the RTL before the
   fetch-ahead, and has no fast-node job yet.
-- Two mutants are waived as equivalent by reasoning only (m38, m45).
+- Two mutants are waived as equivalent by reasoning only (m38, m45), and
+  two (m49, m59) are proved equivalent by bounded miters with an induction
+  lemma each.
 - `c_token_across_jobs` is reached at the top level only behind a first
   candidate that fails its entry check.
 - After a failed combining write-back the buffer is undefined, and a later
