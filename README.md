@@ -140,6 +140,22 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Line and branch coverage | ≥ 90% | whole suite of the 1.2 RTL: 99.5% lines, 98.8% branches, 114 of 114 cover points and 93 of 93 required RTL cover properties, of which 72 for the fast nodes (commit 5b8e642) | `make test` then `make coverage-report` |
 | CI wall time, all steps | ≤ 30 min aim | 29 min 38 s on this machine kind (formal 29 min 38 s, its pruning proof with the node inputs 1,701 s), with other builds and a synthesis beside it | `.ci/run` |
 
+The parameter sweep with fast nodes decodes every job with every kind off
+and then with every kind on. Its first candidates, measured from the later
+of the last LLR and the last table read to the result, are summarized by N
+in the table below, over the twelve configurations of L and M of each N
+(`make accept-sweep-fast`, seed 1, commit fa9c0ae). Every one of the 72
+configurations is at least as fast with the kinds on.
+
+| N | Candidates | Mean cycles, kinds off | Mean cycles, every kind | Mean budget with fast nodes |
+|---|---|---|---|---|
+| 32 | 161 | 150.2 | 129.7 | 180.5 |
+| 64 | 166 | 238.4 | 176.1 | 219.9 |
+| 128 | 165 | 430.9 | 276.7 | 308.2 |
+| 256 | 157 | 793.3 | 439.7 | 439.2 |
+| 512 | 145 | 1,700.4 | 810.8 | 761.8 |
+| 1,024 | 167 | 2,948.3 | 1,226.9 | 1,079.2 |
+
 ## Known issues
 
 The full list, with reasons, is in `doc/known_issues.rst`.
