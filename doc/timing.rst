@@ -549,6 +549,54 @@ below the aim. The rest of the path is the merge valid register of
 the list state, and the survivor inputs of ``cfy_path``. The ``cfy_lmem``
 row is of the change that was taken out again.
 
+4.7 Shipped RTL
+---------------
+
+``make synth`` was run on the RTL that ships, with the node-end bypass of
+``cfy_psum``, the short-path update beside a decided symbol in ``cfy_lpn``,
+the one-hot slot pairing of ``cfy_ptr`` and the combining read changes of
+``cfy_llrin`` and ``cfy_jobq`` (commit 4ecf250, whose RTL is that of commit
+6ed59ae). The units whose RTL is unchanged since commit d1c6900 were taken
+from that run by their stamps. Its figures are listed in the table below.
+
+=============  =========  ==========  ==========  ========  =====  ==========
+Unit           Cells      WC setup    BC setup    BC hold   Depth  Alone
+=============  =========  ==========  ==========  ========  =====  ==========
+``cfy_seq``    3,313      731.9 ps    1,507.7 ps  28.3 ps   30     390.7 ps
+``cfy_jobq``   80,637     738.7 ps    1,307.1 ps  -0.7 ps   29     564.0 ps
+``cfy_lpn``    92,248     458.9 ps    1,376.9 ps  37.3 ps   36     364.0 ps
+``cfy_mpu``    106,486    402.6 ps    1,347.8 ps  31.6 ps   38     352.0 ps
+``cfy_lmem``   167,468    117.1 ps    1,237.9 ps  2.6 ps    26     725.2 ps
+``cfy_llrin``  247,489    1,082.1 ps  1,408.7 ps  35.8 ps   21     509.3 ps
+``cfy_path``   292,209    305.3 ps    1,268.6 ps  -2.0 ps   43     -198.2 ps
+Total          1,204,233  117.1 ps    643.0 ps    -2.0 ps
+=============  =========  ==========  ==========  ========  =====  ==========
+
+The other units keep the figures of Section 4.1. The worst WC setup slack of
+the design is 117.1 ps, with no TNS, so setup is met everywhere, but two
+groups stay below the aim. ``cfy_lmem`` has 117.1 ps from the merge valid
+register of the L = 4 tree of ``cfy_lpn`` (790 ps there) through ``cfy_seq``
+(485 ps) to the read enables of the LL bank macros (780 ps), the path of
+Section 4.1 with another list size as its start, and 237.4 ps from the end
+FIFO of ``cfy_path`` through ``cfy_seq`` and the partial-sum look-up of
+``cfy_psum`` (998 ps), which now takes a node's codeword beside its write,
+to an operand register of ``cfy_lmem``. That path had 698.2 ps before the
+node-end bypass. ``cfy_path`` has 305.3 ps from the merge valid register of
+``cfy_lpn`` to ``u_ptr.owner_hyp_q``. ``cfy_mpu`` is above the aim
+(402.6 ps), after the one-hot slot pairing shortened the slot registers
+that feed its look-ahead select.
+
+Alone, ``cfy_path`` has -198.2 ps on the port to port path from
+``stage_i`` to ``psum_l1_lo_o``, the node-end bypass, with the 30% port
+budgets on both sides. In the design that path starts at the staging
+register of ``cfy_node`` and ends at an operand register of ``cfy_lmem``,
+and it has 741.7 ps.
+
+The register per consumer that the merge valid register needs was not
+made. Yosys merges flops with the same inputs even with ``keep`` on their
+nets (checked on a two-flop case), so each copy must differ in its logic,
+for example by holding the inverted value.
+
 5. Open timing items
 ====================
 
