@@ -129,16 +129,16 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 961 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind (largest single job +23 cycles), but 41 configurations miss the budget, so the run fails; worst by 589 cycles at N = 1,024, L = 4, M = 1 (seed 1, commit fa9c0ae). Commit d1c6900 missed in 41, worst by 700, with one configuration slower by 0.5 cycles | `make accept-sweep-fast` |
 | Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 154.9 ps on the shipped RTL (commit f3cc1ad), no TNS; below the aim `cfy_lmem` 154.9 ps and `cfy_path` 163.2 ps (from the merge valid register of `cfy_lpn`) and `cfy_mpu` 311.0 ps (look-ahead select from `cfy_path`); `cfy_lpn` 563.6 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,193,374 cells. Release 1.1 had -444.8 ps | `make synth` |
-| Worst setup slack of each unit alone, shipped RTL | ≥ 333 ps aim | `cfy_mpu` 352.0 ps (61.1 ps on release 1.1), `cfy_lpn` 374.8 ps (257.2 ps), `cfy_node` 432.3 ps; below the aim `cfy_path` 141.7 ps (a port path) and `cfy_seq` 317.7 ps; the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) (commit f3cc1ad) | `make synth` (alone column) |
+| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 117.1 ps on the shipped RTL (commit 4ecf250), no TNS; below the aim `cfy_lmem` 117.1 ps (from the merge valid register of `cfy_lpn`) and 237.4 ps (the node-end bypass of the partial-sum look-up), and `cfy_path` 305.3 ps (from the same register of `cfy_lpn`); `cfy_mpu` 402.6 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,204,233 cells. Commit f3cc1ad had 154.9 ps, release 1.1 -444.8 ps | `make synth` |
+| Worst setup slack of each unit alone, shipped RTL | ≥ 333 ps aim | `cfy_mpu` 352.0 ps, `cfy_lpn` 364.0 ps, `cfy_seq` 390.7 ps, `cfy_node` 432.3 ps; below the aim `cfy_path` -198.2 ps (the port to port path of the node-end bypass, 741.7 ps in the design); the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) (commit 4ecf250) | `make synth` (alone column) |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL | `make pnr` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit fa9c0ae) | `make formal` |
-| Mutants killed | 30, at most two waived | 28 killed, 2 waived (m38, m45, both by reasoning) on the 1.2 table, in which m47 and m48 replaced the rows whose lines were gone (commit 5b8e642) | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite of the 1.2 RTL: 99.5% lines, 98.8% branches, 114 of 114 cover points and 93 of 93 required RTL cover properties, of which 72 for the fast nodes (commit 5b8e642) | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 29 min 38 s on this machine kind (formal 29 min 38 s, its pruning proof with the node inputs 1,701 s), with other builds and a synthesis beside it | `.ci/run` |
+| Mutants killed | 30, at most two waived | 45 rows with the 16 of the fast-node lines: 41 killed, 2 proved equivalent by miters (m49, m59), 2 waived by reasoning (m38, m45) (commit 6ed59ae) | `make mutants` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 6ed59ae, with the exclusion of commit 35015ff) | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 33 min 36 s on this machine kind, with a synthesis beside it (commit 6ed59ae) | `.ci/run` |
 
 The parameter sweep with fast nodes decodes every job with every kind off
 and then with every kind on. Its first candidates, measured from the later
@@ -161,11 +161,12 @@ configurations is at least as fast with the kinds on.
 The full list, with reasons, is in `doc/known_issues.rst`.
 
 - The whole design, assembled from its unit netlists (`make synth`), has
-  positive setup slack, but `cfy_lmem` (154.9 ps), `cfy_path` (163.2 ps)
-  and `cfy_mpu` (311.0 ps, after a second attempt at the look-ahead
-  select) are below the 333 ps aim on paths from other units, and BC hold
-  is -2.0 ps on a register to RAM macro path before clock tree synthesis.
-  Alone, `cfy_path` (141.7 ps) and `cfy_seq` (317.7 ps) are below the aim.
+  positive setup slack, but `cfy_lmem` (117.1 ps) and `cfy_path`
+  (305.3 ps) are below the 333 ps aim on paths from the merge valid
+  register of `cfy_lpn`, whose copies per consumer were not made, and BC
+  hold is -2.0 ps on a register to RAM macro path before clock tree
+  synthesis. Alone, `cfy_path` is at -198.2 ps on a port to port path that
+  has 741.7 ps in the design.
 - Fast nodes: no configuration of the parameter sweep is slower with
   every kind on, but the capture of a node's messages (3 cycles after its
   last chunk) is in no budget row and a REP node spends one cycle on its
