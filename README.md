@@ -10,10 +10,13 @@ This is version 1.2 in development, which the ID register reports as
 0x43465912. It adds fast nodes (rate-0, rate-1, REP and SPC subtrees decoded
 inside the list), enabled per kind by the descriptor or the DEF_FAST
 register, and keeps up to eight decode jobs in flight. Fast nodes decode
-bit-exact to the model in the top-level tests and acceptance runs, but
-three rows of their cycle budget are missed and their mutants are not in the
-table, so a job should leave every kind off until both are done. That, the other targets missed and the checks that did not run are in
-the known issues at the end.
+bit-exact to the model in the top-level tests and acceptance runs, and
+their mutants are in the table, killed or proved. At N = 1,024 they take
+the mean of the parameter sweep from 2,948 to 1,227 cycles, but two rows of their cycle
+budget are missed and one configuration (N = 32, L = 8, M = 4) is 0.1
+cycles a candidate slower with every kind on one of two seeds, so a job
+should leave every kind off until both are fixed. That, the other targets
+missed and the checks that did not run are in the known issues at the end.
 
 ## Block diagram
 
@@ -126,7 +129,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, the 2,000 frames of `long_codeword` with every fast-node kind off and then on | ≤ 2,000 cycles | kinds off worst 1,734, mean 1,728.6 cycles, 425 frames fail the CRC; every kind worst 1,296, mean 1,288.8 cycles, 422 fail; bit-exact both ways, frame digest 31f72f6bfee4dfbf (commit 9884695) | `make accept-fast` (`long_codeword_fast`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,035, mean 4,654 cycles; every kind worst 5,930, mean 4,520 cycles; all three frames found in every list both ways (commit f3cc1ad). Commit 9884695 gave 6,006 and 5,003 off, 6,708 and 5,061 on. Each pass has its own threshold, and the lists differ from those of `blind_rate`, because their valid frames must decode both ways | `make accept-fast` (`blind_rate_fast`) |
 | Same lists, early termination off | ≤ 36,000 cycles | kinds off worst 19,447, mean 16,137 cycles; every kind worst 18,887, mean 15,672 cycles (commit 9884695) | `make accept-fast` (`blind_rate_full_fast`) |
-| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 961 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind (largest single job +23 cycles), but 41 configurations miss the budget, so the run fails; worst by 589 cycles at N = 1,024, L = 4, M = 1 (seed 1, commit fa9c0ae). Commit d1c6900 missed in 41, worst by 700, with one configuration slower by 0.5 cycles | `make accept-sweep-fast` |
+| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 961 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind (largest single job +23 cycles), but 41 configurations miss the budget, so the run fails; worst by 589 cycles at N = 1,024, L = 4, M = 1 (seed 1, commit fa9c0ae). Seed 2: 955 measured, 42 over the budget, worst by 647 cycles, and (32, 8, 4) slower by 0.1 cycles a candidate. Commit d1c6900 missed in 41, worst by 700, with one configuration slower by 0.5 cycles | `make accept-sweep-fast` |
 | Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 117.1 ps on the shipped RTL (commit 4ecf250), no TNS; below the aim `cfy_lmem` 117.1 ps (from the merge valid register of `cfy_lpn`) and 237.4 ps (the node-end bypass of the partial-sum look-up), and `cfy_path` 305.3 ps (from the same register of `cfy_lpn`); `cfy_mpu` 402.6 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,204,233 cells. Commit f3cc1ad had 154.9 ps, release 1.1 -444.8 ps | `make synth` |
@@ -145,7 +148,8 @@ and then with every kind on. Its first candidates, measured from the later
 of the last LLR and the last table read to the result, are summarized by N
 in the table below, over the twelve configurations of L and M of each N
 (`make accept-sweep-fast`, seed 1, commit fa9c0ae). Every one of the 72
-configurations is at least as fast with the kinds on.
+configurations is at least as fast with the kinds on with seed 1, and with
+seed 2 all but (32, 8, 4), which is 0.1 cycles a candidate slower.
 
 | N | Candidates | Mean cycles, kinds off | Mean cycles, every kind | Mean budget with fast nodes |
 |---|---|---|---|---|
