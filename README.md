@@ -12,8 +12,9 @@ inside the list), enabled per kind by the descriptor or the DEF_FAST
 register, and keeps up to eight decode jobs in flight. Fast nodes decode
 bit-exact to the model in the top-level tests and acceptance runs, and
 their mutants are in the table, killed or proved. At N = 1,024 they take
-the mean of the parameter sweep from 2,948 to 1,227 cycles, but two rows of their cycle
-budget are missed and one configuration (N = 32, L = 8, M = 4) is 0.1
+the mean of the parameter sweep from 2,948 to 1,227 cycles, but their
+budget rows are missed in 41 of 72 configurations and one configuration
+(N = 32, L = 8, M = 4) is 0.1
 cycles a candidate slower with every kind on one of two seeds, so a job
 should leave every kind off until both are fixed. That, the other targets
 missed and the checks that did not run are in the known issues at the end.
