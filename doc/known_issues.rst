@@ -12,9 +12,11 @@ Comfrey-SCL Known Issues
 Every test of ``make test`` passes, and no test is listed as a known
 failure (Section 4). Fast nodes decode bit-exact to the model in
 ``tb_fast_sweep``, ``tb_fast_cases`` and ``tb_fast_jobs`` on seeds 1 to 6
-and in the acceptance runs. In the parameter sweep with every kind no
-configuration is slower than with every kind off, but the fast-node budget
-rows are still missed in 41 of 72 configurations (Section 2). The items below are
+and in the acceptance runs. In the parameter sweep one configuration
+(N = 32, L = 8, M = 4) is 0.1 cycles a candidate slower with every kind
+than with every kind off on seed 2, none on seed 1, and the fast-node budget
+rows are missed in 41 of 72 configurations (Section 2), so a job should
+leave every kind off until both are fixed. The items below are
 targets not yet met, work not yet done, and weaknesses found by review, by
 the benches and by the runs named. Each line gives the item and its reason.
 
@@ -35,29 +37,33 @@ table below with the best figure measured.
    * - Clock at the slow corner, whole design assembled from the unit
        netlists
      - 450 MHz (2,222 ps), no negative slack, 333 ps aim in every group
-     - 154.9 ps worst WC setup slack, BC hold -2.0 ps, on the shipped RTL
-       (commit f3cc1ad, ``make synth``)
-     - Setup is positive in every group. Three groups are below the aim,
-       each on a path from another unit: ``cfy_lmem`` 154.9 ps and
-       ``cfy_path`` 163.2 ps from the merge valid register of ``cfy_lpn``
-       (seven buffers on it, and one AND3x1 driving the read enables of the
-       LL bank macros), and ``cfy_mpu`` 311.0 ps on the look-ahead select
-       from the slot registers of ``cfy_ptr``. The ``cfy_mpu`` group was
-       -77.1 ps on release 1.1 and 128.2 ps on commit 9884695, and this is
-       the best figure after the second attempt at the look-ahead select
-       (Timing, Section 4.1). The BC hold misses of ``cfy_path`` (-2.0 ps)
-       and ``cfy_jobq`` (-0.8 ps) are register to RAM macro paths with
-       ideal clocks, which hold fixing after clock tree synthesis would
-       treat; no layout of these units was made.
+     - 117.1 ps worst WC setup slack, BC hold -2.0 ps, on the shipped RTL
+       (commit 4ecf250, ``make synth``)
+     - Setup is positive in every group. ``cfy_lmem`` (117.1 ps) and
+       ``cfy_path`` (305.3 ps) are below the aim on paths from the merge
+       valid register of ``cfy_lpn``, whose buffer tree takes about 790 ps
+       because it also selects the survivor, PM and offset outputs of the
+       list state. The one-hot slot pairing of ``cfy_ptr`` took ``cfy_path``
+       from 163.2 to 305.3 ps and ``cfy_mpu`` from 311.0 to 402.6 ps. A read
+       enable of the LL banks taken off the op valid was tried and taken out
+       again (-649.2 ps). A copy of the register per consumer was not made
+       (Timing, Sections 4.6 and 4.7). ``cfy_lmem`` also has 237.4 ps on the
+       partial-sum look-up, which the node-end bypass of ``cfy_psum``
+       lengthened from 698.2 ps. The BC hold misses of ``cfy_path``
+       (-2.0 ps) and ``cfy_jobq`` (-0.7 ps) are register to RAM macro paths
+       with ideal clocks, which hold fixing after clock tree synthesis
+       would treat.
    * - Slack before placement
      - 333 ps (15%) in every unit alone
-     - ``cfy_path`` 141.7 ps and ``cfy_seq`` 317.7 ps alone on the shipped
-       RTL; every other unit 352.0 ps (``cfy_mpu``) or more (``make synth``,
-       the alone column)
-     - ``cfy_path`` misses on a port path alone, with the 30% port budgets
-       of the timing notes on both sides. ``cfy_seq`` misses on the port to
-       port path from ``surv_info_i`` to ``sym_req_valid_o``. Neither was
-       changed for it this time.
+     - ``cfy_path`` -198.2 ps alone on the shipped RTL; every other unit
+       352.0 ps (``cfy_mpu``) or more (``make synth``, the alone column)
+     - ``cfy_path`` misses on the port to port path of the node-end bypass,
+       from ``stage_i`` to ``psum_l1_lo_o``, with the 30% port budgets of
+       the timing notes on both sides. In the design the path runs from the
+       staging register of ``cfy_node`` to an operand register of
+       ``cfy_lmem`` and has 741.7 ps. ``cfy_seq`` is at 390.7 ps alone, and
+       its port to port path from ``surv_info_i`` to ``sym_req_valid_o``
+       had 560.2 ps in the design on commit d1c6900.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
      - ``param_sweep_fast`` (``make accept-sweep-fast``, seed 1, commit
