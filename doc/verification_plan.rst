@@ -800,6 +800,22 @@ slower with every kind, by 0.4 and 0.3 cycles a candidate, and 43
 configurations over the budget, worst by 774 cycles. At L = 8 and M = 4
 only rate-0 and REP nodes are decoded fast (Specification, Section 4.9).
 
+On the RTL of commit fa9c0ae, with the first op after a node in the cycle
+after its survivors and the short-path update beside a decided symbol,
+param_sweep_fast gives the figures listed in the table below. Both seeds
+decode every candidate exactly in both passes.
+
+=============================================  ================================  ================================
+Figure                                         Seed 1                            Seed 2
+=============================================  ================================  ================================
+First candidates measured in both passes       961, in all 72 configurations     955, in all 72 configurations
+Configurations over the budget, every kind     41, worst -589 cycles (job 776,   42, worst -647 cycles (job 332,
+                                               N = 1,024, L = 4, M = 1)          N = 1,024, L = 4, M = 1)
+Configurations slower with every kind          none                              (32, 8, 4), by 0.1 cycles a
+                                                                                 candidate
+Largest excess of one job, every kind          23 cycles (job 53)                10 cycles (job 902)
+=============================================  ================================  ================================
+
 param_sweep on the RTL of commit d1c6900 (``+frames=1000``, as in
 ``make accept``) passes, with 1,394 candidates exact and 961 first
 candidates measured in all 72 configurations, none over the budget, and a
