@@ -141,8 +141,8 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit fa9c0ae) | `make formal` |
 | Mutants killed | 30, at most two waived | 45 rows with the 16 of the fast-node lines: 41 killed, 2 proved equivalent by miters (m49, m59), 2 waived by reasoning (m38, m45) (commit 6ed59ae) | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 6ed59ae, with the exclusion of commit 35015ff) | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 33 min 36 s on this machine kind, with a synthesis beside it (commit 6ed59ae) | `.ci/run` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 35015ff) | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 29 min 19 s on this machine kind, every step passing, 98 tests (commit 35015ff); 33 min 36 s with a synthesis beside it on commit 6ed59ae, whose coverage step failed on an exclusion line moved by the scheduler change | `.ci/run` |
 
 The parameter sweep with fast nodes decodes every job with every kind off
 and then with every kind on. Its first candidates, measured from the later
