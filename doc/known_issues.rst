@@ -276,10 +276,10 @@ equivalent by a miter against their unit under the neighbours' protocol.
 - The lpn unit bench and the decode core rely on the scheduler never sending
   an M = 1 symbol in the cycle in which the previous all-frozen update is
   released, because ``cfy_lpn_rank`` then takes the two-cycle path.
-- ``.ci/run`` took 33 min 16 s for release 1.1, above the 30-minute aim,
-  with the whole-design synthesis, two layouts and acceptance runs beside it
-  on the same machine. It has not been timed on an idle machine since
-  release 1.0 (25 min 31 s).
+- ``.ci/run`` took 29 min 19 s on the shipped RTL (commit 35015ff), close
+  to the 30-minute aim, and 33 min 36 s on commit 6ed59ae with the end of a
+  whole-design synthesis beside it. On a machine of two cores it would take
+  several times as long.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
