@@ -278,8 +278,8 @@ equivalent by a miter against their unit under the neighbours' protocol.
   released, because ``cfy_lpn_rank`` then takes the two-cycle path.
 - ``.ci/run`` took 29 min 19 s on the shipped RTL (commit 35015ff), close
   to the 30-minute aim, and 33 min 36 s on commit 6ed59ae with the end of a
-  whole-design synthesis beside it. On a machine of two cores it would take
-  several times as long.
+  whole-design synthesis beside it, both on eight cores. It was not timed on
+  a machine of two cores, where its four chains share a quarter of them.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
