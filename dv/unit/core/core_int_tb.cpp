@@ -170,21 +170,27 @@ struct Candidate {
   cfy::Trace trace;
 };
 
-// List decoding of a noisy candidate by the reference model, at the
-// candidate's own L, M and q. With early set, the threshold lies below the
-// final offset, and the model says whether the candidate stops.
-void model_expect(Candidate& c, std::mt19937_64& rng, bool early) {
-  cfy::CodeParams cp;
+// Code and list parameters of a candidate for the reference model, with the
+// identity sub-block map and E = N
+void model_params(const Candidate& c, cfy::CodeParams& cp, cfy::ListParams& lp) {
   cp.n_log2 = c.n;
   cp.k = c.k;
   cp.e = 1 << c.n;
   cp.frozen.assign(c.frozen.begin(), c.frozen.end());
   for (int i = 0; i < 32; i++) cp.map[i] = uint8_t(i);
-  cfy::ListParams lp;
   lp.l = 1 << c.l;
   lp.m = 1 << c.m;
   lp.q = c.q;
   lp.fast = uint8_t(c.fast);
+}
+
+// List decoding of a noisy candidate by the reference model, at the
+// candidate's own L, M and q. With early set, the threshold lies below the
+// final offset, and the model says whether the candidate stops.
+void model_expect(Candidate& c, std::mt19937_64& rng, bool early) {
+  cfy::CodeParams cp;
+  cfy::ListParams lp;
+  model_params(c, cp, lp);
   cfy::DecResult r = cfy::decode_fixed(cp, lp, c.y);
   c.et_threshold = 0;
   if (early && r.offset >= 2) {
@@ -939,16 +945,8 @@ Candidate case_candidate(const SweepCase& sc) {
   c.y = sc.llr;
   c.u.assign(1 << sc.n, 0);
   cfy::CodeParams cp;
-  cp.n_log2 = c.n;
-  cp.k = c.k;
-  cp.e = 1 << c.n;
-  cp.frozen.assign(c.frozen.begin(), c.frozen.end());
-  for (int i = 0; i < 32; i++) cp.map[i] = uint8_t(i);
   cfy::ListParams lp;
-  lp.l = 1 << c.l;
-  lp.m = 1 << c.m;
-  lp.q = c.q;
-  lp.fast = uint8_t(c.fast);
+  model_params(c, cp, lp);
   lp.et_threshold = sc.et;
   cfy::DecResult r = cfy::decode_fixed(cp, lp, c.y, &c.trace);
   c.et_threshold = sc.et;
