@@ -440,11 +440,11 @@ beats in end order.
 4.9 Fast nodes in the scheduler
 -------------------------------
 
-``cfy_mask`` keeps the class of every aligned node of 2 to 512 positions
-beside each frozen-set half, 2 × 1,022 entries of 3 bits in flops. The
-classes of nodes up to 128 positions are computed from each table row as it
-is written, and those of 256 and 512 positions from the classes of their
-rows, so classing costs no decode cycle. A node is rate-0 or rate-1 when both
+``cfy_mask`` classes every aligned node of 2 to 512 positions of each
+frozen-set half. The classes of nodes up to 128 positions are computed from
+each table row as it is written and kept in flops, 2 × 1,016 entries of 3
+bits. Those of 256 and 512 positions are formed at each look-up from the
+stored classes of their rows, so classing costs no decode cycle. A node is rate-0 or rate-1 when both
 of its halves are, REP when its left half is rate-0 and its right half REP,
 and SPC when its left half is SPC and its right half rate-1. A node of two
 positions whose first position alone is frozen is classed REP.
