@@ -93,6 +93,8 @@ gate_space     := $() $()
 
 # cfy_seq stays RTL in the core bench, which reads its cycle counter by name.
 # The core bench draws N up to 1,024 and L up to 8, so it runs at full size.
+# It is built here without its fast nodes (CORE_INT_FAST) and then holds no
+# cfy_node.
 GATE_CORE_UNITS = cfy_crc cfy_lmem cfy_lpn cfy_mask cfy_mpu cfy_path
 GATE_PATH_UNITS = cfy_crc cfy_path
 
@@ -183,7 +185,7 @@ gate-path:
 # alone, as the reference for the same tests and seeds. cfy_top itself stays
 # RTL, so that the package parameters of dv/tb/tb_public.vlt stay readable.
 GATE_TOP_UNITS = cfy_regs cfy_jobq cfy_llrin cfy_pcms cfy_seq cfy_lmem cfy_mpu cfy_mask cfy_lpn \
-                 cfy_path cfy_crc cfy_enc
+                 cfy_path cfy_crc cfy_node cfy_enc
 GATE_TOP_TESTS ?= gate_top
 GATE_TOP_NAME   = $(or $(subst $(gate_space),-,$(sort $(NETLIST_UNITS))),rtl)
 GATE_TOP_DIR    = $(GATE_DIR)/top/$(FLOW_VARIANT)-$(GATE_TOP_NAME)-$(GATE_STAGE)

@@ -5,6 +5,7 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <string>
 
@@ -100,6 +101,52 @@ EncJob gate_enc_job(Rng& rng, int n_log2, int crc_len, cfy::RrMode mode) {
   return job;
 }
 
+// Fast-node kinds by the names of the scoreboard's cover points
+struct GateKind {
+  cfy::NodeClass cls;
+  uint8_t        flag;
+  const char*    name;
+};
+
+const GateKind kGateKinds[] = {{cfy::NodeClass::Rate0, cfy::kFastRate0, "rate-0"},
+                               {cfy::NodeClass::Rate1, cfy::kFastRate1, "rate-1"},
+                               {cfy::NodeClass::Rep, cfy::kFastRep, "REP"},
+                               {cfy::NodeClass::Spc, cfy::kFastSpc, "SPC"}};
+
+std::string list_name(int l_log2, int m_log2) {
+  return " L" + std::to_string(1 << l_log2) + " M" + std::to_string(1 << m_log2);
+}
+
+cfy::DecResult gate_model(const CandSpec& cand, const JobParams& params, cfy::Trace* trace = nullptr) {
+  cfy::CodeParams cp = Scoreboard::code_params(cand, params);
+  auto            rx = cfy::rate_recover(cp, cand.llr, nullptr);
+  return cfy::decode_fixed(cp, Scoreboard::list_params(params), rx.llr, trace);
+}
+
+// Nodes the model decodes fast in the job's code
+std::vector<cfy::FastNode> gate_nodes(const DecJob& job) {
+  return cfy::fast_nodes(Scoreboard::code_params(job.cands.front(), job.params),
+                         Scoreboard::list_params(job.params));
+}
+
+// A noisy and a noiseless candidate of one code with nodes of every kind
+// that fits the list, drawn again until the model decodes a node of each
+// enabled kind fast
+DecJob gate_fast_job(Rng& rng, int n_log2, int l_log2, int m_log2, int q, uint8_t kinds) {
+  for (int tries = 0;; ++tries) {
+    TB_CHECK(tries < 40, "gate_top: no code with fast nodes of kinds 0x%x at N %d%s", kinds, 1 << n_log2,
+             list_name(l_log2, m_log2).c_str());
+    cfy::CodeParams cp = node_code(rng, n_log2, l_log2, m_log2, 11);
+    DecJob          job;
+    job.cands       = {make_candidate(cp, 2.0, rng), make_candidate(cp, 100.0, rng)};
+    job.params      = job_params(l_log2, m_log2, q, cp);
+    job.params.fast = kinds;
+    uint8_t found   = 0;
+    for (const auto& node : gate_nodes(job)) found |= cfy::fast_flag(node.cls);
+    if (found == kinds) return job;
+  }
+}
+
 }  // namespace
 
 // The middle candidate of a job is noisy, and in every second job it is
@@ -157,7 +204,80 @@ TB_TEST(gate_top) {
     auto got = env.sb.read_payload(list[0].cands[0].result_addr, static_cast<int>(enc.payload.size()));
     TB_CHECK(got == enc.payload, "gate_top: encode job %d decoded back to a different payload", j);
   }
+
+  // Fast nodes. Their frames come from a generator of their own, so that
+  // they do not follow the cycles of the runs before them.
+  Rng                 stimulus = frame_rng(g_seed, 0);
+  std::vector<DecJob> fast_jobs;
+  for (auto [n_log2, l_log2, m_log2, q] : {std::array<int, 4>{kGateNmaxLog2, kGateLmaxLog2, 1, 2},
+                                           std::array<int, 4>{7, 1, 2, 16}}) {
+    fast_jobs.push_back(gate_fast_job(stimulus, n_log2, l_log2, m_log2, q, cfy::kFastAll));
+    for (const auto& kind : kGateKinds) points.push_back(std::string("fast ") + kind.name + list_name(l_log2, m_log2));
+  }
+
+  // One kind alone, each at a list and symbol size of its own
+  const int alone[4][4] = {{7, 0, 2, 3}, {kGateNmaxLog2, 1, 1, 4}, {6, kGateLmaxLog2, 0, 2}, {kGateNmaxLog2, 0, 0, 1}};
+  for (int k = 0; k < 4; ++k) {
+    const auto& size = alone[k];
+    fast_jobs.push_back(gate_fast_job(stimulus, size[0], size[1], size[2], size[3], kGateKinds[k].flag));
+    points.push_back(std::string("fast ") + kGateKinds[k].name + list_name(size[1], size[2]));
+  }
+
+  // Early termination at the end of a node, the noisy candidate stopping
+  uint32_t threshold = 0;
+  DecJob   node_stop;
+  for (int tries = 0; threshold == 0; ++tries) {
+    TB_CHECK(tries < 40, "gate_top: no node end to stop at");
+    node_stop = gate_fast_job(stimulus, 7, 1, 0, 2, cfy::kFastAll);
+    threshold = node_end_threshold(node_stop.cands[0], node_stop.params, stimulus);
+  }
+  node_stop.params.et = threshold;
+  cfy::Trace     trace;
+  cfy::DecResult stop = gate_model(node_stop.cands[0], node_stop.params, &trace);
+  TB_CHECK(stop.early_term && !trace.nodes.empty() && trace.nodes.back().early_term,
+           "gate_top: threshold %u does not stop the model at a node end", threshold);
+  fast_jobs.push_back(node_stop);
+
+  uint64_t stops_before = env.sb.cover["status 2"];
+  uint64_t by_kind[4]   = {};
+  for (const auto& job : fast_jobs) {
+    for (const auto& node : gate_nodes(job)) by_kind[static_cast<int>(node.cls) - 1] += job.cands.size();
+  }
+  run_decode(env, fast_jobs, 2);
+
+  // Early termination of a walked decode, the threshold taken from DEF_ET
+  DecJob walk_stop;
+  for (int tries = 0; walk_stop.params.et == 0; ++tries) {
+    TB_CHECK(tries < 40, "gate_top: no walked decode to stop");
+    cfy::CodeParams cp = make_code(gate_choice(stimulus, kGateNmaxLog2, 6, static_cast<uint32_t>(stimulus.bits(32)),
+                                               cfy::RrMode::Repeat),
+                                   stimulus);
+    walk_stop.cands    = {make_candidate(cp, 0.0, stimulus), make_candidate(cp, 100.0, stimulus)};
+    walk_stop.params   = job_params(1, 1, 3, cp);
+    uint32_t offset    = gate_model(walk_stop.cands[0], walk_stop.params).offset;
+    JobParams stopped  = walk_stop.params;
+    stopped.et         = offset / 2;
+    if (offset >= 4 && gate_model(walk_stop.cands[0], stopped).early_term) walk_stop.params.et = stopped.et;
+  }
+  JobParams defaults;
+  defaults.et = walk_stop.params.et;
+  env.fw.write_defaults(defaults, Firmware::kDefEt);
+  walk_stop.params.et  = 0;
+  walk_stop.use_def_et = true;
+  std::vector<DecJob> walk = {walk_stop};
+  run_decode(env, walk, 1);
+  defaults.et = 0;
+  env.fw.write_defaults(defaults, Firmware::kDefEt);
   check_counters(env);
+
+  uint64_t stops = env.sb.cover["status 2"] - stops_before;
+  std::printf("gate_top: %zu fast-node jobs and 1 walked job with early termination, %" PRIu64
+              " early terminations; nodes decoded fast in the model: rate-0 %" PRIu64 ", rate-1 %" PRIu64
+              ", REP %" PRIu64 ", SPC %" PRIu64 "\n",
+              fast_jobs.size(), stops, by_kind[0], by_kind[1], by_kind[2], by_kind[3]);
+  TB_CHECK(stops >= 2, "gate_top: %" PRIu64 " early terminations, where two candidates stop in the model", stops);
+  points.push_back("fast early termination right after a node");
+  points.push_back("status 2");
 
   for (int n_log2 = 5; n_log2 <= kGateNmaxLog2; ++n_log2) {
     points.push_back("N " + std::to_string(1 << n_log2));
@@ -170,7 +290,8 @@ TB_TEST(gate_top) {
 
   std::printf("gate_top: %zu decode jobs and 3 encode jobs, %" PRIu64 " CRC passes, %" PRIu64
               " CRC failures, %" PRIu64 " early terminations\n",
-              jobs.size(), env.sb.cover["status 0"], env.sb.cover["status 1"], env.sb.cover["status 2"]);
+              jobs.size() + fast_jobs.size() + walk.size(), env.sb.cover["status 0"], env.sb.cover["status 1"],
+              env.sb.cover["status 2"]);
 }
 
 }  // namespace tb

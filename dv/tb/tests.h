@@ -77,4 +77,11 @@ Counters read_counters(Env& env);
 void     check_counters(Env& env);
 void     print_rate(const char* what, const RunStats& stats);
 
+// Code with nodes of every kind, half of them planted (tests_fast.cpp)
+cfy::CodeParams node_code(Rng& rng, int n_log2, int l_log2, int m_log2, int crc_len);
+
+// Threshold that stops the candidate at the end of one of its nodes, zero
+// when there is none (tests_fast.cpp)
+uint32_t node_end_threshold(const CandSpec& cand, const JobParams& params, Rng& rng, bool inside = false);
+
 }  // namespace tb

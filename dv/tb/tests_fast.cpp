@@ -328,10 +328,11 @@ CandSpec styled_candidate(const cfy::CodeParams& cp, int style, Rng& rng) {
   return cand;
 }
 
+}  // namespace
+
 // Threshold that stops the candidate at the end of one of its nodes: the
 // offset before the node, for a node that raises it. Zero when there is none.
-uint32_t node_end_threshold(const CandSpec& cand, const JobParams& params, Rng& rng,
-                            bool inside = false) {
+uint32_t node_end_threshold(const CandSpec& cand, const JobParams& params, Rng& rng, bool inside) {
   JobParams full = params;
   full.et        = 0;
   cfy::Trace trace;
@@ -344,6 +345,8 @@ uint32_t node_end_threshold(const CandSpec& cand, const JobParams& params, Rng& 
   }
   return thresholds.empty() ? 0 : rng.pick(thresholds);
 }
+
+namespace {
 
 // ============================================================================
 // Cover points
@@ -782,6 +785,8 @@ int add_bit_decision(std::vector<DecJob>& jobs, Rng& rng) {
   return differ;
 }
 
+}  // namespace
+
 // ============================================================================
 // Jobs around fast nodes (fast_jobs)
 // ============================================================================
@@ -794,6 +799,8 @@ cfy::CodeParams node_code(Rng& rng, int n_log2, int l_log2, int m_log2, int crc_
   set_crc(cp, std::min(crc_len, cp.k - 1), rng);
   return cp;
 }
+
+namespace {
 
 // Fixed latencies and no stalls or gaps, so that a job run twice takes the
 // same cycles
