@@ -737,22 +737,90 @@ logic of the netlists and their reset, not their timing.
 around the reduced ``cfy_top`` with the named units taken from their reduced
 netlists (``make synth-unit UNIT=name REDUCED=1``) and every other module
 from the RTL, then runs the test ``gate_top`` of ``dv/gate/tests_gate.cpp``.
-The test decodes nine jobs of three candidates, one job at each L of 1, 2
-and 4 for each M of 1, 2 and 4, with N from 32 to 256 in every rate-recovery
-mode and CRC lengths of 6, 11 and 16. The first and last candidates of a job
-are noiseless, and the middle one is noisy at an Es/N0 of 2 dB or, in every
-second job, noise alone. Three encode jobs follow, one per rate-recovery
-mode, and each is decoded back at L = 4. The scoreboard compares every
-result record, status word, encoded packet and counter with the model, as
-in the RTL runs. With ``NETLIST_UNITS`` empty the same build is made of the
-RTL alone, as the reference.
+Any of the 13 units that ``cfy_top`` instantiates can be named. With
+``NETLIST_UNITS`` empty the same build is made of the RTL alone, as the
+reference.
 
-The builds are listed in the table below. All netlists are of the RTL of
-commit 181207e, synthesized before placement, and every build ran the test
-at seeds 1 to 10. Build time and memory were measured on a machine shared
-with other runs, with the number of compiler jobs given, and the memory is
-the peak of the whole build. Every one of the twelve units runs as a
-netlist in exactly one build.
+The test first decodes nine jobs of three candidates, one job at each L of
+1, 2 and 4 for each M of 1, 2 and 4, with N from 32 to 256 in every
+rate-recovery mode and CRC lengths of 6, 11 and 16. The first and last
+candidates of a job are noiseless, and the middle one is noisy at an Es/N0
+of 2 dB or, in every second job, noise alone. Three encode jobs follow, one
+per rate-recovery mode, and each is decoded back at L = 4. No fast-node
+kind is enabled in these jobs.
+
+Eight jobs of two candidates follow, which decode fast nodes and stop
+early. They are listed in the table below. A fast-node job has a noisy
+candidate at an Es/N0 of 2 dB and a noiseless one, on a code with E = N
+whose frozen set holds a node of every kind that fits the job's list. The
+code is drawn again until the model decodes a node of each enabled kind
+fast. The kinds are set by the descriptor flags (Interface, Section 5.1).
+Each job that enables a kind alone has a list and symbol size that no
+other job has, so that the cover point of the kind at that size is reached
+by that job only.
+
+===  ===  =  =  ==  ========  ===============================================
+Job  N    L  M  q   Kinds     Early-termination threshold
+===  ===  =  =  ==  ========  ===============================================
+1    256  4  2  2   All four  Off
+2    128  2  4  16  All four  Off
+3    128  1  4  3   Rate-0    Off
+4    256  2  2  4   Rate-1    Off
+5    64   4  1  2   REP       Off
+6    256  1  1  1   SPC       Off
+7    128  2  1  2   All four  Descriptor, the offset before a node of the
+                              noisy candidate that raises it
+8    256  2  2  3   None      DEF_ET, half the final offset of the noisy
+                              candidate at 0 dB
+===  ===  =  =  ==  ========  ===============================================
+
+The noisy candidate of job 7 therefore stops at the end of that node
+(Specification, Section 4.9.2), and that of job 8 after a walked symbol.
+The descriptor threshold of job 8 is zero, so that only the DEF_ET register
+can stop it, and DEF_ET is cleared after the job. The noiseless candidates
+keep an offset of 0 and do not stop. The model is run on both stopping
+candidates before they are sent, and the test fails if it does not stop
+them.
+
+The scoreboard compares every result record, status word, encoded packet
+and counter with the model, as in the RTL runs. Its cover points are taken
+from the model's decode of each checked candidate. The test fails unless
+the point of each kind at the sizes of jobs 1 to 6, an early termination at
+a node end and the early-termination status are reached, and it prints the
+number of early terminations and of the nodes decoded fast in the model by
+kind.
+
+The reference build of commit c4685c0 passes at seeds 1 to 10, bit for bit,
+with the results listed in the table below. It was run as
+``make gate-top REDUCED=1 NETLIST_UNITS= GATE_JOBS=2 GATE_SEED=n``. Every
+seed decodes 46 candidates, 30 in the first jobs and 16 in the fast-node
+and stopping jobs, of which 2 stop early. The cycles are those of the whole
+test from reset, and a run takes about 1 s.
+
+====  ======  ==========  ============  ==================
+Seed  Cycles  CRC passes  CRC failures  Early terminations
+====  ======  ==========  ============  ==================
+1     15,958  38          6             2
+2     15,782  37          7             2
+3     15,533  37          7             2
+4     16,277  38          6             2
+5     15,251  37          7             2
+6     15,878  38          6             2
+7     16,414  37          7             2
+8     16,213  37          7             2
+9     16,267  38          6             2
+10    16,247  37          7             2
+====  ======  ==========  ============  ==================
+
+The netlist builds are listed in the table below. They ran the earlier
+form of the test, the nine jobs and three encode jobs alone, and have not
+been repeated with the fast-node and stopping jobs. All netlists are of
+the RTL of commit 181207e, synthesized before placement, and every build
+ran the test at seeds 1 to 10. Build time and memory were measured on a
+machine shared with other runs, with the number of compiler jobs given,
+and the memory is the peak of the whole build. Each of the twelve units
+other than ``cfy_node``, which the harness did not yet take from a
+netlist, runs as a netlist in exactly one build.
 
 ==========  ========================  ================  ====  ==========  ======  ======
 Build       Netlists                  Cells (flops)     Jobs  Build time  Memory  Result
@@ -793,9 +861,9 @@ of the RTL units stay on. The netlists keep the RAM macros of synthesis
 and 3 fakeregfile_128x64 in ``cfy_jobq``), and these are simulated from the
 behavioral models of ``syn/gen_macro_stubs.py``. Verilator is two-state,
 and flops without reset start from random values (``+verilator+rand+reset+2``),
-so X propagation is not checked by these runs. No early termination, soft
-combining, abort or bus error is driven by ``gate_top``, and no placed or
-routed netlist has been run.
+so X propagation is not checked by these runs. No soft combining, abort or
+bus error is driven by ``gate_top``, and the fast-node kinds are never taken
+from DEF_FAST. No placed or routed netlist has been run.
 
 ``make gate-core NETLIST_UNITS="cfy_crc cfy_mask"`` builds the decode-core
 integration bench (``dv/unit/core``) with those units taken from their
