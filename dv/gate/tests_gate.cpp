@@ -5,7 +5,6 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
-#include <array>
 #include <cinttypes>
 #include <string>
 
@@ -113,6 +112,14 @@ const GateKind kGateKinds[] = {{cfy::NodeClass::Rate0, cfy::kFastRate0, "rate-0"
                                {cfy::NodeClass::Rep, cfy::kFastRep, "REP"},
                                {cfy::NodeClass::Spc, cfy::kFastSpc, "SPC"}};
 
+// Code size and list of a fast-node job
+struct GateShape {
+  int n_log2;
+  int l_log2;
+  int m_log2;
+  int q;
+};
+
 std::string list_name(int l_log2, int m_log2) {
   return " L" + std::to_string(1 << l_log2) + " M" + std::to_string(1 << m_log2);
 }
@@ -132,14 +139,14 @@ std::vector<cfy::FastNode> gate_nodes(const DecJob& job) {
 // A noisy and a noiseless candidate of one code with nodes of every kind
 // that fits the list, drawn again until the model decodes a node of each
 // enabled kind fast
-DecJob gate_fast_job(Rng& rng, int n_log2, int l_log2, int m_log2, int q, uint8_t kinds) {
+DecJob gate_fast_job(Rng& rng, const GateShape& shape, uint8_t kinds) {
   for (int tries = 0;; ++tries) {
-    TB_CHECK(tries < 40, "gate_top: no code with fast nodes of kinds 0x%x at N %d%s", kinds, 1 << n_log2,
-             list_name(l_log2, m_log2).c_str());
-    cfy::CodeParams cp = node_code(rng, n_log2, l_log2, m_log2, 11);
+    TB_CHECK(tries < 40, "gate_top: no code with fast nodes of kinds 0x%x at N %d%s", kinds, 1 << shape.n_log2,
+             list_name(shape.l_log2, shape.m_log2).c_str());
+    cfy::CodeParams cp = node_code(rng, shape.n_log2, shape.l_log2, shape.m_log2, 11);
     DecJob          job;
     job.cands       = {make_candidate(cp, 2.0, rng), make_candidate(cp, 100.0, rng)};
-    job.params      = job_params(l_log2, m_log2, q, cp);
+    job.params      = job_params(shape.l_log2, shape.m_log2, shape.q, cp);
     job.params.fast = kinds;
     uint8_t found   = 0;
     for (const auto& node : gate_nodes(job)) found |= cfy::fast_flag(node.cls);
@@ -209,18 +216,20 @@ TB_TEST(gate_top) {
   // they do not follow the cycles of the runs before them.
   Rng                 stimulus = frame_rng(g_seed, 0);
   std::vector<DecJob> fast_jobs;
-  for (auto [n_log2, l_log2, m_log2, q] : {std::array<int, 4>{kGateNmaxLog2, kGateLmaxLog2, 1, 2},
-                                           std::array<int, 4>{7, 1, 2, 16}}) {
-    fast_jobs.push_back(gate_fast_job(stimulus, n_log2, l_log2, m_log2, q, cfy::kFastAll));
-    for (const auto& kind : kGateKinds) points.push_back(std::string("fast ") + kind.name + list_name(l_log2, m_log2));
+  const GateShape     every[]  = {{kGateNmaxLog2, kGateLmaxLog2, 1, 2}, {7, 1, 2, 16}};
+  for (const GateShape& shape : every) {
+    fast_jobs.push_back(gate_fast_job(stimulus, shape, cfy::kFastAll));
+    for (const auto& kind : kGateKinds) {
+      points.push_back(std::string("fast ") + kind.name + list_name(shape.l_log2, shape.m_log2));
+    }
   }
 
   // One kind alone, each at a list and symbol size of its own
-  const int alone[4][4] = {{7, 0, 2, 3}, {kGateNmaxLog2, 1, 1, 4}, {6, kGateLmaxLog2, 0, 2}, {kGateNmaxLog2, 0, 0, 1}};
+  const GateShape alone[] = {
+      {7, 0, 2, 3}, {kGateNmaxLog2, 1, 1, 4}, {6, kGateLmaxLog2, 0, 2}, {kGateNmaxLog2, 0, 0, 1}};
   for (int k = 0; k < 4; ++k) {
-    const auto& size = alone[k];
-    fast_jobs.push_back(gate_fast_job(stimulus, size[0], size[1], size[2], size[3], kGateKinds[k].flag));
-    points.push_back(std::string("fast ") + kGateKinds[k].name + list_name(size[1], size[2]));
+    fast_jobs.push_back(gate_fast_job(stimulus, alone[k], kGateKinds[k].flag));
+    points.push_back(std::string("fast ") + kGateKinds[k].name + list_name(alone[k].l_log2, alone[k].m_log2));
   }
 
   // Early termination at the end of a node, the noisy candidate stopping
@@ -228,7 +237,7 @@ TB_TEST(gate_top) {
   DecJob   node_stop;
   for (int tries = 0; threshold == 0; ++tries) {
     TB_CHECK(tries < 40, "gate_top: no node end to stop at");
-    node_stop = gate_fast_job(stimulus, 7, 1, 0, 2, cfy::kFastAll);
+    node_stop = gate_fast_job(stimulus, {7, 1, 0, 2}, cfy::kFastAll);
     threshold = node_end_threshold(node_stop.cands[0], node_stop.params, stimulus);
   }
   node_stop.params.et = threshold;
