@@ -790,7 +790,7 @@ a node end and the early-termination status are reached, and it prints the
 number of early terminations and of the nodes decoded fast in the model by
 kind.
 
-The reference build of commit c4685c0 passes at seeds 1 to 10, bit for bit,
+The reference build of commit 4ba8b82 passes at seeds 1 to 10, bit for bit,
 with the results listed in the table below. It was run as
 ``make gate-top REDUCED=1 NETLIST_UNITS= GATE_JOBS=2 GATE_SEED=n``. Every
 seed decodes 46 candidates, 30 in the first jobs and 16 in the fast-node
