@@ -51,15 +51,20 @@ module cfy_lpn
   logic                                 busy_q;
 
   logic      [   LMAX-1:0]              rank_valid;
+  logic      [   LMAX-1:0]              rank_valid_next;
   key_t      [   LMAX-1:0][   LMAX-1:0] rank_keys;
   logic                                 ranked;
 
   logic      [LOG2_LMAX:0]              list_valid;
+  logic      [LOG2_LMAX:0]              list_valid_next;
   key_t      [LOG2_LMAX:0][   LMAX-1:0] list_keys;
 
   logic                                 merge_valid;
   key_t      [   LMAX-1:0]              merge_keys;
   key_t      [LOG2_LMAX:0]              list_best;
+
+  logic                                 release_busy_q;
+  logic      [   LMAX-1:0][LOG2_LMAX:1] key_select_q;
 
   // ==========================================================================
   // Inputs
@@ -120,7 +125,7 @@ module cfy_lpn
     end else if (cand_start_i) begin
       busy_q <= 1'b0;
     end else begin
-      busy_q <= info_valid || (busy_q && !merge_valid);
+      busy_q <= info_valid || (busy_q && !release_busy_q);
     end
   end
 
@@ -192,6 +197,7 @@ module cfy_lpn
         .node_cost_i (node_rank_cost[p]),
         .active_i    (pos_state[p]),
         .valid_o     (rank_valid[p]),
+        .valid_next_o(rank_valid_next[p]),
         .keys_o      (rank_keys[p])
     );
   end
@@ -213,6 +219,10 @@ module cfy_lpn
     // Heap order: node 1 is the root and node WIDTH + p is position p
     logic [2*WIDTH-1:1]            node_valid;
     key_t [2*WIDTH-1:1][WIDTH-1:0] node_keys;
+    // Only the root's next valid is used
+    // verilator lint_off UNUSEDSIGNAL
+    logic [  WIDTH-1:1]            node_valid_next;
+    // verilator lint_on UNUSEDSIGNAL
 
     for (genvar p = 0; p < WIDTH; p++) begin : g_leaf
       assign node_valid[WIDTH+p] = ranked && (list_log2_q == L_LOG2_W'(n));
@@ -236,19 +246,21 @@ module cfy_lpn
             .PAIRS_IN (PAIRS_IN),
             .PAIRS_OUT(PAIRS_OUT)
         ) u_merge (
-            .clk_i  (clk_i),
-            .rst_ni (rst_ni),
-            .flush_i(cand_start_i),
-            .valid_i(node_valid[2*NODE] && node_valid[2*NODE+1]),
-            .a_i    (node_keys[2*NODE]),
-            .b_i    (node_keys[2*NODE+1]),
-            .valid_o(node_valid[NODE]),
-            .keys_o (node_keys[NODE])
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .flush_i     (cand_start_i),
+            .valid_i     (node_valid[2*NODE] && node_valid[2*NODE+1]),
+            .a_i         (node_keys[2*NODE]),
+            .b_i         (node_keys[2*NODE+1]),
+            .valid_o     (node_valid[NODE]),
+            .valid_next_o(node_valid_next[NODE]),
+            .keys_o      (node_keys[NODE])
         );
       end
     end
 
-    assign list_valid[n] = node_valid[1];
+    assign list_valid[n]      = node_valid[1];
+    assign list_valid_next[n] = node_valid_next[1];
 
     always_comb begin
       list_keys[n]            = '1;
@@ -256,8 +268,10 @@ module cfy_lpn
     end
   end
 
-  // L = 1 takes the best key of position 0 as it is
-  assign list_valid[0] = ranked && (list_log2_q == '0);
+  // L = 1 takes the best key of position 0 as it is. The list size only
+  // changes at candidate start, which also clears the rank valids.
+  assign list_valid[0]      = ranked && (list_log2_q == '0);
+  assign list_valid_next[0] = (&rank_valid_next) && (list_log2_q == '0);
 
   always_comb begin
     list_keys[0]    = '1;
@@ -270,12 +284,31 @@ module cfy_lpn
 
   assign merge_valid = |list_valid;
 
+  // The list valids select every key of the merged list, so each position
+  // takes its own registered copy of them, and the busy flag one of the
+  // release flag. The copies are loaded from the next value of the valids.
+  // keep stops synthesis from merging them back into one flop.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_busy_q <= 1'b0;
+      key_select_q   <= '0;
+    end else begin
+      release_busy_q <= |list_valid_next;
+      for (int i = 0; i < LMAX; i++) begin
+        key_select_q[i] <= list_valid_next[LOG2_LMAX:1];
+      end
+    end
+  end
+
   // At most one list size is valid in a cycle
   always_comb begin
-    merge_keys = list_keys[0];
-    for (int n = 1; n <= LOG2_LMAX; n++) begin
-      if (list_valid[n]) begin
-        merge_keys = list_keys[n];
+    for (int i = 0; i < LMAX; i++) begin
+      merge_keys[i] = list_keys[0][i];
+      for (int n = 1; n <= LOG2_LMAX; n++) begin
+        if (key_select_q[i][n]) begin
+          merge_keys[i] = list_keys[n][i];
+        end
       end
     end
   end
@@ -291,26 +324,27 @@ module cfy_lpn
   cfy_lpn_norm #(
       .KEY_W(KEY_W)
   ) u_norm (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cand_start_i  (cand_start_i),
-      .l_log2_i      (cfg_i.l_log2),
-      .merge_valid_i (merge_valid),
-      .merge_keys_i  (merge_keys),
-      .merge_info_i  (info_q),
-      .list_valid_i  (list_valid),
-      .list_best_i   (list_best),
-      .frozen_valid_i(frozen_valid),
-      .frozen_cost_i (frozen_cost),
-      .frozen_info_i (frozen_info),
-      .surv_valid_o  (surv_valid_o),
-      .surv_o        (surv_o),
-      .surv_info_o   (surv_info_o),
-      .pm_o          (pm_o),
-      .pm_now_o      (pm_now),
-      .offset_o      (offset_o),
-      .pos_active_o  (pos_active),
-      .pos_state_o   (pos_state)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cand_start_i     (cand_start_i),
+      .l_log2_i         (cfg_i.l_log2),
+      .merge_valid_i    (merge_valid),
+      .merge_keys_i     (merge_keys),
+      .merge_info_i     (info_q),
+      .list_valid_i     (list_valid),
+      .list_valid_next_i(list_valid_next),
+      .list_best_i      (list_best),
+      .frozen_valid_i   (frozen_valid),
+      .frozen_cost_i    (frozen_cost),
+      .frozen_info_i    (frozen_info),
+      .surv_valid_o     (surv_valid_o),
+      .surv_o           (surv_o),
+      .surv_info_o      (surv_info_o),
+      .pm_o             (pm_o),
+      .pm_now_o         (pm_now),
+      .offset_o         (offset_o),
+      .pos_active_o     (pos_active),
+      .pos_state_o      (pos_state)
   );
 
   assign pos_active_o = pos_active;
@@ -334,6 +368,11 @@ module cfy_lpn
   `CFY_ASSERT(a_rank_state, symbol_valid |=> pos_state == $past(pos_active))
   `CFY_ASSERT_KNOWN(a_known_surv_valid, surv_valid_o)
   `CFY_ASSERT_KNOWN(a_known_pos_active, pos_active_o)
+  `CFY_ASSERT(a_release_busy_copy, release_busy_q == merge_valid)
+
+  for (genvar i = 0; i < LMAX; i++) begin : g_chk_select
+    `CFY_ASSERT(a_key_select_copy, key_select_q[i] == list_valid[LOG2_LMAX:1])
+  end
 
   if (LOG2_LMAX < 3) begin : g_chk_list
     `CFY_ASSERT(a_cfg_l, scr_valid_i || node_valid_i |-> cfg_i.l_log2 <= L_LOG2_W'(LOG2_LMAX))

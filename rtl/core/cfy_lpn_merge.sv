@@ -21,6 +21,7 @@ module cfy_lpn_merge #(
     input  logic [WIDTH-1:0][KEY_W-1:0] a_i,
     input  logic [WIDTH-1:0][KEY_W-1:0] b_i,
     output logic                        valid_o,
+    output logic                        valid_next_o,
     output logic [WIDTH-1:0][KEY_W-1:0] keys_o
 );
 
@@ -31,23 +32,24 @@ module cfy_lpn_merge #(
 
   // Layer outputs stay unresolved (value without and with the swap, and the
   // swap flag) until a register, so the next layer can compare ahead
-  key_vec_t                            keep       [LAYERS];
-  key_vec_t                            alt        [LAYERS];
-  logic        [ WIDTH-1:0]            swap       [LAYERS];
-  key_vec_t                            post_keep  [LAYERS];
-  key_vec_t                            post_alt   [LAYERS];
-  logic        [ WIDTH-1:0]            post_swap  [LAYERS];
-  logic        [LAYERS-1:0]            out_valid;
-  logic        [LAYERS-1:0]            post_valid;
+  key_vec_t              keep       [LAYERS];
+  key_vec_t              alt        [LAYERS];
+  logic     [ WIDTH-1:0] swap       [LAYERS];
+  key_vec_t              post_keep  [LAYERS];
+  key_vec_t              post_alt   [LAYERS];
+  logic     [ WIDTH-1:0] post_swap  [LAYERS];
+  logic     [LAYERS-1:0] out_valid;
+  logic     [LAYERS-1:0] post_valid;
 
-  key_vec_t                            a_keep;
-  key_vec_t                            a_alt;
-  logic        [ WIDTH-1:0]            a_swap;
-  key_vec_t                            b_keep;
-  key_vec_t                            b_alt;
-  logic        [ WIDTH-1:0]            b_swap;
+  key_vec_t              a_keep;
+  key_vec_t              a_alt;
+  logic     [ WIDTH-1:0] a_swap;
+  key_vec_t              b_keep;
+  key_vec_t              b_alt;
+  logic     [ WIDTH-1:0] b_swap;
 
-  function automatic key_t pick(input key_t keep_value, input key_t alt_value, input logic take_alt);
+  function automatic key_t pick(input key_t keep_value, input key_t alt_value,
+                                input logic take_alt);
     return take_alt ? alt_value : keep_value;
   endfunction
 
@@ -168,6 +170,9 @@ module cfy_lpn_merge #(
   end
   assign valid_o = post_valid[LAYERS-1];
 
+  // The caller keeps copies of valid_o, loaded from its next value
+  assign valid_next_o = out_valid[LAYERS-1] && !flush_i;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -176,6 +181,8 @@ module cfy_lpn_merge #(
                    "cfy_lpn_merge: WIDTH must be a power of two")
   `CFY_ELAB_ASSERT(g_pairs_check, !PAIRS_OUT || WIDTH >= 4,
                    "cfy_lpn_merge: PAIRS_OUT needs WIDTH of 4 or more")
+  `CFY_ELAB_ASSERT(g_last_reg_check, REG_MASK[LAYERS-1],
+                   "cfy_lpn_merge: the last layer must end in a register")
 
   // With PAIRS_OUT only the adjacent pairs may still be out of order
   for (genvar i = 1; i < WIDTH; i++) begin : g_chk

@@ -17,8 +17,10 @@ module cfy_lpn_norm
     input  logic                                merge_valid_i,
     input  logic      [    LMAX-1:0][KEY_W-1:0] merge_keys_i,
     input  sym_info_t                           merge_info_i,
-    // best key and valid flag of every list size's tree
+    // best key and valid flag of every list size's tree, and the flag of
+    // the next cycle
     input  logic      [ LOG2_LMAX:0]            list_valid_i,
+    input  logic      [ LOG2_LMAX:0]            list_valid_next_i,
     input  logic      [ LOG2_LMAX:0][KEY_W-1:0] list_best_i,
     // all-frozen symbol or node update
     input  logic                                frozen_valid_i,
@@ -81,6 +83,15 @@ module cfy_lpn_norm
   logic      [    LMAX-1:0]               pm_zero;
   logic      [    LMAX-1:0]               limit_q;
 
+  logic                                   release_state_q;
+  logic      [ LOG2_LMAX:1]               offset_select_q;
+  logic                                   release_valid_q;
+  logic                                   release_surv_q;
+  logic                                   release_info_q;
+  logic                                   release_pm_q;
+  logic                                   release_offset_q;
+  logic                                   release_active_q;
+
   function automatic pm_t sat_pm(input logic [DIFF_W-1:0] value);
     return (value > DIFF_W'(PM_MAX)) ? pm_t'(PM_MAX) : pm_t'(value);
   endfunction
@@ -115,6 +126,38 @@ module cfy_lpn_norm
     high = low_sum[LOW_W] ? base_high_inc : {1'b0, base_high};
     return high[HIGH_W] ? OFFSET_W'(OFFSET_MAX) : {high[HIGH_W-1:0], low_sum[LOW_W-1:0]};
   endfunction
+
+  // ==========================================================================
+  // Release flag copies
+  // ==========================================================================
+
+  // The release flag selects several hundred bits here, so the list state,
+  // each output and the offset select take their own registered copy of it.
+  // The copies are loaded from the next value of the tree valids and equal
+  // merge_valid_i and list_valid_i in every cycle, which are left to the
+  // checks. keep stops synthesis from merging the copies back into one flop.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_state_q  <= 1'b0;
+      offset_select_q  <= '0;
+      release_valid_q  <= 1'b0;
+      release_surv_q   <= 1'b0;
+      release_info_q   <= 1'b0;
+      release_pm_q     <= 1'b0;
+      release_offset_q <= 1'b0;
+      release_active_q <= 1'b0;
+    end else begin
+      release_state_q  <= |list_valid_next_i;
+      offset_select_q  <= list_valid_next_i[LOG2_LMAX:1];
+      release_valid_q  <= |list_valid_next_i;
+      release_surv_q   <= |list_valid_next_i;
+      release_info_q   <= |list_valid_next_i;
+      release_pm_q     <= |list_valid_next_i;
+      release_offset_q <= |list_valid_next_i;
+      release_active_q <= |list_valid_next_i;
+    end
+  end
 
   // ==========================================================================
   // Symbol with an information bit
@@ -159,7 +202,7 @@ module cfy_lpn_norm
 
     merge_offset = list_offset[0];
     for (int n = 1; n <= LOG2_LMAX; n++) begin
-      if (list_valid_i[n]) begin
+      if (offset_select_q[n]) begin
         merge_offset = list_offset[n];
       end
     end
@@ -250,7 +293,7 @@ module cfy_lpn_norm
   always_comb begin
     if (cand_start_i) begin
       pos_active_d = LMAX'(1);
-    end else if (merge_valid_i) begin
+    end else if (release_state_q) begin
       pos_active_d = merge_active;
     end else begin
       pos_active_d = pos_active_q;
@@ -269,7 +312,7 @@ module cfy_lpn_norm
     if (cand_start_i) begin
       pm_d     = '0;
       offset_d = '0;
-    end else if (merge_valid_i) begin
+    end else if (release_state_q) begin
       pm_d     = merge_pm;
       offset_d = merge_offset;
     end else if (frozen_valid_q) begin
@@ -294,28 +337,36 @@ module cfy_lpn_norm
     assign pm_zero[i] = pm_o[i] == '0;
   end
 
-  assign pos_state_o = pos_active_q;
+  assign pos_state_o  = pos_active_q;
 
   // PMs with the all-frozen update of this cycle, for a symbol of one bit or
   // a node decision ranked in the cycle after an all-frozen update, and for
   // the ranks of a wider symbol placed in it
-  assign pm_now_o = frozen_valid_q ? frozen_pm : pm_q;
+  assign pm_now_o     = frozen_valid_q ? frozen_pm : pm_q;
+
+  // Outputs, each selected by its own copy of the release flag
+  assign surv_valid_o = release_valid_q || frozen_valid_q;
+  assign surv_o       = release_surv_q ? merge_surv : frozen_surv;
+  assign surv_info_o  = release_info_q ? merge_info_i : frozen_info_q;
+  assign pos_active_o = release_active_q ? merge_active : pos_active_q;
 
   always_comb begin
-    if (merge_valid_i) begin
-      surv_valid_o = 1'b1;
-      surv_o       = merge_surv;
-      surv_info_o  = merge_info_i;
-      pm_o         = merge_pm;
-      offset_o     = merge_offset;
-      pos_active_o = merge_active;
+    if (release_pm_q) begin
+      pm_o = merge_pm;
+    end else if (frozen_valid_q) begin
+      pm_o = frozen_pm;
     end else begin
-      surv_valid_o = frozen_valid_q;
-      surv_o       = frozen_surv;
-      surv_info_o  = frozen_info_q;
-      pm_o         = frozen_valid_q ? frozen_pm : pm_q;
-      offset_o     = frozen_valid_q ? frozen_offset : offset_q;
-      pos_active_o = pos_active_q;
+      pm_o = pm_q;
+    end
+  end
+
+  always_comb begin
+    if (release_offset_q) begin
+      offset_o = merge_offset;
+    end else if (frozen_valid_q) begin
+      offset_o = frozen_offset;
+    end else begin
+      offset_o = offset_q;
     end
   end
 
@@ -336,6 +387,15 @@ module cfy_lpn_norm
   `CFY_ASSERT(a_pm_zero_frozen, frozen_valid_q |-> (pos_active_q & pm_zero) != '0)
   `CFY_ASSERT(a_pos0_active, surv_valid_o |-> surv_o[0].active)
   `CFY_ASSERT_KNOWN(a_known_valid, surv_valid_o)
+  `CFY_ASSERT(a_merge_valid_lists, merge_valid_i == (|list_valid_i))
+  `CFY_ASSERT(a_release_state_copy, release_state_q == merge_valid_i)
+  `CFY_ASSERT(a_offset_select_copy, offset_select_q == list_valid_i[LOG2_LMAX:1])
+  `CFY_ASSERT(a_release_valid_copy, release_valid_q == merge_valid_i)
+  `CFY_ASSERT(a_release_surv_copy, release_surv_q == merge_valid_i)
+  `CFY_ASSERT(a_release_info_copy, release_info_q == merge_valid_i)
+  `CFY_ASSERT(a_release_pm_copy, release_pm_q == merge_valid_i)
+  `CFY_ASSERT(a_release_offset_copy, release_offset_q == merge_valid_i)
+  `CFY_ASSERT(a_release_active_copy, release_active_q == merge_valid_i)
 
   for (genvar i = 1; i < LMAX; i++) begin : g_chk_order
     `CFY_ASSERT(a_merge_sorted,

@@ -23,6 +23,7 @@ module cfy_lpn_rank
     input  cost_t [        1:0]            node_cost_i,
     input  logic                           active_i,
     output logic                           valid_o,
+    output logic                           valid_next_o,
     output logic  [   LMAX-1:0][KEY_W-1:0] keys_o
 );
 
@@ -50,6 +51,7 @@ module cfy_lpn_rank
   pm_sum_t  [        1:0]              node_sum;
   lpn_key_t [   LMAX-1:0]              node_key;
   lpn_key_t [   LMAX-1:0]              key_q;
+  logic                                key_valid_d;
   logic                                key_valid_q;
   logic                                bit_valid;
   logic                                slow_valid;
@@ -217,11 +219,13 @@ module cfy_lpn_rank
   // Key register
   // ==========================================================================
 
+  assign key_valid_d = (rank_valid_q || bit_valid || node_valid_i) && !flush_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_valid_q <= 1'b0;
     end else begin
-      key_valid_q <= (rank_valid_q || bit_valid || node_valid_i) && !flush_i;
+      key_valid_q <= key_valid_d;
     end
   end
 
@@ -235,8 +239,9 @@ module cfy_lpn_rank
     end
   end
 
-  assign valid_o = key_valid_q;
-  assign keys_o  = key_q;
+  assign valid_o      = key_valid_q;
+  assign valid_next_o = key_valid_d;
+  assign keys_o       = key_q;
 
   // ==========================================================================
   // Assertions
