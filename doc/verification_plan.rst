@@ -344,13 +344,36 @@ fast_jobs             DEF_FAST at reset and read back, kinds taken through      
                       passed inside the node on some. Three aborts in the
                       second candidate's decode of a job of rate-1 and SPC
                       nodes at L = 8, timed from a run without the abort, the
-                      job behind exact. One blind-search list and two
+                      job behind exact. Aborts at every cycle of a span
+                      longer than one block of a code made of rate-0 and REP
+                      nodes of two chunks or more, short-path rate-0 nodes
+                      and walked symbols (L = 8, M = 1, N = 512 and L = 4,
+                      M = 2, N = 1,024), so that aborts land in a multi-chunk
+                      capture and while a short-path update is in flight.
+                      The first candidate exact, the second and third
+                      aborted, no abort-missed cause, every combining buffer
+                      read whole once. One blind-search list and two
                       long-codeword frames, each decoded with the kinds off
                       and then with every kind
+fast_reset            Six rounds at L and M from 8 and 1 to 1 and 4, each a     R5
+                      job of three candidates whose codes are fast nodes
+                      from end to end (N = 256 to 1,024, every kind that fits)
+                      and a job behind it, run once without a reset and then
+                      from reset with the reset at a drawn cycle. Five resets
+                      of six fall in the decode window of the second or third
+                      candidate and one anywhere up to the last record. The
+                      records written before the reset must come at the
+                      cycles of the run without it. After the reset every
+                      register reads its reset value and irq_o is low, beats
+                      without a marker are discarded, and the interrupted
+                      job, a job of other tiled codes and a job without fast
+                      nodes decode exactly. Fails unless half of the resets
+                      fall in a decode window
 ====================  ==========================================================  ==========
 
-The fast-node tests go on past a record or counter that differs from the
-model. They print every such check and fail at their end, so that the cover
+The fast-node tests other than ``fast_reset``, which stops at the first
+mismatch as the reset test does, go on past a record or counter that
+differs from the model. They print every such check and fail at their end, so that the cover
 points of all their candidates are counted from the model while the RTL
 lacks the fast path. A run with ``+fast_off`` clears the kinds in every
 descriptor and in DEF_FAST, and the expected values follow, which checks
@@ -447,6 +470,18 @@ of a rate-1 or SPC node are in progress. It checks their records and status
 words but does not count these two events. They are counted in the design
 by ``c_threshold_inside`` and ``c_abort_splits`` (Section 8), and the
 coverage report requires them.
+
+No probe of the design tells when a node is decoded, so ``fast_jobs`` and
+``fast_reset`` place their aborts and resets by the cycles of a run without
+them, at fixed memory latencies and with no stalls or gaps. A decode window
+runs from the record of the candidate ahead plus N/32 + 24 cycles to 120
+cycles before the candidate's own record. In ``fast_reset`` every symbol of
+the window's candidate lies in a fast node, so the window holds only the
+nodes and the ops that compute their messages. In ``fast_jobs`` the aborts
+cover every cycle of a span of the second candidate's decode cycles divided
+by its block count, plus 16, so the span holds every cycle of at least one
+block if the blocks take equal cycles. Neither test counts the node that
+each abort or reset met.
 
 5. Targets
 ==========

@@ -73,7 +73,7 @@ TB_TESTS   += jobs_short_chain jobs_token_rate
 TB_TESTS   += jobs_long_packets
 TB_TESTS   += abort_comb_reads
 TB_TESTS   += regs_rules
-TB_TESTS   += fast_sweep fast_cases fast_jobs
+TB_TESTS   += fast_sweep fast_cases fast_jobs fast_reset
 TB_TESTS   += blind_rate_fast blind_rate_full_fast long_codeword_fast param_sweep_fast
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \

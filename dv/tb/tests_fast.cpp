@@ -1008,6 +1008,340 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
               " cycles after the doorbell\n", steps - 1, begin, end);
 }
 
+// ============================================================================
+// Reset and abort inside fast nodes
+// ============================================================================
+
+// Frozen set made of fast nodes alone, each of a class drawn among those
+// that fit at its size
+std::vector<uint8_t> tiled_frozen(Rng& rng, int n_log2, const cfy::ListParams& lp) {
+  const int                     n = 1 << n_log2;
+  std::vector<uint8_t>          frozen(n, 1);
+  std::function<void(int, int)> tile = [&](int first, int size) {
+    std::vector<NodeClass> classes;
+    for (NodeClass cls : kClasses) {
+      if (size >= 2 * lp.m && size <= n / 2 && !(cls == NodeClass::Spc && size < 4) &&
+          cfy::fast_node_fits(cls, size, n, lp)) {
+        classes.push_back(cls);
+      }
+    }
+    if (!classes.empty() && (size == 2 * lp.m || rng.chance(30))) {
+      NodeClass cls = rng.pick(classes);
+      for (int i = 0; i < size; ++i) frozen[first + i] = class_bit(cls, i, size);
+      return;
+    }
+    tile(first, size / 2);
+    tile(first + size / 2, size / 2);
+  };
+  tile(0, n);
+  if (free_count(frozen) == 0) frozen[n - 1] = 0;
+  return frozen;
+}
+
+// Positions of the code inside fast nodes, and the kinds of those nodes
+int fast_positions(const cfy::CodeParams& cp, const cfy::ListParams& lp, uint8_t& kinds) {
+  int covered = 0;
+  for (const auto& node : cfy::fast_nodes(cp, lp)) {
+    covered += node.size;
+    kinds |= cfy::fast_flag(node.cls);
+  }
+  return covered;
+}
+
+// One CRC for every code of a job, below the least K
+void share_crc(std::vector<cfy::CodeParams>& codes, int longest, Rng& rng) {
+  int k_least = codes.front().k;
+  for (const auto& cp : codes) k_least = std::min(k_least, cp.k);
+  cfy::CodeParams crc = codes.front();
+  set_crc(crc, std::min(longest, k_least - 1), rng);
+  for (auto& cp : codes) {
+    cp.crc_len  = crc.crc_len;
+    cp.crc_poly = crc.crc_poly;
+    cp.crc_init = crc.crc_init;
+    cp.id       = static_cast<uint16_t>(rng.bits(16));
+  }
+}
+
+// Three candidates whose codes are fast nodes from end to end, N = 256 to
+// 1,024, with every kind that fits at the list and symbol size among them
+DecJob tiled_job(Rng& rng, int l_log2, int m_log2) {
+  cfy::ListParams lp = list_of(l_log2, m_log2, 1, cfy::kFastAll);
+  uint8_t         wanted = 0;
+  for (NodeClass cls : kClasses) {
+    if (!fit_sizes(cls, 1024, lp).empty()) wanted |= cfy::fast_flag(cls);
+  }
+  std::vector<cfy::CodeParams> codes;
+  uint8_t                      found = 0;
+  for (int tries = 0; tries < 40 && (codes.size() < 3 || (found & wanted) != wanted); ++tries) {
+    if (codes.size() == 3) {
+      codes.clear();
+      found = 0;
+    }
+    for (int c = 0; c < 3; ++c) {
+      int             n_log2 = rng.range(8, 10);
+      cfy::CodeParams cp     = plain_code(n_log2, tiled_frozen(rng, n_log2, lp));
+      cp.map                 = cfy::bitrev_map();
+      TB_CHECK(fast_positions(cp, lp, found) == 1 << n_log2,
+               "fast_reset: a tiled code of N %d has positions outside fast nodes", 1 << n_log2);
+      codes.push_back(cp);
+    }
+  }
+  TB_CHECK((found & wanted) == wanted, "fast_reset: tiled codes at L %d M %d hold kinds 0x%x of 0x%x", 1 << l_log2,
+           1 << m_log2, found, wanted);
+  share_crc(codes, 11, rng);
+  std::vector<CandSpec> cands;
+  for (const auto& cp : codes) cands.push_back(make_candidate(cp, 0.5 * rng.range(1, 6), rng));
+  int q = rng.range(1, 1 << (1 << m_log2));
+  return fast_job(cands, l_log2, m_log2, q, cfy::kFastAll);
+}
+
+// The same job again at the same addresses, so that its bursts and its
+// cycles repeat those of the first run
+DecJob rerun(const DecJob& done) {
+  DecJob job;
+  job.params    = done.params;
+  job.cands     = done.cands;
+  job.list_addr = done.list_addr;
+  return job;
+}
+
+// Cycles from the doorbell to the AW accept of each candidate's record
+std::vector<uint64_t> record_offsets(const Env& env, const DecJob& job, uint64_t doorbell) {
+  std::vector<uint64_t> offsets;
+  for (const auto& cand : job.cands) {
+    uint64_t cycle = record_cycle(env, cand.result_addr, doorbell);
+    offsets.push_back(cycle > doorbell ? cycle - doorbell : 0);
+  }
+  return offsets;
+}
+
+// Decode window of candidate c >= 1 by the cycles of a run without a reset
+// or an abort: from the record of the candidate ahead, past the level-1
+// pre-computation, to ahead of the candidate's own selection and result
+struct Window {
+  int      cand  = 0;
+  uint64_t begin = 0;
+  uint64_t end   = 0;
+};
+
+constexpr uint64_t kAfterRecord   = 24;
+constexpr uint64_t kBeforeRecord  = 120;
+
+std::vector<Window> decode_windows(const DecJob& job, const std::vector<uint64_t>& records) {
+  std::vector<Window> windows;
+  for (size_t c = 1; c < job.cands.size(); ++c) {
+    Window window;
+    window.cand  = static_cast<int>(c);
+    window.begin = records[c - 1] + (1u << job.cands[c].cp.n_log2) / 32 + kAfterRecord;
+    window.end   = records[c] > kBeforeRecord ? records[c] - kBeforeRecord : 0;
+    if (records[c - 1] > 0 && window.end > window.begin) windows.push_back(window);
+  }
+  return windows;
+}
+
+// Registers after a reset, every one at its reset value
+struct ResetValue {
+  uint16_t    address;
+  uint32_t    value;
+  const char* name;
+};
+
+const ResetValue kResetValues[] = {
+    {CFY_REG_ID, CFY_ID_VALUE, "ID"},           {CFY_REG_CTRL, 0, "CTRL"},
+    {CFY_REG_STATUS, 0, "STATUS"},              {CFY_REG_IRQ_ENABLE, 0, "IRQ_ENABLE"},
+    {CFY_REG_IRQ_STATUS, 0, "IRQ_STATUS"},      {CFY_REG_ERR_CAPTURE, 0, "ERR_CAPTURE"},
+    {CFY_REG_DEC_BASE_LO, 0, "DEC_BASE_LO"},    {CFY_REG_DEC_BASE_HI, 0, "DEC_BASE_HI"},
+    {CFY_REG_DEC_SIZE, 1, "DEC_SIZE"},          {CFY_REG_DEC_HEAD, 0, "DEC_HEAD"},
+    {CFY_REG_DEC_TAIL, 0, "DEC_TAIL"},          {CFY_REG_DEC_FETCH, 0, "DEC_FETCH"},
+    {CFY_REG_DEC_SEQ, 0, "DEC_SEQ"},            {CFY_REG_ENC_BASE_LO, 0, "ENC_BASE_LO"},
+    {CFY_REG_ENC_BASE_HI, 0, "ENC_BASE_HI"},    {CFY_REG_ENC_SIZE, 1, "ENC_SIZE"},
+    {CFY_REG_ENC_HEAD, 0, "ENC_HEAD"},          {CFY_REG_ENC_TAIL, 0, "ENC_TAIL"},
+    {CFY_REG_ENC_FETCH, 0, "ENC_FETCH"},        {CFY_REG_ENC_SEQ, 0, "ENC_SEQ"},
+    {CFY_REG_DEF_LIST, 0x10, "DEF_LIST"},       {CFY_REG_DEF_CRC_POLY, 0, "DEF_CRC_POLY"},
+    {CFY_REG_DEF_CRC_INIT, 0, "DEF_CRC_INIT"},  {CFY_REG_DEF_CRC_LEN, 0, "DEF_CRC_LEN"},
+    {CFY_REG_DEF_ET, 0, "DEF_ET"},              {CFY_REG_DEF_FAST, 0, "DEF_FAST"},
+    {CFY_REG_CNT_DECODED, 0, "CNT_DECODED"},    {CFY_REG_CNT_CRC_PASS, 0, "CNT_CRC_PASS"},
+    {CFY_REG_CNT_CRC_FAIL, 0, "CNT_CRC_FAIL"},  {CFY_REG_CNT_EARLY_TERM, 0, "CNT_EARLY_TERM"},
+    {CFY_REG_CNT_ABORTED, 0, "CNT_ABORTED"},    {CFY_REG_CNT_ERRORS, 0, "CNT_ERRORS"}};
+
+void check_reset_values(Env& env, int round) {
+  TB_CHECK(!env.dut->irq_o, "fast_reset: round %d, irq_o high after reset", round);
+  for (const auto& reg : kResetValues) {
+    uint32_t value = env.fw.read(reg.address);
+    TB_CHECK(value == reg.value, "fast_reset: round %d, %s reads 0x%08x after a reset inside a node, expected 0x%08x",
+             round, reg.name, value, reg.value);
+  }
+}
+
+// Frozen set of blocks of 8W positions: a rate-0 node of 2W, a walked pair
+// of symbols with nodes of 2M to W after it, rate-0 and REP in turn, then
+// two REP nodes of 2W. The nodes of 2W span at least two chunks, and every
+// rate-0 node takes the short path, as none ends the codeword.
+std::vector<uint8_t> chunk_frozen(Rng& rng, int n_log2, int l_log2, int m_log2) {
+  const int            n     = 1 << n_log2;
+  const int            m     = 1 << m_log2;
+  const int            width = kLanes >> l_log2;
+  std::vector<uint8_t> frozen(n, 1);
+  for (int first = 0; first < n; first += 8 * width) {
+    int pair          = first + 2 * width;
+    frozen[pair]      = 0;
+    frozen[pair + 1]  = 1;
+    for (int i = 2; i < 2 * m; ++i) frozen[pair + i] = rng.chance(50) ? 1 : 0;
+    bool rep = true;
+    for (int size = 2 * m; size < 2 * width; size *= 2) {
+      NodeClass cls = rep ? NodeClass::Rep : NodeClass::Rate0;
+      for (int i = 0; i < size; ++i) frozen[pair + size + i] = class_bit(cls, i, size);
+      rep = !rep;
+    }
+    for (int half : {4, 6}) {
+      for (int i = 0; i < 2 * width; ++i) frozen[first + half * width + i] = class_bit(NodeClass::Rep, i, 2 * width);
+    }
+  }
+  return frozen;
+}
+
+// Combining beats read from a candidate's buffer since a cycle, each beat
+// counted once, and the beats read more than once
+int comb_beats(const Env& env, const CandSpec& cand, uint64_t since, int& repeated) {
+  const int         beats = (1 << cand.cp.n_log2) / 8;
+  std::vector<int>  reads(beats, 0);
+  for (const auto& event : env.mem.read_log) {
+    if (event.id != AxiMem::kIdComb || event.cycle_accept < since) continue;
+    for (int beat = 0; beat < event.beats; ++beat) {
+      uint64_t address = event.address + 16ULL * beat;
+      if (address < cand.comb_addr || address >= cand.comb_addr + 16ULL * beats) continue;
+      ++reads[(address - cand.comb_addr) / 16];
+    }
+  }
+  int whole = 0;
+  repeated  = 0;
+  for (int count : reads) {
+    whole += count > 0 ? 1 : 0;
+    repeated += count > 1 ? 1 : 0;
+  }
+  return whole;
+}
+
+// Aborts at every cycle of a span longer than one block of the second
+// candidate's code, so that some land while a node of two chunks or more is
+// captured and some while a short-path rate-0 update is in flight. The span
+// is the candidate's decode cycles over its block count, from a run
+// without the abort. Every candidate reads its combining buffer whole, as
+// the abort comes after the tail reads of all three (Interface, Section 7.3).
+void abort_in_nodes(Env& env, Rng& rng, bool large) {
+  struct Case {
+    int l_log2;
+    int m_log2;
+    int n_log2;
+  };
+  std::vector<Case> cases = {{3, 0, 9}, {2, 1, 10}};
+  if (large) {
+    cases.push_back({1, 2, 10});
+    cases.push_back({0, 0, 10});
+  }
+  constexpr uint32_t kMissed = 1u << CFY_IRQ_ABORT_MISSED_LSB;
+
+  for (const Case& config : cases) {
+    bring_up(env);
+    steady_timing(env);
+    const int       width = kLanes >> config.l_log2;
+    cfy::ListParams lp    = list_of(config.l_log2, config.m_log2, 1, cfy::kFastAll);
+
+    // Codes, the second one checked in the model for its nodes
+    std::vector<cfy::CodeParams> codes = {node_code(rng, 6, config.l_log2, config.m_log2, 6),
+                                          plain_code(config.n_log2, chunk_frozen(rng, config.n_log2, config.l_log2,
+                                                                                 config.m_log2))};
+    codes[1].map = cfy::bitrev_map();
+    share_crc(codes, 6, rng);
+    const int n  = 1 << config.n_log2;
+    int       wide = 0, short_path = 0;
+    for (const auto& node : cfy::fast_nodes(codes[1], lp)) {
+      int chunk = node.size >= n / 4 ? std::min(width, 32) : width;
+      if (node.size > chunk && (node.cls == NodeClass::Rate0 || node.cls == NodeClass::Rep)) ++wide;
+      if (node.cls == NodeClass::Rate0 && node.first + node.size < n) ++short_path;
+    }
+    TB_CHECK(wide > 0 && short_path > 0, "fast_jobs: L %d M %d N %d, %d nodes wider than a chunk and %d short-path "
+             "rate-0 nodes in the model", 1 << config.l_log2, 1 << config.m_log2, n, wide, short_path);
+
+    std::vector<CandSpec> cands = {make_candidate(codes[0], 2.0, rng), make_candidate(codes[1], 1.0, rng),
+                                   make_candidate(codes[1], 1.0, rng)};
+    for (auto& cand : cands) {
+      int size       = 1 << cand.cp.n_log2;
+      cand.comb_read = true;
+      cand.comb_addr = env.fw.alloc(2ULL * size, 16);
+      for (int i = 0; i < size; ++i) {
+        uint8_t bytes[2];
+        int16_t value = static_cast<int16_t>(rng.range(-200, 200));
+        bytes[0]      = static_cast<uint8_t>(value);
+        bytes[1]      = static_cast<uint8_t>(static_cast<uint16_t>(value) >> 8);
+        env.mem.write_bytes(cand.comb_addr + 2ULL * i, bytes, 2);
+      }
+    }
+    cfy::CodeParams small = node_code(rng, 7, 1, 1, 6);
+
+    // Window of the second candidate's decode, from the doorbell
+    DecJob reference = fast_job(cands, config.l_log2, config.m_log2, 2, cfy::kFastAll);
+    env.fw.submit(reference);
+    uint64_t doorbell = g_cycle;
+    env.fw.send_packets(reference);
+    finish_decode(env, reference);
+    std::vector<uint64_t> records = record_offsets(env, reference, doorbell);
+    std::vector<Window>   windows = decode_windows(reference, records);
+    TB_CHECK(!windows.empty() && windows.front().cand == 1, "fast_jobs: no decode window of the second candidate "
+             "(records at %" PRIu64 " and %" PRIu64 ")", records[0], records[1]);
+    const Window& window = windows.front();
+    uint64_t      blocks = static_cast<uint64_t>(n / (8 * width));
+    uint64_t      period = (records[1] - records[0]) / blocks;
+    uint64_t      span   = std::min(window.end - window.begin, (large ? 2 : 1) * period + 16);
+    uint64_t      start  = window.begin + (window.end - window.begin - span) / 2;
+
+    int aborts = 0;
+    for (uint64_t at = start; at < start + span; ++at) {
+      DecJob job         = rerun(reference);
+      env.fw.causes_seen = 0;
+      env.fw.submit(job);
+      doorbell = g_cycle;
+      env.fw.send_packets(job);
+      env.wait_until([&] { return g_cycle >= doorbell + at; }, 1000000, "abort cycle");
+      uint64_t first = record_cycle(env, job.cands[0].result_addr, doorbell);
+      TB_CHECK(first == doorbell + records[0] && record_cycle(env, job.cands[1].result_addr, doorbell) == 0,
+               "fast_jobs: first record %" PRIu64 " cycles after the doorbell, %" PRIu64 " without the abort, so "
+               "the abort cycles do not cover the block", first - doorbell, records[0]);
+      env.fw.write(CFY_REG_ABORT, static_cast<uint32_t>(job.slot));
+      DecJob behind = fast_job({make_candidate(small, 2.0, rng)}, 1, 1, 2, cfy::kFastAll);
+      env.fw.submit(behind);
+      env.fw.send_packets(behind);
+      job.expect_job_status = kJobAborted;
+      job.abort_race        = true;
+      finish_decode(env, job);
+      finish_decode(env, behind);
+      ++aborts;
+
+      auto status_of = [&](int c) {
+        return static_cast<int>(get(env.mem.read32(job.cands[c].result_addr), CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+      };
+      TB_CHECK(status_of(0) != kCandAborted && status_of(1) == kCandAborted && status_of(2) == kCandAborted,
+               "fast_jobs: L %d M %d, abort %" PRIu64 " cycles after the doorbell left candidate statuses %d, %d "
+               "and %d", 1 << config.l_log2, 1 << config.m_log2, at, status_of(0), status_of(1), status_of(2));
+      TB_CHECK(!(env.fw.causes_seen & kMissed), "fast_jobs: abort %" PRIu64 " cycles after the doorbell, inside "
+               "the second candidate's decode, reported missed", at);
+      for (int c = 0; c < 3; ++c) {
+        int repeated = 0;
+        int whole    = comb_beats(env, job.cands[c], job.submit_cycle, repeated);
+        int beats    = (1 << job.cands[c].cp.n_log2) / 8;
+        TB_CHECK(whole == beats && repeated == 0, "fast_jobs: abort %" PRIu64 " cycles after the doorbell, "
+                 "candidate %d read %d of its %d combining beats, %d more than once", at, c, whole, beats, repeated);
+      }
+    }
+    check_counters(env);
+    std::printf("fast_jobs: L %d M %d N %d, %d nodes wider than a chunk and %d short-path rate-0 nodes, %d aborts "
+                "at every cycle from %" PRIu64 " after the doorbell, the block %" PRIu64 " cycles, the window %" PRIu64
+                " to %" PRIu64 "\n",
+                1 << config.l_log2, 1 << config.m_log2, n, wide, short_path, aborts, start, period, window.begin,
+                window.end);
+  }
+}
+
 }  // namespace
 
 // ============================================================================
@@ -1106,6 +1440,7 @@ TB_TEST(fast_jobs) {
   neighbours(env, stimulus);
   node_stops(env, stimulus, options.large ? 32 : 8);
   abort_in_splits(env, stimulus, options.large ? 16 : 4);
+  abort_in_nodes(env, stimulus, options.large);
   require_fast(env, {"fast kinds from DEF_FAST", "fast early termination right after a node"});
 
   // Use cases 1 and 2, each list and frame decoded with every kind off and
@@ -1115,6 +1450,126 @@ TB_TEST(fast_jobs) {
   registry().at("blind_rate_fast")(env, use_case);
   use_case.frames = options.large ? 40 : 2;
   registry().at("long_codeword_fast")(env, use_case);
+}
+
+
+// ============================================================================
+// Reset while fast nodes are decoded
+// ============================================================================
+
+// Each round runs a job of tiled codes and a job behind it without a reset,
+// then again from reset with the reset asserted at a drawn cycle. Three
+// rounds in four draw it inside the decode window of the second or third
+// candidate, whose every symbol lies in a fast node, and the fourth
+// anywhere up to the last record. The runs repeat cycle for cycle, which
+// the records written ahead of the reset confirm. After the reset every
+// register reads its reset value, stale beats without a marker are
+// discarded, and the interrupted job, a job of other tiled codes and one
+// without fast nodes decode exactly.
+TB_TEST(fast_reset) {
+  Rng       stimulus  = frame_rng(g_seed, 0);
+  const int lists[]   = {3, 2, 1, 0, 3, 2};
+  const int symbols[] = {0, 1, 2, 0, 1, 0};
+  int       rounds    = options.large ? 24 : 6;
+  int       inside    = 0;
+  NodeCount nodes;
+
+  for (int round = 0; round < rounds; ++round) {
+    int l_log2 = lists[round % 6];
+    int m_log2 = symbols[round % 6];
+
+    // Run without a reset
+    bring_up(env);
+    steady_timing(env);
+    cfy::CodeParams small  = node_code(stimulus, 7, 1, 1, 6);
+    DecJob          first  = tiled_job(stimulus, l_log2, m_log2);
+    DecJob          behind = fast_job({make_candidate(small, 2.0, stimulus)}, 1, 1, 2, cfy::kFastAll);
+    env.fw.submit(first);
+    uint64_t doorbell = g_cycle;
+    env.fw.send_packets(first);
+    env.fw.submit(behind);
+    env.fw.send_packets(behind);
+    finish_decode(env, first);
+    finish_decode(env, behind);
+    nodes.add(first);
+    std::vector<uint64_t> records = record_offsets(env, first, doorbell);
+    std::vector<Window>   windows = decode_windows(first, records);
+    TB_CHECK(!windows.empty(), "fast_reset: round %d, no decode window (records at %" PRIu64 ", %" PRIu64
+             " and %" PRIu64 ")", round, records[0], records[1], records[2]);
+
+    // Reset cycle
+    uint64_t at = 0;
+    if (round % 4 != 3) {
+      uint64_t total = 0;
+      for (const auto& window : windows) total += window.end - window.begin;
+      uint64_t pick = stimulus.below(total);
+      for (const auto& window : windows) {
+        uint64_t length = window.end - window.begin;
+        if (pick < length) {
+          at = window.begin + pick;
+          break;
+        }
+        pick -= length;
+      }
+    } else {
+      at = 1 + stimulus.below(records.back());
+    }
+
+    // The same jobs from reset, reset again at that cycle
+    bring_up(env);
+    steady_timing(env);
+    DecJob again       = rerun(first);
+    DecJob again_after = rerun(behind);
+    env.fw.submit(again);
+    doorbell = g_cycle;
+    env.fw.send_packets(again);
+    env.fw.submit(again_after);
+    env.fw.send_packets(again_after);
+    env.wait_until([&] { return g_cycle >= doorbell + at; }, 1000000, "reset cycle");
+    int written = 0;
+    for (size_t c = 0; c < again.cands.size(); ++c) {
+      uint64_t cycle = record_cycle(env, again.cands[c].result_addr, doorbell);
+      if (cycle == 0) break;
+      TB_CHECK(cycle - doorbell == records[c], "fast_reset: round %d, candidate %zu's record %" PRIu64
+               " cycles after the doorbell, %" PRIu64 " in the run without a reset", round, c, cycle - doorbell,
+               records[c]);
+      ++written;
+    }
+    const Window* hit = nullptr;
+    for (const auto& window : windows) {
+      if (at >= window.begin && at < window.end) hit = &window;
+    }
+    TB_CHECK(!hit || written == hit->cand, "fast_reset: round %d, %d records written at a reset inside candidate "
+             "%d's decode window", round, written, hit ? hit->cand : -1);
+    inside += hit ? 1 : 0;
+    std::printf("fast_reset: round %d, L %d M %d, N %d/%d/%d, reset %" PRIu64 " cycles after the doorbell, %s\n",
+                round, 1 << l_log2, 1 << m_log2, 1 << first.cands[0].cp.n_log2, 1 << first.cands[1].cp.n_log2,
+                1 << first.cands[2].cp.n_log2, at,
+                hit ? ("inside candidate " + std::to_string(hit->cand) + "'s decode window").c_str()
+                    : "outside the decode windows");
+    env.reset_assert();
+    env.ticks(stimulus.range(1, 5));
+    env.reset_release();
+
+    // Registers, stale beats and the next jobs
+    env.fw.reset_state();
+    env.sb.expected = Counters();
+    check_reset_values(env, round);
+    auto stale = env.llr.make_packet(first.cands[1].llr, false, 0);
+    stale.resize(std::min<size_t>(stale.size(), 5));
+    env.llr.push(stale);
+    env.fw.setup_decode(kDecRingBase, 4);
+    env.fw.setup_encode(kEncRingBase, 4);
+    std::vector<DecJob> next = {rerun(first), tiled_job(stimulus, lists[(round + 1) % 6], symbols[(round + 1) % 6]),
+                                fast_job({make_candidate(small, 1.0, stimulus)}, l_log2, m_log2, 1, 0)};
+    run_decode(env, next, 2);
+    for (size_t j = 0; j < 2; ++j) nodes.add(next[j]);
+    check_counters(env);
+  }
+  nodes.print("fast_reset");
+  std::printf("fast_reset: %d of %d resets inside a decode window of fast nodes\n", inside, rounds);
+  TB_CHECK(2 * inside >= rounds, "fast_reset: %d of %d resets inside a decode window of fast nodes, at least half "
+           "are needed", inside, rounds);
 }
 
 }  // namespace tb
