@@ -357,11 +357,13 @@ fast_jobs             DEF_FAST at reset and read back, kinds taken through      
                       and then with every kind
 fast_reset            Six rounds at L and M from 8 and 1 to 1 and 4, each a     R5
                       job of three candidates whose codes are fast nodes
-                      from end to end (N = 256 to 1,024, every kind that fits)
-                      and a job behind it, run once without a reset and then
-                      from reset with the reset at a drawn cycle. Five resets
-                      of six fall in the decode window of the second or third
-                      candidate and one anywhere up to the last record. The
+                      from end to end (N = 512 and 1,024, mostly small nodes,
+                      every kind that fits) and a job behind it, run once
+                      without a reset and then from reset with the reset at
+                      a drawn cycle. Five resets of six are drawn in the
+                      decode window of the second or third candidate and one
+                      anywhere up to the last record, which is also where a
+                      reset goes when the decodes leave no window. The
                       records written before the reset must come at the
                       cycles of the run without it. After the reset every
                       register reads its reset value and irq_o is low, beats
