@@ -1240,7 +1240,7 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
   std::vector<Case> cases = {{3, 0, 9}, {2, 1, 10}};
   if (large) {
     cases.push_back({1, 2, 10});
-    cases.push_back({0, 0, 10});
+    cases.push_back({1, 0, 10});
   }
   constexpr uint32_t kMissed = 1u << CFY_IRQ_ABORT_MISSED_LSB;
 
