@@ -355,29 +355,28 @@ fast_jobs             DEF_FAST at reset and read back, kinds taken through      
                       read whole once. One blind-search list and two
                       long-codeword frames, each decoded with the kinds off
                       and then with every kind
-fast_reset            Six rounds at L and M from 8 and 1 to 1 and 4, each a     R5
-                      job of three candidates whose codes are fast nodes
-                      from end to end (N = 512 and 1,024, mostly small nodes,
-                      every kind that fits) and a job behind it, run once
-                      without a reset and then from reset with the reset at
-                      a drawn cycle. Five resets of six are drawn in the
-                      decode window of the second or third candidate and one
+fast_reset            Six rounds at (L, M) of (8, 1), (4, 2), (2, 4), (1, 1),     R5
+                      (8, 2) and (4, 1), each a job of three candidates whose
+                      codes are fast nodes from end to end (N = 512 and 1,024,
+                      mostly small nodes, every kind that fits) and a job behind
+                      it, run once without a reset and then from reset with the
+                      reset at a drawn cycle. Five resets of six are drawn in
+                      the decode window of the second or third candidate and one
                       anywhere up to the last record, which is also where a
-                      reset goes when the decodes leave no window. The
-                      records written before the reset must come at the
-                      cycles of the run without it. After the reset every
-                      register reads its reset value and irq_o is low, beats
-                      without a marker are discarded, and the interrupted
-                      job, a job of other tiled codes and a job without fast
-                      nodes decode exactly. Fails unless half of the resets
-                      fall in a decode window
+                      reset goes when the decodes leave no window. The records
+                      written before the reset must come at the cycles of the
+                      run without it. After the reset every register reads its
+                      reset value and irq_o is low, beats without a marker are
+                      discarded, and the interrupted job, a job of other tiled
+                      codes and a job without fast nodes decode exactly. Fails
+                      unless half of the resets fall in a decode window
 ====================  ==========================================================  ==========
 
 The fast-node tests other than ``fast_reset``, which stops at the first
 mismatch as the reset test does, go on past a record or counter that
-differs from the model. They print every such check and fail at their end, so that the cover
-points of all their candidates are counted from the model while the RTL
-lacks the fast path. A run with ``+fast_off`` clears the kinds in every
+differs from the model. They print every such check and fail at their end,
+so that the cover points of all their candidates are counted from the model
+while the RTL lacks the fast path. A run with ``+fast_off`` clears the kinds in every
 descriptor and in DEF_FAST, and the expected values follow, which checks
 their stimulus on a design without fast nodes. Findings F1 to F6 are those
 of the fast-node review.
