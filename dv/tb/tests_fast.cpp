@@ -1203,11 +1203,13 @@ std::vector<uint8_t> chunk_frozen(Rng& rng, int n_log2, int l_log2, int m_log2) 
   return frozen;
 }
 
-// Combining beats read from a candidate's buffer since a cycle, each beat
-// counted once, and the beats read more than once
-int comb_beats(const Env& env, const CandSpec& cand, uint64_t since, int& repeated) {
-  const int         beats = (1 << cand.cp.n_log2) / 8;
-  std::vector<int>  reads(beats, 0);
+// Parts of a candidate's combining buffer read since a cycle: 0 for none,
+// 1 for the body alone, 2 for body and tail, and -1 for any other beats,
+// such as a part read in pieces or a beat read twice
+int comb_parts(const Env& env, const CandSpec& cand, uint64_t since) {
+  const int        beats = (1 << cand.cp.n_log2) / 8;
+  const int        body  = beats - 4;
+  std::vector<int> reads(beats, 0);
   for (const auto& event : env.mem.read_log) {
     if (event.id != AxiMem::kIdComb || event.cycle_accept < since) continue;
     for (int beat = 0; beat < event.beats; ++beat) {
@@ -1216,21 +1218,24 @@ int comb_beats(const Env& env, const CandSpec& cand, uint64_t since, int& repeat
       ++reads[(address - cand.comb_addr) / 16];
     }
   }
-  int whole = 0;
-  repeated  = 0;
-  for (int count : reads) {
-    whole += count > 0 ? 1 : 0;
-    repeated += count > 1 ? 1 : 0;
+  int body_read = 0, tail_read = 0;
+  for (int beat = 0; beat < beats; ++beat) {
+    if (reads[beat] > 1) return -1;
+    (beat < body ? body_read : tail_read) += reads[beat];
   }
-  return whole;
+  if (body_read == 0 && tail_read == 0) return 0;
+  if (body_read == body && tail_read == 0 && body > 0) return 1;
+  if (body_read == body && tail_read == 4) return 2;
+  return -1;
 }
 
 // Aborts at every cycle of a span longer than one block of the second
 // candidate's code, so that some land while a node of two chunks or more is
 // captured and some while a short-path rate-0 update is in flight. The span
 // is the candidate's decode cycles over its block count, from a run
-// without the abort. Every candidate reads its combining buffer whole, as
-// the abort comes after the tail reads of all three (Interface, Section 7.3).
+// without the abort. The first candidate reads its combining buffer whole,
+// and each aborted one reads nothing, its body or the whole buffer, and
+// nothing after one that read less (Interface, Section 7.3).
 void abort_in_nodes(Env& env, Rng& rng, bool large) {
   struct Case {
     int l_log2;
@@ -1298,7 +1303,8 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
     uint64_t      span   = std::min(window.end - window.begin, (large ? 2 : 1) * period + 16);
     uint64_t      start  = window.begin + (window.end - window.begin - span) / 2;
 
-    int aborts = 0;
+    int aborts           = 0;
+    int read_parts[3][3] = {};
     for (uint64_t at = start; at < start + span; ++at) {
       DecJob job         = rerun(reference);
       env.fw.causes_seen = 0;
@@ -1328,12 +1334,14 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
                "and %d", 1 << config.l_log2, 1 << config.m_log2, at, status_of(0), status_of(1), status_of(2));
       TB_CHECK(!(env.fw.causes_seen & kMissed), "fast_jobs: abort %" PRIu64 " cycles after the doorbell, inside "
                "the second candidate's decode, reported missed", at);
+      int ahead = 2;
       for (int c = 0; c < 3; ++c) {
-        int repeated = 0;
-        int whole    = comb_beats(env, job.cands[c], job.submit_cycle, repeated);
-        int beats    = (1 << job.cands[c].cp.n_log2) / 8;
-        TB_CHECK(whole == beats && repeated == 0, "fast_jobs: abort %" PRIu64 " cycles after the doorbell, "
-                 "candidate %d read %d of its %d combining beats, %d more than once", at, c, whole, beats, repeated);
+        int parts = comb_parts(env, job.cands[c], job.submit_cycle);
+        TB_CHECK(parts >= 0 && (c > 0 || parts == 2) && (ahead == 2 || parts == 0),
+                 "fast_jobs: abort %" PRIu64 " cycles after the doorbell, candidate %d read combining parts %d "
+                 "(0 none, 1 body, 2 both, -1 other beats) after %d for the candidate ahead", at, c, parts, ahead);
+        ++read_parts[c][parts];
+        ahead = parts;
       }
     }
     check_counters(env);
@@ -1342,6 +1350,10 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
                 " to %" PRIu64 "\n",
                 1 << config.l_log2, 1 << config.m_log2, n, wide, short_path, aborts, start, period, window.begin,
                 window.end);
+    std::printf("fast_jobs: combining parts read by the aborted candidates, none, body and both: second %d, %d "
+                "and %d, third %d, %d and %d\n",
+                read_parts[1][0], read_parts[1][1], read_parts[1][2], read_parts[2][0], read_parts[2][1],
+                read_parts[2][2]);
   }
 }
 
