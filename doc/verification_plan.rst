@@ -350,11 +350,12 @@ fast_jobs             DEF_FAST at reset and read back, kinds taken through      
                       and walked symbols (L = 8, M = 1, N = 512 and L = 4,
                       M = 2, N = 1,024), so that aborts land in a multi-chunk
                       capture and while a short-path update is in flight.
-                      The first candidate exact, the second and third
-                      aborted, no abort-missed cause, every combining buffer
-                      read whole once. One blind-search list and two
-                      long-codeword frames, each decoded with the kinds off
-                      and then with every kind
+                      The first candidate exact and its combining buffer read
+                      whole, the second and third aborted, each reading no
+                      part, its body or both, and none after one that read
+                      less, and no abort-missed cause. One blind-search list
+                      and two long-codeword frames, each decoded with the
+                      kinds off and then with every kind
 fast_reset            Six rounds at (L, M) of (8, 1), (4, 2), (2, 4), (1, 1),     R5
                       (8, 2) and (4, 1), each a job of three candidates whose
                       codes are fast nodes from end to end (N = 512 and 1,024,
