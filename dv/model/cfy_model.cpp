@@ -370,25 +370,39 @@ NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size,
   return NodeClass::Mixed;
 }
 
-int fast_least_size(int l, int m) { return std::max(2, l) * m; }
+int fast_least_size(int l, int m) {
+  // by log2 L, then log2 M, with 0 where no node fits
+  static const int least[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
+  const int l_log2 = l >= 8 ? 3 : (l >= 4 ? 2 : (l >= 2 ? 1 : 0));
+  const int m_log2 = m >= 4 ? 2 : (m >= 2 ? 1 : 0);
+  return least[l_log2][m_log2];
+}
 
 bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp) {
   switch (cls) {
     case NodeClass::Rate0:
-    case NodeClass::Rep:
       return true;
+    case NodeClass::Rep:
+      return size >= 4 * lp.m;
     case NodeClass::Rate1:
     case NodeClass::Spc: {
       // one chunk of the op that computes the messages, level-1 reads being
       // at most 32 wide, and large enough to beat the walk
       const int lanes_per_position = lp.lanes / lp.l;
       const bool from_level1 = size >= n / 4;
-      return size <= lanes_per_position && !(from_level1 && size > 32) &&
-             size >= fast_least_size(lp.l, lp.m);
+      const int least = fast_least_size(lp.l, lp.m);
+      return size <= lanes_per_position && !(from_level1 && size > 32) && least != 0 && size >= least;
     }
     default:
       return false;
   }
+}
+
+bool fast_node_fits_at(NodeClass cls, int first, int size, int n, const ListParams& lp) {
+  // A rate-0 or REP node that ends the codeword also waits for its node end
+  const bool ends = first + size == n;
+  if (ends && (cls == NodeClass::Rate0 || cls == NodeClass::Rep) && size < 8 * lp.m) return false;
+  return fast_node_fits(cls, size, n, lp);
 }
 
 namespace {
@@ -408,7 +422,7 @@ void plan_node(const CodeParams& cp, const ListParams& lp, int depth, int level,
   const int first = index * size;
   if (lp.fast != 0 && level >= 1) {
     const NodeClass cls = classify_node(cp.frozen, first, size, lp.m);
-    if ((fast_flag(cls) & lp.fast) != 0 && fast_node_fits(cls, size, n, lp)) {
+    if ((fast_flag(cls) & lp.fast) != 0 && fast_node_fits_at(cls, first, size, n, lp)) {
       plan.push_back({level, first / lp.m, size / lp.m, cls});
       return;
     }

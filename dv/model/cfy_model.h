@@ -228,11 +228,15 @@ uint8_t fast_flag(NodeClass cls);
 // 2M <= size <= N/2
 NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size, int m);
 
-// Least Nv of a fast rate-1 or SPC node, max(2, L) * M
+// Least Nv of a fast rate-1 or SPC node, 0 where none fits
 int fast_least_size(int l, int m);
 
-// Whether an enabled node of this class and size is decoded fast
+// Whether an enabled node of this class and size is decoded fast when it
+// does not end the codeword
 bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp);
+
+// The same for the node of u_first to u_first+size-1, which may end it
+bool fast_node_fits_at(NodeClass cls, int first, int size, int n, const ListParams& lp);
 
 // Nodes the walk decodes fast, in decoding order
 std::vector<FastNode> fast_nodes(const CodeParams& cp, const ListParams& lp);

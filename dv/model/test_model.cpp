@@ -722,7 +722,7 @@ WalkedNode walk_of_node(const cfy::Trace& walk, const cfy::TraceNode& node, int 
 void test_walk_equivalence(Rng& rng) {
   long compared = 0, skipped = 0, float_frames = 0;
   std::set<std::pair<int, int>> kinds_by_m;
-  for (int trial = 0; trial < 500; ++trial) {
+  for (int trial = 0; trial < 700; ++trial) {
     cfy::CodeParams cp = block_code(rng, uniform(rng, 5, 9));
     cfy::ListParams lp = random_list(rng);
     std::vector<int> y = channel(rng, cp, trial % 3 == 0 ? 31 : uniform(rng, 4, 16), uniform(rng, 0, 30));
@@ -1019,7 +1019,7 @@ void check_nodes(const cfy::Trace& trace, const cfy::CodeParams& cp, const cfy::
 
   for (const cfy::TraceNode& node : trace.nodes) {
     CHECK(cfy::classify_node(cp.frozen, node.first, node.size, lp.m) == node.cls &&
-              cfy::fast_node_fits(node.cls, node.size, n, lp) && (cfy::fast_flag(node.cls) & lp.fast),
+              cfy::fast_node_fits_at(node.cls, node.first, node.size, n, lp) && (cfy::fast_flag(node.cls) & lp.fast),
           "%s %d: node at %d size %d decoded fast as %s", tag, trial, node.first, node.size,
           cfy::node_class_name(node.cls));
     CHECK(node.size == (n >> node.level) && node.first == node.symbol * lp.m && node.symbols * lp.m == node.size,
@@ -1208,13 +1208,14 @@ void test_node_end_stop(Rng& rng, NodeCover& cover) {
 void test_fit_rules() {
   // least Nv of a fast rate-1 or SPC node by L and M, 0 for none, deep in
   // a long code with 128 lanes
-  const int least_fitting[4][3] = {{2, 4, 8}, {2, 4, 8}, {4, 8, 16}, {8, 16, 0}};
+  const int least_fitting[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
   for (int l_log2 = 0; l_log2 < 4; ++l_log2) {
     for (int m_log2 = 0; m_log2 < 3; ++m_log2) {
       cfy::ListParams lp;
       lp.l = 1 << l_log2;
       lp.m = 1 << m_log2;
-      CHECK(cfy::fast_least_size(lp.l, lp.m) == std::max(2, lp.l) * lp.m, "least size L=%d M=%d", lp.l, lp.m);
+      CHECK(cfy::fast_least_size(lp.l, lp.m) == least_fitting[l_log2][m_log2], "least size L=%d M=%d", lp.l,
+            lp.m);
       int least = 0;
       for (int size = 2; size <= 128 && least == 0; size *= 2) {
         if (cfy::fast_node_fits(cfy::NodeClass::Rate1, size, 1024, lp)) least = size;
@@ -1225,10 +1226,20 @@ void test_fit_rules() {
         CHECK(cfy::fast_node_fits(cfy::NodeClass::Spc, size, 1024, lp) ==
                   cfy::fast_node_fits(cfy::NodeClass::Rate1, size, 1024, lp),
               "SPC and rate-1 fit differ at %d", size);
-        CHECK(cfy::fast_node_fits(cfy::NodeClass::Rate0, size, 1024, lp) &&
-                  cfy::fast_node_fits(cfy::NodeClass::Rep, size, 1024, lp),
-              "rate-0 or REP of %d does not fit", size);
+        CHECK(cfy::fast_node_fits(cfy::NodeClass::Rate0, size, 1024, lp), "rate-0 of %d does not fit", size);
+        CHECK(cfy::fast_node_fits(cfy::NodeClass::Rep, size, 1024, lp) == (size >= 4 * lp.m),
+              "REP of %d fits against the rule", size);
         CHECK(!cfy::fast_node_fits(cfy::NodeClass::Mixed, size, 1024, lp), "mixed node fits");
+
+        // at the end of the codeword rate-0 and REP nodes need 8M positions
+        for (cfy::NodeClass cls : {cfy::NodeClass::Rate0, cfy::NodeClass::Rep, cfy::NodeClass::Rate1,
+                                   cfy::NodeClass::Spc}) {
+          bool inside = cfy::fast_node_fits(cls, size, 1024, lp);
+          bool small  = (cls == cfy::NodeClass::Rate0 || cls == cfy::NodeClass::Rep) && size < 8 * lp.m;
+          CHECK(cfy::fast_node_fits_at(cls, 0, size, 1024, lp) == inside, "fit of %d at the start", size);
+          CHECK(cfy::fast_node_fits_at(cls, 1024 - size, size, 1024, lp) == (inside && !small),
+                "fit of %d at the end of the codeword", size);
+        }
       }
     }
   }
@@ -1247,7 +1258,7 @@ void test_fit_rules() {
       {4, 1, 128, 1024, 64, false},  {4, 4, 64, 1024, 16, true},    {4, 4, 64, 1024, 32, false},
       {8, 1, 128, 1024, 16, true},   {8, 1, 128, 1024, 32, false},  {8, 2, 128, 1024, 16, true},
       {8, 1, 64, 1024, 8, true},     {8, 2, 64, 1024, 16, false},   {8, 4, 128, 1024, 32, false},
-      {1, 4, 128, 32, 8, true},      {1, 4, 128, 32, 16, true},     {2, 2, 128, 32, 4, true},
+      {1, 4, 128, 32, 8, false},     {1, 4, 128, 32, 16, true},     {2, 2, 128, 32, 4, false},
   };
   for (const Fit& f : fits) {
     cfy::ListParams lp;
@@ -1295,8 +1306,8 @@ void test_fit_rules() {
         "fast nodes of the half-frozen code");
   lp.fast = cfy::kFastRate0 | cfy::kFastRate1;
   nodes = cfy::fast_nodes(cp, lp);
-  CHECK(nodes.size() == 5 && nodes[1].first == 34 && nodes[1].size == 2 && nodes[2].size == 4 &&
-            nodes[3].size == 8 && nodes[4].size == 16 && nodes[4].first == 48,
+  CHECK(nodes.size() == 4 && nodes[1].first == 36 && nodes[1].size == 4 && nodes[2].size == 8 &&
+            nodes[3].size == 16 && nodes[3].first == 48,
         "rate-1 nodes below a disabled SPC node");
   lp.fast = 0;
   CHECK(cfy::fast_nodes(cp, lp).empty(), "fast nodes with every kind off");

@@ -273,7 +273,8 @@ module cfy_mask
   // ==========================================================================
 
   // The fit of every node size is decoded into registers beside the
-  // configuration, which keeps the decode out of the look-up
+  // configuration, which keeps the decode out of the look-up. Rate-0 and REP
+  // nodes that end the codeword have their own fit.
   typedef struct packed {
     logic rate0;
     logic rate1;
@@ -281,27 +282,49 @@ module cfy_mask
     logic spc;
   } node_fit_t;
 
+  // Least log2 Nv of a rate-1 or SPC node that beats the walk, by log2 L
+  // and log2 M. The column of log2 M = 3 is never configured.
+  localparam int unsigned LIST_SIZES = 1 << L_LOG2_W;
+  localparam int unsigned SYMBOL_SIZES = 1 << M_LOG2_W;
+  localparam int unsigned LEAST_W = 3;
+  localparam logic [LIST_SIZES-1:0][SYMBOL_SIZES-1:0][LEAST_W-1:0] SPLIT_LEAST_LOG2 = {
+    {3'd7, 3'd5, 3'd4, 3'd3},
+    {3'd7, 3'd4, 3'd3, 3'd3},
+    {3'd7, 3'd4, 3'd3, 3'd2},
+    {3'd7, 3'd4, 3'd3, 3'd2}
+  };
+
   node_fit_t [NODE_SIZES:1] fit_q;
+  node_fit_t [NODE_SIZES:1] fit_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fit_q <= '0;
+      fit_q     <= '0;
+      fit_end_q <= '0;
     end else begin
       for (int v = 1; v <= NODE_SIZES; v++) begin
         logic exists;
         logic narrow;
         logic least;
+        logic rep_least;
+        logic end_least;
         // 2M to N/2 positions
         exists = (v >= 32'(cfg_i.m_log2) + 1) && (v + 1 <= 32'(cfg_i.n_log2));
-        // one op of one list position's lanes, at most one level-1 row for
-        // the two levels next to the root, and no smaller than max(2, L) M
+        // one op of one list position's lanes, and at most one level-1 row
+        // for the two levels next to the root
         narrow = (v <= LANE_IDX_W - 32'(cfg_i.l_log2)) &&
                  (v + 2 < 32'(cfg_i.n_log2) || v <= L1_LANE_LOG2);
-        least = (v >= ((cfg_i.l_log2 == '0) ? 1 : 32'(cfg_i.l_log2)) + 32'(cfg_i.m_log2));
-        fit_q[v].rate0 <= exists && cfg_i.fast.rate0;
-        fit_q[v].rep   <= exists && cfg_i.fast.rep;
-        fit_q[v].rate1 <= exists && narrow && least && cfg_i.fast.rate1;
-        fit_q[v].spc   <= exists && narrow && least && cfg_i.fast.spc;
+        least = (v >= 32'(SPLIT_LEAST_LOG2[cfg_i.l_log2][cfg_i.m_log2]));
+        rep_least = (v >= 32'(cfg_i.m_log2) + 2);
+        end_least = (v >= 32'(cfg_i.m_log2) + 3);
+        fit_q[v].rate0     <= exists && cfg_i.fast.rate0;
+        fit_q[v].rep       <= exists && rep_least && cfg_i.fast.rep;
+        fit_q[v].rate1     <= exists && narrow && least && cfg_i.fast.rate1;
+        fit_q[v].spc       <= exists && narrow && least && cfg_i.fast.spc;
+        fit_end_q[v].rate0 <= exists && end_least && cfg_i.fast.rate0;
+        fit_end_q[v].rep   <= exists && end_least && cfg_i.fast.rep;
+        fit_end_q[v].rate1 <= exists && narrow && least && cfg_i.fast.rate1;
+        fit_end_q[v].spc   <= exists && narrow && least && cfg_i.fast.spc;
       end
     end
   end
@@ -315,20 +338,24 @@ module cfy_mask
 
   always_comb begin
     for (int v = 1; v <= NODE_SIZES; v++) begin
-      logic [POS_W-1:0] index;
-      logic             aligned;
+      logic      [POS_W-1:0] index;
+      logic                  aligned;
+      logic                  ends;
+      node_fit_t             fit;
       index   = node_first >> v;
       aligned = (node_first & POS_W'((1 << v) - 1)) == '0;
+      ends    = (32'(index) + 1) << v == 32'(1) << n_log2_q;
+      fit     = ends ? fit_end_q[v] : fit_q[v];
       if (v <= ROW_SIZES) begin
         size_class[v] = class_q[table_half_q][node_base(v)+32'(index)];
       end else begin
         size_class[v] = class_of(wide_flags[table_half_q][v][index]);
       end
       case (size_class[v])
-        NODE_RATE0: size_fast[v] = aligned && fit_q[v].rate0;
-        NODE_RATE1: size_fast[v] = aligned && fit_q[v].rate1;
-        NODE_REP:   size_fast[v] = aligned && fit_q[v].rep;
-        NODE_SPC:   size_fast[v] = aligned && fit_q[v].spc;
+        NODE_RATE0: size_fast[v] = aligned && fit.rate0;
+        NODE_RATE1: size_fast[v] = aligned && fit.rate1;
+        NODE_REP:   size_fast[v] = aligned && fit.rep;
+        NODE_SPC:   size_fast[v] = aligned && fit.spc;
         default:    size_fast[v] = 1'b0;
       endcase
     end
