@@ -247,28 +247,75 @@ looked up. When the class is enabled for the job and the node fits, the node
 is decoded as a fast node and the walk continues after it. Otherwise the node
 is walked as before and its children are classed in turn.
 
-Rate-0 and REP nodes always fit. A rate-1 or SPC node fits when the op that
-computes its messages produces all of them at once and the node is faster
-than the walk:
+A node fits only where it takes no more cycles than the walk of its symbols.
+A node ends the codeword when its last position is u_{N-1}. The rules are
+listed in the table below.
 
-- Nv ≤ W, where W = 128/L is the lane count of one list position (64/L in the
-  reduced configuration),
-- Nv ≤ 32 when its messages are computed from the level-1 store, which is
-  the case for nodes of N/4 positions, and for nodes of N/2 positions, which
-  are the level-1 messages themselves,
-- Nv ≥ max(2, L)·M, as listed in the table below.
+==============  ===========================================================
+Class           The node fits when
+==============  ===========================================================
+Rate-0          Nv ≥ 2M, or Nv ≥ 8M when it ends the codeword
+REP             Nv ≥ 4M, or Nv ≥ 8M when it ends the codeword
+Rate-1, SPC     Nv ≤ W, Nv ≤ 32 when its messages come from the level-1
+                store, and Nv is at least the least size of the table
+                further below
+==============  ===========================================================
+
+W = 128/L is the lane count of one list position (64/L in the reduced
+configuration), so the op that computes a rate-1 or SPC node gives all of
+its messages at once. The messages of nodes of N/4 and N/2 positions come
+from the level-1 store. The least size of a rate-1 or SPC node is listed in
+the table below.
 
 =====  ===========================================================
 L      Least Nv of a fast rate-1 or SPC node (M = 1 / 2 / 4)
 =====  ===========================================================
-1, 2   2 / 4 / 8, every size that fits
-4      4 / 8 / 16
+1, 2   4 / 8 / 16
+4      8 / 8 / 16
 8      8 / 16 / none, because W = 16
 =====  ===========================================================
 
-The last rule follows the cycle budget of Section 7. A split costs a one-bit
-pruning, so with many list positions a small node is decoded faster by the
-walk.
+The sizes follow from the cycles of Section 7. Below the op that computes a
+node of Nv = 2^k·M positions, the walk issues 2^(k+1) - 2 ops of one chunk
+each and prunes every symbol that holds an information bit, at S + 3 + P
+cycles a symbol, where S is the S-COMBS figure (0, 1 or 2 at M = 1, 2 or 4)
+and P the second pruning stage. After that op, a REP node takes 3 cycles to
+the capture, 3 for its sums and update, a one-bit pruning of P + 2 cycles
+and 1 cycle to the next op, 9 + P in all. A REP node therefore takes
+8 - S - 2^(k+1) cycles more than the walk, which is 2 to 4 at Nv = 2M and 0
+or fewer from Nv = 4M. A node that ends the codeword also holds candidate
+end until its node end has drained. This adds 3 to 4 cycles to a REP node,
+and a rate-0 node then takes 7 to 8 cycles against the walk's 2^(k+1) - 2
+ops, so both classes need 8M positions there. A rate-1 or SPC node takes
+one one-bit pruning per split, and the least size of the table is the
+smallest at which the node is no slower than the walk, both inside the
+codeword and at its end.
+
+The cycles of each node against the walk of the same symbols were measured
+by ``make -f dv/unit/core/core_int.mk account FAST=1 CASES=``, with the
+candidates of ``+test=param_sweep_fast +frames=1000`` (seed 2, with
+``+dump_jobs=``) decoded once with every kind and once with the kinds off,
+on commit 095166b. The most cycles that a node took beyond the walk are
+listed in the table below, for the sizes just below the rule and for the
+least sizes that fit. A negative figure is a saving on every node measured.
+
+===========  =====  ===================================  ===================================
+Class        M      Below the rule                       Least size that fits
+===========  =====  ===================================  ===================================
+Rate-0       1      at the end, 2: +6, 4: +2             2: 0, at the end 8: −6
+Rate-0       2      at the end, 4: +6, 8: +2             4: −1, at the end 16: −6
+Rate-0       4      at the end, 8: +5, 16: +2            8: −1, at the end 32: −6
+REP          1      2: +4, at the end 2: +7, 4: +3       4: 0
+REP          2      4: +3, at the end 4: +6              8: −1, at the end 16: −5
+REP          4      8: +2, at the end 16: +2             16: −2
+Rate-1, SPC  1      2 at L = 1 and 2: +2, 4 at L = 4:    4 at L = 1 and 2: −2, 8 at L = 4
+                    +1, +5 at the end                    and 8: −3
+Rate-1, SPC  2      4 at L = 1 and 2: +1, +4 at the end  8 at L ≤ 4: −3, 16 at L = 8: −18
+Rate-1, SPC  4      8 at L = 1 and 2: +2 at the end      16 at L ≤ 4: −7
+===========  =====  ===================================  ===================================
+
+Sizes that fit and were not drawn by that run (a REP node of 8 or 32 at
+the end, for example) follow from the cycle counts above.
 
 4.9.1 Node decoding
 ~~~~~~~~~~~~~~~~~~~
