@@ -52,15 +52,19 @@ struct Config {
 };
 
 // Whether an enabled node of this class and size is decoded fast
-bool fits(int cls, int size, const Config& cfg) {
+bool fits(int cls, int first, int size, const Config& cfg) {
   int N = 1 << cfg.n, L = 1 << cfg.l, M = 1 << cfg.m;
   if (cls == kMixed || size < 2 * M || size > N / 2) return false;
   static const int kind_bit[] = {0, 0, 1, 2, 3};
   if (!((cfg.fast >> kind_bit[cls]) & 1)) return false;
-  if (cls == kRate0 || cls == kRep) return true;
+  bool ends = first + size == N;
+  if (cls == kRate0) return !ends || size >= 8 * M;
+  if (cls == kRep) return size >= (ends ? 8 : 4) * M;
+  // least Nv of a rate-1 or SPC node by log2 L and log2 M, 0 for none
+  static const int least[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
   if (size > kLanes / L) return false;
   if (size >= N / 4 && size > kL1Lanes) return false;
-  return size >= std::max(2, L) * M;
+  return least[cfg.l][cfg.m] != 0 && size >= least[cfg.l][cfg.m];
 }
 
 template <typename W>
@@ -184,7 +188,7 @@ class Bench {
       int size = N >> level;
       if (level >= 1 && level < cfg.n && (s * M) % size == 0) {
         int cls = classify(frozen, s * M, size);
-        if (fits(cls, size, cfg)) {
+        if (fits(cls, s * M, size, cfg)) {
           want_fast = 1;
           want_class = cls;
         }

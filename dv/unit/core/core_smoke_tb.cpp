@@ -131,18 +131,23 @@ int classify(const std::vector<int>& frozen, int first, int size) {
   return kMixed;
 }
 
-// Whether an enabled node is decoded fast: rate-0 and REP always, rate-1
-// and SPC within one op of one position's lanes, at most one level-1 row
-// next to the root, and no smaller than max(2, L) M
-bool node_fits(int cls, int size, int n, int l, int m, int fast) {
+// Whether an enabled node is decoded fast: rate-0 from 2M and REP from 4M
+// positions, both from 8M at the end of the codeword, and rate-1 and SPC
+// within one op of one position's lanes, at most one level-1 row next to
+// the root, and no smaller than the least size by L and M
+bool node_fits(int cls, int first, int size, int n, int l, int m, int fast) {
   static const int kind_bit[] = {0, 0, 1, 2, 3};
   int N = 1 << n, L = 1 << l, M = 1 << m;
   if (cls == kMixed || size < 2 * M || size > N / 2) return false;
   if (!((fast >> kind_bit[cls]) & 1)) return false;
-  if (cls == kRate0 || cls == kRep) return true;
+  bool ends = first + size == N;
+  if (cls == kRate0) return !ends || size >= 8 * M;
+  if (cls == kRep) return size >= (ends ? 8 : 4) * M;
+  // least Nv of a rate-1 or SPC node by log2 L and log2 M, 0 for none
+  static const int least[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
   if (size > kLanes / L) return false;
   if (size >= N / 4 && size > 32) return false;
-  return size >= std::max(2, L) * M;
+  return least[l][m] != 0 && size >= least[l][m];
 }
 
 // The walk from the root, stopping at every fast node
@@ -152,7 +157,7 @@ void fast_walk(const std::vector<int>& frozen, int n, int l, int m, int fast, in
   if (size <= (1 << m)) return;
   if (level >= 1) {
     int cls = classify(frozen, first, size);
-    if (node_fits(cls, size, n, l, m, fast)) {
+    if (node_fits(cls, first, size, n, l, m, fast)) {
       nodes->push_back({first, size, level, cls});
       return;
     }
@@ -630,7 +635,7 @@ class Bench {
       int size = N_ >> level;
       if ((s * M_) % size != 0) continue;
       int cls = classify(cand_.frozen, s * M_, size);
-      if (!node_fits(cls, size, cand_.n, cand_.l, cand_.m, cand_.fast)) continue;
+      if (!node_fits(cls, s * M_, size, cand_.n, cand_.l, cand_.m, cand_.fast)) continue;
       bits |= 1u << level;
       classes |= uint64_t(cls) << (3 * level);
     }
