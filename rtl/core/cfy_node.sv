@@ -204,7 +204,6 @@ module cfy_node
   logic                           cap_zero;
   logic                           cap_zero_q;
   logic                           cap_first;
-  logic                           first_pending_q;
   logic                           zero_last;
   logic                           main_last;
 
@@ -231,10 +230,9 @@ module cfy_node
     end
   end
 
-  // Chunks of a short-path node never mark the sums ready. The first chunk
-  // of a node may come with its start or after it.
+  // Chunks of a short-path node never mark the sums ready
   assign cap_zero  = node_start_i ? zero_start : cap_zero_q;
-  assign cap_first = cap_valid_i && (node_start_i || first_pending_q);
+  assign cap_first = cap_valid_i && node_start_i;
   assign zero_last = cap_valid_i && cap_last_i && cap_zero && !cand_start_i;
   assign main_last = cap_valid_i && cap_last_i && !cap_zero && !cand_start_i;
 
@@ -244,19 +242,16 @@ module cfy_node
       lane_first_q    <= 1'b0;
       lane_last_q     <= 1'b0;
       cap_zero_q      <= 1'b0;
-      first_pending_q <= 1'b0;
     end else if (cand_start_i) begin
       lane_valid_q    <= 1'b0;
       lane_first_q    <= 1'b0;
       lane_last_q     <= 1'b0;
       cap_zero_q      <= 1'b0;
-      first_pending_q <= 1'b0;
     end else begin
       lane_valid_q    <= cap_valid_i;
       lane_first_q    <= cap_first;
       lane_last_q     <= main_last;
       cap_zero_q      <= cap_zero;
-      first_pending_q <= (node_start_i || first_pending_q) && !cap_valid_i;
     end
   end
 
@@ -809,9 +804,19 @@ module cfy_node
   assign node_busy_o   = stage_valid;
   assign stage_valid_o = stage_valid;
 
-  logic unused_inputs;
+  logic            unused_inputs;
+  logic [LMAX-1:0] unused_hyp;
 
-  assign unused_inputs = ^{cfg_i, cap_elem_i, surv_info_i, surv_i};
+  always_comb begin
+    for (int p = 0; p < LMAX; p++) begin
+      unused_hyp[p] = ^surv_i[p].hyp[HYP_W-1:1];
+    end
+  end
+
+  assign unused_inputs = ^{cfg_i.n_log2, cfg_i.q, cfg_i.k, cfg_i.crc_len, cfg_i.crc_poly,
+                           cfg_i.crc_init, cfg_i.id, cfg_i.et_threshold, cfg_i.table_half,
+                           cfg_i.tag, cfg_i.index, cfg_i.comb_updated, cfg_i.fast, cap_elem_i,
+                           surv_info_i.symbol, surv_info_i.frozen, surv_info_i.last, unused_hyp};
 
   // ==========================================================================
   // Assertions
@@ -824,6 +829,7 @@ module cfy_node
   `CFY_ASSERT(a_zero_surv_kind, zero_released |-> surv_info_i.all_frozen && surv_info_i.node_end)
   `CFY_ASSERT(a_start_kind,
               node_start_i |-> node_kind_i inside {NODE_RATE0, NODE_RATE1, NODE_REP, NODE_SPC})
+  `CFY_ASSERT(a_start_with_capture, node_start_i |-> cap_valid_i)
   `CFY_ASSERT_NEVER(a_capture_idle,
                    cap_valid_i && !node_start_i && !cap_zero_q && phase_q != PHASE_RUN)
   `CFY_ASSERT_NEVER(a_step_beside_stage, (send || zero_go) && stage_valid)
@@ -849,16 +855,31 @@ module cfy_node
                 |-> head_mag[origin_slot_q[p]] >= first_mag[origin_slot_q[p]])
   end
 
+  // Least-reliable positions lie inside the node
+  for (genvar s = 0; s < LMAX; s++) begin : g_chk_index
+    `CFY_ASSERT(a_first_index, first_valid && (32'(s) >> l_log2_q) == 0
+                               |-> 32'(first_index[s]) < (32'd1 << size_log2_q))
+    `CFY_ASSERT(a_head_index, queue_count != '0 && (32'(s) >> l_log2_q) == 0
+                              |-> 32'(head_index[s]) < (32'd1 << size_log2_q))
+  end
+
 `ifdef CFY_ASSERT_ENABLED
   // Rate-1 and SPC nodes come in one chunk, and the chunks of a node hold
-  // exactly its elements
-  logic [ELEM_W-1:0] elements_q;
-  logic [ELEM_W-1:0] elements_next;
-  logic              captured_q;
-  logic [       2:0] wait_q;
-  logic              stage_held_q;
+  // exactly its elements in order. In the start cycle the node's kind and
+  // size come from the start inputs and the count from zero.
+  logic        [ELEM_W-1:0] elements_q;
+  logic        [ELEM_W-1:0] elements_before;
+  logic        [ELEM_W-1:0] elements_next;
+  logic        [ELEM_W-1:0] node_elements;
+  node_class_e              cap_kind;
+  logic                     captured_q;
+  logic        [       2:0] wait_q;
+  logic                     stage_held_q;
 
-  assign elements_next = elements_q + (ELEM_W'(1) << cap_width_log2_i);
+  assign elements_before = node_start_i ? '0 : elements_q;
+  assign elements_next   = elements_before + (ELEM_W'(1) << cap_width_log2_i);
+  assign node_elements   = ELEM_W'(1) << (node_start_i ? node_size_log2_i : size_log2_q);
+  assign cap_kind        = node_start_i ? node_kind_i : kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -886,23 +907,51 @@ module cfy_node
     end
   end
 
-  logic one_chunk;
-  logic chunk_in_node;
-
-  assign one_chunk = cap_last_i && cap_elem_i == '0 && elements_q == '0;
-  assign chunk_in_node = ELEM_W'(cap_elem_i) + (ELEM_W'(1) << cap_width_log2_i)
-                         <= (ELEM_W'(1) << size_log2_q);
-
   `CFY_ASSERT(a_capture_single,
-              cap_valid_i && !node_start_i && !cap_zero_q && (is_rate1 || is_spc) |-> one_chunk)
-  `CFY_ASSERT(
-      a_capture_count,
-      cap_valid_i && cap_last_i && !node_start_i |-> elements_next == (ELEM_W'(1) << size_log2_q))
-  `CFY_ASSERT(a_capture_elem, cap_valid_i && !node_start_i |-> chunk_in_node)
+              cap_valid_i && !cap_zero && cap_kind inside {NODE_RATE1, NODE_SPC}
+              |-> cap_last_i && elements_before == '0)
+  `CFY_ASSERT(a_capture_count, cap_valid_i && cap_last_i |-> elements_next == node_elements)
+  `CFY_ASSERT(a_capture_elem,
+              cap_valid_i |-> ELEM_W'(cap_elem_i) == elements_before && elements_next <= node_elements)
   `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
   `CFY_ASSERT_NEVER(a_first_step_late,
                    wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
   `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)
+
+  // The short-path update takes the sums ZERO_STAGES cycles after its
+  // node's last capture, which matches the depth of cfy_node_sum only by
+  // count. Chunks are numbered as they are captured and as the sums take
+  // them, and the update must find its own last chunk the latest one taken.
+  localparam int unsigned CHUNK_SEQ_W = 3;
+
+  logic [     CHUNK_SEQ_W-1:0] captured_seq_q;
+  logic [     CHUNK_SEQ_W-1:0] summed_seq_q;
+  logic [ZERO_STAGES-1:0][CHUNK_SEQ_W-1:0] zero_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_seq_q <= '0;
+      summed_seq_q   <= '0;
+    end else if (cand_start_i) begin
+      captured_seq_q <= '0;
+      summed_seq_q   <= '0;
+    end else begin
+      if (cap_valid_i) begin
+        captured_seq_q <= captured_seq_q + CHUNK_SEQ_W'(1);
+      end
+      if (u_sum.group_valid_q) begin
+        summed_seq_q <= summed_seq_q + CHUNK_SEQ_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    zero_seq_q <= {zero_seq_q[ZERO_STAGES-2:0], captured_seq_q + CHUNK_SEQ_W'(1)};
+  end
+
+  `CFY_ASSERT(a_zero_sums_loaded, zero_go |-> summed_seq_q == zero_seq_q[ZERO_STAGES-1])
+  `CFY_ASSERT_NEVER(a_chunks_in_flight,
+                   captured_seq_q - summed_seq_q > CHUNK_SEQ_W'(ZERO_STAGES - 1))
 
   // Every SPC codeword has even parity
   logic [LMAX-1:0] x_parity;

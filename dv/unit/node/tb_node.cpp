@@ -590,7 +590,7 @@ void Bench::run_node(bool last_node) {
   }
   const auto chunks = make_chunks(nu, kind == kRate1 || kind == kSpc, messages, slot_of_pos);
 
-  // Node start, up to two cycles before the first capture or with it
+  // Node start, with the first capture
   dut_->node_kind_i = kind;
   dut_->node_level_i = level;
   dut_->node_size_log2_i = nu;
@@ -720,7 +720,6 @@ void Bench::run_node(bool last_node) {
       return;
     }
     if (!node_started) {
-      dut_->node_start_i = 1;
       node_started = true;
       capture_from = cycle + rng_.below(3);
     }
@@ -728,6 +727,7 @@ void Bench::run_node(bool last_node) {
     // the node before, and a short-path rate-0 node only once it is taken
     if (cycle >= capture_from && next_chunk < chunks.size() && (!dut_->node_busy_o || !zero) &&
         rng_.chance(80)) {
+      if (next_chunk == 0) dut_->node_start_i = 1;
       drive_chunk(chunks[next_chunk]);
       if (chunks[next_chunk].last) {
         last_capture = cycle;
