@@ -297,4 +297,53 @@ module cfy_node_search
   `CFY_ASSERT(a_found_valid, segment_q |-> slot_best[0].valid)
   `CFY_ASSERT_KNOWN(a_known_ctrl, {load_i, pop_i, group_step, segment_q, queue_count_q})
 
+`ifdef CFY_ASSERT_ENABLED
+  // Per slot, every position found lies in the loaded chunk, so its index is
+  // below the node size, and comes strictly after the one before it in the
+  // order of (magnitude, element)
+  logic [LANES-1:0]                 loaded_mask_q;
+  logic [ LMAX-1:0]                 order_valid_q;
+  logic [ LMAX-1:0][     MAG_W-1:0] order_mag_q;
+  logic [ LMAX-1:0][LANE_IDX_W-1:0] order_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_valid_q <= '0;
+    end else if (clear_i) begin
+      order_valid_q <= '0;
+    end else if (segment_q) begin
+      for (int s = 0; s < LMAX; s++) begin
+        order_valid_q[s] <= slot_best[s].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      loaded_mask_q <= load_mask_i;
+    end
+    if (segment_q) begin
+      for (int s = 0; s < LMAX; s++) begin
+        order_mag_q[s]   <= slot_best[s].mag;
+        order_index_q[s] <= slot_index[s];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < LMAX; s++) begin : g_chk_slot
+    logic in_list;
+    logic in_chunk;
+    logic after_last;
+
+    assign in_list = (32'(s) >> l_log2_i) == 0;
+    assign in_chunk = loaded_mask_q[(32'(s) << (LANE_IDX_W - 32'(l_log2_i))) + 32'(slot_best[s].lane)];
+    assign after_last = (slot_best[s].mag > order_mag_q[s])
+                        || (slot_best[s].mag == order_mag_q[s] && slot_index[s] > order_index_q[s]);
+
+    `CFY_ASSERT(a_found_slot, segment_q && in_list |-> slot_best[s].valid)
+    `CFY_ASSERT(a_found_in_chunk, segment_q && in_list |-> in_chunk)
+    `CFY_ASSERT(a_found_order, segment_q && in_list && order_valid_q[s] |-> after_last)
+  end
+`endif
+
 endmodule
