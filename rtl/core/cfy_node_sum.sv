@@ -170,8 +170,8 @@ module cfy_node_sum
     end
   end
 
-  // Ready is set by the last chunk of a node that lane_last_i marks, and
-  // cleared when the next such node starts
+  // Ready is set by the chunk that lane_last_i marks, and cleared at every
+  // node start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
