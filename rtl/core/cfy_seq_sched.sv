@@ -1034,6 +1034,12 @@ module cfy_seq_sched
   `CFY_ASSERT_NEVER(a_zero_open_wrap, zero_op && zero_open_q == '1)
   `CFY_ASSERT_NEVER(a_zero_late_twice, zero_late_q && zero_op)
   `CFY_ASSERT(a_zero_late_state, run_i && zero_late_q |-> sched_q == SCH_NODE)
+  // The capture stages are not cleared at candidate start. A fast op issued
+  // in the CAP_STAGES - 1 cycles before a start, or with it, would be
+  // captured in one of the CAP_STAGES cycles after it, as a chunk of the new
+  // candidate. A capture in the start cycle itself is dropped by cfy_node.
+  `CFY_ASSERT_NEVER(a_capture_across_start,
+                   cand_start_i && (cap_valid_q[CAP_STAGES-2:0] != '0 || (do_issue && fast_here)))
 
   // ==========================================================================
   // Cover points
@@ -1108,8 +1114,7 @@ module cfy_seq_sched
              run_i && early_term_i && (sched_q == SCH_PRE || sched_q == SCH_AHEAD))
 `endif
 
-`ifdef CFY_ASSERT_ON
-`ifndef SYNTHESIS
+`ifdef CFY_ASSERT_ENABLED
   // Node last written on each level, so that every read hits the node on
   // the current symbol's path and never data that a later node overwrote
   logic [LEVELS-1:0]            node_known_q;
@@ -1133,7 +1138,6 @@ module cfy_seq_sched
   `CFY_ASSERT(
       a_read_generation,
       (do_issue || pre_issue) && !is_l1 |-> node_known_q[parent_level] && node_q[parent_level] == parent_node)
-`endif
 `endif
 
   logic unused_surv;
