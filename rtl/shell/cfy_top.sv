@@ -816,4 +816,32 @@ module cfy_top
     .done_o          (enc_done)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // cfy_seq_sched captures a fast-node chunk a fixed three cycles after its
+  // op, by its own count of the cfy_mpu stages. In the capture cycle the PU
+  // output register must hold that op's result: the op was issued three
+  // cycles before, was no pre-decision op, no look-ahead select took its
+  // execute stage, and a level-1 lane group covers the captured lanes.
+`ifdef CFY_ASSERT_ENABLED
+  localparam int unsigned CAPTURE_DELAY = 3;
+
+  logic [31:0] capture_first_group;
+  logic [31:0] capture_last_group;
+
+  assign capture_first_group = 32'(cap_lane_lo) >> L1_LANE_LOG2;
+  assign capture_last_group  = (32'(cap_lane_lo) + (32'd1 << cap_width_log2) - 32'd1) >> L1_LANE_LOG2;
+
+  `CFY_ASSERT_CLK(a_capture_op, clk_i, rst_n,
+                  cap_valid |-> $past(op_valid, CAPTURE_DELAY) && !$past(op_pre, CAPTURE_DELAY))
+  `CFY_ASSERT_CLK(a_capture_no_select, clk_i, rst_n,
+                  cap_valid |-> !$past(ahead_valid, CAPTURE_DELAY - 1))
+  `CFY_ASSERT_CLK(a_capture_group, clk_i, rst_n,
+                  cap_valid && $past(op_group_en, CAPTURE_DELAY)
+                  |-> capture_first_group == 32'($past(op_group, CAPTURE_DELAY))
+                      && capture_last_group == 32'($past(op_group, CAPTURE_DELAY)))
+`endif
+
 endmodule
