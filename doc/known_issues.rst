@@ -159,6 +159,7 @@ since release 1.1 (m49 to m64) are in the table as drawn, although they were
 run once before it was committed. m63 did not build and left it, m58 and m60
 are killed by ``unit_core_smoke``, and the survivors m49 and m59 are proved
 equivalent by a miter against their unit under the neighbours' protocol.
+m49 and m51 later left the table with the register they mutated.
 ``make mutants`` in CI rebuilds every row on the current RTL.
 
 6. Weaknesses
@@ -322,11 +323,9 @@ equivalent by a miter against their unit under the neighbours' protocol.
   no other node starts between a node's first split and its last
   survivors. Only ``tb_fast_jobs`` reaches either, and only the coverage
   report fails if it stops doing so.
-- The miters of m49 and m59 are bounded at depth 6, on the reduced size,
-  with an induction lemma each. That ``first_pending_q`` has no reader but
-  ``cap_first`` was read from the RTL, not shown by the tool. The
-  harnesses name internal signals of ``cfy_node`` and ``cfy_path``, so a
-  rename there fails ``make mutants`` until they are updated.
+- The miter of m59 is bounded at depth 6, on the reduced size, with an
+  induction lemma. The harness names internal signals of ``cfy_path``, so
+  a rename there fails ``make mutants`` until it is updated.
 - ``tb_abort_comb_reads`` fails on a late tail by itself only in its rounds
   with both banks held. Its other rounds catch a tail read after the abort
   only through the count at the end of the run. It aborts no job with a

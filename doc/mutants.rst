@@ -491,3 +491,36 @@ m45    ``cfy_jobq_enc.sv`` 196      survived    waived, by reasoning
 m49    ``cfy_node.sv`` 253          equivalent  ``dv/formal/mut_node/m49.sby``
 m59    ``cfy_path.sv`` 202          equivalent  ``dv/formal/mut_path/m59.sby``
 =====  ===========================  ==========  ==============================
+
+The pending first-chunk register ``first_pending_q`` of ``cfy_node`` was
+then removed as dead code. In the design a node starts with its first
+capture, because ``cfy_seq_sched`` forms ``node_start`` from the capture
+valid, so the register was never set there. Only the node testbench set it,
+as it started some nodes up to two cycles ahead of their first chunk, and
+that is how ``unit_node`` killed m51, a fault in the same register. The
+testbench now starts every node with its first chunk, and ``cfy_node``
+asserts that a node start comes with a capture (``a_start_with_capture``).
+The lines of m49 and m51 went with the register, so ``run.py`` reports both
+as ``line-gone``. Both rows moved to the removed rows and the m49 proof was
+deleted. The remaining 43 rows are summarized below with the results
+recorded for them.
+
+=======================================  =======  ====  =====
+Outcome                                  Control  Data  Total
+=======================================  =======  ====  =====
+Killed by the unit test drawn            20       18    38
+Killed by another test (m58, m60)        0        2     2
+Proved equivalent                        0        1     1
+Survived, waived as equivalent           1        1     2
+No-build, time-out or line gone          0        0     0
+=======================================  =======  ====  =====
+
+The rows that are not killed are listed below.
+
+=====  ===========================  ==========  ==============================
+Id     Line                         Result      Basis
+=====  ===========================  ==========  ==============================
+m38    ``cfy_axi_wr.sv`` 103        survived    waived, by reasoning
+m45    ``cfy_jobq_enc.sv`` 196      survived    waived, by reasoning
+m59    ``cfy_path.sv`` 202          equivalent  ``dv/formal/mut_path/m59.sby``
+=====  ===========================  ==========  ==============================
