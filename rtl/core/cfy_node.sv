@@ -911,8 +911,9 @@ module cfy_node
               cap_valid_i && !cap_zero && cap_kind inside {NODE_RATE1, NODE_SPC}
               |-> cap_last_i && elements_before == '0)
   `CFY_ASSERT(a_capture_count, cap_valid_i && cap_last_i |-> elements_next == node_elements)
-  `CFY_ASSERT(a_capture_elem,
-              cap_valid_i |-> ELEM_W'(cap_elem_i) == elements_before && elements_next <= node_elements)
+  `CFY_ASSERT(
+      a_capture_elem,
+      cap_valid_i |-> ELEM_W'(cap_elem_i) == elements_before && elements_next <= node_elements)
   `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
   `CFY_ASSERT_NEVER(a_first_step_late,
                    wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
@@ -924,8 +925,8 @@ module cfy_node
   // them, and the update must find its own last chunk the latest one taken.
   localparam int unsigned CHUNK_SEQ_W = 3;
 
-  logic [     CHUNK_SEQ_W-1:0] captured_seq_q;
-  logic [     CHUNK_SEQ_W-1:0] summed_seq_q;
+  logic [CHUNK_SEQ_W-1:0]                  captured_seq_q;
+  logic [CHUNK_SEQ_W-1:0]                  summed_seq_q;
   logic [ZERO_STAGES-1:0][CHUNK_SEQ_W-1:0] zero_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -331,12 +331,15 @@ module cfy_node_search
   end
 
   for (genvar s = 0; s < LMAX; s++) begin : g_chk_slot
-    logic in_list;
-    logic in_chunk;
-    logic after_last;
+    logic                  in_list;
+    logic [LANE_IDX_W-1:0] chunk_lane;
+    logic                  in_chunk;
+    logic                  after_last;
 
     assign in_list = (32'(s) >> l_log2_i) == 0;
-    assign in_chunk = loaded_mask_q[(32'(s) << (LANE_IDX_W - 32'(l_log2_i))) + 32'(slot_best[s].lane)];
+    assign chunk_lane = LANE_IDX_W'((32'(s) << (LANE_IDX_W - 32'(l_log2_i)))
+                                    + 32'(slot_best[s].lane));
+    assign in_chunk = loaded_mask_q[chunk_lane];
     assign after_last = (slot_best[s].mag > order_mag_q[s])
                         || (slot_best[s].mag == order_mag_q[s] && slot_index[s] > order_index_q[s]);
 

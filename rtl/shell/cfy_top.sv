@@ -832,7 +832,8 @@ module cfy_top
   logic [31:0] capture_last_group;
 
   assign capture_first_group = 32'(cap_lane_lo) >> L1_LANE_LOG2;
-  assign capture_last_group  = (32'(cap_lane_lo) + (32'd1 << cap_width_log2) - 32'd1) >> L1_LANE_LOG2;
+  assign capture_last_group  = (32'(cap_lane_lo) + (32'd1 << cap_width_log2) - 32'd1)
+                               >> L1_LANE_LOG2;
 
   `CFY_ASSERT_CLK(a_capture_op, clk_i, rst_n,
                   cap_valid |-> $past(op_valid, CAPTURE_DELAY) && !$past(op_pre, CAPTURE_DELAY))
