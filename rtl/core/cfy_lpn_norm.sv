@@ -68,6 +68,10 @@ module cfy_lpn_norm
   logic      [OFFSET_W-1:0]               frozen_offset;
 
   logic                                   frozen_valid_q;
+  logic                                   frozen_out_q;
+  logic                                   frozen_pm_now_q;
+  logic                                   frozen_pm_q;
+  logic                                   frozen_offset_q;
   pm_sum_t   [    LMAX-1:0]               frozen_sum_q;
   logic      [    LMAX-1:0]               frozen_best_q;
   sym_info_t                              frozen_info_q;
@@ -224,6 +228,23 @@ module cfy_lpn_norm
     end
   end
 
+  // The update flag selects as many bits as the release flag, so the outputs
+  // take their own copies of it, as above
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_out_q    <= 1'b0;
+      frozen_pm_now_q <= 1'b0;
+      frozen_pm_q     <= 1'b0;
+      frozen_offset_q <= 1'b0;
+    end else begin
+      frozen_out_q    <= frozen_valid_i && !cand_start_i;
+      frozen_pm_now_q <= frozen_valid_i && !cand_start_i;
+      frozen_pm_q     <= frozen_valid_i && !cand_start_i;
+      frozen_offset_q <= frozen_valid_i && !cand_start_i;
+    end
+  end
+
   // The least sum is found by all-pairs comparison beside the adders, with
   // the active flags the positions will have, and its position is registered
   // with the sums. The release cycle then starts from registers on its way
@@ -342,10 +363,10 @@ module cfy_lpn_norm
   // PMs with the all-frozen update of this cycle, for a symbol of one bit or
   // a node decision ranked in the cycle after an all-frozen update, and for
   // the ranks of a wider symbol placed in it
-  assign pm_now_o     = frozen_valid_q ? frozen_pm : pm_q;
+  assign pm_now_o     = frozen_pm_now_q ? frozen_pm : pm_q;
 
   // Outputs, each selected by its own copy of the release flag
-  assign surv_valid_o = release_valid_q || frozen_valid_q;
+  assign surv_valid_o = release_valid_q || frozen_out_q;
   assign surv_o       = release_surv_q ? merge_surv : frozen_surv;
   assign surv_info_o  = release_info_q ? merge_info_i : frozen_info_q;
   assign pos_active_o = release_active_q ? merge_active : pos_active_q;
@@ -353,7 +374,7 @@ module cfy_lpn_norm
   always_comb begin
     if (release_pm_q) begin
       pm_o = merge_pm;
-    end else if (frozen_valid_q) begin
+    end else if (frozen_pm_q) begin
       pm_o = frozen_pm;
     end else begin
       pm_o = pm_q;
@@ -363,7 +384,7 @@ module cfy_lpn_norm
   always_comb begin
     if (release_offset_q) begin
       offset_o = merge_offset;
-    end else if (frozen_valid_q) begin
+    end else if (frozen_offset_q) begin
       offset_o = frozen_offset;
     end else begin
       offset_o = offset_q;
@@ -396,6 +417,10 @@ module cfy_lpn_norm
   `CFY_ASSERT(a_release_pm_copy, release_pm_q == merge_valid_i)
   `CFY_ASSERT(a_release_offset_copy, release_offset_q == merge_valid_i)
   `CFY_ASSERT(a_release_active_copy, release_active_q == merge_valid_i)
+  `CFY_ASSERT(a_frozen_out_copy, frozen_out_q == frozen_valid_q)
+  `CFY_ASSERT(a_frozen_pm_now_copy, frozen_pm_now_q == frozen_valid_q)
+  `CFY_ASSERT(a_frozen_pm_copy, frozen_pm_q == frozen_valid_q)
+  `CFY_ASSERT(a_frozen_offset_copy, frozen_offset_q == frozen_valid_q)
 
   for (genvar i = 1; i < LMAX; i++) begin : g_chk_order
     `CFY_ASSERT(a_merge_sorted,
