@@ -196,11 +196,8 @@ module cfy_node
   logic [   LANES-1:0][MAG_W-1:0] chunk_mag;
   logic [   LANES-1:0]            chunk_hard;
   logic [   LANES-1:0][MAG_W-1:0] lane_mag_q;
-  logic [   LANES-1:0]            lane_hard_q;
   logic [   LANES-1:0]            hard_aligned_q;
-  logic                           lane_valid_q;
-  logic                           lane_first_q;
-  logic                           lane_last_q;
+  logic                           hard_ready_q;
   logic                           cap_zero;
   logic                           cap_zero_q;
   logic                           cap_first;
@@ -238,34 +235,30 @@ module cfy_node
   assign zero_last = cap_valid_i && cap_last_i && cap_zero && !cand_start_i;
   assign main_last = cap_valid_i && cap_last_i && !cap_zero && !cand_start_i;
 
+  // The hard decisions of a node's last chunk are ready in the next cycle,
+  // which is all that the one update of a rate-1 node without a split needs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_valid_q    <= 1'b0;
-      lane_first_q    <= 1'b0;
-      lane_last_q     <= 1'b0;
       cap_zero_q      <= 1'b0;
       first_pending_q <= 1'b0;
+      hard_ready_q    <= 1'b0;
     end else if (cand_start_i) begin
-      lane_valid_q    <= 1'b0;
-      lane_first_q    <= 1'b0;
-      lane_last_q     <= 1'b0;
       cap_zero_q      <= 1'b0;
       first_pending_q <= 1'b0;
+      hard_ready_q    <= 1'b0;
     end else begin
-      lane_valid_q    <= cap_valid_i;
-      lane_first_q    <= cap_first;
-      lane_last_q     <= main_last;
       cap_zero_q      <= cap_zero;
       first_pending_q <= (node_start_i || first_pending_q) && !cap_valid_i;
+      hard_ready_q    <= main_last || (hard_ready_q && !node_start_i);
     end
   end
 
-  // The hard decisions are also kept shifted down by lo, so that element e
-  // of slot s sits in bit s * W + e for the codeword.
+  // The magnitudes are kept for the searches after the first. The hard
+  // decisions are kept shifted down by lo, so that element e of slot s sits
+  // in bit s * W + e for the codeword.
   always_ff @(posedge clk_i) begin
     if (cap_valid_i) begin
       lane_mag_q     <= chunk_mag;
-      lane_hard_q    <= chunk_hard;
       hard_aligned_q <= chunk_hard >> cap_lane_lo_i;
     end
   end
@@ -287,8 +280,10 @@ module cfy_node
   logic [   LMAX-1:0][LANE_IDX_W-1:0] head_index;
   logic [   LMAX-1:0][     MAG_W-1:0] head_mag;
   logic [   LMAX-1:0][     MAG_W-1:0] next_mag;
+  logic [ STEP_W-1:0]                 load_count;
 
   assign node_clear = cand_start_i || node_start_i;
+  assign load_count = node_start_i ? start_search : search_count_q;
 
   cfy_node_sum #(
       .MAG_W(MAG_W),
@@ -299,11 +294,11 @@ module cfy_node
       .clear_i     (cand_start_i),
       .start_i     (node_start_i),
       .l_log2_i    (l_log2_q),
-      .lane_valid_i(lane_valid_q),
-      .lane_first_i(lane_first_q),
-      .lane_last_i (lane_last_q),
-      .lane_mag_i  (lane_mag_q),
-      .lane_hard_i (lane_hard_q),
+      .lane_valid_i(cap_valid_i),
+      .lane_first_i(cap_first),
+      .lane_last_i (main_last),
+      .lane_mag_i  (chunk_mag),
+      .lane_hard_i (chunk_hard),
       .ready_o     (sums_ready),
       .sum0_o      (sum0),
       .sum1_o      (sum1),
@@ -321,8 +316,10 @@ module cfy_node
       .count_i       (search_count_q),
       .queue_first_i (is_rate1),
       .load_i        (main_last),
+      .load_count_i  (load_count),
       .load_mask_i   (chunk_mask),
       .load_lane_lo_i(cap_lane_lo_i),
+      .load_mag_i    (chunk_mag),
       .lane_mag_i    (lane_mag_q),
       .first_valid_o (first_valid),
       .first_index_o (first_index),
@@ -452,7 +449,7 @@ module cfy_node
   // at most one decision behind them. Node survivors come back in order, so
   // they go to the oldest: the updates of short-path nodes, the update of
   // this node, then its decision.
-  localparam int unsigned ZERO_STAGES = 3;
+  localparam int unsigned ZERO_STAGES = 2;
   localparam int unsigned ZERO_FLIGHTS = 2;
   localparam int unsigned ZERO_FLIGHT_W = $clog2(ZERO_FLIGHTS + 1);
 
@@ -484,7 +481,7 @@ module cfy_node
       next_kind = STEP_SPLIT;
     end
     case (next_kind)
-      STEP_UPDATE: next_ready = sums_ready && (!is_spc || first_valid);
+      STEP_UPDATE: next_ready = is_rate1 ? hard_ready_q : sums_ready && (!is_spc || first_valid);
       STEP_REP:    next_ready = 1'b1;
       default:     next_ready = (queue_count != '0);
     endcase
@@ -497,8 +494,12 @@ module cfy_node
   // the next cycle, behind it. The step after a split is taken from the
   // costs prepared for every survivor source and hypothesis, when they were
   // ready before the release; otherwise one cycle later.
+  //
+  // The update of a rate-1 node without a split can be ready in the cycle in
+  // which a short-path node captured just before it sends its own update.
+  // It then waits one cycle, so that the updates leave in walk order.
   assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready && !dec_flight_q
-                     && !stage_valid;
+                     && !stage_valid && !zero_go;
   assign table_go = released_split && more_steps && table_ok_q;
   assign send = direct_go || table_go;
   assign x_init = direct_go && (sent_q == '0) && (is_rate1 || is_spc);
@@ -557,7 +558,7 @@ module cfy_node
   // Short-path update
   // ==========================================================================
 
-  // The update of a short-path node is formed three cycles after its last
+  // The update of a short-path node is formed two cycles after its last
   // capture, in the one cycle in which the sums hold its chunks, from the
   // positions and slots registered at its start. No decision comes between
   // its start and its update, so a node that starts behind it registers the
@@ -901,7 +902,7 @@ module cfy_node
   `CFY_ASSERT(a_capture_elem, cap_valid_i && !node_start_i |-> chunk_in_node)
   `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
   `CFY_ASSERT_NEVER(a_first_step_late,
-                   wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
+                   wait_q == 3'd3 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
   `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)
 
   // Every SPC codeword has even parity

@@ -6,7 +6,8 @@
 
 // One search takes two cycles: the 16-lane groups, then the slot segments.
 // Each one removes the lane found by the one before, so the positions come
-// out in ascending order of (magnitude, element).
+// out in ascending order of (magnitude, element). The groups of the first
+// search are taken from the chunk in its capture cycle.
 module cfy_node_search
   import cfy_pkg::*;
 #(
@@ -22,8 +23,11 @@ module cfy_node_search
     input  logic                                       queue_first_i,
     // captured chunk
     input  logic                                       load_i,
+    input  logic [ $clog2(LMAX+1)-1:0]                 load_count_i,
     input  logic [          LANES-1:0]                 load_mask_i,
     input  logic [     LANE_IDX_W-1:0]                 load_lane_lo_i,
+    input  logic [          LANES-1:0][     MAG_W-1:0] load_mag_i,
+    // captured chunk, registered
     input  logic [          LANES-1:0][     MAG_W-1:0] lane_mag_i,
     // positions by slot, element index within the node
     output logic                                       first_valid_o,
@@ -74,14 +78,19 @@ module cfy_node_search
   logic [LANE_IDX_W-1:0] lane_lo_q;
   logic [   QUEUE_W-1:0] queue_count_q;
   logic                  group_step;
+  logic                  first_step;
+  logic                  restart;
   logic                  queue_room;
   logic                  to_queue;
 
   // The first position goes to the queue too, unless the node uses it apart
-  // from the splits.
+  // from the splits. No search runs at a load, so the queue has room for the
+  // first.
   assign to_queue   = (done_q != '0) || queue_first_i;
   assign queue_room = !to_queue || (queue_count_q < QUEUE_W'(DEPTH));
-  assign group_step = armed_q && !segment_q && (done_q < count_i) && queue_room;
+  assign restart    = load_i || clear_i;
+  assign first_step = load_i && (load_count_i != '0);
+  assign group_step = armed_q && !segment_q && (done_q < count_i) && queue_room && !restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,15 +100,15 @@ module cfy_node_search
       found_valid_q <= 1'b0;
     end else if (clear_i) begin
       armed_q       <= load_i;
-      segment_q     <= 1'b0;
+      segment_q     <= first_step;
       done_q        <= '0;
       found_valid_q <= 1'b0;
     end else begin
       if (load_i) begin
         armed_q <= 1'b1;
       end
-      segment_q <= group_step;
-      if (group_step) begin
+      segment_q <= group_step || first_step;
+      if (group_step || first_step) begin
         found_valid_q <= 1'b0;
       end
       if (segment_q) begin
@@ -115,7 +124,9 @@ module cfy_node_search
 
   candidate_t [     GROUPS-1:0]                 group_q;
   candidate_t [     GROUPS-1:0]                 group_best;
+  candidate_t [     GROUPS-1:0]                 load_best;
   candidate_t [GROUP_LANES-1:0]                 group_tree;
+  candidate_t [GROUP_LANES-1:0]                 load_tree;
   logic       [      LANES-1:0]                 found;
   logic       [      LANES-1:0]                 mask_left;
   logic       [       LMAX-1:0]                 result_valid_q;
@@ -160,6 +171,23 @@ module cfy_node_search
     end
   end
 
+  // First search, from the chunk as it is captured
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < GROUP_LANES; k++) begin
+        load_tree[k].valid = load_mask_i[g*GROUP_LANES+k];
+        load_tree[k].mag   = load_mag_i[g*GROUP_LANES+k];
+        load_tree[k].lane  = '0;
+      end
+      for (int d = 1; d <= GROUP_LOG2; d++) begin
+        for (int i = 0; i < (GROUP_LANES >> d); i++) begin
+          load_tree[i] = pick(load_tree[2*i], load_tree[2*i+1], d - 1);
+        end
+      end
+      load_best[g] = load_tree[0];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       mask_q    <= load_mask_i;
@@ -167,7 +195,9 @@ module cfy_node_search
     end else if (group_step) begin
       mask_q <= mask_left;
     end
-    if (group_step) begin
+    if (first_step) begin
+      group_q <= load_best;
+    end else if (group_step) begin
       group_q <= group_best;
     end
   end
@@ -294,7 +324,8 @@ module cfy_node_search
   `CFY_ASSERT_NEVER(a_pop_empty, pop_i && queue_count_q == '0)
   `CFY_ASSERT_NEVER(a_push_full, push && !pop_i && queue_count_q == QUEUE_W'(DEPTH))
   `CFY_ASSERT_NEVER(a_load_running, load_i && !clear_i && (armed_q || segment_q))
+  `CFY_ASSERT(a_load_count, load_i && !clear_i |-> load_count_i == count_i)
   `CFY_ASSERT(a_found_valid, segment_q |-> slot_best[0].valid)
-  `CFY_ASSERT_KNOWN(a_known_ctrl, {load_i, pop_i, group_step, segment_q, queue_count_q})
+  `CFY_ASSERT_KNOWN(a_known_ctrl, {load_i, pop_i, group_step, first_step, segment_q, queue_count_q})
 
 endmodule

@@ -15,7 +15,7 @@ module cfy_node_sum
     input  logic                           clear_i,
     input  logic                           start_i,
     input  logic [L_LOG2_W-1:0]            l_log2_i,
-    // captured chunk, masked to the node's lanes
+    // chunk in its capture cycle, masked to the node's lanes
     input  logic                           lane_valid_i,
     input  logic                           lane_first_i,
     input  logic                           lane_last_i,

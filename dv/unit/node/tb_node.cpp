@@ -42,7 +42,7 @@ constexpr int kCostW = 9;
 constexpr int kPmMax = 4095;
 constexpr int kCostMax = 511;
 constexpr int kMsgMax = 127;
-constexpr int kFirstStepCycles = 4;
+constexpr int kFirstStepCycles = 3;
 constexpr uint64_t kWatchdog = 200;
 
 enum Kind { kRate0 = 1, kRate1 = 2, kRep = 3, kSpc = 4 };
@@ -767,12 +767,12 @@ void Bench::run_node(bool last_node) {
         decision_out = false;
       }
       // A rate-0 node off the end of the codeword ends with its update's
-      // survivors, and writes no staging register
+      // survivors, and writes no staging register. It is listed as 0 steps.
       if (zero && r.node_end) {
         const uint64_t took = cycle - last_capture;
-        uint64_t& count = stats_.node_count[kind][l_log2_][model.steps()];
-        uint64_t& least = stats_.node_min[kind][l_log2_][model.steps()];
-        uint64_t& most = stats_.node_max[kind][l_log2_][model.steps()];
+        uint64_t& count = stats_.node_count[kind][l_log2_][0];
+        uint64_t& least = stats_.node_min[kind][l_log2_][0];
+        uint64_t& most = stats_.node_max[kind][l_log2_][0];
         least = count ? std::min(least, took) : took;
         most = count ? std::max(most, took) : took;
         ++count;
@@ -916,10 +916,10 @@ int Bench::run() {
               stats_.step_gap[2], stats_.behind_update, stats_.behind_stage);
   if (opt_.report) {
     std::printf("cycles from the last capture to node_done, or to the survivors of a rate-0 node "
-                "off the end of the codeword (class, L, steps: least, most, nodes)\n");
+                "off the end of the codeword, listed with 0 steps (class, L, steps: least, most, nodes)\n");
     for (int kind = 1; kind <= 4; ++kind) {
       for (int l = 0; l <= kLog2Lmax; ++l) {
-        for (int steps = 1; steps <= kLmax; ++steps) {
+        for (int steps = 0; steps <= kLmax; ++steps) {
           if (!stats_.node_count[kind][l][steps]) continue;
           std::printf("  %-6s L=%d steps=%d: %" PRIu64 ", %" PRIu64 ", %" PRIu64 "\n", kind_name(kind),
                       1 << l, steps, stats_.node_min[kind][l][steps],
