@@ -518,7 +518,7 @@ No survivors may reach ``cfy_path`` and ``cfy_crc`` before both have taken
 the staging register. The survivors of a leaf op come at least four cycles
 after its issue, and the first op after a node is never a leaf, so the
 first leaf op issues with ``node_done`` at the earliest. The update of a
-short-path node comes back eight cycles after its last op, which issues one
+short-path node comes back seven cycles after its last op, which issues one
 cycle before ``node_done`` at the earliest. Both units take the register
 within four cycles of ``node_done``, that cycle included (Section 4.10),
 except after a long drain: a rate-1 or SPC node of 32 symbols or more,
@@ -540,11 +540,11 @@ decision takes the partial-sum update of the next cycle, and when that op
 issues in the first cycle of the node's symbol, before the look-up of the
 symbol after the node has returned.
 
-The update of a short-path node reaches ``cfy_lpn`` seven cycles after the
+The update of a short-path node reaches ``cfy_lpn`` six cycles after the
 node's last op. The costs of a leaf op reach it three cycles after the
 issue, four at M = 4. At M = 1, and for an all-frozen symbol, they must
-come after the update, so such a leaf op issues no earlier than five cycles
-after the node's last op (four at M = 4). The costs of a decided symbol of
+come after the update, so such a leaf op issues no earlier than four cycles
+after the node's last op (three at M = 4). The costs of a decided symbol of
 two or four bits may come with the update, so its leaf op issues one cycle
 earlier. ``cfy_lpn`` then releases the update in the next cycle, which is
 the cycle in which the symbol's ranks are placed, and the first ranking
@@ -558,18 +558,19 @@ open is older than any node of the long path.
 The cycles that a node adds to the op stream, from the cycle after its last
 op to the first op after it, held leaf ops included, are listed in the table
 below for nodes that are not held by the staging register of the node
-before. They were measured by ``make -f dv/unit/core/core_int.mk perf
-FAST=1`` and by its ``nodes`` target with seeds 1 and 2 (``COUNT=60``),
-over every node that does not end the codeword, on commit f5769d7. A
-rate-1 node takes min(L - 1, Nv) splits and an SPC node min(L, Nv) - 1.
+before. They were measured by the ``nodes`` target of
+``dv/unit/core/core_int.mk`` (``FAST=1``) with seeds 1 and 2
+(``COUNT=60``), over every node that does not end the codeword, on commit
+acec142. A rate-1 node takes min(L - 1, Nv) splits and an SPC node
+min(L, Nv) - 1.
 
 =======  ==========  ==========  ==========  ==========
 Class    L = 1       L = 2       L = 4       L = 8
 =======  ==========  ==========  ==========  ==========
 Rate-0   0 to 2      0 to 2      0 to 2      0 to 2
-REP      9 to 10     10 to 11    12          15 to 16
-Rate-1   8 to 12     9 to 10     21 to 22    62
-SPC      8 to 9      11 to 12    23          64
+REP      8 to 9      9 to 10     11          14 to 15
+Rate-1   6 to 12     8 to 9      20 to 22    61
+SPC      7 to 9      10 to 11    22          63
 =======  ==========  ==========  ==========  ==========
 
 A rate-0 node adds cycles only where a leaf op waits for its update. For
@@ -703,26 +704,26 @@ steps of the next node until it has been taken.
 ------------------------------------------------
 
 The parameter sweep with every fast-node kind misses the per-unit budget of
-Specification, Section 7, in 41 of its 72 configurations. The three
+Specification, Section 7, in 33 of its 72 configurations. The three
 configurations with the worst margin and the candidate that sets each margin
-are listed in the table below. They were measured on commit d1c6900 by
-``build/tb/top/Vtb +test=param_sweep_fast +frames=1000`` with the run
-arguments of ``dv/tb/tb.mk`` (seed 1) and ``+dump_jobs=``, which writes the
-decoder inputs of every measured candidate. Those candidates were decoded
-again by ``make -f dv/unit/core/core_int.mk account FAST=1 CASES=`` with
-the dump of the three configurations.
+are listed in the table below. They were measured on commit acec142 by
+``make accept-sweep-fast`` (seed 1) with ``+dump_jobs=`` added to
+``ACCEPT_SWEEP_FAST``, which writes the decoder inputs of every measured
+candidate. Those candidates were decoded again by ``make -f
+dv/unit/core/core_int.mk account FAST=1 CASES=`` with the dump of the three
+configurations.
 
 =======================  ==========  ==========  ==========
 Configuration            N = 1,024   N = 1,024   N = 1,024
                          L = 4       L = 1       L = 8
                          M = 1       M = 1       M = 1
 =======================  ==========  ==========  ==========
-Sweep job                776         704         334
-K                        614         413         875
-Nodes / walked symbols   118 / 2     113 / 0     101 / 42
-Budget (cycles)          2,046       842         4,846
-Measured (cycles)        2,747       1,505       5,458
-Excess (cycles)          701         663         612
+Sweep job                697         704         334
+K                        611         413         875
+Nodes / walked symbols   115 / 0     113 / 0     101 / 42
+Budget (cycles)          2,024       842         4,846
+Measured (cycles)        2,499       1,278       5,258
+Excess (cycles)          475         436         412
 =======================  ==========  ==========  ==========
 
 The account divides the decode into segments, one for every walked symbol
@@ -746,67 +747,74 @@ from the last LLR to PCMS start and the result write to its AW accept are
 taken as the difference between the sweep and the bench.
 
 The cycles over budget of each candidate are listed by cause in the table
-below. For every one of the 37 measured candidates of the three
-configurations the causes add up to the sweep's excess exactly, with 8 to
-13 cycles outside the decode core.
+below, on commit 095166b, where the sums and the first search started one
+cycle after the capture, and on commit acec142. For every one of the 37
+measured candidates of the three configurations the causes add up to the
+sweep's excess exactly, with 8 to 12 cycles outside the decode core. The
+candidates are the same in both runs, because the sweep draws them from the
+seed and the job index alone.
 
-================================================  ======  ======  ======
-Cause                                             Job     Job     Job
-                                                  776     704     334
-================================================  ======  ======  ======
-Capture, last chunk issue to the capture          +342    +339    +300
-Sums, capture to the first decision               +158    +178    +65
-Steps held by the staging register before         0       0       0
-One-bit decisions                                 0       0       0
-Node end, first op after the node                 +113    +112    +99
-End of the last node, to candidate end            +10     +14     +8
-Leaf ops held by a rate-0 update                  +3      0       +3
-Leaf ops held by a staging drain                  0       0       0
-Ops and walked symbols                            0       0       −4
-Head, PCMS start to the first op                  −1      −1      −1
-Tail, candidate end to the last result beat       +64     +13     +132
-Outside the decode core                           +12     +8      +10
-Total                                             +701    +663    +612
-================================================  ======  ======  ======
+================================================  =======  =======  =======  =======  =======  =======
+Cause                                             Job 697           Job 704           Job 334
+------------------------------------------------  ----------------  ----------------  ----------------
+                                                  095166b  acec142  095166b  acec142  095166b  acec142
+================================================  =======  =======  =======  =======  =======  =======
+Capture, last chunk issue to the capture          +342     +342     +339     +339     +300     +300
+Sums, capture to the first decision               +160     +46      +178     +61      +65      −35
+Steps held by the staging register before         +1       +2       +1       +2       0        0
+One-bit decisions                                 0        0        0        0        0        0
+Node end, first op after the node                 0        0        0        0        0        0
+End of the last node, to candidate end            +10      +10      +14      +14      +8       +8
+Leaf ops held by a rate-0 update                  0        0        0        0        +3       +2
+Leaf ops held by a staging drain                  0        0        0        0        0        0
+Ops and walked symbols                            0        0        0        0        −4       −4
+Head, PCMS start to the first op                  −1       −1       −1       −1       −1       −1
+Tail, candidate end to the last result beat       +64      +64      +13      +13      +132     +132
+Outside the decode core                           +12      +12      +8       +8       +10      +10
+Total                                             +588     +475     +552     +436     +513     +412
+================================================  =======  =======  =======  =======  =======  =======
 
 Every node of the long path that is not held by the node before takes the
-same excess at every size, listed by class in the table below. The capture
-comes three cycles after the issue of its chunk, which no row of the budget
-covers. The first step leaves in the fourth cycle after the capture
-(Section 6.4), so a REP node spends 4 cycles to its decision against the 2
-of its sums, one of them on the update, and an SPC node 5 against 4. The
-staging register is written in the cycle after the last survivors and the
-first op issues with ``node_done`` one cycle later, where a walked symbol
-lets the next op issue in the cycle after its survivors. The decisions take
-exactly their one-bit prunings.
+same excess at every size, listed by class in the table below for commit
+acec142. The capture comes three cycles after the issue of its chunk, when
+the PU output register holds it, and no row of the budget covers it. The
+sums and the first least-reliable search start in that cycle (Section 6.2
+and Section 6.3), so the first step leaves in the third cycle after the
+capture. A REP node's decision leaves in the fourth, against the 2 cycles
+of its sums, one of them on the update. An SPC node's first split leaves
+in the fifth, behind the second search, and a rate-1 node's first split in
+the third. The one update of a rate-1 node without a split (L = 1) leaves
+in the second. The first op after a node issues in the cycle after the
+last survivors, as after a walked symbol, and the decisions take exactly
+their one-bit prunings.
 
 =============  =======  =====  ========  =====
 Class          Capture  Sums   Node end  Total
 =============  =======  =====  ========  =====
-REP            +3       +2     +1        +6
-SPC            +3       +1     +1        +5
-Rate-1, L = 1  +3       +1     +1        +5
-Rate-1, L > 1  +3       −1     +1        +3
+REP            +3       +1     0         +4
+SPC            +3       0      0         +3
+Rate-1, L = 1  +3       −1     0         +2
+Rate-1, L > 1  +3       −2     0         +1
 =============  =======  =====  ========  =====
 
-In the three candidates 99 to 113 nodes of the long path, the last node not
-counted, take these figures. Short-path rate-0 nodes took their budget, and
-their updates held leaf ops for 3 cycles in each of jobs 776 and 334. The last node adds 8
-to 14 cycles from its last survivors to candidate end, while the staging
+In the three candidates 100 to 114 nodes of the long path, the last node
+included, take the capture figure, which adds 300 to 342 cycles a
+candidate. The capture is the issue, operand, execute and write
+stages of the op (Section 5.2), and taking the chunk ahead of the PU output
+register would place the node's lane mask and magnitude behind the PU
+adders in the execute stage. Short-path rate-0 nodes took their budget, and
+their updates held leaf ops for 2 cycles in job 334. A node whose first
+step is ready while the staging register of the node before is still held
+waits for it, 2 cycles in each of jobs 697 and 704. The last node adds 8 to
+14 cycles from its last survivors to candidate end, while the staging
 register drains. The tail at M = 1 is not a fast-node figure: the traceback
-reads one row per 8 information symbols, so it takes 113, 164 and 232 cycles
-for 413, 614 and 875 information bits against the 100 of the budget.
-Elsewhere in these configurations, at L = 1 with rate-1 nodes of 32
-positions and more, steps held by the staging register before and ops held
-by a drain add 41 cycles to sweep job 183 and 56 to job 195.
+reads one row per 8 information symbols, so it takes 113, 164 and 232
+cycles for 413, 611 and 875 information bits against the 100 of the budget.
 
-Since this account, the first op after a node issues in the cycle after the
-last survivors, and a leaf op at M = 2 and 4 takes a short-path update in the
-cycle of its costs (Section 4.9). On commit fa9c0ae the same sweep (seed 1)
-misses in 41 configurations, worst by 589 cycles for job 776, and with every
-kind no configuration is slower than with every kind off
-(``make accept-sweep-fast``). The capture, the sums and the M = 1 tail
-remain.
+The whole sweep (seed 1) missed the budget in 41 configurations, worst by
+589 cycles (job 776), on commit 095166b, and misses in 33, worst by 475
+cycles, on commit acec142. With every kind no configuration is slower than
+with every kind off on either commit, and no check differs from the model.
 
 5. Processing units and LL memory
 =================================
@@ -1054,13 +1062,15 @@ staging register in ``cfy_node_stage``. Every array is in flops, and
 -----------
 
 In a capture cycle, lanes lo to lo + 2^w - 1 of every slot slice (W = 128/L
-lanes) hold consecutive elements of the node, where lo is ``cap_lane_lo``
-and w is ``cap_width_log2``. The magnitudes and hard decisions of those
-lanes are registered, and every other lane is registered as zero, so that
-no later stage needs the lane mask. The hard decisions are also kept
-shifted down by lo, which places element e of slot s in bit s·W + e. The
-data stays in slot order, and ``slot_of_pos`` and ``pos_active`` are
-sampled at ``node_start``. A rate-1 or SPC node must arrive in one capture
+lanes) of the PU output register hold consecutive elements of the node,
+where lo is ``cap_lane_lo`` and w is ``cap_width_log2``. The magnitudes and
+hard decisions of those lanes are formed in that cycle, with every other
+lane at zero, so that no later stage needs the lane mask. They feed the
+first stage of the sums and the first least-reliable search directly, and
+they are registered for the later searches. The hard decisions are also
+registered shifted down by lo, which places element e of slot s in bit
+s·W + e. The data stays in slot order, and ``slot_of_pos`` and
+``pos_active`` are sampled at ``node_start``. A rate-1 or SPC node must arrive in one capture
 with ``cap_elem`` = 0, and a rate-0 or REP node may take any number of
 chunks, which together hold exactly its Nv elements.
 
@@ -1068,13 +1078,29 @@ chunks, which together hold exactly its Nv elements.
 --------
 
 ``cfy_node_sum`` forms C0 = Σ h·m, C1 = Σ (1 - h)·m and the parity of h for
-every slot in two registered stages. The first sums each group of 16 lanes,
-and the second adds the groups of a slot (16, 32, 64 or 128 lanes by L)
-into a 16-bit sum that accumulates over the chunks, loaded by the node's
-first chunk. The sums are kept whole
-and saturated at 4,095 where they are used, which gives the value of the
-specification because every term is non-negative. A node of N/2 positions
-sums to at most 65,024, so the sums never wrap.
+every slot in two registered stages. The first sums each group of 16 lanes
+in the capture cycle, and the second adds the groups of a slot (16, 32, 64
+or 128 lanes by L) into a 16-bit sum that accumulates over the chunks,
+loaded by the node's first chunk. The sums are kept whole and saturated
+at 4,095 where they are used, which gives the value of the specification
+because every term is non-negative. A node of N/2 positions sums to at most
+65,024, so the sums never wrap.
+
+The sum registers hold the sums of a node's last chunk two cycles after its
+capture. The logic in series in each stage is listed in the table below,
+from the register at its start.
+
+=======  ====================================  ===============================
+Stage    Start                                 Logic in series
+=======  ====================================  ===============================
+First    PU output register (``cfy_mpu``)      Lane mask (AND), magnitude
+                                               (negation and 2:1 mux), C0/C1
+                                               select (2:1 mux), four adders
+                                               of 8 to 11 bits
+Second   Group sum register                    Three adders of 12 to 14 bits,
+                                               segment select by L (4:1 mux),
+                                               one 16-bit accumulating adder
+=======  ====================================  ===============================
 
 6.3 Least-reliable search
 -------------------------
@@ -1083,7 +1109,11 @@ sums to at most 65,024, so the sums never wrap.
 order of (m_i, i), one per search of two cycles. The first cycle takes the
 least magnitude of each group of 16 lanes, the lower lane winning a tie,
 and the second takes the least group of each slot and converts the lane
-into an element index. Each search first removes the lane that the search
+into an element index. The first search takes its groups in the capture
+cycle, through a tree of its own (lane mask, magnitude, then four compares
+of 7 bits, each with a 2:1 mux, and a 2:1 mux into the group register), so
+the first position is held two cycles after the capture. Each later search
+takes the registered magnitudes and first removes the lane that the search
 before it found. The first position is held on its own for the SPC costs,
 and the positions of the splits go through a queue of two entries, which
 hold the split in flight and the one after it. A search starts only while
@@ -1113,10 +1143,13 @@ positions are kept in one register of 128 bits, with element e of position
 p in bit p·W + e. A split forks these fields and codewords by the survivors'
 sources and applies the split's flips in the release cycle.
 
-The first step is formed from the registered state three cycles after the
-last capture and leaves from the step register in the fourth. An update
-keeps every position in place, so the step after it is formed in the next
-cycle and leaves right behind it, before the update's survivors. While a
+The first step is formed from the registered state two cycles after the
+last capture and leaves from the step register in the third. The one update
+of a rate-1 node without a split needs only the registered hard decisions,
+so it is formed one cycle after the capture. An update keeps every position
+in place, so the step after it is formed in the next cycle and leaves right
+behind it, before the update's survivors. The first split of an SPC node
+waits for the second search and is formed four cycles after the capture. While a
 split is in flight, the costs of the next split are prepared for every
 source position and decision and registered, and in the release cycle each
 new position selects its cost by its survivor's source and hypothesis. When
@@ -1150,19 +1183,21 @@ With the pruning latencies of Section 4.6 (1 for an update, and 1, 2, 4
 or 7 for a one-bit decision at L = 1, 2, 4 or 8), a node whose first step
 is not held by the staging register of the node before takes the cycles
 listed in the table below from the last capture to ``node_done``, for a
-node that takes every split, as measured by ``unit_node_lpn_latency``.
+node that takes every split, as measured by ``unit_node_lpn_latency`` on
+commit acec142.
 
 =======  =======  =======  =======  =======
 Class    L = 1    L = 2    L = 4    L = 8
 =======  =======  =======  =======  =======
-Rate-0   7        7        7        7
-REP      8        9        11       14
-Rate-1   7        8        20       61
-SPC      7        10       22       63
+Rate-0   6        6        6        6
+REP      7        8        10       13
+Rate-1   5        7        19       60
+SPC      6        9        21       62
 =======  =======  =======  =======  =======
 
 These rate-0 figures are those of a node that ends the codeword. Any other
-rate-0 node takes the short path of Section 6.6.
+rate-0 node takes the short path of Section 6.6, whose survivors come four
+cycles after its last capture.
 
 6.6 Short path
 --------------
@@ -1170,7 +1205,7 @@ rate-0 node takes the short path of Section 6.6.
 A rate-0 node that does not end the codeword (``node_kind`` rate-0 and
 ``node_last`` low at ``node_start``) leaves the step sequencer and the
 staging register alone. Its chunks pass the capture and sum stages like
-those of any node, but they mark no sums ready. Three cycles after its last
+those of any node, but they mark no sums ready. Two cycles after its last
 capture, the one cycle in which the sums hold its chunks, its update is
 formed from them and from the positions and slots registered at its start,
 and it leaves from the step register in the next cycle. No decision comes
