@@ -449,11 +449,12 @@ module cfy_node
   // at most one decision behind them. Node survivors come back in order, so
   // they go to the oldest: the updates of short-path nodes, the update of
   // this node, then its decision.
-  localparam int unsigned ZERO_STAGES = 2;
+  localparam int unsigned ZERO_STAGES = 3;
   localparam int unsigned ZERO_FLIGHTS = 2;
   localparam int unsigned ZERO_FLIGHT_W = $clog2(ZERO_FLIGHTS + 1);
 
   logic [ZERO_FLIGHT_W-1:0] zero_flight_q;
+  logic [  ZERO_STAGES-1:0] zero_pipe_q;
   logic                     upd_flight_q;
   logic                     dec_flight_q;
   step_kind_e               dec_kind_q;
@@ -495,11 +496,11 @@ module cfy_node
   // costs prepared for every survivor source and hypothesis, when they were
   // ready before the release; otherwise one cycle later.
   //
-  // The update of a rate-1 node without a split can be ready in the cycle in
-  // which a short-path node captured just before it sends its own update.
-  // It then waits one cycle, so that the updates leave in walk order.
+  // The first step of a node captured right behind a short-path node can be
+  // ready before that node's update has left. It waits, so that the updates
+  // leave in walk order.
   assign direct_go = (phase_q == PHASE_RUN) && more_steps && next_ready && !dec_flight_q
-                     && !stage_valid && !zero_go;
+                     && !stage_valid && (zero_pipe_q == '0);
   assign table_go = released_split && more_steps && table_ok_q;
   assign send = direct_go || table_go;
   assign x_init = direct_go && (sent_q == '0) && (is_rate1 || is_spc);
@@ -562,13 +563,15 @@ module cfy_node
   // capture, in the one cycle in which the sums hold its chunks, from the
   // positions and slots registered at its start. No decision comes between
   // its start and its update, so a node that starts behind it registers the
-  // same positions and slots.
-  logic      [ZERO_STAGES-1:0]            zero_pipe_q;
+  // same positions and slots. The update is held one cycle before the step
+  // register, because the scheduler and the staging register take-up count
+  // on it leaving four cycles after the capture.
   logic      [ZERO_STAGES-1:0][SYM_W-1:0] zero_symbol_q;
   logic      [      SYM_W-1:0]            zero_symbol;
   logic      [      SYM_W-1:0]            zero_start_symbol_q;
   sym_info_t                              zero_info;
   pm_t       [       LMAX-1:0]            zero_upd;
+  pm_t       [       LMAX-1:0]            zero_upd_q;
 
   assign zero_symbol = node_start_i ? SYM_W'(node_base_i >> m_log2_q) : zero_start_symbol_q;
   assign zero_go     = zero_pipe_q[ZERO_STAGES-1] && !cand_start_i;
@@ -589,6 +592,9 @@ module cfy_node
   always_ff @(posedge clk_i) begin
     if (node_start_i) zero_start_symbol_q <= zero_symbol;
     zero_symbol_q <= {zero_symbol_q[ZERO_STAGES-2:0], zero_symbol};
+    if (zero_pipe_q[ZERO_STAGES-2]) begin
+      zero_upd_q <= zero_upd;
+    end
   end
 
   always_comb begin
@@ -654,7 +660,7 @@ module cfy_node
   always_ff @(posedge clk_i) begin
     if (zero_go) begin
       step_info_q <= zero_info;
-      step_upd_q  <= zero_upd;
+      step_upd_q  <= zero_upd_q;
       step_cost_q <= '0;
     end else if (send) begin
       step_info_q <= step_info;
@@ -902,7 +908,7 @@ module cfy_node
   `CFY_ASSERT(a_capture_elem, cap_valid_i && !node_start_i |-> chunk_in_node)
   `CFY_ASSERT_NEVER(a_capture_after_last, cap_valid_i && !node_start_i && captured_q)
   `CFY_ASSERT_NEVER(a_first_step_late,
-                   wait_q == 3'd3 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
+                   wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
   `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)
 
   // Every SPC codeword has even parity

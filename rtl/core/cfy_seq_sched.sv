@@ -108,14 +108,14 @@ module cfy_seq_sched
   localparam int unsigned SINGLE_ROWS = LL_SINGLE_ROWS;
   localparam int unsigned CAP_STAGES = 3;
 
-  // The update of a short-path rate-0 node reaches cfy_lpn six cycles
+  // The update of a short-path rate-0 node reaches cfy_lpn seven cycles
   // after its last op, and the costs of a leaf op three cycles after its
   // issue, four at M = 4. Leaf ops wait so that the costs come after it,
   // or with it for a decided symbol of two or four bits, whose ranks are
   // placed with the updated PMs.
-  localparam int unsigned ZERO_HOLD = 3;
+  localparam int unsigned ZERO_HOLD = 4;
   localparam int unsigned ZERO_HOLD_W = $clog2(ZERO_HOLD + 1);
-  // Short-path nodes end at least two cycles apart and stay open for seven
+  // Short-path nodes end at least two cycles apart and stay open for eight
   localparam int unsigned ZERO_OPEN_W = 3;
 
   typedef enum logic [2:0] {
@@ -391,7 +391,7 @@ module cfy_seq_sched
   // register. Those of a leaf op come at least four cycles after its issue,
   // and the first leaf op after a node issues with node_done at the
   // earliest, because the first op is never a leaf. The update of a
-  // short-path node comes back seven cycles after its last op, which issues
+  // short-path node comes back eight cycles after its last op, which issues
   // one cycle before node_done at the earliest. Both units take the register
   // within four cycles of node_done, node_done included, unless it holds a
   // rate-1 or SPC node of 32 symbols or more (five rows of survivor entries)

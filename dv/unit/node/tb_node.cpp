@@ -42,7 +42,7 @@ constexpr int kCostW = 9;
 constexpr int kPmMax = 4095;
 constexpr int kCostMax = 511;
 constexpr int kMsgMax = 127;
-constexpr int kFirstStepCycles = 3;
+constexpr int kFirstStepCycles = 4;
 constexpr uint64_t kWatchdog = 200;
 
 enum Kind { kRate0 = 1, kRate1 = 2, kRep = 3, kSpc = 4 };
