@@ -518,7 +518,7 @@ No survivors may reach ``cfy_path`` and ``cfy_crc`` before both have taken
 the staging register. The survivors of a leaf op come at least four cycles
 after its issue, and the first op after a node is never a leaf, so the
 first leaf op issues with ``node_done`` at the earliest. The update of a
-short-path node comes back seven cycles after its last op, which issues one
+short-path node comes back eight cycles after its last op, which issues one
 cycle before ``node_done`` at the earliest. Both units take the register
 within four cycles of ``node_done``, that cycle included (Section 4.10),
 except after a long drain: a rate-1 or SPC node of 32 symbols or more,
@@ -540,11 +540,11 @@ decision takes the partial-sum update of the next cycle, and when that op
 issues in the first cycle of the node's symbol, before the look-up of the
 symbol after the node has returned.
 
-The update of a short-path node reaches ``cfy_lpn`` six cycles after the
+The update of a short-path node reaches ``cfy_lpn`` seven cycles after the
 node's last op. The costs of a leaf op reach it three cycles after the
 issue, four at M = 4. At M = 1, and for an all-frozen symbol, they must
-come after the update, so such a leaf op issues no earlier than four cycles
-after the node's last op (three at M = 4). The costs of a decided symbol of
+come after the update, so such a leaf op issues no earlier than five cycles
+after the node's last op (four at M = 4). The costs of a decided symbol of
 two or four bits may come with the update, so its leaf op issues one cycle
 earlier. ``cfy_lpn`` then releases the update in the next cycle, which is
 the cycle in which the symbol's ranks are placed, and the first ranking
@@ -706,7 +706,7 @@ steps of the next node until it has been taken.
 The parameter sweep with every fast-node kind misses the per-unit budget of
 Specification, Section 7, in 33 of its 72 configurations. The three
 configurations with the worst margin and the candidate that sets each margin
-are listed in the table below. They were measured on commit acec142 by
+are listed in the table below. They were measured on commit e75dc3d by
 ``make accept-sweep-fast`` (seed 1) with ``+dump_jobs=`` added to
 ``ACCEPT_SWEEP_FAST``, which writes the decoder inputs of every measured
 candidate. Those candidates were decoded again by ``make -f
@@ -718,12 +718,12 @@ Configuration            N = 1,024   N = 1,024   N = 1,024
                          L = 4       L = 1       L = 8
                          M = 1       M = 1       M = 1
 =======================  ==========  ==========  ==========
-Sweep job                697         704         334
-K                        611         413         875
-Nodes / walked symbols   115 / 0     113 / 0     101 / 42
-Budget (cycles)          2,024       842         4,846
-Measured (cycles)        2,499       1,278       5,258
-Excess (cycles)          475         436         412
+Sweep job                776         704         334
+K                        614         413         875
+Nodes / walked symbols   118 / 2     113 / 0     101 / 42
+Budget (cycles)          2,046       842         4,846
+Measured (cycles)        2,522       1,278       5,259
+Excess (cycles)          476         436         413
 =======================  ==========  ==========  ==========
 
 The account divides the decode into segments, one for every walked symbol
@@ -748,35 +748,35 @@ taken as the difference between the sweep and the bench.
 
 The cycles over budget of each candidate are listed by cause in the table
 below, on commit 095166b, where the sums and the first search started one
-cycle after the capture, and on commit acec142. For every one of the 37
+cycle after the capture, and on commit e75dc3d. For every one of the 37
 measured candidates of the three configurations the causes add up to the
 sweep's excess exactly, with 8 to 12 cycles outside the decode core. The
 candidates are the same in both runs, because the sweep draws them from the
 seed and the job index alone.
 
 ================================================  =======  =======  =======  =======  =======  =======
-Cause                                             Job 697           Job 704           Job 334
+Cause                                             Job 776           Job 704           Job 334
 ------------------------------------------------  ----------------  ----------------  ----------------
-                                                  095166b  acec142  095166b  acec142  095166b  acec142
+                                                  095166b  e75dc3d  095166b  e75dc3d  095166b  e75dc3d
 ================================================  =======  =======  =======  =======  =======  =======
 Capture, last chunk issue to the capture          +342     +342     +339     +339     +300     +300
-Sums, capture to the first decision               +160     +46      +178     +61      +65      −35
+Sums, capture to the first decision               +158     +44      +178     +61      +65      −35
 Steps held by the staging register before         +1       +2       +1       +2       0        0
 One-bit decisions                                 0        0        0        0        0        0
 Node end, first op after the node                 0        0        0        0        0        0
 End of the last node, to candidate end            +10      +10      +14      +14      +8       +8
-Leaf ops held by a rate-0 update                  0        0        0        0        +3       +2
+Leaf ops held by a rate-0 update                  +3       +3       0        0        +3       +3
 Leaf ops held by a staging drain                  0        0        0        0        0        0
 Ops and walked symbols                            0        0        0        0        −4       −4
 Head, PCMS start to the first op                  −1       −1       −1       −1       −1       −1
 Tail, candidate end to the last result beat       +64      +64      +13      +13      +132     +132
 Outside the decode core                           +12      +12      +8       +8       +10      +10
-Total                                             +588     +475     +552     +436     +513     +412
+Total                                             +589     +476     +552     +436     +513     +413
 ================================================  =======  =======  =======  =======  =======  =======
 
 Every node of the long path that is not held by the node before takes the
 same excess at every size, listed by class in the table below for commit
-acec142. The capture comes three cycles after the issue of its chunk, when
+e75dc3d. The capture comes three cycles after the issue of its chunk, when
 the PU output register holds it, and no row of the budget covers it. The
 sums and the first least-reliable search start in that cycle (Section 6.2
 and Section 6.3), so the first step leaves in the third cycle after the
@@ -803,18 +803,23 @@ candidate. The capture is the issue, operand, execute and write
 stages of the op (Section 5.2), and taking the chunk ahead of the PU output
 register would place the node's lane mask and magnitude behind the PU
 adders in the execute stage. Short-path rate-0 nodes took their budget, and
-their updates held leaf ops for 2 cycles in job 334. A node whose first
-step is ready while the staging register of the node before is still held
-waits for it, 2 cycles in each of jobs 697 and 704. The last node adds 8 to
-14 cycles from its last survivors to candidate end, while the staging
-register drains. The tail at M = 1 is not a fast-node figure: the traceback
-reads one row per 8 information symbols, so it takes 113, 164 and 232
-cycles for 413, 611 and 875 information bits against the 100 of the budget.
+their updates held leaf ops for 3 cycles in each of jobs 776 and 334. A
+node whose first step is ready while the staging register of the node
+before is still held waits for it, 2 cycles in each of jobs 776 and 704.
+The last node adds 8 to 14 cycles from its last survivors to candidate end,
+while the staging register drains. The tail at M = 1 is not a fast-node
+figure: the traceback reads one row per 8 information symbols, so it takes
+113, 164 and 232 cycles for 413, 614 and 875 information bits against the
+100 of the budget.
 
 The whole sweep (seed 1) missed the budget in 41 configurations, worst by
-589 cycles (job 776), on commit 095166b, and misses in 33, worst by 475
-cycles, on commit acec142. With every kind no configuration is slower than
-with every kind off on either commit, and no check differs from the model.
+589 cycles (job 776), on commit 095166b, and misses in 33, worst by 476
+cycles (job 776), on commit e75dc3d. With every kind no configuration is
+slower than with every kind off on either commit, and no check differs from
+the model. Commit acec142 sent the short-path update one cycle earlier and
+missed in 33 configurations, worst by 475 cycles, but in the core smoke
+bench, which takes a staging register up to one cycle later than the units
+do, that update was sent while the staging register was still held.
 
 5. Processing units and LL memory
 =================================
@@ -1149,7 +1154,9 @@ of a rate-1 node without a split needs only the registered hard decisions,
 so it is formed one cycle after the capture. An update keeps every position
 in place, so the step after it is formed in the next cycle and leaves right
 behind it, before the update's survivors. The first split of an SPC node
-waits for the second search and is formed four cycles after the capture. While a
+waits for the second search and is formed four cycles after the capture. A
+node captured right behind a short-path node forms its first step only once
+that node's update has left (Section 6.6), up to two cycles later. While a
 split is in flight, the costs of the next split are prepared for every
 source position and decision and registered, and in the release cycle each
 new position selects its cost by its survivor's source and hypothesis. When
@@ -1184,7 +1191,7 @@ or 7 for a one-bit decision at L = 1, 2, 4 or 8), a node whose first step
 is not held by the staging register of the node before takes the cycles
 listed in the table below from the last capture to ``node_done``, for a
 node that takes every split, as measured by ``unit_node_lpn_latency`` on
-commit acec142.
+commit e75dc3d.
 
 =======  =======  =======  =======  =======
 Class    L = 1    L = 2    L = 4    L = 8
@@ -1196,7 +1203,7 @@ SPC      6        9        21       62
 =======  =======  =======  =======  =======
 
 These rate-0 figures are those of a node that ends the codeword. Any other
-rate-0 node takes the short path of Section 6.6, whose survivors come four
+rate-0 node takes the short path of Section 6.6, whose survivors come five
 cycles after its last capture.
 
 6.6 Short path
@@ -1207,10 +1214,14 @@ A rate-0 node that does not end the codeword (``node_kind`` rate-0 and
 staging register alone. Its chunks pass the capture and sum stages like
 those of any node, but they mark no sums ready. Two cycles after its last
 capture, the one cycle in which the sums hold its chunks, its update is
-formed from them and from the positions and slots registered at its start,
-and it leaves from the step register in the next cycle. No decision comes
-between its start and its update, so a node captured behind it registers
-the same positions and slots. The first chunk of every node loads the sums
+formed from them and from the positions and slots registered at its start.
+It is held in a register of its own for one cycle and leaves from the step
+register four cycles after the capture, the latency that the leaf-op hold of
+the scheduler and the staging register take-up of Section 4.9 count on. The
+steps of a node captured behind it wait until the update has left, so that
+updates leave in walk order. No decision comes between its start and its
+update, so a node captured behind it registers the same positions and
+slots. The first chunk of every node loads the sums
 instead of adding to them, so that the next node can be captured in the
 cycle after the last chunk of a short-path node. Up to two short-path
 updates can be in flight. A short-path node pulses no ``node_done`` and
