@@ -705,9 +705,29 @@ REDUCED=1 PNR_CORES=4``. Its setup and hold slack were positive after the
 clock tree and after global routing, but detailed routing grew to 12.9 GB
 in its first pass and was stopped by the machine's memory limit after
 66 minutes, with the whole-design synthesis and test builds running beside
-it. It has no routed figure and no reset check. The second attempt of the
-reduced ``cfy_lpn`` and the first of the reduced ``cfy_node`` were not
-started.
+it. It has no routed figure and no reset check.
+
+The reduced ``cfy_node`` was laid out on commit 095166b by ``make pnr
+PNR_UNITS=cfy_node REDUCED=1 PNR_CORES=4``, with unit syntheses and test
+builds beside it, and routed on its first attempt.
+Its figures are listed in the table below. Its RTL changed after that
+commit (the sums and the first search start in the capture cycle, and an
+unused register was removed), so the layout is of the RTL before those
+changes. It has no reset check, because ``cfy_node`` is not in the units
+of the gate-level reset check.
+
+=============  =========================  ==========  ===========  ================  ============  ===  ==========
+Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC  Run time
+=============  =========================  ==========  ===========  ================  ============  ===  ==========
+``cfy_node``   23,309 and 24,209          2,949.1     41.0%        297.0, 978.1      42.4, 21.9    0    1 h 55 min
+=============  =========================  ==========  ===========  ================  ============  ===  ==========
+
+Detailed routing took 66 minutes at 7.9 GB peak. The worst WC setup path
+runs from the port ``cap_lane_lo_i`` to the aligned hard decisions, a port
+path with the 30% port budget, and the worst inside a sub-unit is 309.4 ps
+(``cfy_node_search``). The second attempt of the reduced ``cfy_lpn`` was not
+started, because its RTL changed again after the layouts had begun (the
+copies of the release flag).
 
 6.2 Reduced layouts
 -------------------
