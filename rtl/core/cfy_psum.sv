@@ -17,6 +17,10 @@ module cfy_psum
     input  logic      [NODE_SIZE_W-1:0]             upd_size_log2_i,
     input  logic      [       LMAX-1:0][SLOT_W-1:0] upd_source_i,
     input  logic      [       LMAX-1:0][ LANES-1:0] upd_code_i,
+    input  logic                                    node_write_i,
+    input  logic      [      POS_W-1:0]             node_base_i,
+    input  logic      [NODE_SIZE_W-1:0]             node_size_log2_i,
+    input  logic      [       LMAX-1:0][ LANES-1:0] node_code_i,
     input  logic                                    psum_req_valid_i,
     input  logic      [    LEVEL_W-1:0]             psum_req_level_i,
     input  logic      [      POS_W-1:0]             psum_req_base_i,
@@ -57,23 +61,38 @@ module cfy_psum
   // only moves each slot's sums to the slot that takes them.
   localparam int unsigned REACH_ELEMS = NMAX / 2;
 
-  logic [    LOG2_NMAX:1] level_on;
-  logic [    LOG2_NMAX:1] level_clear;
-  logic [      POS_W-1:0] reach_mask;
-  logic [REACH_ELEMS-1:0] reached;
+  typedef struct packed {
+    logic [LOG2_NMAX:1] on;
+    logic [LOG2_NMAX:1] clear;
+  } level_terms_t;
 
-  always_comb begin
-    reach_mask = upd_base_i | POS_W'((POS_W'(1) << upd_size_log2_i) - POS_W'(1));
+  function automatic level_terms_t block_levels(input logic [POS_W-1:0] base,
+                                                input logic [NODE_SIZE_W-1:0] size_log2,
+                                                input logic [N_LOG2_W-1:0] n_log2);
+    level_terms_t terms;
+    terms = '0;
     for (int l = 1; l <= LOG2_NMAX; l++) begin
       logic signed [DEPTH_W:0] span;
-      span           = (DEPTH_W + 1)'(cfg_i.n_log2) - (DEPTH_W + 1)'(l);
-      level_on[l]    = 1'b0;
-      level_clear[l] = 1'b0;
-      if (upd_write_i && span >= (DEPTH_W + 1)'(upd_size_log2_i)) begin
-        level_on[l]    = !upd_base_i[span[POS_IDX_W-1:0]];
-        level_clear[l] = (upd_base_i & ((POS_W'(1) << span[POS_IDX_W-1:0]) - POS_W'(1))) == '0;
+      span = (DEPTH_W + 1)'(n_log2) - (DEPTH_W + 1)'(l);
+      if (span >= (DEPTH_W + 1)'(size_log2)) begin
+        terms.on[l]    = !base[span[POS_IDX_W-1:0]];
+        terms.clear[l] = (base & ((POS_W'(1) << span[POS_IDX_W-1:0]) - POS_W'(1))) == '0;
       end
     end
+    return terms;
+  endfunction
+
+  level_terms_t                   upd_levels;
+  logic         [    LOG2_NMAX:1] level_on;
+  logic         [    LOG2_NMAX:1] level_clear;
+  logic         [      POS_W-1:0] reach_mask;
+  logic         [REACH_ELEMS-1:0] reached;
+
+  always_comb begin
+    reach_mask  = upd_base_i | POS_W'((POS_W'(1) << upd_size_log2_i) - POS_W'(1));
+    upd_levels  = block_levels(upd_base_i, upd_size_log2_i, cfg_i.n_log2);
+    level_on    = upd_write_i ? upd_levels.on : '0;
+    level_clear = upd_write_i ? upd_levels.clear : '0;
     for (int b = 0; b < REACH_ELEMS; b++) begin
       reached[b] = (POS_W'(b) & ~reach_mask) == '0;
     end
@@ -175,11 +194,15 @@ module cfy_psum
   // The first op after a fast node issues in the cycle after the node's
   // last survivors, one cycle before the node's codeword is written, so a
   // node write in the select cycle is applied to the selected lanes as it
-  // is to the registers. Only a node end writes a block wider than a
-  // symbol, and it keeps every slot's own sums.
-  logic node_bypass;
+  // is to the registers. The node's terms come from the staging register
+  // and the look-up's own N, not from the update select. The write strobe
+  // is gated by the candidate start, which settles late in the cycle, so it
+  // only picks between the stored and the updated lanes as the last step.
+  level_terms_t             node_levels;
+  logic         [POS_W-1:0] node_reach_mask;
 
-  assign node_bypass = upd_valid_i && upd_write_i && (32'(upd_size_log2_i) > 32'(look_m_log2_q));
+  assign node_levels     = block_levels(node_base_i, node_size_log2_i, look_n_log2_q);
+  assign node_reach_mask = node_base_i | POS_W'((POS_W'(1) << node_size_log2_i) - POS_W'(1));
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -198,6 +221,9 @@ module cfy_psum
     logic [LEVEL_W-1:0] level;
     logic [  POS_W-1:0] base;
     logic               unused_base;
+    logic               node_level;
+    logic               node_clear;
+    logic               bypass;
 
     assign level        = port_level_q[port];
     assign base         = port_base_q[port];
@@ -206,6 +232,9 @@ module cfy_psum
     assign node_size    = (LOG2_NMAX + 1)'(1) << (look_n_log2_q - N_LOG2_W'(level));
     assign level_base   = (LOG2_NMAX + 1)'(NMAX) >> level;
     assign narrow_level = level_base < (LOG2_NMAX + 1)'(BLOCK);
+    assign node_level   = level_ok && node_levels.on[level];
+    assign node_clear   = node_levels.clear[level];
+    assign bypass       = node_write_i && node_level;
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       logic [LIST_SIZES-1:0][      BLOCK-1:0] raw_by_size;
@@ -237,7 +266,7 @@ module cfy_psum
             logic [LANE_IDX_W-1:0] lane_element;
             lane_element = narrow_level ? LANE_IDX_W'(k)
                                         : LANE_IDX_W'({block_by_size[l], BLOCK_W'(k)});
-            code_by_size[l][k] = upd_code_i[SLOT][lane_element];
+            code_by_size[l][k] = node_code_i[SLOT][lane_element];
           end
         end
       end
@@ -253,15 +282,15 @@ module cfy_psum
         for (int k = 0; k < BLOCK; k++) begin
           logic [ELEM_W-1:0] element;
           logic [ POS_W-1:0] reach_element;
-          logic              lane;
+          logic              in_range;
+          logic              stored;
+          logic              updated;
           element = {block, BLOCK_W'(k)};
           reach_element = narrow_level ? POS_W'(k) : POS_W'(element);
-          lane = narrow_level ? raw[BLOCK_W'(level_base)+BLOCK_W'(k)] : raw[k];
-          if (node_bypass && level_ok && level_on[level]) begin
-            lane = (lane && !level_clear[level]) ^ (code[k] && (reach_element & ~reach_mask) == '0);
-          end
-          if (!level_ok || element >= ELEM_W'(node_size)) lane = 1'b0;
-          port_lanes[port][g*BLOCK+k] = lane;
+          in_range = level_ok && element < ELEM_W'(node_size);
+          stored = narrow_level ? raw[BLOCK_W'(level_base)+BLOCK_W'(k)] : raw[k];
+          updated = (stored && !node_clear) ^ (code[k] && (reach_element & ~node_reach_mask) == '0);
+          port_lanes[port][g*BLOCK+k] = in_range && (bypass ? updated : stored);
         end
       end
     end
@@ -296,8 +325,22 @@ module cfy_psum
 
   // A node write keeps every slot's sums in place, as the bypass assumes
   for (genvar s = 0; s < LMAX; s++) begin : g_chk_bypass
-    `CFY_ASSERT(a_bypass_own_slot, node_bypass |-> upd_source_i[s] == SLOT_W'(s))
+    `CFY_ASSERT(a_bypass_own_slot, node_write_i |-> upd_source_i[s] == SLOT_W'(s))
   end
-  `CFY_COVER(c_node_bypass, node_bypass && $past(psum_req_valid_i))
+
+  // The bypass takes its select and terms from the node ports. They must
+  // match a look-up bypass on the update select, a write wider than a symbol.
+`ifdef CFY_ASSERT_ENABLED
+  logic wide_write;
+
+  assign wide_write = upd_valid_i && upd_write_i && (32'(upd_size_log2_i) > 32'(look_m_log2_q));
+`endif
+
+  `CFY_ASSERT(a_bypass_select, node_write_i == wide_write)
+  `CFY_ASSERT(
+      a_bypass_terms,
+      node_write_i |-> upd_base_i == node_base_i && upd_size_log2_i == node_size_log2_i && upd_code_i == node_code_i)
+  `CFY_ASSERT(a_bypass_n, node_write_i |-> cfg_i.n_log2 == look_n_log2_q)
+  `CFY_COVER(c_node_bypass, node_write_i && $past(psum_req_valid_i))
 
 endmodule
