@@ -505,8 +505,10 @@ in the next cycle. That is the first cycle of the staging register and the
 cycle of ``node_done``, in which ``cfy_path`` writes the node's partial
 sums. ``cfy_psum`` applies a node write of the select cycle to the selected
 lanes by the rule of the registers, so the look-up sees the node's codeword
-one cycle before the registers hold it. Only a node end writes a block
-wider than a symbol, which is how ``cfy_psum`` tells it from a decision.
+one cycle before the registers hold it. The node write reaches ``cfy_psum``
+on ports of its own beside the update, so the look-up takes the node's
+block and codeword from the staging register, and the write strobe, which
+is gated by the candidate start, only picks the stored or the updated lanes.
 The scheduler checks that ``node_done`` follows the cycle of that first op
 (``a_psum_bypass``) and that ``node_psum_done`` follows ``node_done``. When
 a short-path node is open at the node's end, the walk waits for
