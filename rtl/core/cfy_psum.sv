@@ -330,13 +330,17 @@ module cfy_psum
 
   // The bypass takes its select and terms from the node ports. They must
   // match a look-up bypass on the update select, a write wider than a symbol.
+  // At candidate start a symbol write of the ended candidate can be wider
+  // than the new M. It is no node write and the sums are cleared in that
+  // cycle, so the look-up does not apply it and the select is not compared.
 `ifdef CFY_ASSERT_ENABLED
   logic wide_write;
 
   assign wide_write = upd_valid_i && upd_write_i && (32'(upd_size_log2_i) > 32'(look_m_log2_q));
 `endif
 
-  `CFY_ASSERT(a_bypass_select, node_write_i == wide_write)
+  `CFY_ASSERT(a_bypass_select, !cand_start_i |-> node_write_i == wide_write)
+  `CFY_ASSERT_NEVER(a_bypass_at_start, node_write_i && cand_start_i)
   `CFY_ASSERT(
       a_bypass_terms,
       node_write_i |-> upd_base_i == node_base_i && upd_size_log2_i == node_size_log2_i && upd_code_i == node_code_i)
