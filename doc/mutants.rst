@@ -502,14 +502,17 @@ testbench now starts every node with its first chunk, and ``cfy_node``
 asserts that a node start comes with a capture (``a_start_with_capture``).
 The lines of m49 and m51 went with the register, so ``run.py`` reports both
 as ``line-gone``. Both rows moved to the removed rows and the m49 proof was
-deleted. The remaining 43 rows are summarized below with the results
-recorded for them.
+deleted. The fit rule of ``cfy_mask`` then gave nodes that end the
+codeword a fit of their own (Specification, Section 4.9), which changed the
+line of m60, so that row moved to the removed rows as ``line-gone`` too. No
+rows were drawn from the lines changed by these last edits. The remaining
+42 rows are summarized below with the results recorded for them.
 
 =======================================  =======  ====  =====
 Outcome                                  Control  Data  Total
 =======================================  =======  ====  =====
 Killed by the unit test drawn            20       18    38
-Killed by another test (m58, m60)        0        2     2
+Killed by another test (m58)             0        1     1
 Proved equivalent                        0        1     1
 Survived, waived as equivalent           1        1     2
 No-build, time-out or line gone          0        0     0

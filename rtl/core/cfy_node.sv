@@ -926,7 +926,7 @@ module cfy_node
                    wait_q == 3'd4 && sent_q == '0 && phase_q == PHASE_RUN && !stage_held_q)
   `CFY_ASSERT_NEVER(a_step_before_capture, send && sent_q == '0 && !captured_q)
 
-  // The short-path update takes the sums ZERO_STAGES cycles after its
+  // The short-path update reads the sums ZERO_STAGES - 1 cycles after its
   // node's last capture, which matches the depth of cfy_node_sum only by
   // count. Chunks are numbered as they are captured and as the sums take
   // them, and the update must find its own last chunk the latest one taken.
@@ -957,7 +957,8 @@ module cfy_node
     zero_seq_q <= {zero_seq_q[ZERO_STAGES-2:0], captured_seq_q + CHUNK_SEQ_W'(1)};
   end
 
-  `CFY_ASSERT(a_zero_sums_loaded, zero_go |-> summed_seq_q == zero_seq_q[ZERO_STAGES-1])
+  `CFY_ASSERT(a_zero_sums_loaded,
+             zero_pipe_q[ZERO_STAGES-2] && !cand_start_i |-> summed_seq_q == zero_seq_q[ZERO_STAGES-2])
   `CFY_ASSERT_NEVER(a_chunks_in_flight,
                    captured_seq_q - summed_seq_q > CHUNK_SEQ_W'(ZERO_STAGES - 1))
 
