@@ -46,10 +46,17 @@ module cfy_fast_cover
 
   localparam int unsigned ENTRIES = 2 * LMAX;
 
-  // Rate-1 and SPC nodes fit only from max(2, L) * M positions up to W
+  // Rate-1 and SPC nodes fit only from the least size of the fit table up
+  // to W
   function automatic bit split_kinds_fit(input int unsigned l_log2, input int unsigned m_log2);
     int unsigned least;
-    least = ((l_log2 < 1) ? 2 : (1 << l_log2)) << m_log2;
+    if (l_log2 < 2) begin
+      least = 4 << m_log2;
+    end else if (l_log2 == 2) begin
+      least = (m_log2 == 0) ? 8 : (4 << m_log2);
+    end else begin
+      least = 8 << m_log2;
+    end
     return least <= (LANES >> l_log2);
   endfunction
 
