@@ -330,10 +330,75 @@ m49 and m51 later left the table with the register they mutated.
   with both banks held. Its other rounds catch a tail read after the abort
   only through the count at the end of the run. It aborts no job with a
   combining write-back and no candidate of N = 32.
-- Duplicated registers do not survive synthesis as written: Yosys merges
-  flops of the same input even with ``keep`` on their nets (a two-flop
-  test case). The register per consumer that the survivor release of
-  ``cfy_lpn`` needs must therefore differ in its logic.
+- Yosys merges flops of the same input when ``keep`` is only on their
+  nets, so the copies of the release and update flags of ``cfy_lpn`` carry
+  ``keep`` on their ``always_ff`` blocks, which a three-flop case through
+  the flow's synthesis kept apart. A flow that ignored the attribute would
+  merge them back without an error, and the assertions that each copy
+  equals its origin run in simulation only. Some copies still drive wide
+  selects (the list state about 124 bits, the PM output 96), so each keeps
+  a small buffer tree.
+- The look-up bypass of ``cfy_psum`` is never taken in a candidate start
+  cycle. Before, it could be taken there for a write of the candidate that
+  had just ended, so ``psum_*_o`` can differ from the earlier RTL in that
+  one cycle, with values no op of the new candidate reads.
+  ``a_bypass_select`` is not checked in that cycle.
+- The fit table of rate-1 and SPC nodes (Specification, Section 4.9) was
+  set from the node and walk cycles of the sweep's seed-2 candidates and
+  checked by the sweep at seeds 1 and 2. The REP and rate-0 rules follow
+  from the cycle counts. Some sizes that now fit, such as REP of 8 or 32
+  positions that ends the codeword, were not measured there. Single jobs
+  can still be a few cycles slower with every kind (+4 cycles for one job
+  of seed 1), as the rule is judged on the means of a configuration.
+- The node sums and the first least-reliable search take a chunk from the
+  PU output register of ``cfy_mpu`` in its capture cycle, so ``cfy_node``
+  alone has port to register paths from ``pu_out_i`` with the 30% port
+  budget (-154.8 ps at the reduced size, ``make synth REDUCED=1``). They
+  are judged in the assembled netlist.
+- A node captured right behind a short-path rate-0 node waits until that
+  node's update has left, up to 2 cycles, and faster nodes wait more often
+  for the staging register of the node before. The node bench never places
+  a node right behind a short-path update, and no cover point counts the
+  wait.
+- The capture-timing assertions of ``cfy_top`` keep their own copy of the
+  three-cycle delay of the PU output register, and the short-path read
+  depth of ``cfy_node`` and the two stages of ``cfy_node_sum`` are separate
+  numbers tied only by an assertion that reads a register inside
+  ``cfy_node_sum``. Of the new node assertions, ``a_found_in_chunk``,
+  ``a_first_index``, ``a_head_index``, ``a_chunks_in_flight``,
+  ``a_start_with_capture`` and those of ``cfy_top`` and ``cfy_seq_sched``
+  were not shown to fire on a planted fault.
+- The resets of ``tb_fast_reset`` and the aborts of ``tb_fast_jobs`` inside
+  captures and short-path updates are placed by the tests' own timing, so
+  neither test observes which node or phase it hit. In the larger abort
+  cases at L = 2 the window is shorter than one block of the code. No test
+  resets or aborts in a rate-0 node that ends the codeword or with two
+  short-path updates in flight.
+- The specification does not define the candidates-completed count of a
+  job aborted while it decodes, so the scoreboard leaves it unchecked. The
+  scoreboard expects the combining flag clear on every aborted record,
+  while the specification has the record state whether the buffer was
+  updated, so a candidate aborted after its combining write-back finished
+  is not covered.
+- ``gate_top`` reads its fast-node and early-termination cover points from
+  the model, not from the design, and it stops early only twice a seed.
+  Its fast-node codes all have E = N and no job has L = 4 with M = 4.
+- No mutants were drawn from the lines of the last changes of this release
+  (the flag copies of ``cfy_lpn``, the fit rule of ``cfy_mask``, the sums in
+  the capture cycle of ``cfy_node`` and the look-up bypass of
+  ``cfy_psum``). m60 left the table because its line changed.
+- A design review of the fast-node RTL left these findings open: local
+  enums and structs in ``cfy_node``, ``cfy_node_search`` and
+  ``cfy_seq_sched`` where the package would hold them, a local copy of the
+  key type in ``cfy_lpn_norm``, a PM carried through the cost-pair array by
+  casts in ``cfy_node``, fixed widths in ``cfy_psum`` and literals that
+  assume an M of at most 4 in ``cfy_mask``, the hold of a late node
+  decision in ``cfy_lpn`` that the decode core never uses, steering
+  registers without reset in ``cfy_node`` (``last_q``, ``origin_slot_q``,
+  ``moved_q``), a staging register of about 640 flops where 256 would hold
+  the codeword, ``cfy_seq_sched`` and ``cfy_node`` past 600 lines of logic,
+  and Verible formatting differences in ``cfy_node``, ``cfy_seq_sched``,
+  ``cfy_seq`` and ``cfy_ptr``.
 - The fast-node account replays the sweep's candidates in the decode-core
   bench with CRC length 0. Its totals match the sweep, but the CRC length
   was not varied on its own.

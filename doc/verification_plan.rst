@@ -390,8 +390,10 @@ Two tests of ``dv/gate/tests_gate.cpp`` are built only for gate-level runs,
 outside CI, and have no larger variant. ``gate_decode`` decodes two small
 jobs on a flattened netlist (``make gate-decode``). ``gate_top`` decodes nine
 jobs of three candidates at L = 1, 2 and 4 and M = 1, 2 and 4 with N up to
-256, then encodes three jobs and decodes them back, on the reduced top with
-unit netlists in place of their RTL (``make gate-top``). It needs the reduced
+256, then encodes three jobs and decodes them back, then decodes eight jobs
+of two candidates with fast nodes of every kind, each kind alone and two
+jobs that stop early, on the reduced top with unit netlists in place of
+their RTL (``make gate-top``). It needs the reduced
 package and fails on any other build. Both are checked by the same
 scoreboard as the RTL tests. Their builds and results are given in
 Comfrey-SCL Synthesis and Timing, Section 6.3.
