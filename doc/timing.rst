@@ -783,7 +783,7 @@ by that job only.
 Job  N    L  M  q   Kinds     Early-termination threshold
 ===  ===  =  =  ==  ========  ===============================================
 1    256  4  2  2   All four  Off
-2    128  2  4  16  All four  Off
+2    256  2  4  16  All four  Off
 3    128  1  4  3   Rate-0    Off
 4    256  2  2  4   Rate-1    Off
 5    64   4  1  2   REP       Off

@@ -216,7 +216,7 @@ TB_TEST(gate_top) {
   // they do not follow the cycles of the runs before them.
   Rng                 stimulus = frame_rng(g_seed, 0);
   std::vector<DecJob> fast_jobs;
-  const GateShape     every[]  = {{kGateNmaxLog2, kGateLmaxLog2, 1, 2}, {7, 1, 2, 16}};
+  const GateShape     every[]  = {{kGateNmaxLog2, kGateLmaxLog2, 1, 2}, {kGateNmaxLog2, 1, 2, 16}};
   for (const GateShape& shape : every) {
     fast_jobs.push_back(gate_fast_job(stimulus, shape, cfy::kFastAll));
     for (const auto& kind : kGateKinds) {
