@@ -1020,20 +1020,27 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
 // ============================================================================
 
 // Frozen set made of fast nodes alone, each of a class drawn among those
-// that fit at its size. A node larger than 2M is placed at a given percent,
-// and split otherwise.
+// that fit at its place. A node larger than 2M is placed at a given percent,
+// and split otherwise. The node that ends the codeword is placed at the
+// least size at which a class fits there, because smaller ones do not.
 std::vector<uint8_t> tiled_frozen(Rng& rng, int n_log2, const cfy::ListParams& lp, int percent) {
-  const int                     n = 1 << n_log2;
-  std::vector<uint8_t>          frozen(n, 1);
-  std::function<void(int, int)> tile = [&](int first, int size) {
+  const int            n = 1 << n_log2;
+  std::vector<uint8_t> frozen(n, 1);
+  auto                 fitting = [&](int first, int size) {
     std::vector<NodeClass> classes;
     for (NodeClass cls : kClasses) {
       if (size >= 2 * lp.m && size <= n / 2 && !(cls == NodeClass::Spc && size < 4) &&
-          cfy::fast_node_fits(cls, size, n, lp)) {
+          cfy::fast_node_fits_at(cls, first, size, n, lp)) {
         classes.push_back(cls);
       }
     }
-    if (!classes.empty() && (size == 2 * lp.m || rng.chance(percent))) {
+    return classes;
+  };
+  std::function<void(int, int)> tile = [&](int first, int size) {
+    std::vector<NodeClass> classes   = fitting(first, size);
+    bool                   end_least = first + size == n && fitting(first + size / 2, size / 2).empty();
+    TB_CHECK(!classes.empty() || size > 2 * lp.m, "tiled code: no class fits %d positions at %d", size, first);
+    if (!classes.empty() && (size == 2 * lp.m || end_least || rng.chance(percent))) {
       NodeClass cls = rng.pick(classes);
       for (int i = 0; i < size; ++i) frozen[first + i] = class_bit(cls, i, size);
       return;
