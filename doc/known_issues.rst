@@ -12,11 +12,10 @@ Comfrey-SCL Known Issues
 Every test of ``make test`` passes, and no test is listed as a known
 failure (Section 4). Fast nodes decode bit-exact to the model in
 ``tb_fast_sweep``, ``tb_fast_cases`` and ``tb_fast_jobs`` on seeds 1 to 6
-and in the acceptance runs. In the parameter sweep one configuration
-(N = 32, L = 8, M = 4) is 0.1 cycles a candidate slower with every kind
-than with every kind off on seed 2, none on seed 1, and the fast-node budget
-rows are missed in 41 of 72 configurations (Section 2), so a job should
-leave every kind off until both are fixed. The items below are
+and in the acceptance runs. In the parameter sweep no configuration is
+slower with every kind than with every kind off at seeds 1 and 2, but the
+fast-node budget rows are missed in 26 of 72 configurations (Section 2).
+The items below are
 targets not yet met, work not yet done, and weaknesses found by review, by
 the benches and by the runs named. Each line gives the item and its reason.
 
@@ -67,9 +66,9 @@ table below with the best figure measured.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
      - ``param_sweep_fast`` (``make accept-sweep-fast``, seed 1, commit
-       fa9c0ae): 41 of 72 configurations over the budget with fast nodes,
-       worst by 589 cycles at N = 1,024, L = 4, M = 1, and none slower than
-       with every kind off
+       921425c): 26 of 72 configurations over the budget with fast nodes,
+       worst by 436 cycles at N = 1,024, L = 1, M = 1, and none slower than
+       with every kind off. Seed 2: 24 of 72, worst by 468 cycles
      - The account of Microarchitecture, Section 4.11 (commit d1c6900, worst
        701 cycles) sets every cycle of the excess of the three worst
        configurations against a budget row. Most of it is the capture of a
@@ -82,9 +81,15 @@ table below with the best figure measured.
        Folding the REP update into the decision was tried and stopped,
        because the specification saturates the PM at 4,095 after the update
        and before the decision costs, so a single ranking would keep a
-       different last survivor. REP stays one cycle over its row and the
-       capture three cycles over every row, after one attempt of this
-       release at each.
+       different last survivor. In a second attempt the sums and the first
+       least-reliable search take a node's chunk from the PU output register
+       in its capture cycle, which took the three jobs of the
+       account from 589, 552 and 513 cycles over to 476, 436 and 413
+       (Microarchitecture, Section 4.11). The fit rule was then changed so
+       that no node is decoded fast where the walk is faster. Per node of
+       the long path, REP stays 4 cycles over its row, SPC 3, rate-1 2 at
+       L = 1 and 1 above, most of it the capture. After two attempts the
+       rows stay missed with the figures above.
    * - Selection, traceback and result at M = 1
      - At most 100 cycles after the last symbol, N = 1,024
      - 139 cycles for K = 512 at L = 1 (``make -f dv/unit/core/core_int.mk
@@ -99,15 +104,19 @@ table below with the best figure measured.
        ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced
        ``cfy_lpn`` 63.3 ps setup and 14.5 ps hold after global routing,
        before its timing fixes. Reduced ``cfy_mpu`` 99.1 ps setup and
-       16.9 ps hold after global routing on commit d1c6900
-     - The reduced ``cfy_lpn`` layout was stopped by the memory limit in
+       16.9 ps hold after global routing on commit d1c6900. Reduced
+       ``cfy_node`` routed, 297.0 ps setup and 42.4 ps hold at WC, 0 DRC, on
+       commit 095166b (Timing, Section 6.1)
+     - The reduced ``cfy_node`` layout is of the RTL before the sums moved to
+       the capture cycle. The reduced ``cfy_lpn`` layout was stopped by the memory limit in
        detailed routing on its first attempt. The reduced ``cfy_mpu`` did
        not finish detailed routing on its first attempt and was stopped by
        the memory limit (12.9 GB) in the first detailed-routing pass of its
        second, with a synthesis and test builds beside it (Timing,
        Section 6.1). After two attempts it stays listed with the figures
        after global routing. The second attempt of the reduced ``cfy_lpn``
-       and the first of the reduced ``cfy_node`` have not been made.
+       has not been made, because its RTL changed after the layouts of this
+       release had begun.
        ``cfy_mask``,
        ``cfy_path``, ``cfy_enc``, ``cfy_node`` and the sub-units of
        ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.

@@ -12,12 +12,12 @@ inside the list), enabled per kind by the descriptor or the DEF_FAST
 register, and keeps up to eight decode jobs in flight. Fast nodes decode
 bit-exact to the model in the top-level tests and acceptance runs, and
 their mutants are in the table, killed or proved. At N = 1,024 they take
-the mean of the parameter sweep from 2,948 to 1,227 cycles, but their
-budget rows are missed in 41 of 72 configurations and one configuration
-(N = 32, L = 8, M = 4) is 0.1
-cycles a candidate slower with every kind on one of two seeds, so a job
-should leave every kind off until both are fixed. That, the other targets
-missed and the checks that did not run are in the known issues at the end.
+the mean of the parameter sweep from 2,948 to 1,187 cycles, and no
+configuration is slower with every kind on at seeds 1 and 2. Their budget
+rows are still missed in 26 of 72 configurations, so the release figures
+of the fast nodes are those measured, not the budget. That, the other
+targets missed and the checks that did not run are in the known issues at
+the end.
 
 ## Block diagram
 
@@ -102,8 +102,9 @@ assembles the whole design from the unit netlists and times it, and from
 `make synth-unit` on each unit. Layout runs alone per unit, because the
 whole design (about 1,000,000 cells) is past what can be laid out here.
 `cfy_regs` is laid out whole on the release 1.1 RTL, `cfy_seq`,
-`cfy_pcms` and `cfy_crc` whole on earlier RTL, the reduced `cfy_lpn` and `cfy_mpu` were started and did not
-finish, and the other units are not laid out. The reduced capacity
+`cfy_pcms` and `cfy_crc` whole on earlier RTL, the reduced `cfy_node` on the
+fast-node RTL before its last change, the reduced `cfy_lpn` and `cfy_mpu`
+were started and did not finish, and the other units are not laid out. The reduced capacity
 (`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc`, `cfy_path`
 and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 
@@ -130,36 +131,36 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, the 2,000 frames of `long_codeword` with every fast-node kind off and then on | ≤ 2,000 cycles | kinds off worst 1,734, mean 1,728.6 cycles, 425 frames fail the CRC; every kind worst 1,296, mean 1,288.8 cycles, 422 fail; bit-exact both ways, frame digest 31f72f6bfee4dfbf (commit 9884695) | `make accept-fast` (`long_codeword_fast`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,035, mean 4,654 cycles; every kind worst 5,930, mean 4,520 cycles; all three frames found in every list both ways (commit f3cc1ad). Commit 9884695 gave 6,006 and 5,003 off, 6,708 and 5,061 on. Each pass has its own threshold, and the lists differ from those of `blind_rate`, because their valid frames must decode both ways | `make accept-fast` (`blind_rate_fast`) |
 | Same lists, early termination off | ≤ 36,000 cycles | kinds off worst 19,447, mean 16,137 cycles; every kind worst 18,887, mean 15,672 cycles (commit 9884695) | `make accept-fast` (`blind_rate_full_fast`) |
-| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 961 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind (largest single job +23 cycles), but 41 configurations miss the budget, so the run fails; worst by 589 cycles at N = 1,024, L = 4, M = 1 (seed 1, commit fa9c0ae). Seed 2: 955 measured, 42 over the budget, worst by 647 cycles, and (32, 8, 4) slower by 0.1 cycles a candidate. Commit d1c6900 missed in 41, worst by 700, with one configuration slower by 0.5 cycles | `make accept-sweep-fast` |
+| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 961 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind (largest single job +4 cycles), but 26 configurations miss the budget, so the run fails; worst by 436 cycles at N = 1,024, L = 1, M = 1 (seed 1, commit 921425c). Seed 2: 955 measured, none slower, 24 over the budget, worst by 468 cycles. Commit fa9c0ae missed in 41 (worst 589) and was slower in (32, 8, 4) at seed 2 | `make accept-sweep-fast` |
 | Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 117.1 ps on the shipped RTL (commit 4ecf250), no TNS; below the aim `cfy_lmem` 117.1 ps (from the merge valid register of `cfy_lpn`) and 237.4 ps (the node-end bypass of the partial-sum look-up), and `cfy_path` 305.3 ps (from the same register of `cfy_lpn`); `cfy_mpu` 402.6 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,204,233 cells. Commit f3cc1ad had 154.9 ps, release 1.1 -444.8 ps | `make synth` |
 | Worst setup slack of each unit alone, shipped RTL | ≥ 333 ps aim | `cfy_mpu` 352.0 ps, `cfy_lpn` 364.0 ps, `cfy_seq` 390.7 ps, `cfy_node` 432.3 ps; below the aim `cfy_path` -198.2 ps (the port to port path of the node-end bypass, 741.7 ps in the design); the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`) (commit 4ecf250) | `make synth` (alone column) |
-| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL | `make pnr` |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL. Reduced `cfy_node` 297.0 and 978.1 ps setup, 42.4 and 21.9 ps hold, 0 DRC, on commit 095166b, before the node sums moved to the capture cycle | `make pnr`, `make pnr REDUCED=1` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with every unit as a netlist, reduced top, 30 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, and 3 encode jobs | bit-exact | seeds 1 to 10 pass in all four builds, results and cycles equal to the RTL run (netlists of the RTL before the fetch-ahead) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
-| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit fa9c0ae) | `make formal` |
-| Mutants killed | 30, at most two waived | 45 rows with the 16 of the fast-node lines: 41 killed, 2 proved equivalent by miters (m49, m59), 2 waived by reasoning (m38, m45) (commit 6ed59ae) | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 35015ff) | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 29 min 19 s on this machine kind, every step passing, 98 tests (commit 35015ff); 33 min 36 s with a synthesis beside it on commit 6ed59ae, whose coverage step failed on an exclusion line moved by the scheduler change | `.ci/run` |
+| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5807981) | `make formal` |
+| Mutants killed | 30, at most two waived | 42 rows: 39 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m49, m51 and m60 left the table with their lines (commit 5807981) | `make mutants` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 5807981) | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 40 min 25 s on commit 5807981, every step passing, 99 tests, with two syntheses, netlist builds and a sweep beside it on eight cores; 29 min 19 s without other load on commit 35015ff | `.ci/run` |
 
 The parameter sweep with fast nodes decodes every job with every kind off
 and then with every kind on. Its first candidates, measured from the later
 of the last LLR and the last table read to the result, are summarized by N
 in the table below, over the twelve configurations of L and M of each N
-(`make accept-sweep-fast`, seed 1, commit fa9c0ae). Every one of the 72
-configurations is at least as fast with the kinds on with seed 1, and with
-seed 2 all but (32, 8, 4), which is 0.1 cycles a candidate slower.
+(`make accept-sweep-fast`, seed 1, commit 921425c). Every one of the 72
+configurations is at least as fast with the kinds on, at seed 1 and at
+seed 2.
 
 | N | Candidates | Mean cycles, kinds off | Mean cycles, every kind | Mean budget with fast nodes |
 |---|---|---|---|---|
-| 32 | 161 | 150.2 | 129.7 | 180.5 |
-| 64 | 166 | 238.4 | 176.1 | 219.9 |
-| 128 | 165 | 430.9 | 276.7 | 308.2 |
-| 256 | 157 | 793.3 | 439.7 | 439.2 |
-| 512 | 145 | 1,700.4 | 810.8 | 761.8 |
-| 1,024 | 167 | 2,948.3 | 1,226.9 | 1,079.2 |
+| 32 | 161 | 150.2 | 126.3 | 184.3 |
+| 64 | 166 | 238.4 | 173.5 | 228.4 |
+| 128 | 165 | 430.9 | 273.3 | 321.6 |
+| 256 | 157 | 793.3 | 426.8 | 455.7 |
+| 512 | 145 | 1,700.4 | 786.0 | 781.6 |
+| 1,024 | 167 | 2,948.3 | 1,186.9 | 1,112.8 |
 
 ## Known issues
 
@@ -174,21 +175,22 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   has 741.7 ps in the design.
 - Fast nodes: no configuration of the parameter sweep is slower with
   every kind on, but the capture of a node's messages (3 cycles after its
-  last chunk) is in no budget row and a REP node spends one cycle on its
-  update, so `param_sweep_fast` misses its budget in 41 of 72
-  configurations, by up to 589 cycles.
+  last chunk) is in no budget row, so `param_sweep_fast` misses its budget
+  in 26 of 72 configurations, by up to 436 cycles, after two attempts.
 - At M = 1 the traceback takes more than the 100 cycles of its budget row
   for K above about 400 (139 cycles at K = 512).
-- Only `cfy_regs` is laid out on release 1.1 RTL. The reduced `cfy_mpu`
-  stopped in detailed routing on both attempts, the second by the memory
-  limit. The second attempt of the reduced `cfy_lpn` and the first of the
-  reduced `cfy_node` have not been made, and `cfy_mask`, `cfy_path`,
-  `cfy_enc`, `cfy_lmem`, `cfy_llrin` and `cfy_jobq` were not started.
+- Only `cfy_regs` is laid out on release 1.1 RTL. The reduced `cfy_node`
+  is routed and clean on the RTL before its last change. The reduced
+  `cfy_mpu` stopped in detailed routing on both attempts, the second by the
+  memory limit. The second attempt of the reduced `cfy_lpn` has not been
+  made, and `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`, `cfy_llrin` and
+  `cfy_jobq` were not started.
 - The gate-level top-level decode runs netlists of the RTL before the
   fetch-ahead, and has no fast-node job yet.
 - Two mutants are waived as equivalent by reasoning only (m38, m45), and
-  two (m49, m59) are proved equivalent by bounded miters with an induction
-  lemma each.
+  m59 is proved equivalent by a bounded miter with an induction lemma. No
+  mutants were drawn from the lines of the last fast-node and timing
+  changes.
 - `c_token_across_jobs` is reached at the top level only behind a first
   candidate that fails its entry check.
 - After a failed combining write-back the buffer is undefined, and a later
