@@ -822,6 +822,9 @@ the model. Commit acec142 sent the short-path update one cycle earlier and
 missed in 33 configurations, worst by 475 cycles, but in the core smoke
 bench, which takes a staging register up to one cycle later than the units
 do, that update was sent while the staging register was still held.
+With the fit rule of Specification, Section 4.9 added (commit 921425c),
+the sweep misses in 26 configurations, worst by 436 cycles (job 704), and
+in 24 at seed 2, worst by 468 cycles, with none slower at either seed.
 
 5. Processing units and LL memory
 =================================

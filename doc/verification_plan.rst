@@ -855,6 +855,21 @@ Configurations slower with every kind          none                             
 Largest excess of one job, every kind          23 cycles (job 53)                10 cycles (job 902)
 =============================================  ================================  ================================
 
+On commit 921425c, with the fit rule that refuses the nodes that lost to
+the walk and the sums in the capture cycle, the same runs give the figures
+listed in the table below. Both seeds decode every candidate exactly in
+both passes.
+
+=============================================  ================================  ================================
+Figure                                         Seed 1                            Seed 2
+=============================================  ================================  ================================
+First candidates measured in both passes       961, in all 72 configurations     955, in all 72 configurations
+Configurations over the budget, every kind     26, worst -436 cycles (job 704,   24, worst -468 cycles (job 138,
+                                               N = 1,024, L = 1, M = 1)          N = 1,024, L = 1, M = 1)
+Configurations slower with every kind          none                              none
+Largest excess of one job, every kind          4 cycles (job 401)                2 cycles (job 424)
+=============================================  ================================  ================================
+
 param_sweep on the RTL of commit d1c6900 (``+frames=1000``, as in
 ``make accept``) passes, with 1,394 candidates exact and 961 first
 candidates measured in all 72 configurations, none over the budget, and a
