@@ -36,33 +36,31 @@ table below with the best figure measured.
    * - Clock at the slow corner, whole design assembled from the unit
        netlists
      - 450 MHz (2,222 ps), no negative slack, 333 ps aim in every group
-     - 117.1 ps worst WC setup slack, BC hold -2.0 ps, on the shipped RTL
-       (commit 4ecf250, ``make synth``)
-     - Setup is positive in every group. ``cfy_lmem`` (117.1 ps) and
-       ``cfy_path`` (305.3 ps) are below the aim on paths from the merge
-       valid register of ``cfy_lpn``, whose buffer tree takes about 790 ps
-       because it also selects the survivor, PM and offset outputs of the
-       list state. The one-hot slot pairing of ``cfy_ptr`` took ``cfy_path``
-       from 163.2 to 305.3 ps and ``cfy_mpu`` from 311.0 to 402.6 ps. A read
-       enable of the LL banks taken off the op valid was tried and taken out
-       again (-649.2 ps). A copy of the register per consumer was not made
-       (Timing, Sections 4.6 and 4.7). ``cfy_lmem`` also has 237.4 ps on the
-       partial-sum look-up, which the node-end bypass of ``cfy_psum``
-       lengthened from 698.2 ps. The BC hold misses of ``cfy_path``
+     - 212.9 ps worst WC setup slack with the release-flag copies of
+       ``cfy_lpn`` (commit e1fff04, ``make synth``), BC hold -2.0 ps.
+       117.1 ps on commit 4ecf250
+     - Setup is positive in every group. The copies took ``cfy_path`` from
+       305.3 to 487.5 ps. ``cfy_lmem`` stayed below the aim on the node-end
+       bypass of ``cfy_psum`` (212.9 ps) and on the all-frozen update flag of
+       ``cfy_lpn`` (310.4 ps). Both were changed afterwards (the bypass fed
+       from the staging register, commit 5c93c83, and copies of the update
+       flag, commit 1f7267a), but the run on the final RTL was stopped in its
+       timing step, so neither change is timed assembled, nor are the fit
+       rule and the node sums in the capture cycle. Two attempts were made
+       at these paths this release. The BC hold misses of ``cfy_path``
        (-2.0 ps) and ``cfy_jobq`` (-0.7 ps) are register to RAM macro paths
        with ideal clocks, which hold fixing after clock tree synthesis
        would treat.
    * - Slack before placement
      - 333 ps (15%) in every unit alone
-     - ``cfy_path`` -198.2 ps alone on the shipped RTL; every other unit
-       352.0 ps (``cfy_mpu``) or more (``make synth``, the alone column)
-     - ``cfy_path`` misses on the port to port path of the node-end bypass,
-       from ``stage_i`` to ``psum_l1_lo_o``, with the 30% port budgets of
-       the timing notes on both sides. In the design the path runs from the
-       staging register of ``cfy_node`` to an operand register of
-       ``cfy_lmem`` and has 741.7 ps. ``cfy_seq`` is at 390.7 ps alone, and
-       its port to port path from ``surv_info_i`` to ``sym_req_valid_o``
-       had 560.2 ps in the design on commit d1c6900.
+     - ``cfy_node`` -271.0 ps and ``cfy_path`` -113.9 ps alone on commit
+       5c93c83 (``make synth``, the alone column); ``cfy_lpn`` 382.5 ps
+     - ``cfy_node`` misses on its ports from the PU output register of
+       ``cfy_mpu``, which its sums and first search now read in the capture
+       cycle, and ``cfy_path`` on the port to port path of the node-end
+       bypass, from ``stage_i`` to ``psum_l1_lo_o``, both with the 30% port
+       budgets of the timing notes on both sides. Both are judged in the
+       assembled design, which was not timed on this RTL.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
      - ``param_sweep_fast`` (``make accept-sweep-fast``, seed 1, commit
@@ -123,8 +121,11 @@ table below with the best figure measured.
    * - Gate-level top-level decode
      - Netlists of the final RTL, seeds 1 to 10, with a fast-node job and an
        early termination
-     - Netlists of the RTL before the fetch-ahead (``make gate-top``)
-     - Not run again on this RTL, and its test has no fast-node job yet.
+     - ``cfy_crc``, ``cfy_mask``, ``cfy_regs``, ``cfy_seq``, ``cfy_pcms``,
+       ``cfy_node``, ``cfy_mpu``, ``cfy_enc`` and ``cfy_lpn`` as netlists of
+       commit a648ed6 pass seeds 1 to 10 (``make gate-top``)
+     - The builds with ``cfy_path``, ``cfy_lmem``, ``cfy_jobq`` and
+       ``cfy_llrin`` were stopped before their runs (Timing, Section 6.3).
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 90,399 cells at the reduced size (``make synth-unit REDUCED=1``),
@@ -232,10 +233,11 @@ m49 and m51 later left the table with the register they mutated.
   status with the combining flag set) is not modelled by the scoreboard, so
   ``tb_jobs_abort_ahead`` aims its aborts at read-only buffers.
 - The gate-level decode (``make gate-top``) runs netlists synthesized before
-  placement from the RTL before the fetch-ahead and the M = 1 cost path.
-  Its test drives no early termination, soft combining, abort or bus error,
-  a unit taken from its netlist loses its assertions, and the RAM macros
-  are simulated from behavioural models.
+  placement, of the final RTL for nine units and of the RTL before the
+  fetch-ahead for ``cfy_path``, ``cfy_lmem``, ``cfy_jobq`` and
+  ``cfy_llrin``. Its test drives no soft combining, abort or bus error, a
+  unit taken from its netlist loses its assertions, and the RAM macros are
+  simulated from behavioural models.
 - Only the long-codeword and parameter-sweep acceptance cases draw their
   frames from the seed and the frame or job index alone. The other cases
   still draw stimulus from the generator that the memory and stream models

@@ -832,7 +832,37 @@ Seed  Cycles  CRC passes  CRC failures  Early terminations
 10    16,247  37          7             2
 ====  ======  ==========  ============  ==================
 
-The netlist builds are listed in the table below. They ran the earlier
+The same test was then run on the netlists of the final RTL, synthesized
+at the reduced size before placement by ``make synth REDUCED=1`` (every unit
+netlist of commit a648ed6, whose RTL is that of commit 921425c), with the
+all-kinds job at L = 2 and M = 4 drawn at N = 256 (commit 351b4cf). Each
+build ran ``gate_top`` and ``tb_reduced_smoke`` at seeds 1 to 10, by
+``make gate-top REDUCED=1 NETLIST_UNITS="..." GATE_TOP_TESTS="gate_top
+reduced_smoke" GATE_SEED=n`` with its own ``GATE_DIR``. The builds that
+finished are listed in the table below. Every run passed, bit-exact, in the
+same cycles as the reference build of the same commit: ``gate_top`` in
+15,345 to 16,478 cycles over the ten seeds, with 36 to 38 CRC passes and 2
+early terminations in each, and ``tb_reduced_smoke`` in 9,053 cycles. The
+build times are of builds restarted after a first, stopped build, on a
+machine shared with syntheses and test builds, and the memory is the peak
+of the largest process.
+
+==========  ===============================  ================  ====  ==========  ======  ======
+Build       Netlists                         Cells (flops)     Jobs  Build time  Memory  Result
+==========  ===============================  ================  ====  ==========  ======  ======
+1           ``cfy_crc``, ``cfy_mask``,       71,289 (5,805)    1     26.7 min    1.3 GB  pass
+            ``cfy_regs``, ``cfy_seq``,
+            ``cfy_pcms``, ``cfy_node``
+2           ``cfy_mpu``, ``cfy_enc``,        98,107 (6,533)    1     15.6 min    1.6 GB  pass
+            ``cfy_lpn``
+==========  ===============================  ================  ====  ==========  ======  ======
+
+The builds of ``cfy_path`` with ``cfy_lmem``, of ``cfy_jobq`` and of
+``cfy_llrin`` were started on the same netlists and stopped before their
+runs, so those five units have not run as netlists of the final RTL. Their
+last netlist runs are those of commit 181207e below.
+
+The earlier netlist builds are listed in the table below. They ran the earlier
 form of the test, the nine jobs and three encode jobs alone, and have not
 been repeated with the fast-node and stopping jobs. All netlists are of
 the RTL of commit 181207e, synthesized before placement, and every build
