@@ -592,10 +592,19 @@ budgets on both sides. In the design that path starts at the staging
 register of ``cfy_node`` and ends at an operand register of ``cfy_lmem``,
 and it has 741.7 ps.
 
-The register per consumer that the merge valid register needs was not
-made. Yosys merges flops with the same inputs even with ``keep`` on their
-nets (checked on a two-flop case), so each copy must differ in its logic,
-for example by holding the inverted value.
+Each output of ``cfy_lpn`` and each wide select inside it (the list state,
+the offset and key selects, the busy flag) now takes its own registered
+copy of the release flag, loaded from the next value of the merge tree's
+valid, and the outputs of the all-frozen update take copies of its flag in
+the same way. Yosys merges flops with the same inputs when ``keep`` is only
+on their nets (checked on a two-flop case), so the copies carry ``keep`` on
+their ``always_ff`` blocks, which a three-flop case through the flow's
+synthesis kept apart. With the release-flag copies alone (commit e1fff04)
+``make synth`` gives 212.9 ps worst, ``cfy_path`` 487.5 ps (from 305.3) and
+``cfy_lmem`` 310.4 ps on the path from the update flag, whose copies came
+after. The node-end bypass of ``cfy_psum`` was then fed from the staging
+register (commit 5c93c83). Neither of those two last changes has been timed
+assembled.
 
 5. Open timing items
 ====================
