@@ -245,7 +245,10 @@ m49 and m51 later left the table with the register they mutated.
   sweeps fail on a configuration (N, L, M) that a job drew but none
   measured, and from 1,000 jobs on every one of the 72 must be measured,
   but the 40 jobs of the CI run draw only 34 configurations and pass over
-  the other 38.
+  the other 38. A first candidate that stops early is not measured, so
+  ``tb_param_sweep`` fails its stimulus check at seeds 2 and 3, on
+  (256, 2, 2) and (512, 8, 2), on commits 095166b and a648ed6 alike. CI
+  runs seed 1, which passes.
 - The port delays of the timing constraints count from the clock at the
   first register that ``all_registers`` returns. Its insertion delay stands
   for that of the neighbouring units, and other registers of the unit see
