@@ -934,7 +934,7 @@ module cfy_node
 
   logic [CHUNK_SEQ_W-1:0]                  captured_seq_q;
   logic [CHUNK_SEQ_W-1:0]                  summed_seq_q;
-  logic [ZERO_STAGES-1:0][CHUNK_SEQ_W-1:0] zero_seq_q;
+  logic [ZERO_STAGES-2:0][CHUNK_SEQ_W-1:0] zero_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -954,7 +954,7 @@ module cfy_node
   end
 
   always_ff @(posedge clk_i) begin
-    zero_seq_q <= {zero_seq_q[ZERO_STAGES-2:0], captured_seq_q + CHUNK_SEQ_W'(1)};
+    zero_seq_q <= {zero_seq_q[ZERO_STAGES-3:0], captured_seq_q + CHUNK_SEQ_W'(1)};
   end
 
   `CFY_ASSERT(a_zero_sums_loaded,

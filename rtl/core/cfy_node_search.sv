@@ -66,6 +66,29 @@ module cfy_node_search
     return result;
   endfunction
 
+  typedef candidate_t [GROUPS-1:0] group_best_t;
+
+  // Best lane of each 16-lane group among those in the mask
+  function automatic group_best_t best_by_group(input logic [LANES-1:0] mask,
+                                                input logic [LANES-1:0][MAG_W-1:0] mag);
+    group_best_t                  best;
+    candidate_t [GROUP_LANES-1:0] tree;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < GROUP_LANES; k++) begin
+        tree[k].valid = mask[g*GROUP_LANES+k];
+        tree[k].mag   = mag[g*GROUP_LANES+k];
+        tree[k].lane  = '0;
+      end
+      for (int d = 1; d <= GROUP_LOG2; d++) begin
+        for (int i = 0; i < (GROUP_LANES >> d); i++) begin
+          tree[i] = pick(tree[2*i], tree[2*i+1], d - 1);
+        end
+      end
+      best[g] = tree[0];
+    end
+    return best;
+  endfunction
+
   // ==========================================================================
   // Control
   // ==========================================================================
@@ -122,11 +145,9 @@ module cfy_node_search
   // Groups of 16 lanes
   // ==========================================================================
 
-  candidate_t [     GROUPS-1:0]                 group_q;
-  candidate_t [     GROUPS-1:0]                 group_best;
-  candidate_t [     GROUPS-1:0]                 load_best;
-  candidate_t [GROUP_LANES-1:0]                 group_tree;
-  candidate_t [GROUP_LANES-1:0]                 load_tree;
+  group_best_t                                  group_q;
+  group_best_t                                  group_best;
+  group_best_t                                  load_best;
   logic       [      LANES-1:0]                 found;
   logic       [      LANES-1:0]                 mask_left;
   logic       [       LMAX-1:0]                 result_valid_q;
@@ -155,38 +176,9 @@ module cfy_node_search
     mask_left = found_valid_q ? (mask_q & ~found) : mask_q;
   end
 
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int k = 0; k < GROUP_LANES; k++) begin
-        group_tree[k].valid = mask_left[g*GROUP_LANES+k];
-        group_tree[k].mag   = lane_mag_i[g*GROUP_LANES+k];
-        group_tree[k].lane  = '0;
-      end
-      for (int d = 1; d <= GROUP_LOG2; d++) begin
-        for (int i = 0; i < (GROUP_LANES >> d); i++) begin
-          group_tree[i] = pick(group_tree[2*i], group_tree[2*i+1], d - 1);
-        end
-      end
-      group_best[g] = group_tree[0];
-    end
-  end
-
-  // First search, from the chunk as it is captured
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int k = 0; k < GROUP_LANES; k++) begin
-        load_tree[k].valid = load_mask_i[g*GROUP_LANES+k];
-        load_tree[k].mag   = load_mag_i[g*GROUP_LANES+k];
-        load_tree[k].lane  = '0;
-      end
-      for (int d = 1; d <= GROUP_LOG2; d++) begin
-        for (int i = 0; i < (GROUP_LANES >> d); i++) begin
-          load_tree[i] = pick(load_tree[2*i], load_tree[2*i+1], d - 1);
-        end
-      end
-      load_best[g] = load_tree[0];
-    end
-  end
+  // The first search takes the chunk as it is captured
+  assign group_best = best_by_group(mask_left, lane_mag_i);
+  assign load_best  = best_by_group(load_mask_i, load_mag_i);
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
