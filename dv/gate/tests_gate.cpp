@@ -124,12 +124,6 @@ std::string list_name(int l_log2, int m_log2) {
   return " L" + std::to_string(1 << l_log2) + " M" + std::to_string(1 << m_log2);
 }
 
-cfy::DecResult gate_model(const CandSpec& cand, const JobParams& params, cfy::Trace* trace = nullptr) {
-  cfy::CodeParams cp = Scoreboard::code_params(cand, params);
-  auto            rx = cfy::rate_recover(cp, cand.llr, nullptr);
-  return cfy::decode_fixed(cp, Scoreboard::list_params(params), rx.llr, trace);
-}
-
 // Nodes the model decodes fast in the job's code
 std::vector<cfy::FastNode> gate_nodes(const DecJob& job) {
   return cfy::fast_nodes(Scoreboard::code_params(job.cands.front(), job.params),
@@ -242,7 +236,7 @@ TB_TEST(gate_top) {
   }
   node_stop.params.et = threshold;
   cfy::Trace     trace;
-  cfy::DecResult stop = gate_model(node_stop.cands[0], node_stop.params, &trace);
+  cfy::DecResult stop = model_run(node_stop.cands[0], node_stop.params, &trace);
   TB_CHECK(stop.early_term && !trace.nodes.empty() && trace.nodes.back().early_term,
            "gate_top: threshold %u does not stop the model at a node end", threshold);
   fast_jobs.push_back(node_stop);
@@ -263,10 +257,10 @@ TB_TEST(gate_top) {
                                    stimulus);
     walk_stop.cands    = {make_candidate(cp, 0.0, stimulus), make_candidate(cp, 100.0, stimulus)};
     walk_stop.params   = job_params(1, 1, 3, cp);
-    uint32_t offset    = gate_model(walk_stop.cands[0], walk_stop.params).offset;
+    uint32_t offset    = model_run(walk_stop.cands[0], walk_stop.params).offset;
     JobParams stopped  = walk_stop.params;
     stopped.et         = offset / 2;
-    if (offset >= 4 && gate_model(walk_stop.cands[0], stopped).early_term) walk_stop.params.et = stopped.et;
+    if (offset >= 4 && model_run(walk_stop.cands[0], stopped).early_term) walk_stop.params.et = stopped.et;
   }
   JobParams defaults;
   defaults.et = walk_stop.params.et;

@@ -77,6 +77,10 @@ Counters read_counters(Env& env);
 void     check_counters(Env& env);
 void     print_rate(const char* what, const RunStats& stats);
 
+// Fixed-point model decode of one candidate under a job's parameters
+// (tests_fast.cpp)
+cfy::DecResult model_run(const CandSpec& cand, const JobParams& params, cfy::Trace* trace = nullptr);
+
 // Code with nodes of every kind, half of them planted (tests_fast.cpp)
 cfy::CodeParams node_code(Rng& rng, int n_log2, int l_log2, int m_log2, int crc_len);
 

@@ -43,11 +43,15 @@ cfy::ListParams list_of(int l_log2, int m_log2, int q, uint8_t kinds) {
   return Scoreboard::list_params(params);
 }
 
-cfy::DecResult model_run(const CandSpec& cand, const JobParams& params, cfy::Trace* trace = nullptr) {
+}  // namespace
+
+cfy::DecResult model_run(const CandSpec& cand, const JobParams& params, cfy::Trace* trace) {
   cfy::CodeParams cp = Scoreboard::code_params(cand, params);
   auto            rx = cfy::rate_recover(cp, cand.llr, nullptr);
   return cfy::decode_fixed(cp, Scoreboard::list_params(params), rx.llr, trace);
 }
+
+namespace {
 
 int free_count(const std::vector<uint8_t>& frozen) {
   return static_cast<int>(std::count(frozen.begin(), frozen.end(), 0));
@@ -1174,7 +1178,7 @@ const ResetValue kResetValues[] = {
     {CFY_REG_ENC_BASE_HI, 0, "ENC_BASE_HI"},    {CFY_REG_ENC_SIZE, 1, "ENC_SIZE"},
     {CFY_REG_ENC_HEAD, 0, "ENC_HEAD"},          {CFY_REG_ENC_TAIL, 0, "ENC_TAIL"},
     {CFY_REG_ENC_FETCH, 0, "ENC_FETCH"},        {CFY_REG_ENC_SEQ, 0, "ENC_SEQ"},
-    {CFY_REG_DEF_LIST, 0x10, "DEF_LIST"},       {CFY_REG_DEF_CRC_POLY, 0, "DEF_CRC_POLY"},
+    {CFY_REG_DEF_LIST, CFY_DEF_LIST_RESET, "DEF_LIST"}, {CFY_REG_DEF_CRC_POLY, 0, "DEF_CRC_POLY"},
     {CFY_REG_DEF_CRC_INIT, 0, "DEF_CRC_INIT"},  {CFY_REG_DEF_CRC_LEN, 0, "DEF_CRC_LEN"},
     {CFY_REG_DEF_ET, 0, "DEF_ET"},              {CFY_REG_DEF_FAST, 0, "DEF_FAST"},
     {CFY_REG_CNT_DECODED, 0, "CNT_DECODED"},    {CFY_REG_CNT_CRC_PASS, 0, "CNT_CRC_PASS"},
