@@ -841,8 +841,11 @@ Seed  Cycles  CRC passes  CRC failures  Early terminations
 10    16,247  37          7             2
 ====  ======  ==========  ============  ==================
 
-The same test was then run on the netlists of the final RTL, synthesized
-at the reduced size before placement by ``make synth REDUCED=1`` (every unit
+The same test was then run on the netlists of commit a648ed6, whose RTL
+differs from the shipped RTL only in how ``cfy_node_search`` writes its two
+group trees (one function since commit d08c3de) and in one assertion.
+They were synthesized at the reduced size before placement by ``make synth
+REDUCED=1`` (every unit
 netlist of commit a648ed6, whose RTL is that of commit 921425c), with the
 all-kinds job at L = 2 and M = 4 drawn at N = 256 (commit 351b4cf). Each
 build ran ``gate_top`` and ``tb_reduced_smoke`` at seeds 1 to 10, by
