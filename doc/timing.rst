@@ -136,13 +136,11 @@ carries another stamp than its part has in this run, when a port of a unit netli
 name, direction or width from the black box that ``cfy_top`` instantiates,
 and when a section of the timing report is missing or a line cannot be read.
 
-The last ``make synth`` run is of commit f3cc1ad (stamp e6bbbb35), whose RTL
-is that of the shipped design. It took the netlists of 11 units from the
-run of commit 07307ba and synthesized ``cfy_seq`` and ``cfy_node`` again,
-and that run had in turn kept six units of the run of commit 9884695. Each
-kept netlist carries the stamp of its unit's files, which are the same in
-the three commits. The units are listed in the table below, with the worst
-WC setup slack of their path group in the assembled netlist, BC setup and
+The last ``make synth`` run is of commit e3f6f72 (stamp 579c3162), the RTL
+that ships. It synthesized ``cfy_node`` again and took the other twelve
+unit netlists from earlier runs by their stamps, whose files are the same
+in this commit. The units are listed in the table below, with the worst WC
+setup slack of their path group in the assembled netlist, BC setup and
 hold, the logic depth of the worst WC path and the worst WC setup slack of
 the unit timed alone. The design has no latch and no Yosys check problem.
 The own logic of ``cfy_top`` is the reset synchronizer, and its group also
@@ -152,101 +150,112 @@ through ``cfy_regs`` to ``pslverr_o``.
 =============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
 Unit           Cells      Area (um2)    Flops   Macros  WC setup    BC setup    BC hold   Depth  Alone
 =============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
-``cfy_top``    5          0.9           2       0       386.6 ps    643.0 ps    80.8 ps   12     n/a
+``cfy_top``    5          0.9           2       0       386.6 ps    643.0 ps    83.6 ps   12     n/a
 ``cfy_regs``   2,760      377.9         410     0       958.7 ps    1,268.8 ps  36.9 ps   12     386.6 ps
 ``cfy_pcms``   3,145      426.8         379     0       1,612.4 ps  1,929.4 ps  30.8 ps   10     1,040.2 ps
-``cfy_seq``    3,286      473.0         558     0       689.8 ps    1,483.5 ps  28.3 ps   32     317.7 ps
-``cfy_crc``    32,658     3,744.5       1,202   0       577.3 ps    1,434.3 ps  37.2 ps   36     632.1 ps
-``cfy_node``   55,729     6,650.9       3,586   0       674.8 ps    1,495.8 ps  32.6 ps   30     432.3 ps
-``cfy_mask``   59,278     7,279.0       7,205   0       560.2 ps    1,420.3 ps  37.2 ps   34     587.3 ps
+``cfy_seq``    3,313      477.9         561     0       925.6 ps    1,727.6 ps  28.3 ps   4      390.7 ps
+``cfy_crc``    32,658     3,744.5       1,202   0       619.0 ps    1,455.1 ps  37.2 ps   36     632.1 ps
+``cfy_mask``   59,566     7,330.9       7,216   0       651.8 ps    1,471.2 ps  44.8 ps   33     587.3 ps
 ``cfy_enc``    60,808     7,398.2       5,249   0       817.5 ps    1,202.7 ps  36.1 ps   16     817.5 ps
-``cfy_jobq``   81,030     12,459.7      14,069  5       725.1 ps    1,253.1 ps  -0.8 ps   27     589.8 ps
-``cfy_lpn``    94,197     11,524.1      5,943   0       563.6 ps    1,430.3 ps  37.0 ps   36     374.8 ps
-``cfy_mpu``    106,486    11,873.5      5,034   0       311.0 ps    1,301.3 ps  31.6 ps   36     352.0 ps
-``cfy_lmem``   167,468    23,245.8      15,346  46      154.9 ps    1,249.8 ps  2.6 ps    26     725.2 ps
-``cfy_llrin``  248,683    29,964.2      27,384  0       1,187.0 ps  1,408.1 ps  35.8 ps   20     513.4 ps
-``cfy_path``   277,841    35,181.7      10,078  19      163.2 ps    1,236.7 ps  -2.0 ps   41     141.7 ps
-Total          1,193,374  150,600.4     96,445  70      154.9 ps    643.0 ps    -2.0 ps
+``cfy_node``   63,144     7,456.6       3,551   0       336.1 ps    1,316.4 ps  35.6 ps   38     -202.2 ps
+``cfy_jobq``   80,637     12,450.8      14,069  5       738.7 ps    1,307.1 ps  -0.7 ps   29     564.0 ps
+``cfy_lpn``    91,432     11,196.8      5,978   0       395.2 ps    1,343.7 ps  35.6 ps   39     382.5 ps
+``cfy_mpu``    106,486    11,873.5      5,034   0       313.7 ps    1,307.5 ps  31.6 ps   37     352.0 ps
+``cfy_lmem``   167,468    23,245.8      15,346  46      434.5 ps    1,391.7 ps  2.6 ps    6      725.2 ps
+``cfy_llrin``  247,489    29,791.5      27,385  0       1,082.1 ps  1,408.7 ps  35.8 ps   21     509.3 ps
+``cfy_path``   293,752    36,641.1      10,078  19      493.5 ps    1,275.9 ps  -2.0 ps   33     -113.9 ps
+Total          1,212,663  152,413.4     96,460  70      313.7 ps    643.0 ps    -2.0 ps
 =============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
 
 The macros are 5 fakeregfile_128x64 in ``cfy_jobq``, 46 fakeregfile_32x46
 in ``cfy_lmem`` and 19 fakeregfile_128x64 in ``cfy_path``. The WC setup
-slack is positive in every group, with no TNS. ``cfy_lmem`` (154.9 ps),
-``cfy_path`` (163.2 ps) and ``cfy_mpu`` (311.0 ps) are below the 333 ps aim,
-each on a path that comes from another unit. Alone, ``cfy_path`` (141.7 ps,
-a port path) and ``cfy_seq`` (317.7 ps, from ``surv_info_i`` to
-``sym_req_valid_o``) are below the aim. BC hold is negative in ``cfy_path``
-(-2.0 ps) and ``cfy_jobq`` (-0.8 ps), on a register that writes a RAM macro
-in the same unit, with ideal clocks before clock tree synthesis.
+slack is positive in every group, with no TNS, and every group but
+``cfy_mpu`` (313.7 ps) is at or above the 333 ps aim. BC hold is negative
+in ``cfy_path`` (-2.0 ps) and ``cfy_jobq`` (-0.7 ps), on a register that
+writes a RAM macro in the same unit, with ideal clocks before clock tree
+synthesis.
 
 The worst WC setup paths across units are listed in the table below, one
-per pair of start and end unit, up to the aim. The delay column splits the
+per pair of start and end unit, up to 500 ps. The delay column splits the
 arrival time among the units along the path, the clock-to-output delay of
 the start register included.
 
 ==========  =====  ======================  ==========================================
 WC setup    Depth  Delay by unit           Start and end point
 ==========  =====  ======================  ==========================================
-154.9 ps    26     ``cfy_lpn`` 772 ps,     Merge valid register of ``cfy_lpn`` to
-                   ``cfy_seq`` 466 ps,     an LL bank macro of ``cfy_lmem``
-                   ``cfy_lmem`` 780 ps
-163.2 ps    41     ``cfy_lpn`` 797 ps,     Merge valid register of ``cfy_lpn``,
-                   ``cfy_path`` 1,253 ps   through the survivors, to
-                                           ``u_ptr.owner_source_q`` of ``cfy_path``
-311.0 ps    36     ``cfy_path`` 891 ps,    ``u_ptr.owner_source_q`` of ``cfy_path``,
-                   ``cfy_mpu`` 1,011 ps    through the look-ahead select, to a pair
+313.7 ps    37     ``cfy_path`` 889 ps,    ``u_ptr.slot_of_pos_o`` of ``cfy_path``,
+                   ``cfy_mpu`` 1,010 ps    through the look-ahead select, to a pair
                                            register of ``cfy_mpu``
+336.1 ps    38     ``cfy_seq`` 143 ps,     Capture width register of ``cfy_seq``
+                   ``cfy_node`` 1,725 ps   to a group register of the least-reliable
+                                           search of ``cfy_node``
+395.2 ps    39     ``cfy_path`` 429 ps,    End FIFO of ``cfy_path`` through
+                   ``cfy_seq`` 192 ps,     ``cfy_seq`` to the all-frozen update of
+                   ``cfy_lpn`` 1,187 ps    ``cfy_lpn``
+434.5 ps    6      ``cfy_seq`` 1,499 ps,   Read row register of ``cfy_seq`` to the
+                   ``cfy_lmem`` 254 ps     forwarding flag of ``cfy_lmem``
+482.2 ps    38     ``cfy_path`` 429 ps,    End FIFO of ``cfy_path`` through
+                   ``cfy_seq`` 192 ps,     ``cfy_seq`` and the partial-sum look-up
+                   ``cfy_path`` 751 ps,    to an operand register of ``cfy_lmem``
+                   ``cfy_lmem`` 360 ps
+493.4 ps    33     ``cfy_mpu`` 108 ps,     PU output register to a group register
+                   ``cfy_node`` 1,602 ps   of the least-reliable search
 ==========  =====  ======================  ==========================================
 
-Every other pair of units has 429.1 ps or more. The merge valid register at
-the end of the list merge of L = 8 drives the release of the survivors, and
-seven buffers on it take most of its 772 ps in ``cfy_lpn``. In ``cfy_lmem``
-one AND3x1 takes 780 ps to drive the read enables of the LL bank macros, so
-the path into the macros is slow from any start. A unit synthesized alone
-sizes the drivers of its outputs for a light load, and whether placement,
-which rebuffers and resizes these nets, recovers them has not been measured.
+Every other pair of units has 549.9 ps or more. The paths from the merge
+valid register of ``cfy_lpn`` into ``cfy_lmem`` and ``cfy_path``, which were
+the worst before the release-flag copies of Section 4.7, now have 628.7 ps
+(to the LL bank macros) and 608.5 ps (to ``u_ptr.take_pos_q``). The
+``cfy_mpu`` path is the look-ahead select, which stays listed as missed
+after two attempts (Section 5).
 
-Three runs were made on the way to this figure, all of the 1.2 RTL with the
-fast nodes. The run of commit 9884695 synthesized every unit in 80 min
-(``cfy_path`` 76 min) and had 111.0 ps worst, from the list size register
-of ``cfy_lpn`` through ``cfy_seq`` to the node class register of
-``cfy_mask``, with ``cfy_mpu`` at 128.2 ps (look-ahead select from
-``cfy_path``) and ``cfy_lpn`` at 212.8 ps. The run of commit 07307ba, with
-the registered configuration of ``cfy_mask``, the rank stage of ``cfy_lpn``
-on its own list state and the one-hot slot copy of the look-ahead, had
-7.5 ps worst on the path from the merge valid register of ``cfy_lpn``
-through the symbol compare of ``cfy_seq`` to the node class register of
-``cfy_mask``. ``cfy_seq`` of commit f3cc1ad chooses its look-up symbols from
-registered state, which took that path to 560.2 ps. The run of commit
-7d9f1c0 (release 1.1 RTL) had -444.8 ps, on the list size register of
-``cfy_mpu`` through screening into ``cfy_lpn``.
-
-A second ``make synth`` of the same RTL, of commit d1c6900 (stamp
-e6bbbb35), synthesized every unit again in 114 min and gave the same figures
-in both tables above, alone and assembled. Two port paths are below the aim
-only alone, and their figures in its assembled netlist are listed in the
+Three unit groups miss the aim alone and are judged in the design, because
+a unit alone assumes 30% of the cycle on each side of its ports. Their
+figures alone and in the assembled netlist of this run are listed in the
 table below.
 
-=====================================  ========  ==========  ==================================
-Path                                   Alone     Assembled   End point in the design
-=====================================  ========  ==========  ==================================
-``cfy_seq``, ``surv_info_i`` to        317.7 ps  560.2 ps    Node class register of
-``sym_req_valid_o``                                          ``cfy_mask``
-``cfy_path``, ``u_psum`` level         141.7 ps  798.9 ps    Partial-sum operand register
-register to ``psum_lanes_o``                                 of ``cfy_lmem``
-=====================================  ========  ==========  ==================================
+=====================================  =========  ==========  ==================================
+Path                                   Alone      Assembled   Start and end in the design
+=====================================  =========  ==========  ==================================
+``cfy_node``, ``cap_width_log2_i`` to  -202.2 ps  336.1 ps    Capture width register of
+the search group registers                                    ``cfy_seq`` to the same registers
+``cfy_node``, ``cap_lane_*_i`` to the  n/a        493.4 ps    PU output register of ``cfy_mpu``
+search group registers                                        to the same registers
+``cfy_path``, ``stage_i`` to           -113.9 ps  835.2 ps    Staging register of ``cfy_node``
+``psum_l1_lo_o`` (node-end bypass)                            to an operand register of
+                                                              ``cfy_lmem``
+=====================================  =========  ==========  ==================================
 
-Both are above the aim in the design, so neither was changed. The first
-starts at the merge valid register of ``cfy_lpn`` and spends 772 ps there,
-586 ps in ``cfy_seq`` and 267 ps in ``cfy_mask``, the path of 560.2 ps in
-the table of paths across units. The second ends at a register right behind
-the port. The assembled figures were taken from the netlist of that run
+The worst ``cfy_node`` path alone runs from its capture width port, so the
+n/a entry is the second port of the same end points, read from the path
+table above. The ``cfy_seq`` port path from ``surv_info_i`` to
+``sym_req_valid_o``, below the aim alone in earlier runs, has 390.7 ps
+alone in this run.
+
+The timing step of this run took 27 min at 6.7 GB peak, with a layout and
+test builds beside it, and the run took 35 min in all, 7 min of it for
+``cfy_node``.
+
+Earlier runs of the 1.2 RTL are listed for the record. The run of commit
+9884695 synthesized every unit in 80 min (``cfy_path`` 76 min) and had
+111.0 ps worst, from the list size register of ``cfy_lpn`` through
+``cfy_seq`` to the node class register of ``cfy_mask``. The run of commit
+07307ba, with the registered configuration of ``cfy_mask``, the rank stage
+of ``cfy_lpn`` on its own list state and the one-hot slot copy of the
+look-ahead, had 7.5 ps worst on the path from the merge valid register of
+``cfy_lpn`` through the symbol compare of ``cfy_seq`` to the node class
+register of ``cfy_mask``. ``cfy_seq`` of commit f3cc1ad chose its look-up
+symbols from registered state, and the runs of commits f3cc1ad and d1c6900
+(every unit synthesized again in 114 min, same figures) had 154.9 ps worst,
+with ``cfy_lmem`` at 154.9 ps and ``cfy_path`` at 163.2 ps, both from the
+merge valid register of ``cfy_lpn``, and ``cfy_mpu`` at 311.0 ps. The runs
+of commits 4ecf250 (117.1 ps) and e1fff04 (212.9 ps) are described in
+Section 4.7. The run of commit 7d9f1c0 (release 1.1 RTL) had -444.8 ps, on
+the list size register of ``cfy_mpu`` through screening into ``cfy_lpn``.
+The port paths judged in the design were read from the assembled netlist
 with an OpenSTA script that reports the worst path through the named unit
-ports at WC.
-
-The timing step of the assembled netlist took 9 to 10 min and up to
-6.8 GB. The run of commit 07307ba synthesized 7 units in 37 min, and that
-of commit f3cc1ad 2 units in 9 min.
+ports at WC in the d1c6900 run, and from the table of paths across units
+in the run of commit e3f6f72.
 
 4.2 Units alone
 ---------------
@@ -549,10 +558,10 @@ below the aim. The rest of the path is the merge valid register of
 the list state, and the survivor inputs of ``cfy_path``. The ``cfy_lmem``
 row is of the change that was taken out again.
 
-4.7 Shipped RTL
----------------
+4.7 Steps to the shipped RTL
+----------------------------
 
-``make synth`` was run on the RTL that ships, with the node-end bypass of
+``make synth`` was run on an earlier form of the shipped RTL, with the node-end bypass of
 ``cfy_psum``, the short-path update beside a decided symbol in ``cfy_lpn``,
 the one-hot slot pairing of ``cfy_ptr`` and the combining read changes of
 ``cfy_llrin`` and ``cfy_jobq`` (commit 4ecf250, whose RTL is that of commit
@@ -603,29 +612,27 @@ synthesis kept apart. With the release-flag copies alone (commit e1fff04)
 ``make synth`` gives 212.9 ps worst, ``cfy_path`` 487.5 ps (from 305.3) and
 ``cfy_lmem`` 310.4 ps on the path from the update flag, whose copies came
 after. The node-end bypass of ``cfy_psum`` was then fed from the staging
-register (commit 5c93c83). Neither of those two last changes has been timed
-assembled.
+register (commit 5c93c83). Both last changes are in the run of
+Section 4.1, where ``cfy_lmem`` has 434.5 ps and ``cfy_path`` 493.5 ps.
 
 5. Open timing items
 ====================
 
-In the assembled netlist ``cfy_lmem`` (154.9 ps) and ``cfy_path``
-(302.5 ps with the one-hot pairing of Section 4.6) stay below the 333 ps
-aim, both on paths from the merge valid register of ``cfy_lpn``. That
-register selects the survivor, PM and offset outputs of the list state and
-its own next state, so its buffer tree takes about 770 ps before any other
-unit. A copy of the register for the survivor output select alone, and
-another for the op issue path, has not been made. The read enables of the
-LL banks could be taken off the op valid without the range check on the row
-bits, which are already heavily loaded. Neither has been synthesized.
+In the assembled netlist of the shipped RTL (Section 4.1) only ``cfy_mpu``
+is below the 333 ps aim, at 313.7 ps on the look-ahead select from the slot
+registers of ``cfy_ptr`` in ``cfy_path`` to the pair registers of
+``cfy_mpu``. Two attempts were made on that path (the one-hot slot copy of
+the look-ahead and the one-hot slot pairing of ``cfy_ptr``), and it stays
+listed as missed. ``cfy_node`` is 3.1 ps above the aim on the path from the
+capture width register of ``cfy_seq`` through the lane mask into the group
+registers of the least-reliable search, and it is the unit with the least
+margin for placement after ``cfy_mpu``.
 
-``cfy_mpu`` alone is below the 333 ps aim (61.1 ps) on a port-to-register
-path through shared adders that carries no live data in that cycle, and
-``cfy_lpn`` alone (257.2 ps) on a path to its ``offset_o`` port. The job
-fetch-ahead of ``cfy_jobq``, the split of ``cfy_llrin_frame`` and the
-shared functions of ``cfy_lmem`` and ``cfy_psum`` have not been
-synthesized. The whole design has not been synthesized since
-release 1.0 (Section 4.4).
+Alone, ``cfy_node`` (-202.2 ps) and ``cfy_path`` (-113.9 ps) miss on port
+paths, which have 336.1 ps and 835.2 ps in the design. BC hold is -2.0 ps in
+``cfy_path`` and -0.7 ps in ``cfy_jobq`` before clock tree synthesis. The
+assembled design has not been placed, so the wire delay of the paths
+across units is not known.
 
 6. Layout
 =========
