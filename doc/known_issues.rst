@@ -36,31 +36,27 @@ table below with the best figure measured.
    * - Clock at the slow corner, whole design assembled from the unit
        netlists
      - 450 MHz (2,222 ps), no negative slack, 333 ps aim in every group
-     - 212.9 ps worst WC setup slack with the release-flag copies of
-       ``cfy_lpn`` (commit e1fff04, ``make synth``), BC hold -2.0 ps.
-       117.1 ps on commit 4ecf250
-     - Setup is positive in every group. The copies took ``cfy_path`` from
-       305.3 to 487.5 ps. ``cfy_lmem`` stayed below the aim on the node-end
-       bypass of ``cfy_psum`` (212.9 ps) and on the all-frozen update flag of
-       ``cfy_lpn`` (310.4 ps). Both were changed afterwards (the bypass fed
-       from the staging register, commit 5c93c83, and copies of the update
-       flag, commit 1f7267a), but the run on the final RTL was stopped in its
-       timing step, so neither change is timed assembled, nor are the fit
-       rule and the node sums in the capture cycle. Two attempts were made
-       at these paths this release. The BC hold misses of ``cfy_path``
-       (-2.0 ps) and ``cfy_jobq`` (-0.7 ps) are register to RAM macro paths
-       with ideal clocks, which hold fixing after clock tree synthesis
-       would treat.
+     - 313.7 ps worst WC setup slack on the shipped RTL (commit e3f6f72,
+       ``make synth``), no TNS, BC hold -2.0 ps. ``cfy_lmem`` 434.5 ps,
+       ``cfy_path`` 493.5 ps, ``cfy_node`` 336.1 ps
+     - Setup is positive in every group, and every group but ``cfy_mpu`` is
+       at or above the aim. ``cfy_mpu`` misses it by 19.3 ps on the
+       look-ahead select from the slot registers of ``cfy_path``, after two
+       attempts at that path. ``cfy_node`` is 3.1 ps above the aim. The BC
+       hold misses of ``cfy_path`` (-2.0 ps) and ``cfy_jobq`` (-0.7 ps) are
+       register to RAM macro paths with ideal clocks, which hold fixing
+       after clock tree synthesis would treat. The assembled design is not
+       placed (Timing, Section 5).
    * - Slack before placement
      - 333 ps (15%) in every unit alone
-     - ``cfy_node`` -271.0 ps and ``cfy_path`` -113.9 ps alone on commit
-       5c93c83 (``make synth``, the alone column); ``cfy_lpn`` 382.5 ps
-     - ``cfy_node`` misses on its ports from the PU output register of
-       ``cfy_mpu``, which its sums and first search now read in the capture
-       cycle, and ``cfy_path`` on the port to port path of the node-end
-       bypass, from ``stage_i`` to ``psum_l1_lo_o``, both with the 30% port
-       budgets of the timing notes on both sides. Both are judged in the
-       assembled design, which was not timed on this RTL.
+     - ``cfy_node`` -202.2 ps and ``cfy_path`` -113.9 ps alone on commit
+       e3f6f72 (``make synth``, the alone column); ``cfy_lpn`` 382.5 ps
+     - ``cfy_node`` misses on its capture width port into the
+       least-reliable search, and ``cfy_path`` on the port to port path of
+       the node-end bypass, from ``stage_i`` to ``psum_l1_lo_o``, both with
+       the 30% port budgets of the timing notes on both sides. In the
+       assembled design these paths have 336.1 ps and 835.2 ps (Timing,
+       Section 4.1).
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
      - ``param_sweep_fast`` (``make accept-sweep-fast``, seed 1, commit
