@@ -343,13 +343,18 @@ fast_jobs             DEF_FAST at reset and read back, kinds taken through      
                       Early termination at node ends, with the threshold
                       passed inside the node on some. Three aborts in the
                       second candidate's decode of a job of rate-1 and SPC
-                      nodes at L = 8, timed from a run without the abort, the
-                      job behind exact. Aborts at every cycle of a span
+                      nodes at L = 8, each written once a node's first split
+                      has left, from a cycle of a run without the abort on,
+                      and each broadcast inside that node's splits, the job
+                      behind exact. Aborts at every cycle of a span
                       longer than one block of a code made of rate-0 and REP
                       nodes of two chunks or more, short-path rate-0 nodes
                       and walked symbols (L = 8, M = 1, N = 512 and L = 4,
-                      M = 2, N = 1,024), so that aborts land in a multi-chunk
-                      capture and while a short-path update is in flight.
+                      M = 2, N = 1,024). Each case needs a broadcast in the
+                      first capture of a multi-chunk node, one while a
+                      short-path node is open and one once its update has
+                      left, and the nodes ahead of every broadcast must start
+                      at the cycles of the run without the abort.
                       The first candidate exact and its combining buffer read
                       whole, the second and third aborted, each reading no
                       part, its body or both, and none after one that read
@@ -362,15 +367,22 @@ fast_reset            Six rounds at (L, M) of (8, 1), (4, 2), (2, 4), (1, 1),   
                       mostly small nodes, every kind that fits) and a job behind
                       it, run once without a reset and then from reset with the
                       reset at a drawn cycle. Five resets of six are drawn in
-                      the decode window of the second or third candidate and one
-                      anywhere up to the last record, which is also where a
-                      reset goes when the decodes leave no window. The records
-                      written before the reset must come at the cycles of the
-                      run without it. After the reset every register reads its
+                      the decode window of the second or third candidate, among
+                      the cycles in which the run without the reset was in a
+                      node's splits, in the first capture of a multi-chunk node
+                      or in an open short-path node, in turn, or in any fast
+                      node where the decodes hold no such cycle. The reset run
+                      must be in the same phase in the cycle before the reset.
+                      One reset goes anywhere up to the last record, which is
+                      also where a reset goes when the decodes leave no window.
+                      The records written and the nodes started before the
+                      reset must come at the cycles of the run without it.
+                      After the reset every register reads its
                       reset value and irq_o is low, beats without a marker are
                       discarded, and the interrupted job, a job of other tiled
                       codes and a job without fast nodes decode exactly. Fails
-                      unless half of the resets fall in a decode window
+                      unless half of the resets fall in a decode window and
+                      inside a fast node
 ====================  ==========================================================  ==========
 
 The fast-node tests other than ``fast_reset``, which stops at the first
@@ -471,21 +483,47 @@ taken, a level-2 or wider g is skipped), not from the design.
 ``fast_jobs`` also stops candidates at node ends whose threshold is passed
 by an earlier step of the same node, and aborts candidates while the splits
 of a rate-1 or SPC node are in progress. It checks their records and status
-words but does not count these two events. They are counted in the design
-by ``c_threshold_inside`` and ``c_abort_splits`` (Section 8), and the
-coverage report requires them.
+words and confirms each abort inside the splits from the design, as
+described below, but does not count the stops inside a node. Both events
+are counted in the design by ``c_threshold_inside`` and ``c_abort_splits``
+(Section 8), and the coverage report requires them.
 
-No probe of the design tells when a node is decoded, so ``fast_jobs`` and
-``fast_reset`` place their aborts and resets by the cycles of a run without
-them, at fixed memory latencies and with no stalls or gaps. A decode window
-runs from the record of the candidate ahead plus N/32 + 24 cycles to 120
-cycles before the candidate's own record. In ``fast_reset`` every symbol of
-the window's candidate lies in a fast node, so the window holds only the
-nodes and the ops that compute their messages. In ``fast_jobs`` the aborts
-cover every cycle of a span of the second candidate's decode cycles divided
-by its block count, plus 16, so the span holds every cycle of at least one
-block if the blocks take equal cycles. Neither test counts the node that
-each abort or reset met.
+``fast_jobs`` and ``fast_reset`` place their aborts and resets by the
+cycles of a run without them, at fixed memory latencies and with no stalls
+or gaps, and confirm each placement from the design. A decode window runs
+from the record of the candidate ahead plus N/32 + 24 cycles to 120 cycles
+before the candidate's own record. In ``fast_reset`` every symbol of the
+window's candidate lies in a fast node. In ``fast_jobs`` the aborts cover
+every cycle of a span of the second candidate's decode cycles divided by
+its block count, plus 16, so the span holds every cycle of at least one
+block if the blocks take equal cycles.
+
+Both tests read the node phase each cycle from nets of ``u_fast_cover``
+that ``dv/tb/tb_public.vlt`` makes public: the node start with its kind,
+``node_last`` and the several-chunk flag, the node steps, the splits of
+``c_abort_splits``, the node-end survivors and the first abort broadcast
+of the candidate. Steps leave and survivors return in walk order, and an
+open short-path node is older than any node of the long path, so each step
+and node end is given to the oldest short-path update pending and then to
+the one long-path node open. The phases are listed in the table below,
+for cycle c of the decode core. A build without the bound module, such as
+a netlist harness, has no such nets, and both tests then fail.
+
+==========================  ===============================================
+Phase                       Cycles
+==========================  ===============================================
+Multi-chunk capture         The first capture of a rate-0 or REP node wider
+                            than its chunk, which has another chunk to come
+Splits                      From the cycle after a rate-1 or SPC node's
+                            first split to before its last survivors
+Short-path node open        From the first capture of a rate-0 node that
+                            does not end the codeword to before the
+                            survivors of its update
+Short-path update in        From the cycle in which that update leaves to
+flight                      before its survivors
+Fast node                   From any node's first capture to before its
+                            last survivors
+==========================  ===============================================
 
 5. Targets
 ==========

@@ -6,10 +6,15 @@
 
 #include <algorithm>
 #include <cmath>
+#include <deque>
+#include <functional>
 #include <map>
 #include <numeric>
 #include <set>
+#include <type_traits>
+#include <utility>
 
+#include "Vdut___024root.h"
 #include "cfy_bit_scl.h"
 #include "tests.h"
 
@@ -964,9 +969,249 @@ void node_stops(Env& env, Rng& rng, int count) {
   check_counters(env);
 }
 
+// ============================================================================
+// Node phases read from the design
+// ============================================================================
+
+// Nets of the bound cfy_fast_cover made public by dv/tb/tb_public.vlt. A
+// build without the bound module, such as a netlist harness, has none.
+template <typename Root, typename = void>
+struct HasNodeProbe : std::false_type {};
+
+template <typename Root>
+struct HasNodeProbe<Root, std::void_t<decltype(std::declval<Root&>().cfy_top__DOT__u_fast_cover__DOT__abort_seen)>>
+    : std::true_type {};
+
+struct ProbeSample {
+  bool cand_start  = false;
+  bool node_start  = false;
+  int  kind        = 0;
+  bool last        = false;
+  bool several     = false;
+  bool step        = false;
+  bool split_step  = false;
+  bool split_end   = false;
+  bool splits_open = false;
+  bool node_end    = false;
+  bool abort       = false;
+};
+
+template <typename Root>
+bool read_probe(Root* root, ProbeSample& sample) {
+  if constexpr (HasNodeProbe<Root>::value) {
+    sample.cand_start  = root->cfy_top__DOT__u_fast_cover__DOT__cand_start_i;
+    sample.node_start  = root->cfy_top__DOT__u_fast_cover__DOT__node_start_i;
+    sample.kind        = root->cfy_top__DOT__u_fast_cover__DOT__node_kind_i;
+    sample.last        = root->cfy_top__DOT__u_fast_cover__DOT__node_last_i;
+    sample.several     = root->cfy_top__DOT__u_fast_cover__DOT__several_chunks;
+    sample.step        = root->cfy_top__DOT__u_fast_cover__DOT__step_valid_i;
+    sample.split_step  = root->cfy_top__DOT__u_fast_cover__DOT__split_step;
+    sample.split_end   = root->cfy_top__DOT__u_fast_cover__DOT__split_end;
+    sample.splits_open = root->cfy_top__DOT__u_fast_cover__DOT__splits_open_q;
+    sample.node_end    = root->cfy_top__DOT__u_fast_cover__DOT__node_end;
+    sample.abort       = root->cfy_top__DOT__u_fast_cover__DOT__abort_seen;
+    return true;
+  } else {
+    (void)root;
+    (void)sample;
+    return false;
+  }
+}
+
+constexpr uint64_t kNever = ~0ULL;
+
+// node_kind encoding of the package
+constexpr int kKindRate0 = 1;
+constexpr int kKindRep   = 3;
+
+// One node as the design decodes it, cycles from the probe's origin
+struct NodeRecord {
+  int      kind       = 0;
+  bool     short_path = false;  // rate-0 that does not end the codeword
+  bool     wide       = false;  // rate-0 or REP of several chunks
+  uint64_t start      = 0;      // first capture
+  uint64_t step       = kNever;  // first step into cfy_lpn
+  uint64_t split      = kNever;  // first split
+  uint64_t end        = kNever;  // survivors of its last step
+};
+
+enum Phase { kCapture, kSplits, kShortOpen, kUpdateInFlight, kNodeOpen, kPhases };
+
+const char* kPhaseNames[] = {"a multi-chunk capture", "the splits of a rate-1 or SPC node",
+                             "a short-path rate-0 node", "a short-path update in flight", "a fast node"};
+
+// Only the first capture of a node is visible, so a multi-chunk capture is
+// placed in the cycle of that capture, when at least one chunk is still to
+// come. A node's splits run from the cycle after its first split to its last
+// survivors, as in c_abort_splits. A short-path node is open from its first
+// capture to the survivors of its update, which is in flight from the cycle
+// it leaves.
+bool node_in(const NodeRecord& node, Phase phase, uint64_t c) {
+  switch (phase) {
+    case kCapture: return node.wide && c == node.start;
+    case kSplits: return node.split != kNever && c > node.split && c < node.end;
+    case kShortOpen: return node.short_path && c >= node.start && c < node.end;
+    case kUpdateInFlight: return node.short_path && node.step != kNever && c >= node.step && c < node.end;
+    default: return c >= node.start && c < node.end;
+  }
+}
+
+// Phases of the design at the first abort broadcast that stops a candidate
+struct AbortHit {
+  uint64_t cycle   = 0;
+  bool     repeats = true;  // every node so far started as in the reference
+  bool     phase[kPhases] = {};
+};
+
+// Follows the nodes of the decode core each cycle from the node starts,
+// steps and node-end survivors of cfy_fast_cover. Steps leave and
+// survivors return in walk order, and an open short-path node is older than
+// any node of the long path, so a step or node end belongs to the oldest
+// short-path update pending, then to the one long-path node open
+// (Microarchitecture, Sections 4.9 and 6.4).
+class NodeProbe {
+ public:
+  explicit NodeProbe(Env& env) : env_(env) {
+    ProbeSample unused;
+    TB_CHECK(read_probe(env.dut->rootp, unused), "%s: the build has no public nets of u_fast_cover, so no node "
+             "phase can be read", g_test.c_str());
+    env.on_sample = [this] { sample(); };
+  }
+  ~NodeProbe() { env_.on_sample = nullptr; }
+
+  // History from the current cycle, against a reference run if given
+  void restart(const std::vector<NodeRecord>* reference = nullptr) {
+    origin_    = g_cycle;
+    reference_ = reference;
+    nodes.clear();
+    aborts.clear();
+    pending_.clear();
+    flight_.clear();
+    long_        = -1;
+    first_       = 0;
+    first_splits = 0;
+  }
+
+  uint64_t now() const { return g_cycle - origin_; }
+
+  // Phase of the last sampled cycle
+  bool in(Phase phase) const {
+    uint64_t c = last_cycle_;
+    if (phase == kSplits) return last_.splits_open && !last_.split_end;
+    for (size_t i = first_; i < nodes.size(); ++i) {
+      const NodeRecord& node = nodes[i];
+      if (node.start > c || node.end <= c) continue;
+      switch (phase) {
+        case kCapture:
+          if (node.wide && node.start == c) return true;
+          break;
+        case kShortOpen:
+          if (node.short_path) return true;
+          break;
+        case kUpdateInFlight:
+          if (node.short_path && node.step <= c) return true;
+          break;
+        default: return true;
+      }
+    }
+    return false;
+  }
+
+  // Every node started so far started at the cycle of the reference
+  bool repeats() const {
+    if (!reference_ || nodes.size() > reference_->size()) return false;
+    for (size_t i = 0; i < nodes.size(); ++i) {
+      if (nodes[i].start != (*reference_)[i].start || nodes[i].kind != (*reference_)[i].kind) return false;
+    }
+    return true;
+  }
+
+  std::vector<NodeRecord> nodes;
+  std::vector<AbortHit>   aborts;
+  uint64_t                first_splits = 0;  // nodes whose first split has left
+
+ private:
+  void sample() {
+    ProbeSample s;
+    read_probe(env_.dut->rootp, s);
+    uint64_t c = now();
+    if (s.cand_start) {
+      first_ = nodes.size();
+      pending_.clear();
+      flight_.clear();
+      long_ = -1;
+    }
+
+    // Survivors, then steps, then the node start of the cycle
+    if (s.node_end) {
+      if (!flight_.empty()) {
+        nodes[flight_.front()].end = c;
+        flight_.pop_front();
+      } else {
+        TB_CHECK(long_ >= 0 && nodes[long_].step != kNever, "%s: node-end survivors at cycle %" PRIu64 " with no "
+                 "node step in flight", g_test.c_str(), c);
+        nodes[long_].end = c;
+        long_            = -1;
+      }
+    }
+    if (s.step) {
+      if (!pending_.empty()) {
+        nodes[pending_.front()].step = c;
+        flight_.push_back(pending_.front());
+        pending_.pop_front();
+      } else {
+        TB_CHECK(long_ >= 0, "%s: node step at cycle %" PRIu64 " with no node open", g_test.c_str(), c);
+        if (nodes[long_].step == kNever) nodes[long_].step = c;
+      }
+    }
+    if (s.split_step && long_ >= 0 && nodes[long_].split == kNever) {
+      nodes[long_].split = c;
+      ++first_splits;
+    }
+    if (s.node_start) {
+      TB_CHECK(long_ < 0, "%s: node start at cycle %" PRIu64 " while the node started at %" PRIu64 " is open",
+               g_test.c_str(), c, long_ >= 0 ? nodes[long_].start : 0);
+      NodeRecord node;
+      node.kind       = s.kind;
+      node.short_path = s.kind == kKindRate0 && !s.last;
+      node.wide       = s.several && (s.kind == kKindRate0 || s.kind == kKindRep);
+      node.start      = c;
+      nodes.push_back(node);
+      int index = static_cast<int>(nodes.size()) - 1;
+      if (node.short_path) {
+        pending_.push_back(index);
+      } else {
+        long_ = index;
+      }
+    }
+    last_       = s;
+    last_cycle_ = c;
+
+    if (s.abort) {
+      AbortHit hit;
+      hit.cycle   = c;
+      hit.repeats = repeats();
+      for (int p = 0; p < kPhases; ++p) hit.phase[p] = in(static_cast<Phase>(p));
+      aborts.push_back(hit);
+    }
+  }
+
+  Env&                           env_;
+  const std::vector<NodeRecord>* reference_ = nullptr;
+  uint64_t                       origin_    = 0;
+  uint64_t                       last_cycle_ = 0;
+  ProbeSample                    last_;
+  std::deque<int>                pending_;  // short-path updates not yet sent
+  std::deque<int>                flight_;   // short-path updates awaiting survivors
+  int                            long_  = -1;
+  size_t                         first_ = 0;  // first node of the current candidate
+};
+
 // Aborts while the second candidate of a job decodes, its code made of
-// rate-1 and SPC nodes of W positions at L = 8, timed from a run of the
-// same job without the abort. The job behind is exact.
+// rate-1 and SPC nodes of W positions at L = 8. Each abort is written once
+// the first split of a node has left, from a drawn cycle of a run of the
+// same job without the abort on, and its broadcast must reach the decode
+// core inside that node's splits. The job behind is exact.
 void abort_in_splits(Env& env, Rng& rng, int steps) {
   bring_up(env);
   steady_timing(env);
@@ -993,15 +1238,20 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
   uint64_t end   = record_cycle(env, reference.cands[1].result_addr, doorbell) - doorbell;
   TB_CHECK(end > begin + 100, "fast_jobs: second candidate decoded in %" PRIu64 " cycles", end - begin);
 
+  NodeProbe probe(env);
+  int       in_splits = 0;
   for (int step = 1; step < steps; ++step) {
     DecJob job    = fast_job(cands, 3, 0, 2, cfy::kFastAll);
     DecJob behind = fast_job({make_candidate(small, 2.0, rng)}, 1, 1, 2, cfy::kFastAll);
     env.fw.submit(job);
+    probe.restart();
     uint64_t at = g_cycle + begin + (end - begin) * static_cast<uint64_t>(step) / static_cast<uint64_t>(steps);
     env.fw.send_packets(job);
     env.fw.submit(behind);
     env.fw.send_packets(behind);
     env.wait_until([&] { return g_cycle >= at; }, 1000000, "abort cycle");
+    uint64_t splits = probe.first_splits;
+    env.wait_until([&] { return probe.first_splits > splits; }, end - begin, "first split of a node");
     env.fw.write(CFY_REG_ABORT, static_cast<uint32_t>(job.slot));
     job.expect_job_status = kJobAborted;
     job.abort_race        = true;
@@ -1013,10 +1263,15 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
     TB_CHECK(status_of(0) != kCandAborted && status_of(1) == kCandAborted,
              "fast_jobs: abort %" PRIu64 " cycles into a window of %" PRIu64 " left candidate statuses %d and %d",
              at - job.submit_cycle, end - begin, status_of(0), status_of(1));
+    TB_CHECK(!probe.aborts.empty() && probe.aborts.front().phase[kSplits],
+             "fast_jobs: abort written after a node's first split reached the decode core %s",
+             probe.aborts.empty() ? "never" : "outside the node's splits");
+    ++in_splits;
   }
   check_counters(env);
   std::printf("fast_jobs: %d aborts in the second candidate's decode, %" PRIu64 " to %" PRIu64
-              " cycles after the doorbell\n", steps - 1, begin, end);
+              " cycles after the doorbell, %d of them inside a node's splits by u_fast_cover\n", steps - 1, begin,
+              end, in_splits);
 }
 
 // ============================================================================
@@ -1251,9 +1506,12 @@ int comb_parts(const Env& env, const CandSpec& cand, uint64_t since) {
 // candidate's code, so that some land while a node of two chunks or more is
 // captured and some while a short-path rate-0 update is in flight. The span
 // is the candidate's decode cycles over its block count, from a run
-// without the abort. The first candidate reads its combining buffer whole,
-// and each aborted one reads nothing, its body or the whole buffer, and
-// nothing after one that read less (Interface, Section 7.3).
+// without the abort. Each broadcast is placed among the nodes that
+// u_fast_cover saw in that run and in its own, and each case needs an abort
+// in a multi-chunk capture, one while a short-path node is open and one
+// once its update has left. The first candidate reads its combining buffer
+// whole, and each aborted one reads nothing, its body or the whole buffer,
+// and nothing after one that read less (Interface, Section 7.3).
 void abort_in_nodes(Env& env, Rng& rng, bool large) {
   struct Case {
     int l_log2;
@@ -1305,12 +1563,16 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
     }
     cfy::CodeParams small = node_code(rng, 7, 1, 1, 6);
 
-    // Window of the second candidate's decode, from the doorbell
-    DecJob reference = fast_job(cands, config.l_log2, config.m_log2, 2, cfy::kFastAll);
+    // Window of the second candidate's decode and its nodes, from the
+    // doorbell
+    NodeProbe probe(env);
+    DecJob    reference = fast_job(cands, config.l_log2, config.m_log2, 2, cfy::kFastAll);
     env.fw.submit(reference);
     uint64_t doorbell = g_cycle;
+    probe.restart();
     env.fw.send_packets(reference);
     finish_decode(env, reference);
+    std::vector<NodeRecord> nodes = probe.nodes;
     std::vector<uint64_t> records = record_offsets(env, reference, doorbell);
     std::vector<Window>   windows = decode_windows(reference, records);
     TB_CHECK(!windows.empty() && windows.front().cand == 1, "fast_jobs: no decode window of the second candidate "
@@ -1323,11 +1585,13 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
 
     int aborts           = 0;
     int read_parts[3][3] = {};
+    int phases[kPhases]  = {};
     for (uint64_t at = start; at < start + span; ++at) {
       DecJob job         = rerun(reference);
       env.fw.causes_seen = 0;
       env.fw.submit(job);
       doorbell = g_cycle;
+      probe.restart(&nodes);
       env.fw.send_packets(job);
       env.wait_until([&] { return g_cycle >= doorbell + at; }, 1000000, "abort cycle");
       uint64_t first = record_cycle(env, job.cands[0].result_addr, doorbell);
@@ -1361,6 +1625,14 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
         ++read_parts[c][parts];
         ahead = parts;
       }
+
+      // Phase of the second candidate's nodes at the broadcast
+      TB_CHECK(!probe.aborts.empty(), "fast_jobs: abort %" PRIu64 " cycles after the doorbell never reached the "
+               "decode core", at);
+      const AbortHit& hit = probe.aborts.front();
+      TB_CHECK(hit.repeats, "fast_jobs: abort %" PRIu64 " cycles after the doorbell, the nodes ahead of its "
+               "broadcast at %" PRIu64 " did not start at the cycles of the run without it", at, hit.cycle);
+      for (int p = 0; p < kPhases; ++p) phases[p] += hit.phase[p] ? 1 : 0;
     }
     check_counters(env);
     std::printf("fast_jobs: L %d M %d N %d, %d nodes wider than a chunk and %d short-path rate-0 nodes, %d aborts "
@@ -1372,6 +1644,13 @@ void abort_in_nodes(Env& env, Rng& rng, bool large) {
                 "and %d, third %d, %d and %d\n",
                 read_parts[1][0], read_parts[1][1], read_parts[1][2], read_parts[2][0], read_parts[2][1],
                 read_parts[2][2]);
+    std::printf("fast_jobs: aborts by u_fast_cover: %d in %s, %d in %s, %d in %s, %d in %s\n", phases[kCapture],
+                kPhaseNames[kCapture], phases[kShortOpen], kPhaseNames[kShortOpen], phases[kUpdateInFlight],
+                kPhaseNames[kUpdateInFlight], phases[kNodeOpen], kPhaseNames[kNodeOpen]);
+    for (Phase phase : {kCapture, kShortOpen, kUpdateInFlight}) {
+      TB_CHECK(phases[phase] > 0, "fast_jobs: L %d M %d N %d, none of %d aborts reached the decode core in %s",
+               1 << config.l_log2, 1 << config.m_log2, n, aborts, kPhaseNames[phase]);
+    }
   }
 }
 
@@ -1493,10 +1772,13 @@ TB_TEST(fast_jobs) {
 // Each round runs a job of tiled codes and a job behind it without a reset,
 // then again from reset with the reset asserted at a drawn cycle. Three
 // rounds in four draw it inside the decode window of the second or third
-// candidate, whose every symbol lies in a fast node, and the fourth
+// candidate, whose every symbol lies in a fast node, among the cycles in
+// which u_fast_cover showed a node's splits, a multi-chunk capture or an
+// open short-path node in the run without the reset, in turn. The reset
+// run must show the same phase in its last cycle. The fourth round resets
 // anywhere up to the last record. The runs repeat cycle for cycle, which
-// the records written ahead of the reset confirm. After the reset every
-// register reads its reset value, stale beats without a marker are
+// the records and node starts ahead of the reset confirm. After the reset
+// every register reads its reset value, stale beats without a marker are
 // discarded, and the interrupted job, a job of other tiled codes and one
 // without fast nodes decode exactly.
 TB_TEST(fast_reset) {
@@ -1506,6 +1788,7 @@ TB_TEST(fast_reset) {
   int       rounds    = options.large ? 24 : 6;
   int       inside    = 0;
   NodeCount nodes;
+  NodeProbe probe(env);
 
   for (int round = 0; round < rounds; ++round) {
     int l_log2 = lists[round % 6];
@@ -1519,31 +1802,49 @@ TB_TEST(fast_reset) {
     DecJob          behind = fast_job({make_candidate(small, 2.0, stimulus)}, 1, 1, 2, cfy::kFastAll);
     env.fw.submit(first);
     uint64_t doorbell = g_cycle;
+    probe.restart();
     env.fw.send_packets(first);
     env.fw.submit(behind);
     env.fw.send_packets(behind);
     finish_decode(env, first);
     finish_decode(env, behind);
     nodes.add(first);
-    std::vector<uint64_t> records = record_offsets(env, first, doorbell);
-    std::vector<Window>   windows = decode_windows(first, records);
+    std::vector<NodeRecord> reference = probe.nodes;
+    std::vector<uint64_t>   records   = record_offsets(env, first, doorbell);
+    std::vector<Window>     windows   = decode_windows(first, records);
 
-    // Reset cycle, anywhere when the decodes are too short for a window
-    uint64_t at = 0;
-    if (round % 4 != 3 && !windows.empty()) {
-      uint64_t total = 0;
-      for (const auto& window : windows) total += window.end - window.begin;
-      uint64_t pick = stimulus.below(total);
+    // Reset right after a cycle of the windows in which the run without it
+    // was in the round's phase, or in any node when no cycle has that
+    // phase. The fourth round, and a round whose decodes leave no window,
+    // resets anywhere up to the last record.
+    const Phase targets[] = {kSplits, kCapture, kShortOpen};
+    int         target    = round % 4 == 3 ? -1 : targets[round % 4];
+    uint64_t    at        = 0;
+    auto        phase_cycles = [&](Phase phase) {
+      std::vector<uint64_t> cycles;
       for (const auto& window : windows) {
-        uint64_t length = window.end - window.begin;
-        if (pick < length) {
-          at = window.begin + pick;
-          break;
+        for (uint64_t c = window.begin; c + 2 <= window.end; ++c) {
+          for (const auto& node : reference) {
+            if (node_in(node, phase, c)) {
+              cycles.push_back(c);
+              break;
+            }
+          }
         }
-        pick -= length;
       }
+      return cycles;
+    };
+    std::vector<uint64_t> cycles;
+    if (target >= 0) cycles = phase_cycles(static_cast<Phase>(target));
+    if (target >= 0 && cycles.empty()) {
+      target = kNodeOpen;
+      cycles = phase_cycles(kNodeOpen);
+    }
+    if (!cycles.empty()) {
+      at = stimulus.pick(cycles) + 1;
     } else {
-      at = 1 + stimulus.below(records.back());
+      target = -1;
+      at     = 1 + stimulus.below(records.back());
     }
 
     // The same jobs from reset, reset again at that cycle
@@ -1553,10 +1854,24 @@ TB_TEST(fast_reset) {
     DecJob again_after = rerun(behind);
     env.fw.submit(again);
     doorbell = g_cycle;
+    probe.restart(&reference);
     env.fw.send_packets(again);
     env.fw.submit(again_after);
     env.fw.send_packets(again_after);
     env.wait_until([&] { return g_cycle >= doorbell + at; }, 1000000, "reset cycle");
+
+    // Phase of the design in the last cycle before the reset
+    TB_CHECK(probe.repeats(), "fast_reset: round %d, the nodes ahead of the reset did not start at the cycles of "
+             "the run without it", round);
+    std::string landed;
+    for (int p = 0; p < kPhases; ++p) {
+      if (!probe.in(static_cast<Phase>(p))) continue;
+      landed += landed.empty() ? "in " : ", ";
+      landed += kPhaseNames[p];
+    }
+    TB_CHECK(target < 0 || probe.in(static_cast<Phase>(target)), "fast_reset: round %d, reset %" PRIu64 " cycles "
+             "after the doorbell, placed in %s by the run without it, came %s", round, at, kPhaseNames[target],
+             landed.empty() ? "outside every fast node" : landed.c_str());
     int written = 0;
     for (size_t c = 0; c < again.cands.size(); ++c) {
       uint64_t cycle = record_cycle(env, again.cands[c].result_addr, doorbell);
@@ -1572,17 +1887,21 @@ TB_TEST(fast_reset) {
     }
     TB_CHECK(!hit || written == hit->cand, "fast_reset: round %d, %d records written at a reset inside candidate "
              "%d's decode window", round, written, hit ? hit->cand : -1);
-    inside += hit ? 1 : 0;
-    std::printf("fast_reset: round %d, L %d M %d, N %d/%d/%d, reset %" PRIu64 " cycles after the doorbell, %s\n",
+    inside += hit && probe.in(kNodeOpen) ? 1 : 0;
+    std::printf("fast_reset: round %d, L %d M %d, N %d/%d/%d, reset %" PRIu64 " cycles after the doorbell, placed "
+                "%s%s, %s, %s by u_fast_cover\n",
                 round, 1 << l_log2, 1 << m_log2, 1 << first.cands[0].cp.n_log2, 1 << first.cands[1].cp.n_log2,
-                1 << first.cands[2].cp.n_log2, at,
+                1 << first.cands[2].cp.n_log2, at, target < 0 ? "anywhere" : "in ",
+                target < 0 ? "" : kPhaseNames[target],
                 hit ? ("inside candidate " + std::to_string(hit->cand) + "'s decode window, " +
                        std::to_string(hit->begin) + " to " + std::to_string(hit->end))
                           .c_str()
-                    : "outside the decode windows");
+                    : "outside the decode windows",
+                landed.empty() ? "outside every fast node" : landed.c_str());
     env.reset_assert();
     env.ticks(stimulus.range(1, 5));
     env.reset_release();
+    probe.restart();
 
     // Registers, stale beats and the next jobs
     env.fw.reset_state();
@@ -1600,9 +1919,10 @@ TB_TEST(fast_reset) {
     check_counters(env);
   }
   nodes.print("fast_reset");
-  std::printf("fast_reset: %d of %d resets inside a decode window of fast nodes\n", inside, rounds);
-  TB_CHECK(2 * inside >= rounds, "fast_reset: %d of %d resets inside a decode window of fast nodes, at least half "
-           "are needed", inside, rounds);
+  std::printf("fast_reset: %d of %d resets inside a decode window and inside a fast node by u_fast_cover\n", inside,
+              rounds);
+  TB_CHECK(2 * inside >= rounds, "fast_reset: %d of %d resets inside a decode window and inside a fast node, at "
+           "least half are needed", inside, rounds);
 }
 
 }  // namespace tb
