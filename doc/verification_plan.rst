@@ -505,15 +505,17 @@ that ``dv/tb/tb_public.vlt`` makes public: the node start with its kind,
 of the candidate. Steps leave and survivors return in walk order, and an
 open short-path node is older than any node of the long path, so each step
 and node end is given to the oldest short-path update pending and then to
-the one long-path node open. The phases are listed in the table below,
-for cycle c of the decode core. A build without the bound module, such as
-a netlist harness, has no such nets, and both tests then fail.
+the one long-path node open. A step or node end that no open node can
+take, or a node start while a long-path node is open, fails the test. A
+build without the bound module, such as a netlist harness, has no such
+nets, and both tests then fail. The phases are listed in the table below.
 
 ==========================  ===============================================
 Phase                       Cycles
 ==========================  ===============================================
-Multi-chunk capture         The first capture of a rate-0 or REP node wider
-                            than its chunk, which has another chunk to come
+Multi-chunk capture         The cycle of the first capture of a rate-0 or
+                            REP node wider than its chunk, whose other
+                            chunks are still to come
 Splits                      From the cycle after a rate-1 or SPC node's
                             first split to before its last survivors
 Short-path node open        From the first capture of a rate-0 node that
