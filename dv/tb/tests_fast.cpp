@@ -1059,6 +1059,7 @@ bool node_in(const NodeRecord& node, Phase phase, uint64_t c) {
 // Phases of the design at the first abort broadcast that stops a candidate
 struct AbortHit {
   uint64_t cycle   = 0;
+  uint64_t split   = 0;     // latest first split of a node ahead of it
   bool     repeats = true;  // every node so far started as in the reference
   bool     phase[kPhases] = {};
 };
@@ -1090,6 +1091,7 @@ class NodeProbe {
     long_        = -1;
     first_       = 0;
     first_splits = 0;
+    last_split   = 0;
   }
 
   uint64_t now() const { return g_cycle - origin_; }
@@ -1129,6 +1131,7 @@ class NodeProbe {
   std::vector<NodeRecord> nodes;
   std::vector<AbortHit>   aborts;
   uint64_t                first_splits = 0;  // nodes whose first split has left
+  uint64_t                last_split   = 0;  // cycle of the latest first split
 
  private:
   void sample() {
@@ -1166,6 +1169,7 @@ class NodeProbe {
     }
     if (s.split_step && long_ >= 0 && nodes[long_].split == kNever) {
       nodes[long_].split = c;
+      last_split         = c;
       ++first_splits;
     }
     if (s.node_start) {
@@ -1190,6 +1194,7 @@ class NodeProbe {
     if (s.abort) {
       AbortHit hit;
       hit.cycle   = c;
+      hit.split   = last_split;
       hit.repeats = repeats();
       for (int p = 0; p < kPhases; ++p) hit.phase[p] = in(static_cast<Phase>(p));
       aborts.push_back(hit);
@@ -1208,10 +1213,11 @@ class NodeProbe {
 };
 
 // Aborts while the second candidate of a job decodes, its code made of
-// rate-1 and SPC nodes of W positions at L = 8. Each abort is written once
-// the first split of a node has left, from a drawn cycle of a run of the
-// same job without the abort on, and its broadcast must reach the decode
-// core inside that node's splits. The job behind is exact.
+// rate-1 and SPC nodes of W positions at L = 8. From a cycle of a run of
+// the same job without the abort on, each abort is written up to 23 cycles
+// after the first split of a node has left, and its broadcast must reach
+// the decode core inside that node's splits. Seven splits at L = 8 take
+// about 50 cycles. The job behind is exact.
 void abort_in_splits(Env& env, Rng& rng, int steps) {
   bring_up(env);
   steady_timing(env);
@@ -1238,8 +1244,9 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
   uint64_t end   = record_cycle(env, reference.cands[1].result_addr, doorbell) - doorbell;
   TB_CHECK(end > begin + 100, "fast_jobs: second candidate decoded in %" PRIu64 " cycles", end - begin);
 
-  NodeProbe probe(env);
-  int       in_splits = 0;
+  NodeProbe   probe(env);
+  int         in_splits = 0;
+  std::string offsets;
   for (int step = 1; step < steps; ++step) {
     DecJob job    = fast_job(cands, 3, 0, 2, cfy::kFastAll);
     DecJob behind = fast_job({make_candidate(small, 2.0, rng)}, 1, 1, 2, cfy::kFastAll);
@@ -1252,6 +1259,7 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
     env.wait_until([&] { return g_cycle >= at; }, 1000000, "abort cycle");
     uint64_t splits = probe.first_splits;
     env.wait_until([&] { return probe.first_splits > splits; }, end - begin, "first split of a node");
+    env.ticks(rng.below(24));
     env.fw.write(CFY_REG_ABORT, static_cast<uint32_t>(job.slot));
     job.expect_job_status = kJobAborted;
     job.abort_race        = true;
@@ -1267,11 +1275,12 @@ void abort_in_splits(Env& env, Rng& rng, int steps) {
              "fast_jobs: abort written after a node's first split reached the decode core %s",
              probe.aborts.empty() ? "never" : "outside the node's splits");
     ++in_splits;
+    offsets += (offsets.empty() ? "" : ", ") + std::to_string(probe.aborts.front().cycle - probe.aborts.front().split);
   }
   check_counters(env);
   std::printf("fast_jobs: %d aborts in the second candidate's decode, %" PRIu64 " to %" PRIu64
-              " cycles after the doorbell, %d of them inside a node's splits by u_fast_cover\n", steps - 1, begin,
-              end, in_splits);
+              " cycles after the doorbell, %d of them inside a node's splits by u_fast_cover, broadcast %s cycles "
+              "after the node's first split\n", steps - 1, begin, end, in_splits, offsets.c_str());
 }
 
 // ============================================================================
