@@ -378,12 +378,20 @@ m49 and m51 later left the table with the register they mutated.
   ``a_first_index``, ``a_head_index``, ``a_chunks_in_flight``,
   ``a_start_with_capture`` and those of ``cfy_top`` and ``cfy_seq_sched``
   were not shown to fire on a planted fault.
-- The resets of ``tb_fast_reset`` and the aborts of ``tb_fast_jobs`` inside
-  captures and short-path updates are placed by the tests' own timing, so
-  neither test observes which node or phase it hit. In the larger abort
-  cases at L = 2 the window is shorter than one block of the code. No test
-  resets or aborts in a rate-0 node that ends the codeword or with two
-  short-path updates in flight.
+- The resets of ``tb_fast_reset`` and the aborts of ``tb_fast_jobs`` are
+  placed from the node phases that the bound ``cfy_fast_cover`` shows in a
+  run without them, and each test fails unless the design is in the
+  intended phase at the reset or the abort broadcast (Verification Plan,
+  Section 4). Only the first capture of a node reaches ``cfy_top``, so a
+  multi-chunk capture is confirmed only in the cycle of that capture, and
+  the node that each step and node end belongs to is inferred from the walk
+  order. The round of ``tb_fast_reset`` at L = 2, M = 4 often leaves no
+  decode window and then resets anywhere, and a round that finds no
+  multi-chunk node falls back to any fast node. In the larger abort cases
+  at L = 2 the window is shorter than one block of the code. No test resets
+  or aborts in a rate-0 node that ends the codeword or with two short-path
+  updates in flight. A build without the bound module, such as a netlist
+  harness, cannot run either test.
 - The specification does not define the candidates-completed count of a
   job aborted while it decodes, so the scoreboard leaves it unchecked. The
   scoreboard expects the combining flag clear on every aborted record,
