@@ -672,6 +672,7 @@ TB_TEST(param_sweep) {
   };
   struct Measure {
     bool     complete = false;
+    int      status   = -1;
     uint64_t cycles   = 0;
     Budget   budget;
   };
@@ -679,7 +680,9 @@ TB_TEST(param_sweep) {
   std::map<Config, Row> rows;
   std::set<Config>      drawn;
   std::array<size_t, 2> differ{};
-  int                   one_pass = 0;
+  int                   threshold_jobs = 0, unmeasured_job_count = 0;
+  std::array<int, 2>    threshold_stops{};
+  std::string           unmeasured_jobs;
 
   // The job whose first candidate gains most cycles with the kinds on
   struct Excess {
@@ -726,58 +729,85 @@ TB_TEST(param_sweep) {
     // that the passes differ in the kinds alone
     uint64_t harness = stimulus.bits(64);
 
+    // A job with a threshold is decoded with it first, checked against the
+    // model but not timed, and then again without it for the budget. Its
+    // first candidate stops before the end of the walk, and no budget row
+    // covers part of a walk.
+    bool threshold = job.params.et != 0;
+    if (threshold) ++threshold_jobs;
+
     std::array<Measure, 2> measures;
-    for (size_t pass = 0; pass < kinds.size(); ++pass) {
-      std::vector<DecJob> jobs = {job};
-      jobs[0].params.fast      = kinds[pass];
-      if (paired) env.rng.seed(harness);
-      size_t before = env.sb.mismatches.size();
-      run_decode(env, jobs, 1);
-      differ[pass] += env.sb.mismatches.size() - before;
-      check_list_order(env, jobs[0]);
+    for (int stage = threshold ? 0 : 1; stage < 2; ++stage) {
+      bool timed = stage == 1;
+      for (size_t pass = 0; pass < kinds.size(); ++pass) {
+        std::vector<DecJob> jobs = {job};
+        jobs[0].params.fast      = kinds[pass];
+        if (timed) jobs[0].params.et = 0;
+        if (paired) env.rng.seed(harness);
+        size_t before = env.sb.mismatches.size();
+        run_decode(env, jobs, 1);
+        differ[pass] += env.sb.mismatches.size() - before;
+        check_list_order(env, jobs[0]);
 
-      // Inputs to the result of the first candidate. A packet of up to 32
-      // LLRs fits in the two-beat input buffer and is taken before the job
-      // is fetched, and no unit budget covers the fetch, so the interval
-      // starts at the later of the last LLR and the last read request of the
-      // candidate's list entry and tables.
-      const DecJob&   done   = jobs[0];
-      const CandSpec& cand   = done.cands[0];
-      uint32_t        word   = env.mem.read32(cand.result_addr);
-      int             status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
-      if (status != kCandCrcPass && status != kCandCrcFail) continue;
-      uint64_t last_llr = env.llr.packets[done.packet_ids.front()].last_accept;
-      uint64_t fetch    = last_read_request(env, {done.list_addr, cand.frozen_addr, cand.map_addr},
-                                            done.submit_cycle);
-      uint64_t start    = std::max(last_llr, fetch);
-      int      bits     = std::max(1, cp.k - done.params.crc_len);
-      uint64_t high     = cand.result_addr + 16 + 16ULL * ((bits + 127) / 128);
-      uint64_t result   = last_result_accept(env, cand.result_addr, high, start);
-      TB_CHECK(result > start, "param sweep job %d: no result write after the last LLR and table read", j);
+        // Inputs to the result of the first candidate. A packet of up to 32
+        // LLRs fits in the two-beat input buffer and is taken before the job
+        // is fetched, and no unit budget covers the fetch, so the interval
+        // starts at the later of the last LLR and the last read request of
+        // the candidate's list entry and tables.
+        const DecJob&   done   = jobs[0];
+        const CandSpec& cand   = done.cands[0];
+        uint32_t        word   = env.mem.read32(cand.result_addr);
+        int             status = static_cast<int>(get(word, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
+        if (!timed) {
+          if (status == kCandEarlyTerm) ++threshold_stops[pass];
+          note("param sweep job %d: %s%s, threshold %u, first candidate status %d, not timed", j,
+               paired ? (kinds[pass] ? "every kind, " : "kinds off, ") : "", point_name(cp, done.params).c_str(),
+               done.params.et, status);
+          continue;
+        }
+        measures[pass].status = status;
+        if (status != kCandCrcPass && status != kCandCrcFail) continue;
+        uint64_t last_llr = env.llr.packets[done.packet_ids.front()].last_accept;
+        uint64_t fetch    = last_read_request(env, {done.list_addr, cand.frozen_addr, cand.map_addr},
+                                              done.submit_cycle);
+        uint64_t start    = std::max(last_llr, fetch);
+        int      bits     = std::max(1, cp.k - done.params.crc_len);
+        uint64_t high     = cand.result_addr + 16 + 16ULL * ((bits + 127) / 128);
+        uint64_t result   = last_result_accept(env, cand.result_addr, high, start);
+        TB_CHECK(result > start, "param sweep job %d: no result write after the last LLR and table read", j);
 
-      Measure& measure = measures[pass];
-      measure.complete = true;
-      measure.cycles   = result - start;
-      cfy::CodeParams code = Scoreboard::code_params(cand, done.params);
-      measure.budget       = kinds[pass] != 0
-                                 ? fast_budget(code, point.l_log2, point.m_log2, done.effective.fast)
-                                 : unit_budget(code, point.l_log2, point.m_log2);
-      const Budget& budget = measure.budget;
-      note("param sweep job %d: %s%s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
-           "symbols %d), fast nodes rate-0 %d, rate-1 %d, REP %d, SPC %d with %d splits",
-           j, paired ? (kinds[pass] ? "every kind, " : "kinds off, ") : "",
-           point_name(cp, done.params).c_str(), measure.cycles, fetch > last_llr ? "table read" : "last LLR",
-           budget.total(), budget.pcms, budget.ops, budget.symbols, budget.nodes[0], budget.nodes[1],
-           budget.nodes[2], budget.nodes[3], budget.splits);
-      if (pass == last) dump_job(env, j, done, cand, measure.cycles, budget.total());
+        Measure& measure = measures[pass];
+        measure.complete = true;
+        measure.cycles   = result - start;
+        cfy::CodeParams code = Scoreboard::code_params(cand, done.params);
+        measure.budget       = kinds[pass] != 0
+                                   ? fast_budget(code, point.l_log2, point.m_log2, done.effective.fast)
+                                   : unit_budget(code, point.l_log2, point.m_log2);
+        const Budget& budget = measure.budget;
+        note("param sweep job %d: %s%s%s, %" PRIu64 " cycles from the %s, budget %d (pcms %d, ops %d, "
+             "symbols %d), fast nodes rate-0 %d, rate-1 %d, REP %d, SPC %d with %d splits",
+             j, paired ? (kinds[pass] ? "every kind, " : "kinds off, ") : "",
+             point_name(cp, done.params).c_str(), threshold ? ", threshold off" : "", measure.cycles,
+             fetch > last_llr ? "table read" : "last LLR", budget.total(), budget.pcms, budget.ops,
+             budget.symbols, budget.nodes[0], budget.nodes[1], budget.nodes[2], budget.nodes[3],
+             budget.splits);
+        if (pass == last) dump_job(env, j, done, cand, measure.cycles, budget.total());
+      }
     }
 
-    // A job counts only when every pass measured it, so that the passes
-    // share one window
-    int complete = 0;
-    for (size_t pass = 0; pass < kinds.size(); ++pass) complete += measures[pass].complete ? 1 : 0;
-    if (complete != static_cast<int>(kinds.size())) {
-      if (complete > 0) ++one_pass;
+    // Without a threshold every first candidate runs its whole walk, so a
+    // job that a pass did not measure fails the test
+    bool complete = true;
+    for (size_t pass = 0; pass < kinds.size(); ++pass) {
+      if (measures[pass].complete) continue;
+      complete = false;
+      if (unmeasured_jobs.size() < 200) {
+        unmeasured_jobs += " " + std::to_string(j) + " (" + (kinds[pass] ? "every kind" : "kinds off") +
+                           ", status " + std::to_string(measures[pass].status) + ")";
+      }
+    }
+    if (!complete) {
+      ++unmeasured_job_count;
       continue;
     }
     const Measure& checked = measures[last];
@@ -865,8 +895,12 @@ TB_TEST(param_sweep) {
   TB_CHECK(worst != nullptr, "param sweep: no first candidate was measured against its budget");
   if (paired) {
     std::printf("param sweep: %d jobs, %d first candidates measured with the kinds off and with every "
-                "kind in %d of %d configurations (%zu drawn), %d measured in one pass only and left out\n",
-                jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), one_pass);
+                "kind in %d of %d configurations (%zu drawn), %d not measured in both passes\n",
+                jobs_to_run, measured_total, measured_rows, configurations, drawn.size(),
+                unmeasured_job_count);
+    std::printf("param sweep: %d jobs with a threshold, decoded again without it for the budget, their "
+                "first candidate stopped early %d times with the kinds off and %d with every kind\n",
+                threshold_jobs, threshold_stops[0], threshold_stops[1]);
     std::printf("param sweep: %zu checks differ from the model with the kinds off and %zu with every kind\n",
                 differ[0], differ[1]);
     std::printf("param sweep: with every kind %d of %d configurations miss the budget with fast nodes, "
@@ -884,6 +918,9 @@ TB_TEST(param_sweep) {
     std::printf("param sweep: %d jobs, %d first candidates measured in %d of %d configurations (%zu "
                 "drawn), %d configurations miss the budget\n",
                 jobs_to_run, measured_total, measured_rows, configurations, drawn.size(), missed_rows);
+    std::printf("param sweep: %d jobs with a threshold, decoded again without it for the budget, their "
+                "first candidate stopped early %d times\n",
+                threshold_jobs, threshold_stops[0]);
     std::printf("param sweep: worst margin %+" PRId64 " cycles (%s), job %d: %s\n", worst->worst_margin,
                 worst->worst_margin < 0 ? "over the budget" : "under the budget", worst->worst_job,
                 worst->worst_point.c_str());
@@ -893,6 +930,8 @@ TB_TEST(param_sweep) {
   check_counters(env);
   env.sb.require_cover(kSweepCover);
   env.sb.require_cover({"N 32", "N 64", "N 128", "N 256", "N 512", "N 1024"});
+  TB_CHECK(unmeasured_job_count == 0, "param sweep: %d jobs without a measured first candidate:%s",
+           unmeasured_job_count, unmeasured_jobs.c_str());
   TB_CHECK(unmeasured == 0, "param sweep: %d (N, L, M) configurations %s no measured first candidate:%s",
            unmeasured, full ? "of the full sweep have" : "drawn have", unmeasured_list.c_str());
   TB_CHECK(!paired || (missed_rows == 0 && slower_rows == 0),
