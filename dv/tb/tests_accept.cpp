@@ -730,9 +730,9 @@ TB_TEST(param_sweep) {
     uint64_t harness = stimulus.bits(64);
 
     // A job with a threshold is decoded with it first, checked against the
-    // model but not timed, and then again without it for the budget. Its
-    // first candidate stops before the end of the walk, and no budget row
-    // covers part of a walk.
+    // model but not timed, and then again without it for the budget. The
+    // threshold is below the first candidate's final offset and stops it
+    // before the end of its walk, which no budget row covers.
     bool threshold = job.params.et != 0;
     if (threshold) ++threshold_jobs;
 
