@@ -580,7 +580,8 @@ Use case   Test             CI size      Accept size  Stimulus and checks
 4          param_sweep      40 jobs      1,000 jobs   Seeded points over N, K, E, mode, shift, L, M,
                                                       q, CRC length (0 to 32), initial value and
                                                       identifier, one to three candidates a job, early
-                                                      termination on some jobs, 20% backpressure. The
+                                                      termination on some jobs, which are decoded
+                                                      again without it, 20% backpressure. The
                                                       first 14 jobs are fixed corners: N = 32 at
                                                       K = 16 with M = 1 and L = 1, q = 1 and q = 2^M
                                                       at every M, 8x repetition at N = 32 and 1,024,
@@ -644,11 +645,21 @@ draws, and that the first 64 frames of seed 1 keep the digest recorded in
 7.1 Cycle budget
 ----------------
 
-param_sweep measures, for the first candidate of each job that completes its
-decode, the cycles from the later of its last LLR beat and the last read
-request of its list entry and tables to the address handshake of its last
-result burst. The budget for the same candidate is built from the
-per-unit budget of the specification (Section 7) as listed below.
+param_sweep measures, for the first candidate of each job, the cycles from
+the later of its last LLR beat and the last read request of its list entry
+and tables to the address handshake of its last result burst. The budget for
+the same candidate is built from the per-unit budget of the specification
+(Section 7) as listed below.
+
+The early-termination threshold of a job is set at 30% to 90% of the final
+offset of its first candidate, and at least 1. That candidate then stops
+before the end of its walk unless the offset is very small, and no budget
+row covers part of a walk. A job with a threshold is therefore decoded
+twice. The first decode, with the threshold, is checked against the
+model but not timed. The second, of the same descriptor and candidates with
+early termination off, is the one measured. Every job thus has its first
+candidate measured, and each configuration (N, L, M) that a job draws is
+measured on the frames of that job.
 
 =====================================  ==============================================
 Step                                   Cycles
@@ -663,14 +674,15 @@ Each symbol with an information bit    S-COMBS (2, 1, 0 at M = 4, 2, 1), first p
 Selection and result                   100
 =====================================  ==============================================
 
-param_sweep_fast decodes each job of param_sweep twice, with the kinds off
-and then with every kind. Both passes use the same descriptor, candidates and
-early-termination threshold, which is set from the model's decode with the
-kinds off. Each pass of a job starts the harness models from a state drawn
-from the seed and the job index, so that the passes differ in the kinds
-alone. A first candidate is measured only when it completes its decode in
-both passes, so the two means of a configuration cover the same candidates.
-The budget with every kind is built from the nodes that the model decodes
+param_sweep_fast decodes each job of param_sweep in two passes, with the
+kinds off and then with every kind. Both passes use the same descriptor,
+candidates and early-termination threshold, which is set from the model's
+decode with the kinds off. A job with a threshold is decoded in both passes
+with it and then in both passes without it, and only the last two are
+timed. Each pass of a job starts the harness models from a state drawn from
+the seed and the job index, so that the passes differ in the kinds alone.
+Every first candidate is measured in both passes, so the two means of a
+configuration cover the same candidates. The budget with every kind is built from the nodes that the model decodes
 fast, with the rows of the specification for fast nodes, as listed below. A
 symbol that no node holds keeps the steps above.
 
@@ -707,8 +719,9 @@ one that no job drew as not drawn. The closing lines give the counts of the
 run, listed below.
 
 - Jobs, first candidates measured, configurations measured and drawn, and
-  for param_sweep_fast the jobs measured in one pass only, which are left
-  out of both.
+  for param_sweep_fast the jobs not measured in both passes.
+- Jobs with a threshold, and how many of their first candidates stopped
+  early in each pass.
 - For param_sweep_fast, the checks that differ from the model in each pass.
 - Configurations that miss the budget, with the worst margin, its job and
   point.
@@ -717,9 +730,10 @@ run, listed below.
   candidate takes the most cycles more with every kind than with the kinds
   off.
 
-Both tests fail when a configuration that a job drew has no measured
-candidate, and at 1,000 jobs or more every one of the 72 configurations must
-have one. A shorter run does not fail on a configuration that no job drew.
+Both tests fail when the first candidate of a job is not measured, when a
+configuration that a job drew has no measured candidate, and at 1,000 jobs
+or more when any of the 72 configurations has none. A shorter run does not
+fail on a configuration that no job drew.
 param_sweep reports a missed budget without failing. With ``+verbose`` each
 job's line also gives the fast nodes by class and their splits.
 
