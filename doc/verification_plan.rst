@@ -889,6 +889,14 @@ param_sweep on the RTL of commit d1c6900 (``+frames=1000``, as in
 candidates measured in all 72 configurations, none over the budget, and a
 worst margin of +44 cycles (job 47, N = 64, L = 2, M = 2).
 
+With the second decode of the jobs with a threshold (Section 7.1),
+param_sweep on commit 256cc04 (``+frames=1000``, seed 1) passes, with 1,581
+candidates exact in 1,138 decoded jobs. All 1,000 first candidates are
+measured, in all 72 configurations, none over the budget, and the worst
+margin is +36 cycles (job 47, N = 64, L = 2, M = 2). Of the 138 jobs with a
+threshold, 39 stopped their first candidate early in the first decode, as
+many as the earlier runs left unmeasured.
+
 8. Coverage
 ===========
 
