@@ -895,7 +895,12 @@ candidates exact in 1,138 decoded jobs. All 1,000 first candidates are
 measured, in all 72 configurations, none over the budget, and the worst
 margin is +36 cycles (job 47, N = 64, L = 2, M = 2). Of the 138 jobs with a
 threshold, 39 stopped their first candidate early in the first decode, as
-many as the earlier runs left unmeasured.
+many as the earlier runs left unmeasured. On the same commit
+``make accept-sweep-fast`` (seed 1, 478 s) measures all 1,000 first
+candidates in both passes, with no check differing from the model. It still
+fails, with 26 of 72 configurations over the budget with fast nodes, worst by
+436 cycles (job 704, N = 1,024, L = 1, M = 1), none slower with every kind,
+and a largest excess of one job of 4 cycles (job 401).
 
 8. Coverage
 ===========
