@@ -9,8 +9,8 @@ Comfrey-SCL Known Issues
 1. Status
 =========
 
-Every test of ``make test`` passes, and no test is listed as a known
-failure (Section 4). Fast nodes decode bit-exact to the model in
+Every test of ``make test`` passes at the seed that CI runs, and no test is
+listed as a known failure (Section 4). Fast nodes decode bit-exact to the model in
 ``tb_fast_sweep``, ``tb_fast_cases`` and ``tb_fast_jobs`` on seeds 1 to 6
 and in the acceptance runs. In the parameter sweep no configuration is
 slower with every kind than with every kind off at seeds 1 and 2, but the
@@ -238,13 +238,16 @@ m49 and m51 later left the table with the register they mutated.
   frames from the seed and the frame or job index alone. The other cases
   still draw stimulus from the generator that the memory and stream models
   share, so their figures move when the RTL timing changes. The parameter
-  sweeps fail on a configuration (N, L, M) that a job drew but none
-  measured, and from 1,000 jobs on every one of the 72 must be measured,
-  but the 40 jobs of the CI run draw only 34 configurations and pass over
-  the other 38. A first candidate that stops early is not measured, so
-  ``tb_param_sweep`` fails its stimulus check at seeds 2 and 3, on
-  (256, 2, 2) and (512, 8, 2), on commits 095166b and a648ed6 alike. CI
-  runs seed 1, which passes.
+  sweeps fail when a job's first candidate is not measured or a
+  configuration (N, L, M) that a job drew has none measured, and from
+  1,000 jobs on every one of the 72 must be measured, but the 40 jobs of
+  the CI run draw only 29 to 34 configurations (seeds 1 to 6) and pass over
+  the others. A job with an early-termination threshold is decoded again
+  with it off, and only that decode is timed, so the cycles to an early
+  stop are checked against the model but held to no budget. Before that
+  change ``tb_param_sweep`` failed its stimulus check at seeds 2 to 6,
+  because a first candidate that stopped early was not measured, and CI
+  runs seed 1 only.
 - The port delays of the timing constraints count from the clock at the
   first register that ``all_registers`` returns. Its insertion delay stands
   for that of the neighbouring units, and other registers of the unit see
