@@ -244,6 +244,59 @@ the ABORTED status or the error status, and which one is free. The
 combining reads that the candidates of an aborted job make are given in
 Section 7.3.
 
+The records of a job aborted while it runs are written in list order.
+Every candidate ahead of the first aborted one completes as it would have
+without the abort, with its own status and results, and every candidate
+from the first aborted one on has the ABORTED status. Which candidate is
+the first aborted depends on how far the job had come when the abort
+arrived, and is not defined more closely. The record of an aborted
+candidate holds the values listed in the table below.
+
+========================  ==================================================
+Record field              Value
+========================  ==================================================
+Candidate status          ABORTED
+CRC passed                0
+Early terminated          0
+Combining buffer updated  1 when the candidate's write-back had started
+                          before the abort, 0 otherwise
+Payload length            0, and no payload is written
+Candidate index, job tag  As in every record
+Selected list position    Not defined
+Path metric               Not defined
+Normalization offset      Not defined
+========================  ==================================================
+
+The undefined fields can hold values of a decode that was cut short, and
+firmware must ignore them. An abort never interrupts a combining write-back
+that has started (Specification, Section 3.4). A candidate writes its
+buffer back after its packet and before its decode (Section 7.3), so a
+candidate aborted while it waits for the decoder or decodes has written its
+buffer back and carries the flag. The combining buffer named by an aborted
+candidate is left as listed in the table below.
+
+===================================  =========================================
+Entry and record                     Combining buffer after the abort
+===================================  =========================================
+Write-back flag clear in the entry   Unchanged
+Record flag set                      Every entry written back, with the same
+                                     values as without the abort
+ABORTED status, record flag clear    Unchanged, no write was made to it
+BUS_ERROR status                     Undefined, as a write-back may have
+                                     failed (Section 5.4)
+===================================  =========================================
+
+The status word of an aborted job has the ABORTED status, and its
+candidates-completed field counts the records written, which is the
+candidate count of the descriptor whether or not the job had issued a
+token. The field is not defined when the abort met the failure of the
+job's list read and gave the ABORTED status, because a candidate without
+an entry gets no record. The first-failing-candidate field of an ABORTED
+status word is not defined. Each aborted record adds one to CNT_ABORTED and
+to no other counter, also when the candidate's decode had started or its
+buffer was written back, and each candidate that completed ahead of the
+first aborted one adds to the counters of its own status.
+
 4.5 Interrupt
 -------------
 
@@ -388,7 +441,7 @@ Word  Bits     Field
 0     [4]      Done, always 1
 0     [13:8]   First candidate whose result write failed
 0     [23:16]  Job tag
-1     [6:0]    Candidates completed
+1     [6:0]    Candidates completed, the records written (Section 4.4)
 2, 3           Reserved
 ====  =======  ============================================================
 

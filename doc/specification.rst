@@ -96,9 +96,16 @@ codeword position order. With the read flag, each accumulator starts at the
 stored entry clamped to [-511, 511], instead of zero. With the write flag, the
 accumulators after the whole reception are written back, sign-extended to 16
 bits. A position that no LLR reaches is written back with its accumulator
-(the stored value, or zero), not with the fill value of Section 3.3. The write-back takes place only after a packet of exactly E LLRs with no
-error and no abort, and once started it always completes. The result record
-states whether the buffer was updated.
+(the stored value, or zero), not with the fill value of Section 3.3.
+
+The write-back takes place only after a packet of exactly E LLRs with no
+error, and an abort of the job stops it only before it starts. Once started
+it always completes, also when the job is aborted meanwhile, so an abort
+never leaves a buffer partly written. The combining flag of the result record is set
+exactly when the write-back was made and each of its bursts had an OKAY
+response, whatever the candidate's status, and a candidate aborted after its
+write-back started therefore carries the flag with the aborted status. What
+firmware can rely on after an abort is given in Interface, Section 4.4.
 
 3.5 Level-1 pre-computation
 ---------------------------

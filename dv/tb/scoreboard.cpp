@@ -425,6 +425,27 @@ bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>
   return covered == bytes;
 }
 
+const AxiWriteEvent* Scoreboard::write_before(uint64_t address, int entries, uint64_t cycle) const {
+  uint64_t bytes  = 2ULL * entries;
+  auto     cursor = comb_cursor_.find(address);
+  for (size_t i = cursor == comb_cursor_.end() ? 0 : cursor->second; i < mem_.write_log.size(); ++i) {
+    const AxiWriteEvent& event = mem_.write_log[i];
+    if (event.id != AxiMem::kIdComb || event.cycle_accept >= cycle) continue;
+    if (event.address >= address + bytes || event.address + 16ULL * event.beats <= address) continue;
+    return &event;
+  }
+  return nullptr;
+}
+
+uint64_t Scoreboard::record_cycle(const DecJob& job, const CandSpec& cand) const {
+  for (const auto& event : mem_.write_log) {
+    if (event.id == AxiMem::kIdResult && event.address == cand.result_addr && event.cycle_accept >= job.submit_cycle) {
+      return event.cycle_accept;
+    }
+  }
+  return 0;
+}
+
 void Scoreboard::count(int status) {
   switch (status) {
     case kCandCrcPass:
@@ -545,10 +566,9 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
                "job %u: first failing candidate %u, expected %d", job.number, get(w0, CFY_JSW_FIRST_FAIL_MASK, CFY_JSW_FIRST_FAIL_LSB),
                job.expect_first_fail);
     }
+    // An aborted job writes a record for every candidate and counts them all
     int completed = job.expect_completed;
-    if (completed == -2) {
-      completed = job_error ? processed : (job_status == kJobAborted ? -1 : total);
-    }
+    if (completed == -2) completed = job_error ? processed : total;
     if (completed >= 0) {
       TB_CHECK(static_cast<int>(get(w1, CFY_JSW_COMPLETED_MASK, CFY_JSW_COMPLETED_LSB)) == completed,
                "job %u: candidates completed %u, expected %d", job.number, get(w1, CFY_JSW_COMPLETED_MASK, CFY_JSW_COMPLETED_LSB),
@@ -571,15 +591,35 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
   bool aborted_from = false;
   for (int index = 0; index < processed; ++index) {
     const CandSpec& cand = job.cands[index];
-    CandExpect      x    = expect(job, cand);
-    uint32_t        r0   = mem_.read32(cand.result_addr);
+
+    // Buffer state ahead of this candidate, kept in case its write-back
+    // never started
+    auto             held       = comb_state.find(cand.comb_addr);
+    bool             had_buffer = held != comb_state.end();
+    std::vector<int> buffer     = had_buffer ? held->second : std::vector<int>();
+
+    CandExpect x  = expect(job, cand);
+    uint32_t   r0 = mem_.read32(cand.result_addr);
     if (job.abort_race && (aborted_from || get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted)) {
       TB_CHECK(get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted,
                "job %u cand %d: status %u after an aborted candidate", job.number, index,
                get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
       aborted_from = true;
-      x            = CandExpect();
-      x.status     = kCandAborted;
+
+      // An abort does not stop a write-back that has started, and the
+      // record's flag tells whether it had
+      CandExpect full = x;
+      bool       flag = get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) == 1;
+      x               = CandExpect();
+      x.status        = kCandAborted;
+      if (full.comb_updated && flag) {
+        x.comb_updated = true;
+        x.acc          = full.acc;
+      } else if (full.comb_updated && had_buffer) {
+        comb_state[cand.comb_addr] = buffer;
+      } else if (full.comb_updated) {
+        comb_state.erase(cand.comb_addr);
+      }
     }
     count(x.status);
     if (cand.result_lost) continue;
@@ -606,6 +646,20 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
       TB_CHECK(get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) == (x.comb_updated ? 1u : 0u),
                "job %u cand %d: combining flag %u, expected %d", job.number, index, get(r0, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB),
                x.comb_updated);
+
+      // An aborted candidate with the flag clear must have left its buffer
+      // alone
+      if (x.status == kCandAborted && cand.comb_write && !x.comb_updated) {
+        uint64_t record  = record_cycle(job, cand);
+        TB_CHECK(record != 0, "job %u cand %d: no record write seen on the result ID", job.number, index);
+        const AxiWriteEvent* write = write_before(cand.comb_addr, 1 << cand.cp.n_log2, record);
+        TB_CHECK(write == nullptr,
+                 "job %u cand %d: aborted with the combining flag clear, but its buffer at 0x%010" PRIx64
+                 " was written at 0x%010" PRIx64 " in cycle %" PRIu64 " (response %u in cycle %" PRIu64
+                 "), ahead of its record in cycle %" PRIu64,
+                 job.number, index, cand.comb_addr, write->address, write->cycle_accept, write->resp,
+                 write->cycle_response, record);
+      }
 
       // Write-back first, as rate recovery comes before the decode
       if (x.comb_updated) {
@@ -740,6 +794,9 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
       if (x.comb_updated) ++cover["combining write-back"];
       if (x.last_symbol) ++cover["early termination, last symbol"];
       for (const auto& corner : x.corners) ++cover[corner];
+    }
+    if (x.status == kCandAborted && cand.comb_write) {
+      ++cover[x.comb_updated ? "aborted after its write-back started" : "aborted before its write-back"];
     }
     if (x.status == kCandCrcPass) ++crc_pass_seen;
     if (x.status == kCandEarlyTerm) ++early_term_seen;

@@ -97,6 +97,11 @@ class Scoreboard {
   bool next_write_back(uint64_t address, int entries, std::vector<int>& values);
   std::map<uint64_t, size_t> comb_cursor_;
 
+  // First combining write to a buffer after the last checked write-back,
+  // accepted before a cycle, or none
+  const AxiWriteEvent* write_before(uint64_t address, int entries, uint64_t cycle) const;
+  uint64_t record_cycle(const DecJob& job, const CandSpec& cand) const;
+
   std::string comb_detail(const DecJob& job, const CandSpec& cand, int position) const;
   std::string offset_detail(const DecJob& job, const CandSpec& cand, uint32_t got) const;
   AxiMem& mem_;

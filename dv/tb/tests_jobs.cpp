@@ -245,72 +245,197 @@ void abort_held(Env& env, ReadWatch& watch) {
   check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2]}, "abort_ahead");
 }
 
-// Abort of job B at cycles around the first beat of job A's last packet,
-// where B's tokens may start, and around A's completion. B cannot complete
-// before A, so every abort in the window must take, B's candidates being
-// exact up to the first aborted one.
-void abort_race(Env& env, int step) {
+uint64_t write_abort(Env& env, int slot);
+
+// Job A ahead at L = 8, job B aborted, job C behind. B's candidates read
+// and write back buffers of their own.
+std::vector<DecJob> race_jobs(Env& env) {
+  std::vector<DecJob> jobs = {short_job(env, 2), short_job(env, 2, true), short_job(env, 1)};
+  jobs[0].params.l_log2 = 3;
+  return jobs;
+}
+
+// Cycles after the doorbell, from a run without the abort
+struct RaceTiming {
+  int64_t last_packet = 0;  // first beat of A's last packet
+  int64_t ahead_done  = 0;
+  int64_t first_done  = 0;  // record of B's first candidate
+  std::vector<std::pair<int64_t, int64_t>> write_backs;  // B's, first AW to last response
+};
+
+RaceTiming race_timing(Env& env) {
   env.set_backpressure(0);
   env.mem.config.read_latency_min  = 4;
   env.mem.config.read_latency_max  = 4;
   env.mem.config.write_latency_min = 4;
   env.mem.config.write_latency_max = 4;
-  // B reads its buffers and writes none back, because a candidate aborted
-  // after its write-back started keeps the updated flag with the aborted
-  // status, which the scoreboard does not model
-  auto make = [&] {
-    std::vector<DecJob> jobs = {short_job(env, 2), short_job(env, 2, true), short_job(env, 1)};
-    jobs[0].params.l_log2 = 3;
-    for (auto& cand : jobs[1].cands) cand.comb_write = false;
-    return jobs;
-  };
 
-  // Dry run for the timing
-  std::vector<DecJob> dry = make();
+  std::vector<DecJob> dry = race_jobs(env);
   for (auto& job : dry) env.fw.submit(job, false);
   env.fw.doorbell_decode();
   uint64_t doorbell = g_cycle;
   for (auto& job : dry) env.fw.send_packets(job);
   for (auto& job : dry) finish_decode(env, job);
-  int64_t last_packet = static_cast<int64_t>(env.llr.packets[dry[0].packet_ids.back()].first_accept - doorbell);
-  int64_t ahead_done  = static_cast<int64_t>(dry[0].done_cycle - doorbell);
-  int64_t first_done  = static_cast<int64_t>(
+
+  RaceTiming timing;
+  timing.last_packet = static_cast<int64_t>(env.llr.packets[dry[0].packet_ids.back()].first_accept - doorbell);
+  timing.ahead_done  = static_cast<int64_t>(dry[0].done_cycle - doorbell);
+  timing.first_done  = static_cast<int64_t>(
       write_response_cycle(env, dry[1].cands[0].result_addr, dry[1].submit_cycle) - doorbell);
+  for (const auto& cand : dry[1].cands) {
+    int64_t first = -1, last = -1;
+    for (const auto& event : env.mem.write_log) {
+      if (event.id != AxiMem::kIdComb || event.cycle_accept < dry[1].submit_cycle) continue;
+      if (event.address < cand.comb_addr || event.address >= cand.comb_addr + 256) continue;
+      if (first < 0) first = static_cast<int64_t>(event.cycle_accept - doorbell);
+      last = static_cast<int64_t>(event.cycle_response - doorbell);
+    }
+    TB_CHECK(first >= 0, "abort_ahead: no combining write-back of job %u in the run without the abort",
+             dry[1].number);
+    timing.write_backs.push_back({first, last});
+  }
+  return timing;
+}
+
+// Outcomes of B's candidates over the aborts of a sweep
+struct RaceTally {
+  int partial     = 0;  // B's first candidate completed ahead of the abort
+  int kept        = 0;  // aborted with the buffer written back
+  int kept_inside = 0;  // the same, with the abort seen inside the write-back
+  int stopped     = 0;  // aborted before the write-back
+  int bus_errors  = 0;  // failing write-back reported
+  int bus_errors_inside = 0;
+  int failing_aborted   = 0;  // failing write-back never started
+};
+
+// One abort of B at offset cycles after the doorbell. With fail_write_back
+// every write to the buffer of B's first candidate gets SLVERR.
+void race_run(Env& env, int64_t offset, bool fail_write_back, RaceTally& tally) {
+  std::vector<DecJob> jobs = race_jobs(env);
+  DecJob&             b    = jobs[1];
+  if (fail_write_back) {
+    AxiErrorRange error;
+    error.low  = b.cands[0].comb_addr;
+    error.high = b.cands[0].comb_addr + 256;
+    error.read = false;
+    env.mem.add_error(error);
+    b.cands[0].expect_status = kCandBusError;
+  }
+  env.fw.causes_seen = 0;
+  for (auto& job : jobs) env.fw.submit(job, false);
+  env.fw.doorbell_decode();
+  uint64_t start = g_cycle;
+  for (auto& job : jobs) env.fw.send_packets(job);
+  int64_t wait = offset - static_cast<int64_t>(g_cycle - start);
+  if (wait > 0) env.ticks(static_cast<uint64_t>(wait));
+  int head = dec_head(env);
+  TB_CHECK(head == jobs[0].slot || head == b.slot,
+           "abort_ahead: DEC_HEAD %d before the abort at offset %" PRId64 ", job %u already complete", head, offset,
+           b.number);
+  uint64_t seen       = write_abort(env, b.slot);
+  b.expect_job_status = kJobAborted;
+  b.abort_race        = true;
+  env.fw.wait_decode(b, kWaitLimit);
+
+  // Outcome of each of B's candidates, and whether the front end saw the
+  // abort between the first AW of its write-back and the last response
+  for (size_t c = 0; c < b.cands.size(); ++c) {
+    const CandSpec& cand    = b.cands[c];
+    uint32_t        record  = env.mem.read32(cand.result_addr);
+    uint32_t        status  = get(record, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB);
+    bool            updated = get(record, CFY_REC_COMB_UPDATED_MASK, CFY_REC_COMB_UPDATED_LSB) != 0;
+    uint64_t        first = 0, last = 0;
+    for (const auto& event : env.mem.write_log) {
+      if (event.id != AxiMem::kIdComb || event.cycle_accept < b.submit_cycle) continue;
+      if (event.address < cand.comb_addr || event.address >= cand.comb_addr + 256) continue;
+      if (first == 0) first = event.cycle_accept;
+      last = event.cycle_response;
+    }
+    bool inside = first != 0 && seen > first && seen <= last;
+    if (c == 0 && status != kCandAborted) ++tally.partial;
+    if (fail_write_back && c == 0) {
+      if (status == kCandBusError) {
+        ++tally.bus_errors;
+        tally.bus_errors_inside += inside ? 1 : 0;
+      } else if (first == 0) {
+        ++tally.failing_aborted;
+      } else {
+        std::printf("abort_write_error: ABORT written at offset %" PRId64 " and seen in cycle %" PRIu64
+                    ", write-back of job %u cand 0 from AW %" PRIu64 " to its SLVERR response in %" PRIu64
+                    ", record status %u with the updated flag %d\n",
+                    offset, seen, b.number, first, last, status, updated);
+      }
+      continue;
+    }
+    if (status != kCandAborted) continue;
+    ++(updated ? tally.kept : tally.stopped);
+    tally.kept_inside += updated && inside ? 1 : 0;
+  }
+
+  for (auto& job : jobs) finish_decode(env, job);
+  env.mem.clear_errors();
+  TB_CHECK(!(env.fw.causes_seen & kCauseAbortMissed), "abort_ahead: abort at offset %" PRId64
+           " of job %u, queued and not complete, reported missed", offset, b.number);
+  check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2]}, "abort_ahead");
+}
+
+// Abort of job B at cycles around the first beat of job A's last packet,
+// where B's tokens may start, and around A's completion. B cannot complete
+// before A, so every abort in the window must take, B's candidates being
+// exact up to the first aborted one. Further aborts are swept across each
+// of B's write-backs, which must complete whole once started, with the
+// updated flag set on the aborted record.
+void abort_race(Env& env, int step) {
+  RaceTiming timing = race_timing(env);
 
   // Around A's last packet and completion, then around the record of B's
   // first candidate, which an abort after it leaves exact
   std::vector<int64_t> offsets;
-  for (int64_t offset = last_packet - 48; offset <= last_packet + 160; offset += step) offsets.push_back(offset);
-  for (int64_t offset : {ahead_done - 16, ahead_done, ahead_done + 16}) offsets.push_back(offset);
-  for (int64_t offset : {first_done - 16, first_done, first_done + 16}) offsets.push_back(offset);
-
-  int partial = 0;
-  for (int64_t offset : offsets) {
-    std::vector<DecJob> jobs = make();
-    env.fw.causes_seen       = 0;
-    for (auto& job : jobs) env.fw.submit(job, false);
-    env.fw.doorbell_decode();
-    uint64_t start = g_cycle;
-    for (auto& job : jobs) env.fw.send_packets(job);
-    int64_t wait = offset - static_cast<int64_t>(g_cycle - start);
-    if (wait > 0) env.ticks(static_cast<uint64_t>(wait));
-    int head = dec_head(env);
-    TB_CHECK(head == jobs[0].slot || head == jobs[1].slot,
-             "abort_ahead: DEC_HEAD %d before the abort at offset %" PRId64 ", job %u already complete", head,
-             offset, jobs[1].number);
-    env.fw.write(CFY_REG_ABORT, jobs[1].slot);
-    jobs[1].expect_job_status = kJobAborted;
-    jobs[1].abort_race        = true;
-    for (auto& job : jobs) finish_decode(env, job);
-    TB_CHECK(!(env.fw.causes_seen & kCauseAbortMissed), "abort_ahead: abort at offset %" PRId64
-             " of job %u, queued and not complete, reported missed", offset, jobs[1].number);
-    check_ring_order(env, {&jobs[0], &jobs[1], &jobs[2]}, "abort_ahead");
-    uint32_t first = get(env.mem.read32(jobs[1].cands[0].result_addr), CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB);
-    if (first != kCandAborted) ++partial;
+  for (int64_t offset = timing.last_packet - 48; offset <= timing.last_packet + 160; offset += step) {
+    offsets.push_back(offset);
   }
+  for (int64_t offset : {timing.ahead_done - 16, timing.ahead_done, timing.ahead_done + 16}) offsets.push_back(offset);
+  for (int64_t offset : {timing.first_done - 16, timing.first_done, timing.first_done + 16}) offsets.push_back(offset);
+
+  RaceTally tally;
+  for (int64_t offset : offsets) race_run(env, offset, false, tally);
   std::printf("abort_ahead: %zu aborts from cycle %" PRId64 " to %" PRId64 " after the doorbell, %d with "
               "candidates decoded ahead of the abort\n",
-              offsets.size(), offsets.front(), offsets.back(), partial);
+              offsets.size(), offsets.front(), offsets.back(), tally.partial);
+
+  // The ABORT write starts up to 24 cycles ahead of the first AW, so that
+  // the abort is also seen inside the write-back
+  int fine  = std::max(1, step / 4);
+  int aborts = 0;
+  for (const auto& [first, last] : timing.write_backs) {
+    for (int64_t offset = first - 24; offset <= last + 4; offset += fine, ++aborts) race_run(env, offset, false, tally);
+  }
+  std::printf("abort_ahead: %d aborts across B's write-backs (cycles %" PRId64 " to %" PRId64 " and %" PRId64
+              " to %" PRId64 "), aborted candidates with the buffer written back %d (%d with the abort seen inside "
+              "the write-back), without a write-back %d\n",
+              aborts, timing.write_backs[0].first, timing.write_backs[0].second, timing.write_backs[1].first,
+              timing.write_backs[1].second, tally.kept, tally.kept_inside, tally.stopped);
+  TB_CHECK(tally.kept_inside > 0 && tally.stopped > 0,
+           "abort_ahead: %d aborted candidates kept a write-back during which the abort was seen and %d made "
+           "none, some of each are needed",
+           tally.kept_inside, tally.stopped);
+}
+
+// Aborts of job B swept back from after to before a write-back of its first
+// candidate that fails with SLVERR. A failed write-back must give BUS_ERROR
+// with the updated flag clear, as without the abort, since the buffer is
+// undefined.
+void abort_write_error(Env& env, int step) {
+  RaceTiming timing = race_timing(env);
+  RaceTally  tally;
+  int        fine   = std::max(1, step / 4);
+  int        aborts = 0;
+  const auto& [first, last] = timing.write_backs[0];
+  for (int64_t offset = last + 24; offset >= first - 24; offset -= fine, ++aborts) race_run(env, offset, true, tally);
+  std::printf("abort_write_error: %d aborts across a failing write-back (cycles %" PRId64 " to %" PRId64
+              "), BUS_ERROR %d (%d with the abort seen inside the write-back), aborted before it %d\n",
+              aborts, first, last, tally.bus_errors, tally.bus_errors_inside, tally.failing_aborted);
+  TB_CHECK(tally.bus_errors_inside > 0, "abort_write_error: no abort seen inside a failing write-back");
 }
 
 // ============================================================================
@@ -1028,7 +1153,17 @@ TB_TEST(jobs_abort_ahead) {
   for (int round = 0; round < rounds; ++round) abort_held(env, watch);
   abort_race(env, options.large ? 2 : 8);
   check_counters(env);
-  env.sb.require_cover({"status 7", "job status 5"});
+  env.sb.require_cover({"status 7", "job status 5", "aborted after its write-back started",
+                        "aborted before its write-back"});
+  env.on_sample = nullptr;
+}
+
+TB_TEST(jobs_abort_write_error) {
+  ReadWatch watch;
+  prepare_run(env, watch);
+  abort_write_error(env, options.large ? 2 : 8);
+  check_counters(env);
+  env.sb.require_cover({"status 4", "job status 5"});
   env.on_sample = nullptr;
 }
 
