@@ -598,9 +598,13 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
     bool             had_buffer = held != comb_state.end();
     std::vector<int> buffer     = had_buffer ? held->second : std::vector<int>();
 
-    CandExpect x  = expect(job, cand);
-    uint32_t   r0 = mem_.read32(cand.result_addr);
-    if (job.abort_race && (aborted_from || get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted)) {
+    // A failed write-back keeps BUS_ERROR behind the first aborted candidate
+    CandExpect x      = expect(job, cand);
+    uint32_t   r0     = mem_.read32(cand.result_addr);
+    bool       failed = cand.expect_status == kCandBusError &&
+                  get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandBusError;
+    if (job.abort_race && !failed &&
+        (aborted_from || get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted)) {
       TB_CHECK(get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB) == kCandAborted,
                "job %u cand %d: status %u after an aborted candidate", job.number, index,
                get(r0, CFY_REC_STATUS_MASK, CFY_REC_STATUS_LSB));
