@@ -249,8 +249,11 @@ Every candidate ahead of the first aborted one completes as it would have
 without the abort, with its own status and results, and every candidate
 from the first aborted one on has the ABORTED status. Which candidate is
 the first aborted depends on how far the job had come when the abort
-arrived, and is not defined more closely. The record of an aborted
-candidate holds the values listed in the table below.
+arrived, and is not defined more closely. The one exception is a
+candidate whose combining write-back has failed, which keeps the BUS_ERROR
+status of Section 5.4 wherever it stands and whenever the abort arrives,
+because that status is the only report that its buffer is undefined. The
+record of an aborted candidate holds the values listed in the table below.
 
 ========================  ==================================================
 Record field              Value
@@ -272,8 +275,8 @@ firmware must ignore them. An abort never interrupts a combining write-back
 that has started (Specification, Section 3.4). A candidate writes its
 buffer back after its packet and before its decode (Section 7.3), so a
 candidate aborted while it waits for the decoder or decodes has written its
-buffer back and carries the flag. The combining buffer named by an aborted
-candidate is left as listed in the table below.
+buffer back and carries the flag. The combining buffer named by a
+candidate of an aborted job is left as listed in the table below.
 
 ===================================  =========================================
 Entry and record                     Combining buffer after the abort
@@ -282,8 +285,8 @@ Write-back flag clear in the entry   Unchanged
 Record flag set                      Every entry written back, with the same
                                      values as without the abort
 ABORTED status, record flag clear    Unchanged, no write was made to it
-BUS_ERROR status                     Undefined, as a write-back may have
-                                     failed (Section 5.4)
+BUS_ERROR status                     Undefined, as the write-back may have
+                                     failed part way (Section 5.4)
 ===================================  =========================================
 
 The status word of an aborted job has the ABORTED status, and its
@@ -395,7 +398,8 @@ the candidate ahead of it, or for the part of it that an abort left (Section
 wait for any write response.
 
 A write-back whose response is SLVERR or DECERR gives its candidate the
-BUS_ERROR status with the updated flag clear. The buffer contents are then
+BUS_ERROR status with the updated flag clear, also when its job is aborted
+afterwards (Section 4.4). The buffer contents are then
 undefined, because some of its bursts may have been written. A later
 candidate that reads the same buffer reads it as memory holds it and gets no
 error of its own, so firmware must not combine on a buffer after a failed

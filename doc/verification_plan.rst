@@ -108,6 +108,17 @@ the failing beat are checked as above, and every later candidate's result
 record must be untouched. The candidates completed in the status word must
 equal the records written.
 
+In a job aborted while it runs, the candidates ahead of the first record
+with the aborted status are checked as above, and every later one must be
+aborted too, except a candidate that the test expects to fail its
+write-back with BUS_ERROR. An aborted record must have the CRC and
+early-termination flags clear and no payload. When its combining flag is
+set, its write-back is checked against the model as above and the model's
+copy of the buffer takes the new values. When the flag is clear, no write
+with the combining ID may reach the buffer between the last checked
+write-back and the record, and the model's copy keeps its old values. The
+candidates completed of an aborted job must equal its candidate count.
+
 A failing combining check reports the LLRs that reach the position and the
 buffer entry when the job was queued. A failing offset of an
 early-terminated candidate reports the symbol at which the model stops and
@@ -238,7 +249,17 @@ jobs_abort_ahead      Abort of job B once its descriptor has returned while job 
                       from 48 cycles before the first beat of A's last packet to
                       16 cycles after A's completion and around the record of
                       B's first candidate, each taken, B exact up to its first
-                      aborted candidate
+                      aborted candidate. B's candidates read and write back
+                      their own buffers, and further aborts are swept across
+                      each write-back. Fails unless some aborted candidate
+                      kept a write-back during which the abort was seen, and
+                      some made none
+jobs_abort_bus_error  Aborts of job B swept across a write-back of its first      R7
+                      candidate that fails with SLVERR, from 24 cycles after
+                      its response back to 24 cycles before its first AW.
+                      BUS_ERROR with the combining flag clear whenever the
+                      write-back was made. Fails unless some abort was seen
+                      inside the failing write-back
 jobs_error_ahead      A job behind a long one with a malformed descriptor         R8
                       (q = 0), with SLVERR on its descriptor read, on its
                       first list entry and on its second entry. The error

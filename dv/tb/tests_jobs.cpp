@@ -360,7 +360,7 @@ void race_run(Env& env, int64_t offset, bool fail_write_back, RaceTally& tally) 
       } else if (first == 0) {
         ++tally.failing_aborted;
       } else {
-        std::printf("abort_write_error: ABORT written at offset %" PRId64 " and seen in cycle %" PRIu64
+        std::printf("abort_bus_error: ABORT written at offset %" PRId64 " and seen in cycle %" PRIu64
                     ", write-back of job %u cand 0 from AW %" PRIu64 " to its SLVERR response in %" PRIu64
                     ", record status %u with the updated flag %d\n",
                     offset, seen, b.number, first, last, status, updated);
@@ -425,17 +425,17 @@ void abort_race(Env& env, int step) {
 // candidate that fails with SLVERR. A failed write-back must give BUS_ERROR
 // with the updated flag clear, as without the abort, since the buffer is
 // undefined.
-void abort_write_error(Env& env, int step) {
+void abort_bus_error(Env& env, int step) {
   RaceTiming timing = race_timing(env);
   RaceTally  tally;
   int        fine   = std::max(1, step / 4);
   int        aborts = 0;
   const auto& [first, last] = timing.write_backs[0];
   for (int64_t offset = last + 24; offset >= first - 24; offset -= fine, ++aborts) race_run(env, offset, true, tally);
-  std::printf("abort_write_error: %d aborts across a failing write-back (cycles %" PRId64 " to %" PRId64
+  std::printf("abort_bus_error: %d aborts across a failing write-back (cycles %" PRId64 " to %" PRId64
               "), BUS_ERROR %d (%d with the abort seen inside the write-back), aborted before it %d\n",
               aborts, first, last, tally.bus_errors, tally.bus_errors_inside, tally.failing_aborted);
-  TB_CHECK(tally.bus_errors_inside > 0, "abort_write_error: no abort seen inside a failing write-back");
+  TB_CHECK(tally.bus_errors_inside > 0, "abort_bus_error: no abort seen inside a failing write-back");
 }
 
 // ============================================================================
@@ -1158,10 +1158,10 @@ TB_TEST(jobs_abort_ahead) {
   env.on_sample = nullptr;
 }
 
-TB_TEST(jobs_abort_write_error) {
+TB_TEST(jobs_abort_bus_error) {
   ReadWatch watch;
   prepare_run(env, watch);
-  abort_write_error(env, options.large ? 2 : 8);
+  abort_bus_error(env, options.large ? 2 : 8);
   check_counters(env);
   env.sb.require_cover({"status 4", "job status 5"});
   env.on_sample = nullptr;
