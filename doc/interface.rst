@@ -399,8 +399,8 @@ wait for any write response.
 
 A write-back whose response is SLVERR or DECERR gives its candidate the
 BUS_ERROR status with the updated flag clear, also when its job is aborted
-afterwards (Section 4.4). The buffer contents are then
-undefined, because some of its bursts may have been written. A later
+afterwards (Section 4.4). The buffer contents are then undefined, because
+some of its bursts may have been written. A later
 candidate that reads the same buffer reads it as memory holds it and gets no
 error of its own, so firmware must not combine on a buffer after a failed
 write-back of it.

@@ -101,11 +101,12 @@ bits. A position that no LLR reaches is written back with its accumulator
 The write-back takes place only after a packet of exactly E LLRs with no
 error, and an abort of the job stops it only before it starts. Once started
 it always completes, also when the job is aborted meanwhile, so an abort
-never leaves a buffer partly written. The combining flag of the result record is set
-exactly when the write-back was made and each of its bursts had an OKAY
-response, whatever the candidate's status, and a candidate aborted after its
-write-back started therefore carries the flag with the aborted status. What
-firmware can rely on after an abort is given in Interface, Section 4.4.
+never leaves a buffer partly written. The combining flag of the result
+record is set exactly when the write-back was made and each of its bursts
+had an OKAY response, whatever the candidate's status. A candidate aborted
+after its write-back started therefore carries the flag with the aborted
+status. What firmware can rely on after an abort is given in Interface,
+Section 4.4.
 
 3.5 Level-1 pre-computation
 ---------------------------
