@@ -425,12 +425,13 @@ bool Scoreboard::next_write_back(uint64_t address, int entries, std::vector<int>
   return covered == bytes;
 }
 
-const AxiWriteEvent* Scoreboard::write_before(uint64_t address, int entries, uint64_t cycle) const {
+const AxiWriteEvent* Scoreboard::write_before(uint64_t address, int entries, uint64_t since,
+                                              uint64_t cycle) const {
   uint64_t bytes  = 2ULL * entries;
   auto     cursor = comb_cursor_.find(address);
   for (size_t i = cursor == comb_cursor_.end() ? 0 : cursor->second; i < mem_.write_log.size(); ++i) {
     const AxiWriteEvent& event = mem_.write_log[i];
-    if (event.id != AxiMem::kIdComb || event.cycle_accept >= cycle) continue;
+    if (event.id != AxiMem::kIdComb || event.cycle_accept < since || event.cycle_accept >= cycle) continue;
     if (event.address >= address + bytes || event.address + 16ULL * event.beats <= address) continue;
     return &event;
   }
@@ -652,11 +653,11 @@ void Scoreboard::check_decode(const DecJob& job, uint64_t slot_addr) {
                x.comb_updated);
 
       // An aborted candidate with the flag clear must have left its buffer
-      // alone
+      // alone. A failed write-back of an earlier job is left out.
       if (x.status == kCandAborted && cand.comb_write && !x.comb_updated) {
-        uint64_t record  = record_cycle(job, cand);
+        uint64_t record = record_cycle(job, cand);
         TB_CHECK(record != 0, "job %u cand %d: no record write seen on the result ID", job.number, index);
-        const AxiWriteEvent* write = write_before(cand.comb_addr, 1 << cand.cp.n_log2, record);
+        const AxiWriteEvent* write = write_before(cand.comb_addr, 1 << cand.cp.n_log2, job.submit_cycle, record);
         TB_CHECK(write == nullptr,
                  "job %u cand %d: aborted with the combining flag clear, but its buffer at 0x%010" PRIx64
                  " was written at 0x%010" PRIx64 " in cycle %" PRIu64 " (response %u in cycle %" PRIu64

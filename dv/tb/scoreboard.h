@@ -98,8 +98,8 @@ class Scoreboard {
   std::map<uint64_t, size_t> comb_cursor_;
 
   // First combining write to a buffer after the last checked write-back,
-  // accepted before a cycle, or none
-  const AxiWriteEvent* write_before(uint64_t address, int entries, uint64_t cycle) const;
+  // accepted from since up to before a cycle, or none
+  const AxiWriteEvent* write_before(uint64_t address, int entries, uint64_t since, uint64_t cycle) const;
   uint64_t record_cycle(const DecJob& job, const CandSpec& cand) const;
 
   std::string comb_detail(const DecJob& job, const CandSpec& cand, int position) const;

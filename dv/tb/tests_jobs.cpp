@@ -405,7 +405,7 @@ void abort_race(Env& env, int step) {
 
   // The ABORT write starts up to 24 cycles ahead of the first AW, so that
   // the abort is also seen inside the write-back
-  int fine  = std::max(1, step / 4);
+  int fine   = std::max(1, step / 4);
   int aborts = 0;
   for (const auto& [first, last] : timing.write_backs) {
     for (int64_t offset = first - 24; offset <= last + 4; offset += fine, ++aborts) race_run(env, offset, false, tally);
