@@ -252,8 +252,11 @@ the first aborted depends on how far the job had come when the abort
 arrived, and is not defined more closely. The one exception is a
 candidate whose combining write-back has failed, which keeps the BUS_ERROR
 status of Section 5.4 wherever it stands and whenever the abort arrives,
-because that status is the only report that its buffer is undefined. The
-record of an aborted candidate holds the values listed in the table below.
+because that status is the only report that its buffer is undefined. A
+candidate from the first aborted one on whose table or combining read
+failed before the abort reached it can also report BUS_ERROR in place of
+ABORTED, and which one is free. The record of an aborted candidate holds
+the values listed in the table below.
 
 ========================  ==================================================
 Record field              Value

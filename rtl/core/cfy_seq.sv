@@ -158,7 +158,11 @@ module cfy_seq
 
   assign pop           = (job_q == JOB_IDLE) && bank_valid_i && table_valid_i && !pcms_busy_q;
   assign bank_loaded   = (bank_i.cand.status == CST_CRC_PASS);
-  assign pop_status    = (table_i.status != CST_CRC_PASS) ? table_i.status : bank_i.cand.status;
+  // A failed write-back outlasts an abort of the table, because its status is
+  // the only report that the combining buffer is undefined
+  assign pop_status    = (table_i.status == CST_CRC_PASS) ? bank_i.cand.status :
+                         (table_i.status == CST_ABORTED && bank_i.cand.status == CST_BUS_ERROR) ?
+                         CST_BUS_ERROR : table_i.status;
 
   assign bank_ready_o  = pop;
   assign table_ready_o = pop;

@@ -154,11 +154,11 @@ module cfy_jobq_res
 
   assign beat_valid  = self_beat || res_valid_i;
   assign rec         = beat.data[REC_W-1:0];
-  assign aborted     = aborted_i[head_slot];
+  assign aborted     = aborted_i[head_slot] && rec.status != CST_BUS_ERROR;
   assign rec_status  = aborted ? CST_ABORTED : rec.status;
   assign has_payload = !aborted && rec.status inside {CST_CRC_PASS, CST_CRC_FAIL};
 
-  // An aborted candidate keeps only its identity and combining flag.
+  // An abort keeps the identity and combining flag, and never masks a bus error
   always_comb begin
     rec_beat        = '0;
     rec_beat[3:0]   = rec_status;

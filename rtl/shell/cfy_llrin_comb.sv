@@ -166,7 +166,7 @@ module cfy_llrin_comb
           D_WB_RESP: begin
             if (wb_done_q) begin
               comb_updated_q <= !wb_error_q;
-              if (done_aborted) done_status_q <= CST_ABORTED;
+              if (done_aborted && !wb_error_q) done_status_q <= CST_ABORTED;
               else if (wb_error_q) done_status_q <= CST_BUS_ERROR;
               done_state_q <= D_EMIT;
             end
