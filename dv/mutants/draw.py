@@ -583,9 +583,18 @@ def main():
     ap.add_argument("--since", metavar="COMMIT",
                     help="draw only from lines added or changed since COMMIT, --count more "
                          "rows per class, with the unit limits counted within this draw")
-    ap.add_argument("--count", type=int, default=PER_CLASS,
+    ap.add_argument("--count", type=int,
                     help=f"rows per class of a --since draw (default {PER_CLASS})")
     args = ap.parse_args()
+
+    # A full draw fills the table up to PER_CLASS rows per class and has no
+    # count of its own, so a count given to it would be dropped unseen.
+    if args.count is not None and not args.since:
+        ap.error("--count applies only to a --since draw")
+    if args.count is not None and args.count < 1:
+        ap.error("--count must be at least 1")
+    if args.count is None:
+        args.count = PER_CLASS
 
     if args.remove:
         remove_rows(args.table, args.remove)
