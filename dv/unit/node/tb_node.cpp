@@ -42,10 +42,18 @@ constexpr int kCostW = 9;
 constexpr int kPmMax = 4095;
 constexpr int kCostMax = 511;
 constexpr int kMsgMax = 127;
-constexpr int kFirstStepCycles = 4;
 constexpr uint64_t kWatchdog = 200;
 
 enum Kind { kRate0 = 1, kRate1 = 2, kRep = 3, kSpc = 4 };
+
+// Cycles from the last capture to the first step, when the staging register
+// of the node before does not hold it (Microarchitecture, Sections 6.4 and
+// 6.6). The one update of a rate-1 node at L = 1 needs only the hard
+// decisions, and a short-path update is held one cycle in its own register.
+uint64_t first_step_cycles(int kind, bool short_path, int list) {
+  if (short_path) return 4;
+  return kind == kRate1 && list == 1 ? 2 : 3;
+}
 
 const char* kind_name(int kind) {
   switch (kind) {
@@ -641,8 +649,9 @@ void Bench::run_node(bool last_node) {
       if (sent == 0 && stage_blocked) {
         ++stats_.behind_stage;
       } else if (sent == 0) {
-        TB_CHECK(cycle - last_capture <= kFirstStepCycles,
-                 "first step %" PRIu64 " cycles after the last capture", cycle - last_capture);
+        TB_CHECK(cycle - last_capture == first_step_cycles(kind, zero, list),
+                 "%s node (L %d): first step %" PRIu64 " cycles after the last capture, expected %" PRIu64,
+                 kind_name(kind), list, cycle - last_capture, first_step_cycles(kind, zero, list));
         stats_.first_step_max = std::max(stats_.first_step_max, cycle - last_capture);
       } else if (updates_out == 0) {
         TB_CHECK(cycle > release_cycle, "step %d before the release of step %d", sent, sent - 1);
