@@ -474,14 +474,14 @@ class Bench {
 
   // Level 1 also goes through the level-1 port, its upper base a random
   // aligned block of the node
-  void request(int level, int base, int next_symbol) {
+  void request(int level, int base, int next_symbol, int hi = -1) {
     req_[0] = lookup(level, base, next_symbol);
     dut_->psum_req_valid_i = 1;
     dut_->psum_req_level_i = static_cast<uint8_t>(level);
     dut_->psum_req_base_i = static_cast<uint16_t>(base);
     if (level == 1) {
       int blocks = std::max(1, ((1 << cfg_.n_log2) >> 1) / 16);
-      int hi = 16 * below(blocks);
+      if (hi < 0) hi = 16 * below(blocks);
       req_[1] = lookup(1, base, next_symbol);
       req_[2] = lookup(1, hi, next_symbol);
       dut_->psum_l1_req_valid_i = 1;
@@ -524,6 +524,19 @@ class Bench {
         return;
       }
     }
+  }
+
+  // One look-up of the left sibling that a node ending at next_symbol
+  // completes, its block picked by the cycle count and not drawn, so that
+  // the rest of the run sees the same random stream
+  void request_sibling(int next_symbol) {
+    int leaf = cfg_.n_log2 - cfg_.m_log2;
+    int level = leaf - __builtin_ctz(static_cast<unsigned>(next_symbol));
+    int width = kLanes >> cfg_.l_log2;
+    int size = (1 << cfg_.n_log2) >> level;
+    int chunk = std::min(size, width);
+    int base = chunk * static_cast<int>(cycle_ % static_cast<uint64_t>(size / chunk));
+    request(level, base, next_symbol, base);
   }
 
   void check_psums(int next_symbol) {
@@ -922,7 +935,15 @@ class Bench {
       if (stage_timing_) {
         while (cycle_ < end_cycle + 2) tick();
       } else {
-        for (int g = below(4); g > 0; g--) tick();
+        // A look-up in the cycle before the staging register has its lanes
+        // selected while cfy_path writes the node's codeword
+        for (int g = below(4); g > 0; g--) {
+          if (g == 1 && !node_last && !et_due) {
+            request_sibling(next);
+          } else {
+            tick();
+          }
+        }
       }
       NodeFigure figure;
       figure.kind = nd.kind;
