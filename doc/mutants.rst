@@ -10,7 +10,7 @@ Comfrey-SCL Mutation Testing
 =========
 
 Mutation testing measures whether the unit testbenches notice a fault in the
-RTL they exercise. Thirty one-line faults (mutants) are kept in
+RTL they exercise. One-line faults (mutants) are kept in
 ``dv/mutants/mutants.tsv``. Each one is applied to a copy of the repository
 under ``build/mutants/<id>/`` and the unit test named in its row is run on that
 copy. The shipped RTL is never edited. A mutant is killed when its test fails,
@@ -80,6 +80,15 @@ core bench decodes fast nodes through them. Up to and including the draw of
 m49 to m64 the map gave ``unit_lpn`` for these lines, so a repeat of that
 draw with the present script gives the same rows except the test of m58 and
 m60.
+
+After a change of the RTL, ``draw.py --since COMMIT --count N`` draws N more
+rows of each class from the lines added or changed since that commit. The
+unit limits are counted within that draw alone, and the random source is
+made from the seed and the commit. A draw that cannot fill its count under
+the limits stops without adding a row, so a draw whose changed lines lie in
+k units can take at most 3k rows of a class and 5k rows in all. ``--count``
+is refused without ``--since``, because a full draw has no count of its own
+and fills the table to fifteen rows of each class.
 
 3. Operators
 ============
@@ -527,3 +536,102 @@ m38    ``cfy_axi_wr.sv`` 103        survived    waived, by reasoning
 m45    ``cfy_jobq_enc.sv`` 196      survived    waived, by reasoning
 m59    ``cfy_path.sv`` 202          equivalent  ``dv/formal/mut_path/m59.sby``
 =====  ===========================  ==========  ==============================
+
+The fast-node RTL then changed again after commit 095166b, in ``cfy_lpn``,
+``cfy_lpn_merge``, ``cfy_lpn_norm``, ``cfy_lpn_rank``, ``cfy_mask``,
+``cfy_node``, ``cfy_node_search``, ``cfy_node_sum``, ``cfy_path``,
+``cfy_psum`` and ``cfy_seq_sched``. An eleventh draw took rows from the
+lines changed since that commit, with the command below, run once on
+commit e3f6f72.
+
+.. code-block:: shell
+
+   python3 dv/mutants/draw.py --since 095166b --count 7
+
+The changed lines that are eligible lie in three units (lpn, node and path),
+because those of ``cfy_path`` are instance connections and those of
+``cfy_seq_sched`` are assertion code. Under the unit limits such a draw can
+take at most 15 rows, so the count of 8 used for the tenth draw (16 rows)
+cannot be filled, and the script would have stopped without adding a row. A
+count of 7 is the largest that the limits allow in every order of the draw.
+The 14 rows m65 to m78 were committed exactly as drawn (commit f9965e5)
+before any of them was run, and none was replaced or drawn again.
+
+The rows were first run with ``make mutants MUTANTS_ARGS="m65 m66 m67 m68
+m69 m70 m71 m72 m73 m74 m75 m76 m77 m78 --update" MUTANTS_JOBS=2`` on
+commit e58f52c, which differs from f9965e5 only in ``draw.py``. The run took
+2,022 s at a machine load of 17 to 37 on eight cores. Twelve rows were
+killed and m70 and m76 survived. Both are killed by their drawn tests once
+the checks described below were added, and their results are those of the
+full run that follows. The rows are listed below with the result of the
+first run and the final result.
+
+=====  ==============================  =======  =========  ===================  ========  ========
+Id     Line                            Class    Operator   Test                 First     Final
+=====  ==============================  =======  =========  ===================  ========  ========
+m65    ``cfy_psum.sv`` 95              control  invert     ``unit_path``        killed    killed
+m66    ``cfy_node.sv`` 232             control  logic      ``unit_node``        killed    killed
+m67    ``cfy_lpn_norm.sv`` 148         control  const-bit  ``unit_lpn``         killed    killed
+m68    ``cfy_lpn.sv`` 274              control  eq         ``unit_lpn``         killed    killed
+m69    ``cfy_lpn.sv`` 273              control  eq         ``unit_lpn``         killed    killed
+m70    ``cfy_node.sv`` 281             control  invert     ``unit_node``        survived  killed
+m71    ``cfy_node_search.sv`` 192      control  invert     ``unit_node``        killed    killed
+m72    ``cfy_lpn_norm.sv`` 236         data     const-bit  ``unit_lpn``         killed    killed
+m73    ``cfy_mask.sv`` 327             data     logic      ``unit_core_smoke``  killed    killed
+m74    ``cfy_psum.sv`` 237             data     logic      ``unit_path``        killed    killed
+m75    ``cfy_node_search.sv`` 84       data     add        ``unit_node``        killed    killed
+m76    ``cfy_psum.sv`` 292             data     eq         ``unit_path``        survived  killed
+m77    ``cfy_node_search.sv`` 133      data     logic      ``unit_node``        killed    killed
+m78    ``cfy_psum.sv`` 77              data     gt         ``unit_path``        killed    killed
+=====  ==============================  =======  =========  ===================  ========  ========
+
+m70 inverts the select of ``load_count``, the search count that the first
+least-reliable search reads when a node's last chunk is captured. Every
+rate-1 and SPC node is captured in one chunk, together with its node start,
+and with the fault it takes the search count of the node before. When that
+count is zero and its own is not, the first search is left to the next
+cycle, where it runs from the registered chunk and finds the same positions,
+so only the first step of the node can be late. In the opposite case an
+extra search runs, and by the reading of ``cfy_node`` no step uses its
+positions. ``unit_node`` only
+required the first step within four cycles of the capture. It now requires
+the latency of Microarchitecture, Sections 6.4 and 6.6, for every first step
+that the staging register of the node before does not hold: 2 cycles for a
+rate-1 node at L = 1, 4 for a short-path rate-0 node and 3 for every other
+node. With that check m70 fails at cycle 58, at an SPC node with L = 4
+whose first step came after 4 cycles. The unmutated ``unit_node``,
+``unit_node_l8``, ``unit_node_lpn_latency``, ``unit_node_abort`` and
+``unit_node_reduced`` pass with it.
+
+m76 inverts the reach test of an element in the bypass of ``cfy_psum``,
+which applies a node's codeword to the lanes of a look-up whose select
+cycle is the cycle in which ``cfy_path`` writes that codeword. The path
+bench made its look-ups after a node only once ``node_psum_done`` was seen,
+so it never used the bypass. When the staging register follows the last
+survivors of a node after one to three idle cycles, the last of those
+cycles now carries a look-up of the left sibling that the node completes
+(the level of the lowest set bit of the next symbol), and its lanes are
+checked in the write cycle. Its block is chosen by the cycle count and
+not drawn, so the rest of the run sees the same random stream.
+
+The node bench and the path bench changed, so every row was run again with
+``make mutants MUTANTS_ARGS="--update" MUTANTS_JOBS=2`` on commit c2b39d8.
+The run passed in 2,769 s at a machine load of 13 to 19 on eight cores,
+with 53 rows killed, m59 proved equivalent (its proof took 195 s) and the
+waived rows m38 and m45 surviving. The unmutated tests took from 14 s to
+454 s (``unit_path``), and the ``unit_path`` mutants 175 to 255 s each.
+
+The table now holds 56 rows, whose outcome is summarized below by class.
+
+=======================================  =======  ====  =====
+Outcome                                  Control  Data  Total
+=======================================  =======  ====  =====
+Killed by the unit test drawn            27       25    52
+Killed by another test (m58)             0        1     1
+Proved equivalent                        0        1     1
+Survived, waived as equivalent           1        1     2
+No-build, time-out or line gone          0        0     0
+=======================================  =======  ====  =====
+
+The rows that are not killed are still m38 and m45, waived, and m59, proved
+equivalent.
