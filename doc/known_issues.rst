@@ -225,9 +225,6 @@ m49 and m51 later left the table with the register they mutated.
   A tail requested just before the abort can appear on the read channel
   any number of cycles later, so the rule bounds which reads are made, not
   when.
-- A candidate aborted after its combining write-back has started (aborted
-  status with the combining flag set) is not modelled by the scoreboard, so
-  ``tb_jobs_abort_ahead`` aims its aborts at read-only buffers.
 - The gate-level decode (``make gate-top``) runs netlists synthesized before
   placement, of the final RTL for nine units and of the RTL before the
   fetch-ahead for ``cfy_path``, ``cfy_lmem``, ``cfy_jobq`` and
@@ -395,12 +392,16 @@ m49 and m51 later left the table with the register they mutated.
   or aborts in a rate-0 node that ends the codeword or with two short-path
   updates in flight. A build without the bound module, such as a netlist
   harness, cannot run either test.
-- The specification does not define the candidates-completed count of a
-  job aborted while it decodes, so the scoreboard leaves it unchecked. The
-  scoreboard expects the combining flag clear on every aborted record,
-  while the specification has the record state whether the buffer was
-  updated, so a candidate aborted after its combining write-back finished
-  is not covered.
+- A failed combining write-back is reported as BUS_ERROR also when its job
+  is aborted (Interface, Section 4.4). ``tb_jobs_abort_bus_error`` checks
+  it on the first candidate of one job at N = 128 only, never on a candidate
+  behind the first aborted one. A read bus error of an aborted candidate
+  may report either status, and no test aborts a job on a failed list read
+  or a failed result write, the second of which the interface leaves
+  undefined. The scoreboard does not check which candidate is the first
+  aborted, nor the undefined fields of an aborted record, and it looks for
+  writes to an aborted candidate's buffer only up to that candidate's own
+  record.
 - ``gate_top`` reads its fast-node and early-termination cover points from
   the model, not from the design, and it stops early only twice a seed.
   Its fast-node codes all have E = N and no job has L = 4 with M = 4.
