@@ -152,7 +152,7 @@ entered the bank one per cycle. It passes on seeds 1 to 7 since.
 5. Mutants
 ==========
 
-The mutation table (deliberate test bugs, applied to copies) holds 45 rows.
+The mutation table (deliberate test bugs, applied to copies) held 45 rows before the fast nodes.
 The lines of m04 (moved to ``cfy_jobq_fload``) and m22 (changed in
 ``cfy_crc`` for the node bits) are gone, so both rows left the table, and a
 new draw added m45 (``cfy_jobq_enc.sv``, a reset value) and m46
@@ -166,6 +166,13 @@ run once before it was committed. m63 did not build and left it, m58 and m60
 are killed by ``unit_core_smoke``, and the survivors m49 and m59 are proved
 equivalent by a miter against their unit under the neighbours' protocol.
 m49 and m51 later left the table with the register they mutated.
+A draw from the lines changed since commit 095166b (the flag copies of
+``cfy_lpn``, the fit rule of ``cfy_mask``, the sums in the capture cycle of
+``cfy_node`` and the look-up bypass of ``cfy_psum``) added m65 to m78,
+committed as drawn before they were run. Twelve were killed on the first
+run, and m70 and m76 survived until a latency check of the node bench and a
+bypass look-up of the path bench killed them. The table holds 56 rows: 53
+killed, m59 proved equivalent, and m38 and m45 waived.
 ``make mutants`` in CI rebuilds every row on the current RTL.
 
 6. Weaknesses
@@ -405,10 +412,12 @@ m49 and m51 later left the table with the register they mutated.
 - ``gate_top`` reads its fast-node and early-termination cover points from
   the model, not from the design, and it stops early only twice a seed.
   Its fast-node codes all have E = N and no job has L = 4 with M = 4.
-- No mutants were drawn from the lines of the last changes of this release
-  (the flag copies of ``cfy_lpn``, the fit rule of ``cfy_mask``, the sums in
-  the capture cycle of ``cfy_node`` and the look-up bypass of
-  ``cfy_psum``). m60 left the table because its line changed.
+- No mutants were drawn from the lines changed after the draw of m65 to
+  m78: the status of a failed write-back in an aborted job (``cfy_seq``,
+  ``cfy_jobq_res``, ``cfy_llrin_comb``). The node bench now requires the
+  exact first-step latency of each node class, so a deliberate latency
+  change must update it, and the bypass look-up of the path bench happens
+  only when an idle cycle comes before a node's staging register.
 - A design review of the fast-node RTL left these findings open: local
   enums and structs in ``cfy_node``, ``cfy_node_search`` and
   ``cfy_seq_sched`` where the package would hold them, a local copy of the

@@ -141,7 +141,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | netlists of commit a648ed6, whose RTL differs from the shipped RTL only in how `cfy_node_search` writes its group trees and in one assertion,: `cfy_crc`, `cfy_mask`, `cfy_regs`, `cfy_seq`, `cfy_pcms`, `cfy_node`, `cfy_mpu`, `cfy_enc` and `cfy_lpn` pass seeds 1 to 10 with results and cycles equal to the RTL run; `cfy_path`, `cfy_lmem`, `cfy_jobq` and `cfy_llrin` not run on it (their last run: netlists of the RTL before the fetch-ahead, without fast nodes) | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5807981) | `make formal` |
-| Mutants killed | 30, at most two waived | 42 rows: 39 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m49, m51 and m60 left the table with their lines (commit 5807981) | `make mutants` |
+| Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit de6c160) | `make mutants` |
 | Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 5807981) | `make test` then `make coverage-report` |
 | CI wall time, all steps | ≤ 30 min aim | 40 min 25 s on commit 5807981, every step passing, 99 tests, with two syntheses, netlist builds and a sweep beside it on eight cores; 29 min 19 s without other load on commit 35015ff | `.ci/run` |
 
@@ -190,8 +190,7 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   `cfy_llrin` have not run as netlists of the final RTL.
 - Two mutants are waived as equivalent by reasoning only (m38, m45), and
   m59 is proved equivalent by a bounded miter with an induction lemma. No
-  mutants were drawn from the lines of the last fast-node and timing
-  changes.
+  mutants were drawn from the lines of the abort status change.
 - `c_token_across_jobs` is reached at the top level only behind a first
   candidate that fails its entry check.
 - After a failed combining write-back the buffer is undefined, and a later
