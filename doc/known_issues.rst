@@ -428,8 +428,20 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   registers without reset in ``cfy_node`` (``last_q``, ``origin_slot_q``,
   ``moved_q``), a staging register of about 640 flops where 256 would hold
   the codeword, ``cfy_seq_sched`` and ``cfy_node`` past 600 lines of logic,
-  and Verible formatting differences in ``cfy_node``, ``cfy_seq_sched``,
-  ``cfy_seq`` and ``cfy_ptr``.
+  and Verible formatting differences in ``cfy_node``, ``cfy_node_search``,
+  ``cfy_seq_sched``, ``cfy_seq`` and ``cfy_ptr``.
+- A second reading of the fast-node RTL changed since commit 095166b found
+  no functional fault, and these points. Without ``CFY_ASSERT_ON`` the
+  ports ``merge_valid_i`` and ``list_valid_i`` of ``cfy_lpn_norm`` and the
+  register ``look_m_log2_q`` of ``cfy_psum`` are read only by assertions, so
+  a lint without assertions warns on them, and CI lints with them on. The
+  rate-1 and SPC rows of ``fit_end_q`` in ``cfy_mask`` copy ``fit_q``, and
+  only the rate-0 and REP rows differ at the codeword end. ``cfy_lpn``
+  waives the unused flags of the inner merge nodes in the RTL where the
+  outputs could be left open. The fit table of Specification, Section 4.9
+  and the fast-node budget rows were measured before the node sums moved to
+  the capture cycle, which saves one or two cycles a node, and were not
+  measured again.
 - The fast-node account replays the sweep's candidates in the decode-core
   bench with CRC length 0. Its totals match the sweep, but the CRC length
   was not varied on its own.
