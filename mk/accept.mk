@@ -65,7 +65,7 @@ ACCEPT_FRAMES     := $(ACCEPT_DIR)/frame_check
 ACCEPT_FRAMES_SRC := dv/tb/frame_check.cpp dv/tb/stimulus.cpp dv/model/cfy_model.cpp
 ACCEPT_FRAMES_RUN := 4
 
-$(ACCEPT_FRAMES): $(ACCEPT_FRAMES_SRC) dv/tb/stimulus.h dv/tb/job.h dv/tb/tb_util.h dv/model/cfy_model.h
+$(ACCEPT_FRAMES): $(ACCEPT_FRAMES_SRC) dv/tb/stimulus.h dv/tb/job.h dv/tb/tb_util.h dv/model/cfy_model.h dv/model/cfy_fit.h
 	@mkdir -p $(ACCEPT_DIR)
 	$(CXX) -O2 -std=c++17 -Wall -Idv/tb -Idv/model $(ACCEPT_FRAMES_SRC) -o $@
 

@@ -348,16 +348,6 @@ const char* node_class_name(NodeClass cls) {
   }
 }
 
-uint8_t fast_flag(NodeClass cls) {
-  switch (cls) {
-    case NodeClass::Rate0: return kFastRate0;
-    case NodeClass::Rate1: return kFastRate1;
-    case NodeClass::Rep:   return kFastRep;
-    case NodeClass::Spc:   return kFastSpc;
-    default:               return 0;
-  }
-}
-
 NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size, int m) {
   const int n = static_cast<int>(frozen.size());
   if (size < 2 * m || size > n / 2 || first < 0 || first + size > n) return NodeClass::Mixed;
@@ -368,41 +358,6 @@ NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size,
   if (count == size - 1 && !frozen[first + size - 1]) return NodeClass::Rep;
   if (count == 1 && frozen[first] && size >= 4) return NodeClass::Spc;
   return NodeClass::Mixed;
-}
-
-int fast_least_size(int l, int m) {
-  // by log2 L, then log2 M, with 0 where no node fits
-  static const int least[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
-  const int l_log2 = l >= 8 ? 3 : (l >= 4 ? 2 : (l >= 2 ? 1 : 0));
-  const int m_log2 = m >= 4 ? 2 : (m >= 2 ? 1 : 0);
-  return least[l_log2][m_log2];
-}
-
-bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp) {
-  switch (cls) {
-    case NodeClass::Rate0:
-      return true;
-    case NodeClass::Rep:
-      return size >= 4 * lp.m;
-    case NodeClass::Rate1:
-    case NodeClass::Spc: {
-      // one chunk of the op that computes the messages, level-1 reads being
-      // at most 32 wide, and large enough to beat the walk
-      const int lanes_per_position = lp.lanes / lp.l;
-      const bool from_level1 = size >= n / 4;
-      const int least = fast_least_size(lp.l, lp.m);
-      return size <= lanes_per_position && !(from_level1 && size > 32) && least != 0 && size >= least;
-    }
-    default:
-      return false;
-  }
-}
-
-bool fast_node_fits_at(NodeClass cls, int first, int size, int n, const ListParams& lp) {
-  // A rate-0 or REP node that ends the codeword also waits for its node end
-  const bool ends = first + size == n;
-  if (ends && (cls == NodeClass::Rate0 || cls == NodeClass::Rep) && size < 8 * lp.m) return false;
-  return fast_node_fits(cls, size, n, lp);
 }
 
 namespace {

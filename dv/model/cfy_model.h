@@ -10,6 +10,8 @@
 #include <string>
 #include <vector>
 
+#include "cfy_fit.h"
+
 namespace cfy {
 
 // ============================================================================
@@ -42,13 +44,6 @@ struct CodeParams {
   uint32_t                crc_init  = 0;
   uint16_t                id        = 0;
 };
-
-// Fast-node kinds, in the bit order of descriptor word 0 [30:27]
-constexpr uint8_t kFastRate0 = 1u << 0;
-constexpr uint8_t kFastRate1 = 1u << 1;
-constexpr uint8_t kFastRep   = 1u << 2;
-constexpr uint8_t kFastSpc   = 1u << 3;
-constexpr uint8_t kFastAll   = 0xF;
 
 struct ListParams {
   int      l            = 1;    // 1, 2, 4, 8
@@ -86,8 +81,6 @@ struct TraceSymbol {
   std::vector<uint32_t>             pm;              // after normalization
   uint32_t                          offset     = 0;
 };
-
-enum class NodeClass { Mixed = 0, Rate0 = 1, Rate1 = 2, Rep = 3, Spc = 4 };
 
 // Frozen: all-frozen update, cost[p][0] per position. Repetition: the REP
 // decision. Split: a rate-1 or SPC split on index[p]. The last two are
@@ -221,22 +214,18 @@ struct FastNode {
 
 const char* node_class_name(NodeClass cls);
 
-// Bit of the class in ListParams::fast, 0 for a mixed node
-uint8_t fast_flag(NodeClass cls);
-
 // Class of u_first to u_first+size-1 from the frozen set, mixed outside
 // 2M <= size <= N/2
 NodeClass classify_node(const std::vector<uint8_t>& frozen, int first, int size, int m);
 
-// Least Nv of a fast rate-1 or SPC node, 0 where none fits
-int fast_least_size(int l, int m);
+// The fit rule at the list parameters of a job
+inline bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp) {
+  return fast_node_fits(cls, size, n, lp.l, lp.m, lp.lanes);
+}
 
-// Whether an enabled node of this class and size is decoded fast when it
-// does not end the codeword
-bool fast_node_fits(NodeClass cls, int size, int n, const ListParams& lp);
-
-// The same for the node of u_first to u_first+size-1, which may end it
-bool fast_node_fits_at(NodeClass cls, int first, int size, int n, const ListParams& lp);
+inline bool fast_node_fits_at(NodeClass cls, int first, int size, int n, const ListParams& lp) {
+  return fast_node_fits_at(cls, first, size, n, lp.l, lp.m, lp.lanes);
+}
 
 // Nodes the walk decodes fast, in decoding order
 std::vector<FastNode> fast_nodes(const CodeParams& cp, const ListParams& lp);

@@ -9,7 +9,7 @@ MODEL_CXX    ?= g++
 MODEL_FLAGS  := -O2 -std=c++17 -Wall -Wextra -pthread
 PYTHON       ?= python3
 
-MODEL_HDRS   := $(MODEL_DIR)/cfy_model.h $(MODEL_DIR)/cfy_frames.h
+MODEL_HDRS   := $(MODEL_DIR)/cfy_model.h $(MODEL_DIR)/cfy_fit.h $(MODEL_DIR)/cfy_frames.h
 MODEL_OBJS   := $(MODEL_BUILD)/cfy_model.o $(MODEL_BUILD)/cfy_frames.o
 MODEL_LIB    := $(MODEL_BUILD)/libcfy_model.a
 MODEL_TEST   := $(MODEL_BUILD)/test_model

@@ -30,7 +30,7 @@ TB_TOP_SRC += $(TB_DIR)/tests_regs.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_fast.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
-TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h include/cfy_regs.h
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h dv/model/cfy_fit.h include/cfy_regs.h
 TB_MODEL   += dv/model/cfy_bit_scl.cpp
 TB_HEADERS += dv/model/cfy_bit_scl.h
 

@@ -57,7 +57,8 @@ build: $(BUILD)/Vcore_int_top
 
 MODEL := $(ROOT)/dv/model/cfy_model.cpp
 
-$(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp $(MODEL) $(ROOT)/dv/model/cfy_model.h
+$(BUILD)/Vcore_int_top: $(RTL) $(ROOT)/dv/unit/core/core_int_tb.cpp $(MODEL) $(ROOT)/dv/model/cfy_model.h \
+                       $(ROOT)/dv/model/cfy_fit.h
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -DCFY_ASSERT_ON $(DEFINES) -I$(ROOT)/rtl/include --top-module core_int_top \
