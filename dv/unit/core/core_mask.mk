@@ -26,8 +26,8 @@ run: build
 
 build: $(BUILD)/Vcore_mask_top
 
-$(BUILD)/Vcore_mask_top: $(RTL) $(ROOT)/dv/unit/core/core_mask_tb.cpp
+$(BUILD)/Vcore_mask_top: $(RTL) $(ROOT)/dv/unit/core/core_mask_tb.cpp $(ROOT)/dv/model/cfy_fit.h
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -DCFY_ASSERT_ON $(DEFINES) -I$(ROOT)/rtl/include --top-module core_mask_top \
-	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_mask_tb.cpp
+	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/model" $(RTL) $(ROOT)/dv/unit/core/core_mask_tb.cpp

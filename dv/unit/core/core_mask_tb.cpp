@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vcore_mask_top.h"
+#include "cfy_fit.h"
 #include "verilated.h"
 
 namespace {
@@ -26,7 +27,6 @@ constexpr int kNmax = 1024;
 constexpr int kNlog2Max = 10;
 constexpr int kLlog2Max = 3;
 #endif
-constexpr int kL1Lanes = 32;
 constexpr int kBeats = kNmax / 128;
 
 enum Class { kMixed = 0, kRate0 = 1, kRate1 = 2, kRep = 3, kSpc = 4 };
@@ -53,18 +53,8 @@ struct Config {
 
 // Whether an enabled node of this class and size is decoded fast
 bool fits(int cls, int first, int size, const Config& cfg) {
-  int N = 1 << cfg.n, L = 1 << cfg.l, M = 1 << cfg.m;
-  if (cls == kMixed || size < 2 * M || size > N / 2) return false;
-  static const int kind_bit[] = {0, 0, 1, 2, 3};
-  if (!((cfg.fast >> kind_bit[cls]) & 1)) return false;
-  bool ends = first + size == N;
-  if (cls == kRate0) return !ends || size >= 8 * M;
-  if (cls == kRep) return size >= (ends ? 8 : 4) * M;
-  // least Nv of a rate-1 or SPC node by log2 L and log2 M, 0 for none
-  static const int least[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
-  if (size > kLanes / L) return false;
-  if (size >= N / 4 && size > kL1Lanes) return false;
-  return least[cfg.l][cfg.m] != 0 && size >= least[cfg.l][cfg.m];
+  return cfy::fast_node_taken(static_cast<cfy::NodeClass>(cls), first, size, 1 << cfg.n, 1 << cfg.l,
+                              1 << cfg.m, kLanes, static_cast<uint8_t>(cfg.fast));
 }
 
 template <typename W>

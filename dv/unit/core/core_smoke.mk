@@ -45,8 +45,8 @@ mask:
 
 build: $(BUILD)/Vcore_smoke_top
 
-$(BUILD)/Vcore_smoke_top: $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp
+$(BUILD)/Vcore_smoke_top: $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp $(ROOT)/dv/model/cfy_fit.h
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  -DCFY_ASSERT_ON $(DEFINES) -I$(ROOT)/rtl/include --top-module core_smoke_top \
-	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17" $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp
+	  -Mdir $(BUILD) -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/model" $(RTL) $(ROOT)/dv/unit/core/core_smoke_tb.cpp

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vcore_smoke_top.h"
+#include "cfy_fit.h"
 #include "verilated.h"
 
 namespace {
@@ -131,23 +132,10 @@ int classify(const std::vector<int>& frozen, int first, int size) {
   return kMixed;
 }
 
-// Whether an enabled node is decoded fast: rate-0 from 2M and REP from 4M
-// positions, both from 8M at the end of the codeword, and rate-1 and SPC
-// within one op of one position's lanes, at most one level-1 row next to
-// the root, and no smaller than the least size by L and M
+// Whether the walk decodes the node fast
 bool node_fits(int cls, int first, int size, int n, int l, int m, int fast) {
-  static const int kind_bit[] = {0, 0, 1, 2, 3};
-  int N = 1 << n, L = 1 << l, M = 1 << m;
-  if (cls == kMixed || size < 2 * M || size > N / 2) return false;
-  if (!((fast >> kind_bit[cls]) & 1)) return false;
-  bool ends = first + size == N;
-  if (cls == kRate0) return !ends || size >= 8 * M;
-  if (cls == kRep) return size >= (ends ? 8 : 4) * M;
-  // least Nv of a rate-1 or SPC node by log2 L and log2 M, 0 for none
-  static const int least[4][3] = {{4, 8, 16}, {4, 8, 16}, {8, 8, 16}, {8, 16, 0}};
-  if (size > kLanes / L) return false;
-  if (size >= N / 4 && size > 32) return false;
-  return least[l][m] != 0 && size >= least[l][m];
+  return cfy::fast_node_taken(static_cast<cfy::NodeClass>(cls), first, size, 1 << n, 1 << l, 1 << m, kLanes,
+                              static_cast<uint8_t>(fast));
 }
 
 // The walk from the root, stopping at every fast node
