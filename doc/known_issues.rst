@@ -430,6 +430,12 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   the codeword, ``cfy_seq_sched`` and ``cfy_node`` past 600 lines of logic,
   and Verible formatting differences in ``cfy_node``, ``cfy_node_search``,
   ``cfy_seq_sched``, ``cfy_seq`` and ``cfy_ptr``.
+- The fit rule of Specification, Section 4.9 is written once for the model
+  and the decode-core benches (``dv/model/cfy_fit.h``) and once in
+  ``cfy_mask``. The benches therefore check ``cfy_mask`` against the model's
+  reading of the rule, and only the model's own test compares that reading
+  with the tables of the specification. The classing by frozen bits is
+  still written in the model and in each of the two benches.
 - A second reading of the fast-node RTL changed since commit 095166b found
   no functional fault, and these points. Without ``CFY_ASSERT_ON`` the
   ports ``merge_valid_i`` and ``list_valid_i`` of ``cfy_lpn_norm`` and the
