@@ -1215,3 +1215,123 @@ others follow. A task that fails, stops with an error, ends undecided or
 reaches the limit fails the target, and so does a missing tool or harness.
 The mode, depth, engines and time of every task are printed at the end, and
 the logs are kept in ``build/formal``.
+
+9.4 Assertion Checks
+--------------------
+
+The assertions added to ``cfy_lpn``, ``cfy_lpn_norm``, ``cfy_node``,
+``cfy_node_search``, ``cfy_psum``, ``cfy_seq_sched`` and ``cfy_top`` in this
+release were each run against a deliberate test bug, a one-line fault applied
+to a copy of the RTL. ``dv/tools/assert_fire.py`` copies the repository into
+``build/assert_fire/<bench>``, writes every fault of a bench into its line
+behind a plusarg named by the fault, builds the bench once and runs it once
+without a plusarg and once per fault. Without a plusarg the copy behaves as
+the shipped RTL, and that run must pass with no assertion failing. Nothing
+planted is committed, and ``rtl/`` itself is never edited.
+
+Each run keeps the seed of its test in ``dv/tests.txt`` and raises the
+Verilator error limit to 20 (``+verilator+error+limit+20``), so that every
+assertion that fails in the same cycle is printed, and not only the first.
+An assertion counts as fired when its own failure message, which names its
+scope, is in the log. The script also records whether the bench reported a
+failure of its own before the assertion. ``unit_lpn`` runs its first pass
+only (without ``+scramble_side``), and ``unit_core_smoke`` runs without the
+``cfy_mask`` checks of its make target. The faults of ``cfy_path`` and
+``cfy_psum`` run at the top level, because the ``unit_path`` bench does not
+pass its arguments to Verilator and so cannot read a plusarg.
+
+The results below were measured with ``python3 dv/tools/assert_fire.py`` on
+the RTL of commit e3f6f72. In every bench the run without a plusarg passed
+with no assertion failing. The faults are listed in the table below. The
+module is that of the assertion, and a fault placed in another module names
+that module.
+
+=====  ==========================  ===================  =========================================================================  ===================  =====
+Fault  Assertion                   Module               Deliberate test bug applied to a copy                                      Test                 Fired
+=====  ==========================  ===================  =========================================================================  ===================  =====
+f01    ``a_release_busy_copy``     ``cfy_lpn``          Busy copy loaded from the current release flag                             ``unit_lpn``         Yes
+f02    ``a_key_select_copy``       ``cfy_lpn``          Key select copies loaded from the current tree valids                      ``unit_lpn``         Yes
+f03    ``a_merge_valid_lists``     ``cfy_lpn_norm``     Release flag of ``cfy_lpn`` leaves out the tree of L = 1                   ``unit_lpn``         Yes
+f04    ``a_release_state_copy``    ``cfy_lpn_norm``     List state copy loaded from the current tree valids                        ``unit_lpn``         Yes
+f05    ``a_offset_select_copy``    ``cfy_lpn_norm``     Offset select copy loaded from the current tree valids                     ``unit_lpn``         Yes
+f06    ``a_release_valid_copy``    ``cfy_lpn_norm``     Valid output copy loaded from the current tree valids                      ``unit_lpn``         Yes
+f07    ``a_release_surv_copy``     ``cfy_lpn_norm``     Survivor output copy loaded from the current tree valids                   ``unit_lpn``         Yes
+f08    ``a_release_info_copy``     ``cfy_lpn_norm``     Info output copy loaded from the current tree valids                       ``unit_lpn``         Yes
+f09    ``a_release_pm_copy``       ``cfy_lpn_norm``     PM output copy loaded from the current tree valids                         ``unit_lpn``         Yes
+f10    ``a_release_offset_copy``   ``cfy_lpn_norm``     Offset output copy loaded from the current tree valids                     ``unit_lpn``         Yes
+f11    ``a_release_active_copy``   ``cfy_lpn_norm``     Active output copy loaded from the current tree valids                     ``unit_lpn``         Yes
+f12    ``a_frozen_out_copy``       ``cfy_lpn_norm``     Update copy of the outputs one cycle late                                  ``unit_lpn``         Yes
+f13    ``a_frozen_pm_now_copy``    ``cfy_lpn_norm``     Update copy of the ranking PMs one cycle late                              ``unit_lpn``         Yes
+f14    ``a_frozen_pm_copy``        ``cfy_lpn_norm``     Update copy of the PM output one cycle late                                ``unit_lpn``         Yes
+f15    ``a_frozen_offset_copy``    ``cfy_lpn_norm``     Update copy of the offset output one cycle late                            ``unit_lpn``         Yes
+f25    ``a_start_with_capture``    ``cfy_node``         Node start of ``cfy_seq_sched`` one cycle ahead of its first capture       ``unit_core_smoke``  Yes
+f26    ``a_capture_count``         ``cfy_node``         Every chunk of ``cfy_seq_sched`` marked as the last of its node            ``unit_core_smoke``  Yes
+f27    ``a_capture_elem``          ``cfy_node``         Every chunk of ``cfy_seq_sched`` numbered as element 0                     ``unit_core_smoke``  Yes
+f16    ``a_zero_sums_loaded``      ``cfy_node``         Sums miss the last chunk of a short-path node                              ``unit_node``        Yes
+f37    ``a_zero_sums_loaded``      ``cfy_node``         Short-path pipe one stage shorter than the sums                            ``unit_node``        No
+f17    ``a_chunks_in_flight``      ``cfy_node``         ``cfy_node_sum`` drops the first chunk of every node                       ``unit_node``        Yes
+f18    ``a_first_index``           ``cfy_node``         First position of ``cfy_node_search`` kept without the chunk's low lane    ``unit_node``        Yes
+f19    ``a_head_index``            ``cfy_node``         Queued positions of ``cfy_node_search`` kept without the chunk's low lane  ``unit_node``        Yes
+f20    ``a_load_count``            ``cfy_node_search``  Search count of ``cfy_node`` one too high at a load after the start        ``unit_node``        Yes
+f24    ``a_known_ctrl``            ``cfy_node_search``  First-step flag unknown outside a load                                     ``unit_node``        No
+f21    ``a_found_slot``            ``cfy_node_search``  Searches after the first see an empty lane mask                            ``unit_node``        Yes
+f22    ``a_found_in_chunk``        ``cfy_node_search``  Searches after the first see every lane                                    ``unit_node``        Yes
+f23    ``a_found_order``           ``cfy_node_search``  Lanes already found are not taken out of the mask                          ``unit_node``        Yes
+f29    ``a_bypass_own_slot``       ``cfy_psum``         Node write of ``cfy_path`` moves the sums of slot 1 into slot 0            ``tb_fast_cases``    Yes
+f30    ``a_bypass_select``         ``cfy_psum``         Node write of ``cfy_path`` leaves the update strobe low                    ``tb_fast_cases``    Yes
+f31    ``a_bypass_at_start``       ``cfy_psum``         Node write of ``cfy_path`` not held off at candidate start                 ``tb_fast_jobs``     No
+f32    ``a_bypass_terms``          ``cfy_psum``         Update select of ``cfy_path`` carries the inverted node codeword           ``tb_fast_cases``    Yes
+f33    ``a_bypass_n``              ``cfy_psum``         Look-up N never loaded at candidate start                                  ``tb_fast_cases``    Yes
+f28    ``a_capture_across_start``  ``cfy_seq_sched``    Stopped candidate of ``cfy_seq`` goes straight to the next start           ``tb_fast_jobs``     No
+f39    ``a_capture_across_start``  ``cfy_seq_sched``    Ops issued outside the run state                                           ``unit_core_smoke``  No
+f40    ``a_capture_across_start``  ``cfy_seq_sched``    Ops issued outside the run state                                           ``tb_fast_jobs``     No
+f41    ``a_capture_across_start``  ``cfy_seq_sched``    Scheduler of ``cfy_seq`` kept running until the job is idle                ``unit_core_smoke``  No
+f34    ``a_capture_op``            ``cfy_top``          Pre-decision ops captured as chunks by ``cfy_seq_sched``                   ``tb_fast_cases``    Yes
+f38    ``a_capture_op``            ``cfy_top``          Chunk captured by ``cfy_seq_sched`` for an op that was held back           ``tb_fast_cases``    No
+f35    ``a_capture_no_select``     ``cfy_top``          Look-ahead select issued in the cycle after every fast op                  ``tb_fast_cases``    Yes
+f36    ``a_capture_group``         ``cfy_top``          Chunk of ``cfy_seq_sched`` taken from lane 0 whatever its lane group       ``tb_fast_cases``    Yes
+=====  ==========================  ===================  =========================================================================  ===================  =====
+
+Some faults are caught by other checks as early as by the new assertion.
+The ``unit_lpn`` bench compares the outputs before the clock edge at which
+the assertions sample, so it reports the faults of the info, offset and
+update-offset copies in the same cycle as the assertion. The capture monitor
+of ``unit_core_smoke`` reports the faults of the last flag and the element
+number before ``a_capture_count`` and ``a_capture_elem``. The look-ahead
+select after a fast op is caught two cycles before ``a_capture_no_select``
+by ``a_select_overlap`` of ``cfy_mpu`` and ``a_select_slot`` of
+``cfy_lmem``.
+
+Three assertions were not shown to fire, and one missed one of its two
+faults, for the reasons below.
+
+- ``a_known_ctrl`` of ``cfy_node_search`` cannot fire in Verilator, which
+  simulates two states. ``$isunknown`` is always false there, and an unknown
+  written in the RTL becomes a random value under ``--x-assign unique``. The
+  flow has no four-state simulator.
+- ``a_bypass_at_start`` of ``cfy_psum`` is not reached. Removing the start
+  gate of the node write in ``cfy_path`` changed nothing in
+  ``tb_fast_jobs``, which passed. As read from the RTL, the job sequencer of
+  ``cfy_seq`` ends a candidate only once the node's staging register is
+  free, so no node write is pending at a candidate start.
+- ``a_capture_across_start`` of ``cfy_seq_sched`` is not reached. As read
+  from the RTL, ops issue only in the run state of ``cfy_seq``, and the next
+  start follows that state by at least four cycles (drain or settle, end,
+  idle, start), while the assertion watches the two capture stages before
+  the start. Of the four
+  faults tried, f28 stopped ``tb_fast_jobs`` on its watchdog (no interrupt
+  within 2,000,000 cycles after cycle 24,168), f39 and f40 changed nothing,
+  and f41 failed ``a_wr_rd_overlap`` of ``cfy_l1_store``, ``a_l1_busy`` of
+  ``cfy_lmem`` and the bench at cycle 14.
+- ``a_zero_sums_loaded`` of ``cfy_node`` fired on a lost chunk (f16) but
+  not on a short-path pipe one stage shorter than the sums (f37). As read
+  from the RTL, the assertion compares the chunk count at a fixed stage of the pipe with the
+  count the sums have taken. With the shorter pipe the reference is the
+  count one cycle earlier, which equals the summed count whenever the
+  node's last chunk follows another chunk in the cycle before, so the
+  assertion passes there. In the run ``unit_node`` failed first, on a wrong
+  update cost at cycle 38.
+
+The held-back op of f38 did not occur in ``tb_fast_cases``, which passed,
+so ``a_capture_op`` is shown by f34 only. In f34 ``a_start_kind`` and
+``a_capture_count`` of ``cfy_node`` failed in the same cycle.

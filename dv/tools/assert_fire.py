@@ -24,7 +24,9 @@ ERROR_LIMIT = 20
 
 # Each bench runs its test from dv/tests.txt with the same seed, and with an
 # error limit, so that every assertion failing in one cycle is printed and
-# not only the first. {args} takes the plusarg of the fault.
+# not only the first. {args} takes the plusarg of the fault. The faults of
+# cfy_path and cfy_psum run at the top level, because the unit_path bench
+# does not pass its arguments to Verilator and so cannot read a plusarg.
 LIMIT = f"+verilator+error+limit+{ERROR_LIMIT}"
 NODE_SIM = ["+nodes=10000"]
 BENCHES = {
@@ -42,10 +44,6 @@ BENCHES = {
         "make -s -f dv/unit/core/core_smoke.mk build",
         "build/core_d1/smoke_node/Vcore_smoke_top --seed=1 --count=150 --fast-count=60"
         " +verilator+rand+reset+2 +verilator+seed+1 " + LIMIT + " {args}",
-    ),
-    "unit_path": (
-        "make -s -f dv/unit/ptr/ptr.mk \"$(pwd)/build/path/path_obj/Vpath_tb_top\"",
-        "make -s -f dv/unit/ptr/ptr.mk path-test SEED='1 " + LIMIT + " {args}'",
     ),
     "tb_fast_cases": (
         "make -s -f dv/tb/tb.mk tb-build TB_JOBS=2",
@@ -154,10 +152,6 @@ FAULTS = [
      ".lane_valid_i(cap_valid_i),",
      ".lane_valid_i(cap_valid_i && !zero_last),",
      "unit_node", "sums miss the last chunk of a short-path node"),
-    ("f37", ["a_zero_sums_loaded"], NODE,
-     "zero_pipe_q   <= {zero_pipe_q[ZERO_STAGES-2:0], zero_last};",
-     "zero_pipe_q   <= {zero_pipe_q[ZERO_STAGES-3:0], zero_last, zero_last};",
-     "unit_node", "short-path pipe one stage shorter than the sums"),
     ("f17", ["a_chunks_in_flight"], SUM,
      "group_valid_q <= lane_valid_i;",
      "group_valid_q <= lane_valid_i && !lane_first_i;",
@@ -209,30 +203,47 @@ FAULTS = [
      "job_d = JOB_START;",
      "tb_fast_jobs", "a stopped candidate goes straight to the next start"),
 
+    ("f41", ["a_capture_across_start"], SEQ,
+     "assign run = (job_q == JOB_RUN);",
+     "assign run = (job_q != JOB_IDLE);",
+     "unit_core_smoke", "scheduler kept running until the job is idle"),
+    ("f39", ["a_capture_across_start"], SCHED,
+     "assign issue_state = (run_i && (sched_q == SCH_ISSUE)) || ahead_state;",
+     "assign issue_state = (sched_q == SCH_ISSUE) || ahead_state;",
+     "unit_core_smoke", "ops issued outside the run state"),
+    ("f40", ["a_capture_across_start"], SCHED,
+     "assign issue_state = (run_i && (sched_q == SCH_ISSUE)) || ahead_state;",
+     "assign issue_state = (sched_q == SCH_ISSUE) || ahead_state;",
+     "tb_fast_jobs", "ops issued outside the run state"),
+
     # Partial-sum bypass, from cfy_path
     ("f29", ["a_bypass_own_slot"], PATH,
      "upd_code      = node_code;",
      "upd_code      = node_code; upd_source[0] = SLOT_W'(1);",
-     "unit_path", "node write takes the sums of slot 1 into slot 0"),
+     "tb_fast_cases", "node write takes the sums of slot 1 into slot 0"),
     ("f30", ["a_bypass_select"], PATH,
      "upd_base      = stage_i.base;",
      "upd_base      = stage_i.base; upd_write = 1'b0;",
-     "unit_path", "node write leaves the update strobe low"),
+     "tb_fast_cases", "node write leaves the update strobe low"),
     ("f31", ["a_bypass_at_start"], PATH,
      "assign node_psum_write = stage_valid_i && !node_psum_written_q && !apply_valid && !cand_start_i;",
      "assign node_psum_write = stage_valid_i && !node_psum_written_q && !apply_valid;",
-     "unit_path", "node write not held off at candidate start"),
+     "tb_fast_jobs", "node write not held off at candidate start"),
     ("f32", ["a_bypass_terms"], PATH,
      "upd_code      = node_code;",
      "upd_code      = ~node_code;",
-     "unit_path", "update select carries the inverted node codeword"),
+     "tb_fast_cases", "update select carries the inverted node codeword"),
     ("f33", ["a_bypass_n"], PSUM,
      "look_n_log2_q <= cfg_i.n_log2;",
      "look_n_log2_q <= look_n_log2_q;",
-     "unit_path", "look-up N never loaded at candidate start"),
+     "tb_fast_cases", "look-up N never loaded at candidate start"),
 
     # Capture timing at the top level
     ("f34", ["a_capture_op"], SCHED,
+     "cap_valid_q <= {cap_valid_q[CAP_STAGES-2:0], do_issue && fast_here};",
+     "cap_valid_q <= {cap_valid_q[CAP_STAGES-2:0], (do_issue && fast_here) || pre_issue};",
+     "tb_fast_cases", "pre-decision ops captured as chunks"),
+    ("f38", ["a_capture_op"], SCHED,
      "cap_valid_q <= {cap_valid_q[CAP_STAGES-2:0], do_issue && fast_here};",
      "cap_valid_q <= {cap_valid_q[CAP_STAGES-2:0], issue_slot && fast_here};",
      "tb_fast_cases", "chunk captured for an op that was held back"),
@@ -244,6 +255,12 @@ FAULTS = [
      "cap_issue.lane_lo = op_group_en_o ? LANE_IDX_W'(LANE_IDX_W'(op_group_o) << L1_ROW_LOG2) : '0;",
      "cap_issue.lane_lo = '0;",
      "tb_fast_cases", "chunk taken from lane 0 whatever its lane group"),
+
+    # Short-path pipe one stage short of the sums
+    ("f37", ["a_zero_sums_loaded"], NODE,
+     "zero_pipe_q   <= {zero_pipe_q[ZERO_STAGES-2:0], zero_last};",
+     "zero_pipe_q   <= {zero_pipe_q[ZERO_STAGES-3:0], zero_last, zero_last};",
+     "unit_node", "short-path pipe one stage shorter than the sums"),
 ]
 
 
@@ -400,7 +417,7 @@ def main():
         print(f"build    {bench:<16} done {time.monotonic() - start:7.1f} s", flush=True)
 
         # Baseline, then each fault by its plusarg
-        for ident, wanted, path, _, _, _, what in [(None, [], "", "", "", bench, "")] + planted:
+        for ident, wanted, *_ in [(None, [])] + planted:
             label = ident or "base"
             log = os.path.join(log_dir, f"{bench}_{label}.log")
             open(log, "w").close()
