@@ -1234,7 +1234,9 @@ Verilator error limit to 20 (``+verilator+error+limit+20``), so that every
 assertion that fails in the same cycle is printed, and not only the first.
 An assertion counts as fired when its own failure message, which names its
 scope, is in the log. The script also records whether the bench reported a
-failure of its own before the assertion. ``unit_lpn`` runs its first pass
+failure of its own before the assertion. A baseline that fails and a fault
+whose assertions do not all fire both fail the run, so the script ends in
+FAIL while any row of the table below reads No. ``unit_lpn`` runs its first pass
 only (without ``+scramble_side``), and ``unit_core_smoke`` runs without the
 ``cfy_mask`` checks of its make target. The faults of ``cfy_path`` and
 ``cfy_psum`` run at the top level, because the ``unit_path`` bench does not
