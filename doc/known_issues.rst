@@ -381,10 +381,16 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   three-cycle delay of the PU output register, and the short-path read
   depth of ``cfy_node`` and the two stages of ``cfy_node_sum`` are separate
   numbers tied only by an assertion that reads a register inside
-  ``cfy_node_sum``. Of the new node assertions, ``a_found_in_chunk``,
-  ``a_first_index``, ``a_head_index``, ``a_chunks_in_flight``,
-  ``a_start_with_capture`` and those of ``cfy_top`` and ``cfy_seq_sched``
-  were not shown to fire on a planted fault.
+  ``cfy_node_sum``. Every assertion added since commit 095166b fired on a
+  planted fault (Verification Plan, Section 9.4) except three.
+  ``a_known_ctrl`` of ``cfy_node_search`` cannot fail in the two-state
+  simulator, as no ``CFY_ASSERT_KNOWN`` can. ``a_bypass_at_start`` of
+  ``cfy_psum`` and ``a_capture_across_start`` of ``cfy_seq_sched`` are
+  reached by no bench, because the job sequencer keeps a candidate start
+  clear of its last op and of the node's staging register (read from the
+  RTL, not shown by a run). ``a_zero_sums_loaded`` misses a short-path pipe
+  one stage shorter than the sums when the node's last chunk follows
+  another chunk.
 - The resets of ``tb_fast_reset`` and the aborts of ``tb_fast_jobs`` are
   placed from the node phases that the bound ``cfy_fast_cover`` shows in a
   run without them, and each test fails unless the design is in the
