@@ -36,8 +36,8 @@ table below with the best figure measured.
    * - Clock at the slow corner, whole design assembled from the unit
        netlists
      - 450 MHz (2,222 ps), no negative slack, 333 ps aim in every group
-     - 313.7 ps worst WC setup slack on the shipped RTL (commit e3f6f72,
-       ``make synth``), no TNS, BC hold -2.0 ps. ``cfy_lmem`` 434.5 ps,
+     - 313.7 ps worst WC setup slack on the shipped RTL (commit 613ade9,
+       ``make synth``), no TNS, BC hold -2.0 ps. ``cfy_lmem`` 438.1 ps,
        ``cfy_path`` 493.5 ps, ``cfy_node`` 336.1 ps
      - Setup is positive in every group, and every group but ``cfy_mpu`` is
        at or above the aim. ``cfy_mpu`` misses it by 19.3 ps on the
@@ -50,7 +50,7 @@ table below with the best figure measured.
    * - Slack before placement
      - 333 ps (15%) in every unit alone
      - ``cfy_node`` -202.2 ps and ``cfy_path`` -113.9 ps alone on commit
-       e3f6f72 (``make synth``, the alone column); ``cfy_lpn`` 382.5 ps
+       613ade9 (``make synth``, the alone column); ``cfy_seq`` 366.7 ps
      - ``cfy_node`` misses on its capture width port into the
        least-reliable search, and ``cfy_path`` on the port to port path of
        the node-end bypass, from ``stage_i`` to ``psum_l1_lo_o``, both with

@@ -136,16 +136,18 @@ carries another stamp than its part has in this run, when a port of a unit netli
 name, direction or width from the black box that ``cfy_top`` instantiates,
 and when a section of the timing report is missing or a line cannot be read.
 
-The last ``make synth`` run is of commit e3f6f72 (stamp 579c3162), the RTL
-that ships. It synthesized ``cfy_node`` again and took the other twelve
-unit netlists from earlier runs by their stamps, whose files are the same
-in this commit. The units are listed in the table below, with the worst WC
-setup slack of their path group in the assembled netlist, BC setup and
-hold, the logic depth of the worst WC path and the worst WC setup slack of
-the unit timed alone. The design has no latch and no Yosys check problem.
-The own logic of ``cfy_top`` is the reset synchronizer, and its group also
-holds the paths to the output ports, the worst being from ``paddr_i``
-through ``cfy_regs`` to ``pslverr_o``.
+The last ``make synth`` run is of commit 613ade9 (stamp 91539b59), the RTL
+that ships. It synthesized ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` again
+for the status of a failed write-back in an aborted job, and took the other
+ten unit netlists from the run of commit e3f6f72 by their stamps, which
+had in turn synthesized ``cfy_node`` again and kept the rest. The units are
+listed in the table below, with the worst WC setup slack of their path
+group in the assembled netlist, BC setup and hold, the logic depth of the
+worst WC path and the worst WC setup slack of the unit timed alone. The
+design has no latch and no Yosys check problem. The own logic of
+``cfy_top`` is the reset synchronizer, and its group also holds the paths
+to the output ports, the worst being from ``paddr_i`` through ``cfy_regs``
+to ``pslverr_o``.
 
 =============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
 Unit           Cells      Area (um2)    Flops   Macros  WC setup    BC setup    BC hold   Depth  Alone
@@ -153,18 +155,18 @@ Unit           Cells      Area (um2)    Flops   Macros  WC setup    BC setup    
 ``cfy_top``    5          0.9           2       0       386.6 ps    643.0 ps    83.6 ps   12     n/a
 ``cfy_regs``   2,760      377.9         410     0       958.7 ps    1,268.8 ps  36.9 ps   12     386.6 ps
 ``cfy_pcms``   3,145      426.8         379     0       1,612.4 ps  1,929.4 ps  30.8 ps   10     1,040.2 ps
-``cfy_seq``    3,313      477.9         561     0       925.6 ps    1,727.6 ps  28.3 ps   4      390.7 ps
+``cfy_seq``    3,282      476.5         561     0       979.1 ps    1,733.1 ps  28.3 ps   5      366.7 ps
 ``cfy_crc``    32,658     3,744.5       1,202   0       619.0 ps    1,455.1 ps  37.2 ps   36     632.1 ps
-``cfy_mask``   59,566     7,330.9       7,216   0       651.8 ps    1,471.2 ps  44.8 ps   33     587.3 ps
+``cfy_mask``   59,566     7,330.9       7,216   0       620.5 ps    1,456.5 ps  44.8 ps   34     587.3 ps
 ``cfy_enc``    60,808     7,398.2       5,249   0       817.5 ps    1,202.7 ps  36.1 ps   16     817.5 ps
 ``cfy_node``   63,144     7,456.6       3,551   0       336.1 ps    1,316.4 ps  35.6 ps   38     -202.2 ps
-``cfy_jobq``   80,637     12,450.8      14,069  5       738.7 ps    1,307.1 ps  -0.7 ps   29     564.0 ps
-``cfy_lpn``    91,432     11,196.8      5,978   0       395.2 ps    1,343.7 ps  35.6 ps   39     382.5 ps
+``cfy_jobq``   81,224     12,482.2      14,069  5       712.5 ps    1,299.9 ps  -0.7 ps   29     576.6 ps
+``cfy_lpn``    91,432     11,196.8      5,978   0       453.3 ps    1,370.1 ps  35.6 ps   38     382.5 ps
 ``cfy_mpu``    106,486    11,873.5      5,034   0       313.7 ps    1,307.5 ps  31.6 ps   37     352.0 ps
-``cfy_lmem``   167,468    23,245.8      15,346  46      434.5 ps    1,391.7 ps  2.6 ps    6      725.2 ps
-``cfy_llrin``  247,489    29,791.5      27,385  0       1,082.1 ps  1,408.7 ps  35.8 ps   21     509.3 ps
+``cfy_lmem``   167,468    23,245.8      15,346  46      438.1 ps    1,419.0 ps  2.6 ps    6      725.2 ps
+``cfy_llrin``  248,647    29,977.3      27,385  0       1,159.3 ps  1,414.7 ps  35.8 ps   19     533.4 ps
 ``cfy_path``   293,752    36,641.1      10,078  19      493.5 ps    1,275.9 ps  -2.0 ps   33     -113.9 ps
-Total          1,212,663  152,413.4     96,460  70      313.7 ps    643.0 ps    -2.0 ps
+Total          1,214,377  152,629.2     96,460  70      313.7 ps    643.0 ps    -2.0 ps
 =============  =========  ============  ======  ======  ==========  ==========  ========  =====  ==========
 
 The macros are 5 fakeregfile_128x64 in ``cfy_jobq``, 46 fakeregfile_32x46
@@ -173,10 +175,12 @@ slack is positive in every group, with no TNS, and every group but
 ``cfy_mpu`` (313.7 ps) is at or above the 333 ps aim. BC hold is negative
 in ``cfy_path`` (-2.0 ps) and ``cfy_jobq`` (-0.7 ps), on a register that
 writes a RAM macro in the same unit, with ideal clocks before clock tree
-synthesis.
+synthesis. The run of commit e3f6f72, with the RTL before the status
+change, had the same worst figure and the same groups within 60 ps
+(``cfy_seq`` 925.6 ps, ``cfy_lpn`` 395.2 ps, ``cfy_lmem`` 434.5 ps).
 
 The worst WC setup paths across units are listed in the table below, one
-per pair of start and end unit, up to 500 ps. The delay column splits the
+per pair of start and end unit, up to 550 ps. The delay column splits the
 arrival time among the units along the path, the clock-to-output delay of
 the start register included.
 
@@ -189,25 +193,28 @@ WC setup    Depth  Delay by unit           Start and end point
 336.1 ps    38     ``cfy_seq`` 143 ps,     Capture width register of ``cfy_seq``
                    ``cfy_node`` 1,725 ps   to a group register of the least-reliable
                                            search of ``cfy_node``
-395.2 ps    39     ``cfy_path`` 429 ps,    End FIFO of ``cfy_path`` through
-                   ``cfy_seq`` 192 ps,     ``cfy_seq`` to the all-frozen update of
-                   ``cfy_lpn`` 1,187 ps    ``cfy_lpn``
-434.5 ps    6      ``cfy_seq`` 1,499 ps,   Read row register of ``cfy_seq`` to the
+438.1 ps    6      ``cfy_seq`` 1,496 ps,   Read row register of ``cfy_seq`` to the
                    ``cfy_lmem`` 254 ps     forwarding flag of ``cfy_lmem``
-482.2 ps    38     ``cfy_path`` 429 ps,    End FIFO of ``cfy_path`` through
-                   ``cfy_seq`` 192 ps,     ``cfy_seq`` and the partial-sum look-up
-                   ``cfy_path`` 751 ps,    to an operand register of ``cfy_lmem``
-                   ``cfy_lmem`` 360 ps
+453.3 ps    38     ``cfy_path`` 429 ps,    End FIFO of ``cfy_path`` through
+                   ``cfy_seq`` 132 ps,     ``cfy_seq`` to the all-frozen update of
+                   ``cfy_lpn`` 1,189 ps    ``cfy_lpn``
 493.4 ps    33     ``cfy_mpu`` 108 ps,     PU output register to a group register
                    ``cfy_node`` 1,602 ps   of the least-reliable search
+541.0 ps    37     ``cfy_path`` 429 ps,    End FIFO of ``cfy_path`` through
+                   ``cfy_seq`` 132 ps,     ``cfy_seq`` and the partial-sum look-up
+                   ``cfy_path`` 752 ps,    to an operand register of ``cfy_lmem``
+                   ``cfy_lmem`` 360 ps
+549.9 ps    39     ``cfy_mpu`` 340 ps,     Quad mode register of ``cfy_mpu`` through
+                   ``cfy_mask`` 212 ps,    screening to the all-frozen update of
+                   ``cfy_lpn`` 1,113 ps    ``cfy_lpn``
 ==========  =====  ======================  ==========================================
 
-Every other pair of units has 549.9 ps or more. The paths from the merge
+Every other pair of units has 608.5 ps or more. The paths from the merge
 valid register of ``cfy_lpn`` into ``cfy_lmem`` and ``cfy_path``, which were
-the worst before the release-flag copies of Section 4.7, now have 628.7 ps
-(to the LL bank macros) and 608.5 ps (to ``u_ptr.take_pos_q``). The
-``cfy_mpu`` path is the look-ahead select, which stays listed as missed
-after two attempts (Section 5).
+the worst before the release-flag copies of Section 4.7, now have 667.3 ps
+(to the LL bank macros, from the release copy of the information output) and 608.5 ps (to
+``u_ptr.take_pos_q``). The ``cfy_mpu`` path is the look-ahead select, which
+stays listed as missed after two attempts (Section 5).
 
 Three unit groups miss the aim alone and are judged in the design, because
 a unit alone assumes 30% of the cycle on each side of its ports. Their
@@ -229,12 +236,12 @@ search group registers                                        to the same regist
 The worst ``cfy_node`` path alone runs from its capture width port, so the
 n/a entry is the second port of the same end points, read from the path
 table above. The ``cfy_seq`` port path from ``surv_info_i`` to
-``sym_req_valid_o``, below the aim alone in earlier runs, has 390.7 ps
+``sym_req_valid_o``, below the aim alone in earlier runs, has 366.7 ps
 alone in this run.
 
-The timing step of this run took 27 min at 6.7 GB peak, with a layout and
-test builds beside it, and the run took 35 min in all, 7 min of it for
-``cfy_node``.
+The timing step of this run took 11 min at 6.7 GB peak, and the run took
+25 min in all, with a layout and gate-level builds beside it. That of the
+e3f6f72 run took 27 min and the run 35 min.
 
 Earlier runs of the 1.2 RTL are listed for the record. The run of commit
 9884695 synthesized every unit in 80 min (``cfy_path`` 76 min) and had
@@ -255,7 +262,7 @@ the list size register of ``cfy_mpu`` through screening into ``cfy_lpn``.
 The port paths judged in the design were read from the assembled netlist
 with an OpenSTA script that reports the worst path through the named unit
 ports at WC in the d1c6900 run, and from the table of paths across units
-in the run of commit e3f6f72.
+in the runs of commits e3f6f72 and 613ade9.
 
 4.2 Units alone
 ---------------
@@ -613,7 +620,7 @@ synthesis kept apart. With the release-flag copies alone (commit e1fff04)
 ``cfy_lmem`` 310.4 ps on the path from the update flag, whose copies came
 after. The node-end bypass of ``cfy_psum`` was then fed from the staging
 register (commit 5c93c83). Both last changes are in the run of
-Section 4.1, where ``cfy_lmem`` has 434.5 ps and ``cfy_path`` 493.5 ps.
+Section 4.1, where ``cfy_lmem`` has 438.1 ps and ``cfy_path`` 493.5 ps.
 
 5. Open timing items
 ====================

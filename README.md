@@ -134,8 +134,8 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 1,000 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind, but 26 configurations miss the budget, so the run fails; worst by 436 cycles at N = 1,024, L = 1, M = 1 (seed 1, commit 256cc04, shipped RTL; the same figures as commit 921425c, which measured 961 first candidates). Seed 2 on commit 921425c: 955 measured, none slower, 24 over the budget, worst by 468 cycles. Commit fa9c0ae missed in 41 (worst 589) and was slower in (32, 8, 4) at seed 2 | `make accept-sweep-fast` |
 | Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 313.7 ps on the shipped RTL (commit e3f6f72), no TNS; every unit group at or above the aim but `cfy_mpu` (313.7 ps, look-ahead select); `cfy_node` 336.1 ps, `cfy_lpn` 395.2 ps, `cfy_lmem` 434.5 ps, `cfy_path` 493.5 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,212,663 cells. Earlier: 212.9 ps on commit e1fff04, 117.1 ps on 4ecf250, release 1.1 -444.8 ps | `make synth` |
-| Worst setup slack of each unit alone | ≥ 333 ps aim | On commit e3f6f72: `cfy_lpn` 382.5 ps, `cfy_seq` 390.7 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
+| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 313.7 ps on the shipped RTL (commit 613ade9), no TNS; every unit group at or above the aim but `cfy_mpu` (313.7 ps, look-ahead select); `cfy_node` 336.1 ps, `cfy_lmem` 438.1 ps, `cfy_lpn` 453.3 ps, `cfy_path` 493.5 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,214,377 cells. The same worst figure on commit e3f6f72, before the abort status change. Earlier: 212.9 ps on commit e1fff04, 117.1 ps on 4ecf250, release 1.1 -444.8 ps | `make synth` |
+| Worst setup slack of each unit alone | ≥ 333 ps aim | On commit 613ade9: `cfy_seq` 366.7 ps, `cfy_lpn` 382.5 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL. Reduced `cfy_node` 297.0 and 978.1 ps setup, 42.4 and 21.9 ps hold, 0 DRC, on commit 095166b, before the node sums moved to the capture cycle | `make pnr`, `make pnr REDUCED=1` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | netlists of commit a648ed6, whose RTL differs from the shipped RTL only in how `cfy_node_search` writes its group trees and in one assertion,: `cfy_crc`, `cfy_mask`, `cfy_regs`, `cfy_seq`, `cfy_pcms`, `cfy_node`, `cfy_mpu`, `cfy_enc` and `cfy_lpn` pass seeds 1 to 10 with results and cycles equal to the RTL run; `cfy_path`, `cfy_lmem`, `cfy_jobq` and `cfy_llrin` not run on it (their last run: netlists of the RTL before the fetch-ahead, without fast nodes) | `make gate-top` |
