@@ -114,14 +114,6 @@ table below with the best figure measured.
        ``cfy_mask``,
        ``cfy_path``, ``cfy_enc``, ``cfy_node`` and the sub-units of
        ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.
-   * - Gate-level top-level decode
-     - Netlists of the final RTL, seeds 1 to 10, with a fast-node job and an
-       early termination
-     - ``cfy_crc``, ``cfy_mask``, ``cfy_regs``, ``cfy_seq``, ``cfy_pcms``,
-       ``cfy_node``, ``cfy_mpu``, ``cfy_enc`` and ``cfy_lpn`` as netlists of
-       commit a648ed6 pass seeds 1 to 10 (``make gate-top``)
-     - The builds with ``cfy_path``, ``cfy_lmem``, ``cfy_jobq`` and
-       ``cfy_llrin`` were stopped before their runs (Timing, Section 6.3).
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 90,399 cells at the reduced size (``make synth-unit REDUCED=1``),
@@ -232,12 +224,11 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   A tail requested just before the abort can appear on the read channel
   any number of cycles later, so the rule bounds which reads are made, not
   when.
-- The gate-level decode (``make gate-top``) runs netlists synthesized before
-  placement, of the final RTL for nine units and of the RTL before the
-  fetch-ahead for ``cfy_path``, ``cfy_lmem``, ``cfy_jobq`` and
-  ``cfy_llrin``. Its test drives no soft combining, abort or bus error, a
-  unit taken from its netlist loses its assertions, and the RAM macros are
-  simulated from behavioural models.
+- The gate-level decode (``make gate-top``) runs netlists of the final RTL
+  synthesized before placement, in five builds of a few units each, never
+  all thirteen at once. Its test drives no soft combining, abort or bus
+  error, a unit taken from its netlist loses its assertions, and the RAM
+  macros are simulated from behavioural models.
 - Only the long-codeword and parameter-sweep acceptance cases draw their
   frames from the seed and the frame or job index alone. The other cases
   still draw stimulus from the generator that the memory and stream models

@@ -855,38 +855,41 @@ Seed  Cycles  CRC passes  CRC failures  Early terminations
 10    16,247  37          7             2
 ====  ======  ==========  ============  ==================
 
-The same test was then run on the netlists of commit a648ed6, whose RTL
-differs from the shipped RTL only in how ``cfy_node_search`` writes its two
-group trees (one function since commit d08c3de) and in one assertion.
-They were synthesized at the reduced size before placement by ``make synth
-REDUCED=1`` (every unit
-netlist of commit a648ed6, whose RTL is that of commit 921425c), with the
-all-kinds job at L = 2 and M = 4 drawn at N = 256 (commit 351b4cf). Each
-build ran ``gate_top`` and ``tb_reduced_smoke`` at seeds 1 to 10, by
-``make gate-top REDUCED=1 NETLIST_UNITS="..." GATE_TOP_TESTS="gate_top
-reduced_smoke" GATE_SEED=n`` with its own ``GATE_DIR``. The builds that
-finished are listed in the table below. Every run passed, bit-exact, in the
-same cycles as the reference build of the same commit: ``gate_top`` in
-15,345 to 16,478 cycles over the ten seeds, with 36 to 38 CRC passes and 2
-early terminations in each, and ``tb_reduced_smoke`` in 9,053 cycles. The
-build times are of builds restarted after a first, stopped build, on a
-machine shared with syntheses and test builds, and the memory is the peak
-of the largest process.
+The same test was then run with every unit taken from a netlist of the
+final RTL, synthesized at the reduced size before placement. The netlists
+of ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` are of commit 613ade9, the
+shipped RTL, by ``make synth-unit REDUCED=1``. The other ten are of
+``make synth REDUCED=1`` on commit e3f6f72 (``cfy_node`` by ``make
+synth-unit REDUCED=1`` on that commit), and the RTL of each of those ten
+units is the same in commit 613ade9. Each build ran ``gate_top`` and
+``tb_reduced_smoke`` at seeds 1 to 10, by ``make gate-top REDUCED=1
+NETLIST_UNITS="..." GATE_TOP_TESTS="gate_top reduced_smoke" GATE_JOBS=2
+GATE_SEED=n`` with its own ``GATE_DIR``, beside a reference build of the
+RTL alone of the same commit. The builds are listed in the table below.
+Every run passed, bit-exact, in the same cycles as the reference build:
+``gate_top`` in 15,345 to 16,478 cycles over the ten seeds, with 2 early
+terminations in each, and ``tb_reduced_smoke`` in 9,053 cycles. Cells and
+flops are those of the unit syntheses, the build time and memory are of
+the first seed's build on a machine shared with a layout and other
+builds, and the memory is the peak of the largest process.
 
-==========  ===============================  ================  ====  ==========  ======  ======
-Build       Netlists                         Cells (flops)     Jobs  Build time  Memory  Result
-==========  ===============================  ================  ====  ==========  ======  ======
-1           ``cfy_crc``, ``cfy_mask``,       71,289 (5,805)    1     26.7 min    1.3 GB  pass
-            ``cfy_regs``, ``cfy_seq``,
-            ``cfy_pcms``, ``cfy_node``
-2           ``cfy_mpu``, ``cfy_enc``,        98,107 (6,533)    1     15.6 min    1.6 GB  pass
-            ``cfy_lpn``
-==========  ===============================  ================  ====  ==========  ======  ======
+=====  ===============================  ================  =======  ==========  ======  ======
+Build  Netlists                         Cells (flops)     Commit   Build time  Memory  Result
+=====  ===============================  ================  =======  ==========  ======  ======
+1      ``cfy_crc``, ``cfy_mask``,       70,628 (5,804)    613ade9  7.0 min     1.3 GB  pass
+       ``cfy_regs``, ``cfy_seq``,
+       ``cfy_pcms``, ``cfy_node``
+2      ``cfy_mpu``, ``cfy_enc``,        98,107 (6,533)    e3f6f72  11.3 min    1.6 GB  pass
+       ``cfy_lpn``
+3      ``cfy_path``, ``cfy_lmem``       107,224 (9,192)   e3f6f72  9.6 min     1.6 GB  pass
+4      ``cfy_jobq``                     92,201 (16,217)   613ade9  5.8 min     1.2 GB  pass
+5      ``cfy_llrin``                    89,338 (10,323)   613ade9  6.2 min     1.3 GB  pass
+=====  ===============================  ================  =======  ==========  ======  ======
 
-The builds of ``cfy_path`` with ``cfy_lmem``, of ``cfy_jobq`` and of
-``cfy_llrin`` were started on the same netlists and stopped before their
-runs, so those five units have not run as netlists of the final RTL. Their
-last netlist runs are those of commit 181207e below.
+Build 1 also passed on commit e3f6f72, with ``cfy_seq`` of that commit.
+The test drives no soft combining, abort or bus error, so the status
+change of commit 613ade9 in ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` is
+not exercised by it at gate level.
 
 The earlier netlist builds are listed in the table below. They ran the earlier
 form of the test, the nine jobs and three encode jobs alone, and have not
