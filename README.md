@@ -8,18 +8,18 @@ The RTL is SystemVerilog, and the testbenches are C++ on Verilator.
 
 This is release 1.2, which the ID register reports as 0x43465912. It adds
 fast nodes (rate-0, rate-1, REP and SPC subtrees decoded inside the list),
-enabled per kind by the descriptor or the DEF_FAST register, and keeps up
-to eight decode jobs in flight. Fast nodes decode bit-exact to the model in
-the top-level tests and acceptance runs, and their mutants are in the
-table, every row killed, proved or waived. At N = 1,024 they take the mean
-of the parameter sweep from 2,948 to 1,187 cycles, and no configuration is
-slower with every kind on at seeds 1 and 2. Their budget rows are missed in 26 of 72
-configurations after two attempts, so the release figures of the fast
+enabled per kind by the descriptor or the DEF_FAST register, and keeps up to
+eight decode jobs in flight. Fast nodes decode bit-exact to the model in the
+top-level tests and acceptance runs, and their mutants are in the table,
+every row killed, proved or waived. At N = 1,024 they take the mean of the
+parameter sweep from 2,948 to 1,187 cycles, and no configuration is slower
+with every kind on at seeds 1 and 2. Their budget rows are missed in 26 of
+72 configurations after two attempts, so the release figures of the fast
 nodes are those measured, not the budget. The whole design, assembled from
-its unit netlists, has positive setup slack at 450 MHz before placement,
-and every unit decodes at the top level as a netlist of the final RTL.
-That, the other targets missed and the checks that did not run are in the
-known issues at the end.
+its unit netlists, has positive setup slack at 450 MHz before placement, and
+every unit decodes at the top level as a netlist of the final RTL. That, the
+other targets missed and the checks that did not run are in the known issues
+at the end.
 
 ## Block diagram
 
