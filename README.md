@@ -115,7 +115,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, 2,000 frames at Eb/N0 1.35 dB | ≤ 2,000 cycles | worst 1,735, mean 1,728.7 cycles, bit-exact, 425 frames fail the CRC; two runs from the same seed gave the same frames (digest 31f72f6bfee4dfbf), count and cycles | `make accept` (`long_codeword`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on | ≤ 36,000 cycles | worst 6,173, mean 4,851 cycles, all three frames found in every list | `make accept` (`blind_rate`) |
 | Same lists, early termination off | ≤ 36,000 cycles | worst 18,024, mean 16,410 cycles | `make accept` (`blind_rate_full`) |
-| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,000 first candidates measured (a job with an early-termination threshold decoded again without it and timed), 72 of 72 configurations measured, every configuration within budget (worst margin +36 cycles), seed 1 (commit 256cc04, shipped RTL). Earlier, 1.2 RTL before the fast nodes: worst margin +40 cycles | `make accept` (`param_sweep`) |
+| Parameter sweep, 1,000 jobs over N, K, E, L, M, q and CRC length | bit-exact, per-unit budget | 1,000 first candidates measured (a job with an early-termination threshold decoded again without it and timed), 72 of 72 configurations measured, every configuration within budget (worst margin +36 cycles), seed 1 (commit 256cc04, the RTL before the abort status change). Earlier, 1.2 RTL before the fast nodes: worst margin +40 cycles | `make accept` (`param_sweep`) |
 | Soft combining, 200 pairs | bit-exact | 400 candidates exact in 307 jobs | `make accept` (`comb_sweep`) |
 | Encoder and noiseless loopback, 1,000 jobs, both streams under backpressure | bit-exact, payload back | every payload decoded back, 171.3 cycles per encode job (worst 487) | `make accept` (`enc_loopback`) |
 | LLR beats accepted per cycle while a bank is free, jobs of 1, 2 and 32 candidates back to back, N 32 to 1,024, read latency 1, 12 and 30 cycles | 1 | every counted beat taken on seeds 1 to 7 (1.2 RTL with the combining read split into body and tail) | `make test` (`tb_jobs_back_to_back`) |
@@ -133,7 +133,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | (1024, 480) CRC32, L=4, M=4, q=4, last LLR to result, the 2,000 frames of `long_codeword` with every fast-node kind off and then on | ≤ 2,000 cycles | kinds off worst 1,734, mean 1,728.6 cycles, 425 frames fail the CRC; every kind worst 1,296, mean 1,288.8 cycles, 422 fail; bit-exact both ways, frame digest 31f72f6bfee4dfbf (commit 9884695) | `make accept-fast` (`long_codeword_fast`) |
 | Blind search, 32 candidates with rate recovery, L=8, M=4, 20 lists, early termination on, every fast-node kind off and then on | ≤ 36,000 cycles | kinds off worst 6,035, mean 4,654 cycles; every kind worst 5,930, mean 4,520 cycles; all three frames found in every list both ways (commit f3cc1ad). Commit 9884695 gave 6,006 and 5,003 off, 6,708 and 5,061 on. Each pass has its own threshold, and the lists differ from those of `blind_rate`, because their valid frames must decode both ways | `make accept-fast` (`blind_rate_fast`) |
 | Same lists, early termination off | ≤ 36,000 cycles | kinds off worst 19,447, mean 16,137 cycles; every kind worst 18,887, mean 15,672 cycles (commit 9884695) | `make accept-fast` (`blind_rate_full_fast`) |
-| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 1,000 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind, but 26 configurations miss the budget, so the run fails; worst by 436 cycles at N = 1,024, L = 1, M = 1 (seed 1, commit 256cc04, shipped RTL; the same figures as commit 921425c, which measured 961 first candidates). Seed 2 on commit 921425c: 955 measured, none slower, 24 over the budget, worst by 468 cycles. Commit fa9c0ae missed in 41 (worst 589) and was slower in (32, 8, 4) at seed 2 | `make accept-sweep-fast` |
+| Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 1,000 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind, but 26 configurations miss the budget, so the run fails; worst by 436 cycles at N = 1,024, L = 1, M = 1 (seed 1, commit 256cc04, the RTL before the abort status change; the same figures as commit 921425c, which measured 961 first candidates). Seed 2 on commit 921425c: 955 measured, none slower, 24 over the budget, worst by 468 cycles. Commit fa9c0ae missed in 41 (worst 589) and was slower in (32, 8, 4) at seed 2 | `make accept-sweep-fast` |
 | Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 313.7 ps on the shipped RTL (commit 613ade9), no TNS; every unit group at or above the aim but `cfy_mpu` (313.7 ps, look-ahead select); `cfy_node` 336.1 ps, `cfy_lmem` 438.1 ps, `cfy_lpn` 453.3 ps, `cfy_path` 493.5 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,214,377 cells. The same worst figure on commit e3f6f72, before the abort status change. Earlier: 212.9 ps on commit e1fff04, 117.1 ps on 4ecf250, release 1.1 -444.8 ps | `make synth` |
