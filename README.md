@@ -143,7 +143,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in five builds (commit 613ade9 for `cfy_seq`, `cfy_jobq` and `cfy_llrin`, e3f6f72 for the ten others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5807981) | `make formal` |
-| Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit de6c160) | `make mutants` |
+| Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit c2b39d8) | `make mutants` |
 | Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.7% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 5807981) | `make test` then `make coverage-report` |
 | CI wall time, all steps | ≤ 30 min aim | 40 min 25 s on commit 5807981, every step passing, 99 tests, with two syntheses, netlist builds and a sweep beside it on eight cores; 29 min 19 s without other load on commit 35015ff | `.ci/run` |
 
