@@ -60,11 +60,12 @@ table below with the best figure measured.
    * - Fast-node cycle budget
      - Specification, cycle budget, fast-node rows
      - ``param_sweep_fast`` (``make accept-sweep-fast``, seed 1, commit
-       921425c): 26 of 72 configurations over the budget with fast nodes,
-       worst by 436 cycles at N = 1,024, L = 1, M = 1, and none slower than
-       with every kind off. Seed 2: 24 of 72, worst by 468 cycles
-     - The account of Microarchitecture, Section 4.11 (commit d1c6900, worst
-       701 cycles) sets every cycle of the excess of the three worst
+       256cc04, as on commit 921425c): 26 of 72 configurations over the
+       budget with fast nodes, worst by 436 cycles at N = 1,024, L = 1,
+       M = 1, and none slower than with every kind off. Seed 2 on commit
+       921425c: 24 of 72, worst by 468 cycles
+     - The account of Microarchitecture, Section 4.11 (commits 095166b and
+       e75dc3d) sets every cycle of the excess of the three worst
        configurations against a budget row. Most of it is the capture of a
        node's messages three cycles after the issue of its last chunk, which
        no row of the budget covers (about 3 cycles a node), then the sums (2
