@@ -117,8 +117,9 @@ table below with the best figure measured.
        ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.
    * - Area of ``cfy_llrin``
      - No logic the function does not need
-     - 90,399 cells at the reduced size (``make synth-unit REDUCED=1``),
-       89,629 before the front-end changes
+     - 89,338 cells at the reduced size on commit 613ade9 (``make
+       synth-unit REDUCED=1``, Timing, Section 6.3), 90,399 on earlier RTL
+       and 89,629 before the front-end changes
      - The part that does not depend on N is the rate-recovery crossbar,
        the bank lane logic and the frame control, all needed (Timing,
        Section 4.5). The second prepare entry and the overlap comparators
@@ -254,10 +255,11 @@ killed, m59 proved equivalent, and m38 and m45 waived.
 - The reset synchronizer output drives every reset pin through one cell.
   Synthesis timing leaves out reset recovery and removal until placement
   buffers that net.
-- Hold slack before clock tree synthesis was slightly negative at BC in the
-  full design of release 1.0 (-2.0 ps) and in ``cfy_jobq`` alone (-0.8 ps).
-  It is not meaningful before the clock tree, and no layout has checked
-  those paths.
+- Hold slack before clock tree synthesis is slightly negative at BC in the
+  assembled design of the shipped RTL, -2.0 ps in ``cfy_path`` and -0.7 ps
+  in ``cfy_jobq`` (Timing, Section 4.1), as it was in the full design of
+  release 1.0 (-2.0 ps) and in ``cfy_jobq`` alone (-0.8 ps). It is not
+  meaningful before the clock tree, and no layout has checked those paths.
 - The frozen-set tables in ``cfy_mask`` are not reset, so a look-up of a
   half that was never written returns unknown data in simulation.
 - At the reduced size each LL bank (5,120 bits) stays in 24
