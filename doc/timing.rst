@@ -296,9 +296,11 @@ An entry of n/r was not recorded in that run. ``cfy_regs`` and ``cfy_lpn``
 are of their RTL with the g look-ahead, and ``cfy_mpu`` and ``cfy_lmem`` of
 the RTL described below. ``cfy_jobq`` is of the shared read
 buffer, before the table fetch changes of the front end. ``cfy_crc`` is of
-release 1.0, whose logic it keeps. ``cfy_seq`` was not
-synthesized again after the look-ahead, and ``cfy_path`` and ``cfy_llrin``
-were not synthesized again at full size (``cfy_llrin`` is in Section 4.3).
+release 1.0, before its changes for the fast nodes. ``cfy_seq`` was not
+synthesized again by ``make synth-unit`` after the look-ahead, and
+``cfy_path`` and ``cfy_llrin`` were not synthesized again at full size by
+it (``cfy_llrin`` is in Section 4.3). The figures alone of all three on the
+shipped RTL are those of Section 4.1.
 
 ``cfy_node`` is of its first version, alone before it was instantiated.
 
@@ -365,9 +367,10 @@ and the partial sums of every lane, 2,176 flops) and the select by source
 slot. In the design the operand ports come from the operand registers of
 ``cfy_lmem`` or the PU output register through one select, so the 666.6 ps
 input budget assumed alone overstates them, but that has not been shown by
-a full synthesis of this RTL. ``cfy_path`` was last measured
-at full size with 158.3 ps, on a ``cfg_i`` path that has since been
-registered, and has 432.0 ps in the full run of Section 4.1.
+a full synthesis of this RTL. ``cfy_path`` of release 1.1 was measured
+alone at full size with 158.3 ps, on a ``cfg_i`` path that has since been
+registered. On the shipped RTL it has 493.5 ps in the assembled design and
+-113.9 ps alone (Section 4.1).
 
 ``cfy_lpn`` of release 1.1 ranked M = 1 in the cycle the costs arrive.
 Its worst path alone ran from the all-frozen sums of the normalization to
