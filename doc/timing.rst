@@ -367,9 +367,8 @@ and the partial sums of every lane, 2,176 flops) and the select by source
 slot. In the design the operand ports come from the operand registers of
 ``cfy_lmem`` or the PU output register through one select, so the 666.6 ps
 input budget assumed alone overstates them, but that has not been shown by
-a full synthesis of this RTL. ``cfy_path`` of release 1.1 was measured
-alone at full size with 158.3 ps, on a ``cfg_i`` path that has since been
-registered. On the shipped RTL it has 493.5 ps in the assembled design and
+a full synthesis of this RTL. ``cfy_path`` has 158.3 ps alone at full size
+in the table above, on a ``cfg_i`` path that has since been registered. On the shipped RTL it has 493.5 ps in the assembled design and
 -113.9 ps alone (Section 4.1).
 
 ``cfy_lpn`` of release 1.1 ranked M = 1 in the cycle the costs arrive.
