@@ -368,8 +368,9 @@ slot. In the design the operand ports come from the operand registers of
 ``cfy_lmem`` or the PU output register through one select, so the 666.6 ps
 input budget assumed alone overstates them, but that has not been shown by
 a full synthesis of this RTL. ``cfy_path`` has 158.3 ps alone at full size
-in the table above, on a ``cfg_i`` path that has since been registered. On the shipped RTL it has 493.5 ps in the assembled design and
--113.9 ps alone (Section 4.1).
+in the table above, on a ``cfg_i`` path that has since been registered. On
+the shipped RTL it has 493.5 ps in the assembled design and -113.9 ps alone
+(Section 4.1).
 
 ``cfy_lpn`` of release 1.1 ranked M = 1 in the cycle the costs arrive.
 Its worst path alone ran from the all-frozen sums of the normalization to
