@@ -296,7 +296,7 @@ An entry of n/r was not recorded in that run. ``cfy_regs`` and ``cfy_lpn``
 are of their RTL with the g look-ahead, and ``cfy_mpu`` and ``cfy_lmem`` of
 the RTL described below. ``cfy_jobq`` is of the shared read
 buffer, before the table fetch changes of the front end. ``cfy_crc`` is of
-release 1.0, before its changes for the fast nodes. ``cfy_seq`` was not
+release 1.0, and its RTL has changed since. ``cfy_seq`` was not
 synthesized again by ``make synth-unit`` after the look-ahead, and
 ``cfy_path`` and ``cfy_llrin`` were not synthesized again at full size by
 it (``cfy_llrin`` is in Section 4.3). The figures alone of all three on the
@@ -676,14 +676,14 @@ Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)   
 =============  =========================  ==========  ===========  ================  ============  ===  ==========
 
 Each has every net routed and passes the reset check. The routed counts
-include tap, tie and port buffer cells. ``cfy_seq`` is of the current RTL
+include tap, tie and port buffer cells. ``cfy_seq`` is of earlier RTL
 (commit 7526387, with the look-ahead), and its reset check finds all 12
 control outputs known. The ``cfy_regs`` layout is of release 1.1 (commit 098661d), with the port
 delays counted from a register's clock (Section 2), and its reset check
 finds all 4 control outputs known. An earlier layout of an RTL before the
 register rules had 198.9 and 577.9 ps setup and 5.1 and 15.2 ps hold.
-``cfy_crc`` is of an RTL before release 1.0 with the same logic as the
-current one. The ``cfy_crc`` layout took 1 h 47 min in
+``cfy_crc`` is of an RTL before release 1.0, and its RTL has changed
+since, for the fast nodes among others. The ``cfy_crc`` layout took 1 h 47 min in
 detailed routing, at 4.1 GB peak, with the machine under other load.
 
 ``cfy_enc`` at the reduced size (22,084 cells, 2,717.1 um2 at synthesis) was
