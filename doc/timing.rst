@@ -401,8 +401,10 @@ Unit           Cells (full size)  Flops   Macros                 WC setup    BC 
 ``cfy_jobq``   93,608 (93,874)    17,260  3 fakeregfile_32x46    564.9 ps    858.3 ps
 =============  =================  ======  =====================  ==========  ==========
 
-``cfy_llrin`` is of its final RTL. The other reduced figures are of earlier
-RTL, ``cfy_mpu`` before its stage-two cost register and its look-ahead.
+These reduced figures are of earlier RTL, ``cfy_mpu`` before its stage-two
+cost register and its look-ahead. ``cfy_llrin`` of the shipped RTL
+synthesizes at the reduced size to 89,338 cells and 10,323 flops
+(Section 6.3).
 ``cfy_jobq`` hardly depends on the capacity, so it does not come under
 40,000 cells this way. A reduced build leaves out the 128-lane operand
 crossbar and PU array, the L = 8 merge of ``cfy_lpn`` and the deeper select
@@ -689,8 +691,8 @@ detailed routing, at 4.1 GB peak, with the machine under other load.
 ``cfy_enc`` at the reduced size (22,084 cells, 2,717.1 um2 at synthesis) was
 synthesized, placed, given its clock tree and globally routed, in 29 minutes
 at 0.9 GB peak, but its detailed routing was stopped, so it has no routed
-figures and no reset check. ``cfy_mask`` (33,087 cells) fits whole and
-``cfy_path`` fits at the reduced size (Section 4.3), but neither was
+figures and no reset check. ``cfy_mask`` (59,566 cells in the run of
+Section 4.1) and ``cfy_path`` at the reduced size (Section 4.3) were not
 started. ``cfy_llrin``, ``cfy_jobq`` and ``cfy_lmem`` stay above 40,000
 cells even reduced and would need a layout by sub-unit, which was not
 started either.
