@@ -705,10 +705,11 @@ steps of the next node until it has been taken.
 4.11 Cycles of fast nodes in the parameter sweep
 ------------------------------------------------
 
-The parameter sweep with every fast-node kind misses the per-unit budget of
-Specification, Section 7, in 33 of its 72 configurations. The three
-configurations with the worst margin and the candidate that sets each margin
-are listed in the table below. They were measured on commit e75dc3d by
+On commit e75dc3d the parameter sweep with every fast-node kind missed the
+per-unit budget of Specification, Section 7, in 33 of its 72
+configurations. The three configurations with the worst margin and the
+candidate that sets each margin are listed in the table below. They were
+measured by
 ``make accept-sweep-fast`` (seed 1) with ``+dump_jobs=`` added to
 ``ACCEPT_SWEEP_FAST``, which writes the decoder inputs of every measured
 candidate. Those candidates were decoded again by ``make -f
@@ -825,6 +826,8 @@ do, that update was sent while the staging register was still held.
 With the fit rule of Specification, Section 4.9 added (commit 921425c),
 the sweep misses in 26 configurations, worst by 436 cycles (job 704), and
 in 24 at seed 2, worst by 468 cycles, with none slower at either seed.
+Commit 256cc04, which measures every first candidate, gives the same
+figures at seed 1.
 
 5. Processing units and LL memory
 =================================
