@@ -409,8 +409,8 @@ fast_reset            Six rounds at (L, M) of (8, 1), (4, 2), (2, 4), (1, 1),   
 The fast-node tests other than ``fast_reset``, which stops at the first
 mismatch as the reset test does, go on past a record or counter that
 differs from the model. They print every such check and fail at their end,
-so that the cover points of all their candidates are counted from the model
-while the RTL lacks the fast path. A run with ``+fast_off`` clears the kinds in every
+so that the cover points of all their candidates are counted from the model.
+A run with ``+fast_off`` clears the kinds in every
 descriptor and in DEF_FAST, and the expected values follow, which checks
 their stimulus on a design without fast nodes. Findings F1 to F6 are those
 of the fast-node review.
