@@ -709,9 +709,8 @@ On commit e75dc3d the parameter sweep with every fast-node kind missed the
 per-unit budget of Specification, Section 7, in 33 of its 72
 configurations. The three configurations with the worst margin and the
 candidate that sets each margin are listed in the table below. They were
-measured by
-``make accept-sweep-fast`` (seed 1) with ``+dump_jobs=`` added to
-``ACCEPT_SWEEP_FAST``, which writes the decoder inputs of every measured
+measured by ``make accept-sweep-fast`` (seed 1) with ``+dump_jobs=`` added
+to ``ACCEPT_SWEEP_FAST``, which writes the decoder inputs of every measured
 candidate. Those candidates were decoded again by ``make -f
 dv/unit/core/core_int.mk account FAST=1 CASES=`` with the dump of the three
 configurations.
