@@ -875,6 +875,10 @@ fast_sweep            1,000      Pass    1,396 candidates exact, with 5,515 rate
                                          decoded fast in the model
 ====================  =========  ======  ============================================
 
+blind_rate_fast was run again on commit f3cc1ad. With the kinds off it
+took 6,035 cycles worst and 4,654 mean, and with every kind 5,930 worst
+and 4,520 mean, with all three frames found in every list both ways.
+
 On commit 9884695, before the paired passes, param_sweep_fast decoded each
 job with every kind only and missed the budget in 54 configurations, worst
 by 988 cycles (job 776, N = 1,024, L = 4, M = 1, 3,034 cycles against
