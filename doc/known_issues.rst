@@ -146,7 +146,8 @@ entered the bank one per cycle. It passes on seeds 1 to 7 since.
 5. Mutants
 ==========
 
-The mutation table (deliberate test bugs, applied to copies) held 45 rows before the fast nodes.
+The mutation table (deliberate test bugs, applied to copies) held 30 rows
+before the fast nodes.
 The lines of m04 (moved to ``cfy_jobq_fload``) and m22 (changed in
 ``cfy_crc`` for the node bits) are gone, so both rows left the table, and a
 new draw added m45 (``cfy_jobq_enc.sv``, a reset value) and m46
@@ -159,7 +160,8 @@ since release 1.1 (m49 to m64) are in the table as drawn, although they were
 run once before it was committed. m63 did not build and left it, m58 and m60
 are killed by ``unit_core_smoke``, and the survivors m49 and m59 are proved
 equivalent by a miter against their unit under the neighbours' protocol.
-m49 and m51 later left the table with the register they mutated.
+m49 and m51 later left the table with the register they mutated, and m60
+when the fit rule changed its line.
 A draw from the lines changed since commit 095166b (the flag copies of
 ``cfy_lpn``, the fit rule of ``cfy_mask``, the sums in the capture cycle of
 ``cfy_node`` and the look-up bypass of ``cfy_psum``) added m65 to m78,
