@@ -977,7 +977,7 @@ bench. ``cfy_seq`` stays RTL in the core bench, which reads its cycle
 counter by name. The core bench runs at full size only, and ``cfy_path`` has
 not been synthesized for either bench (245,931 cells at full size).
 ``cfy_lmem``, ``cfy_lpn`` and ``cfy_mpu`` were not synthesized for these
-benches, and no routed netlist has been run through a decode. The comment
+benches, and no routed netlist has been run through a decode. The
 edits of ``cfy_crc`` and ``cfy_mask`` since release 1.0 make the RTL check
 of ``gate-core`` refuse those netlists until they are synthesized again.
 
