@@ -524,9 +524,9 @@ on top, for -649.2 ps in the assembled netlist. The read enables of
 ``cfy_lmem`` are therefore those of Section 4.1.
 
 The figures of the units alone, from ``make synth-unit``, are listed in the
-table below. The rows of commit d1c6900 (whose RTL is that of Section 4.1)
-are the figures alone of its ``make synth`` run, except ``cfy_ptr``, which
-was synthesized alone as the top.
+table below. The rows of commit d1c6900 (among the earlier runs of
+Section 4.1) are the figures alone of its ``make synth`` run, except
+``cfy_ptr``, which was synthesized alone as the top.
 
 =============  =======  =========  ==========  =====  ==============================================
 Unit           Commit   Cells      WC setup    Depth  Worst path
@@ -593,13 +593,13 @@ Unit           Cells      WC setup    BC setup    BC hold   Depth  Alone
 Total          1,204,233  117.1 ps    643.0 ps    -2.0 ps
 =============  =========  ==========  ==========  ========  =====  ==========
 
-The other units keep the figures of Section 4.1. The worst WC setup slack of
+The other units were taken from the d1c6900 run. The worst WC setup slack of
 the design is 117.1 ps, with no TNS, so setup is met everywhere, but two
 groups stay below the aim. ``cfy_lmem`` has 117.1 ps from the merge valid
 register of the L = 4 tree of ``cfy_lpn`` (790 ps there) through ``cfy_seq``
-(485 ps) to the read enables of the LL bank macros (780 ps), the path of
-Section 4.1 with another list size as its start, and 237.4 ps from the end
-FIFO of ``cfy_path`` through ``cfy_seq`` and the partial-sum look-up of
+(485 ps) to the read enables of the LL bank macros (780 ps), the worst path
+of the d1c6900 run (Section 4.1) with another list size as its start, and
+237.4 ps from the end FIFO of ``cfy_path`` through ``cfy_seq`` and the partial-sum look-up of
 ``cfy_psum`` (998 ps), which now takes a node's codeword beside its write,
 to an operand register of ``cfy_lmem``. That path had 698.2 ps before the
 node-end bypass. ``cfy_path`` has 305.3 ps from the merge valid register of
