@@ -1312,9 +1312,10 @@ the logs are kept in ``build/formal``.
 --------------------
 
 The assertions added to ``cfy_lpn``, ``cfy_lpn_norm``, ``cfy_node``,
-``cfy_node_search``, ``cfy_psum``, ``cfy_seq_sched`` and ``cfy_top`` in this
-release were each run against a deliberate test bug, a one-line fault applied
-to a copy of the RTL. ``dv/tools/assert_fire.py`` copies the repository into
+``cfy_node_search``, ``cfy_psum``, ``cfy_seq_sched`` and ``cfy_top`` since
+commit 095166b were each run against a deliberate test bug, a one-line fault
+applied to a copy of the RTL of commit e3f6f72. Assertions added to the
+fast-node units before that commit were not part of this check. ``dv/tools/assert_fire.py`` copies the repository into
 ``build/assert_fire/<bench>``, writes every fault of a bench into its line
 behind a plusarg named by the fault, builds the bench once and runs it once
 without a plusarg and once per fault. Without a plusarg the copy behaves as
