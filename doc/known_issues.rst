@@ -97,24 +97,21 @@ table below with the best figure measured.
      - Every unit routed, no DRC, no negative slack at WC and BC
      - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
        ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced
-       ``cfy_lpn`` 63.3 ps setup and 14.5 ps hold after global routing,
-       before its timing fixes. Reduced ``cfy_mpu`` 99.1 ps setup and
-       16.9 ps hold after global routing on commit d1c6900. Reduced
        ``cfy_node`` routed, 297.0 ps setup and 42.4 ps hold at WC, 0 DRC, on
-       commit 095166b (Timing, Section 6.1)
+       commit 095166b. Reduced ``cfy_lpn`` 214.9 ps setup and 39.6 ps hold
+       after global routing on commit e3f6f72 (its shipped RTL). Reduced
+       ``cfy_mpu`` 99.1 ps setup and 16.9 ps hold after global routing on
+       commit d1c6900 (``make pnr REDUCED=1``, Timing, Section 6.1)
      - The reduced ``cfy_node`` layout is of the RTL before the sums moved to
-       the capture cycle. The reduced ``cfy_lpn`` layout was stopped by the memory limit in
-       detailed routing on its first attempt. The reduced ``cfy_mpu`` did
-       not finish detailed routing on its first attempt and was stopped by
-       the memory limit (12.9 GB) in the first detailed-routing pass of its
-       second, with a synthesis and test builds beside it (Timing,
-       Section 6.1). After two attempts it stays listed with the figures
-       after global routing. The second attempt of the reduced ``cfy_lpn``
-       has not been made, because its RTL changed after the layouts of this
-       release had begun.
-       ``cfy_mask``,
-       ``cfy_path``, ``cfy_enc``, ``cfy_node`` and the sub-units of
-       ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not started.
+       the capture cycle. The reduced ``cfy_lpn`` and ``cfy_mpu`` were
+       stopped by the memory limit in detailed routing on both attempts,
+       ``cfy_lpn`` at 9.4 GB at 70% of its third pass with 1,113 violations
+       left and ``cfy_mpu`` at 12.9 GB in its first pass, each with other
+       builds beside it. After two attempts both stay listed with their
+       figures after global routing. ``cfy_mask``, ``cfy_path`` and the
+       sub-units of ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not
+       started, and the detailed routing of the reduced ``cfy_enc`` was
+       stopped.
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 89,338 cells at the reduced size on commit 613ade9 (``make

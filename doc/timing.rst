@@ -717,6 +717,10 @@ Unit           Instances  After the clock tree        After global      State
 second         (cells)                                                  70% of the first detailed-
 attempt                                                                 routing pass, at 5,801
                                                                         violations and 12.9 GB
+``cfy_lpn``,   30,144     258.6 ps, 37.8 ps           214.9 ps,         Stopped by the memory limit at
+second         (cells)                                39.6 ps           70% of the third detailed-
+attempt                                                                 routing pass, at 1,113
+                                                                        violations and 9.4 GB
 =============  =========  ==========================  ================  ==============================
 
 The reduced ``cfy_mpu`` synthesizes to 44,273 cells, above the 40,000 aimed
@@ -724,8 +728,8 @@ at for a layout. Its first layout, with the port delays counted from the
 clock port, stopped in the clock-tree step when the hold buffers for the
 input paths reached the resizer's limit (Section 2). The ``cfy_lpn`` layout
 used the constraints from the clock port and inserted 3,812 hold buffers.
-Each unit had one attempt with the current constraints, and neither has a
-routed figure or a reset check.
+Those first attempts were made with the constraints of that time, and
+neither unit has a routed figure or a reset check.
 
 The second attempt of the reduced ``cfy_mpu`` was made on commit d1c6900,
 the RTL of the look-ahead select that ships, by ``make pnr PNR_UNITS=cfy_mpu
@@ -753,9 +757,19 @@ Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)   
 Detailed routing took 66 minutes at 7.9 GB peak. The worst WC setup path
 runs from the port ``cap_lane_lo_i`` to the aligned hard decisions, a port
 path with the 30% port budget, and the worst inside a sub-unit is 309.4 ps
-(``cfy_node_search``). The second attempt of the reduced ``cfy_lpn`` was not
-started, because its RTL changed again after the layouts had begun (the
-copies of the release flag).
+(``cfy_node_search``).
+
+The second attempt of the reduced ``cfy_lpn`` was made on commit e3f6f72,
+whose ``cfy_lpn`` RTL is that of the shipped design, by ``make pnr
+PNR_UNITS=cfy_lpn REDUCED=1 PNR_CORES=4``, started alone at the beginning of
+the run. Setup and hold slack were positive with no TNS after the clock
+tree and after global routing (table above). Detailed routing took the
+violations from 8,535 after its first pass to 1,113 at 70% of its third, and
+was then stopped by the machine's memory limit at 9.4 GB, after 88 minutes
+of detailed routing and 2 h 16 min in all, when the continuous-integration
+checks and gate-level builds had started beside it. After two attempts the
+reduced ``cfy_lpn`` stays listed with its figures after global routing, and
+it has no routed figure and no reset check.
 
 6.2 Reduced layouts
 -------------------

@@ -106,9 +106,10 @@ whole design (about 1,000,000 cells) is past what can be laid out here.
 `cfy_regs` is laid out whole on the release 1.1 RTL, `cfy_seq`,
 `cfy_pcms` and `cfy_crc` whole on earlier RTL, the reduced `cfy_node` on the
 fast-node RTL before its last change, the reduced `cfy_lpn` and `cfy_mpu`
-were started and did not finish, and the other units are not laid out. The reduced capacity
-(`CFY_REDUCED`: NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc`, `cfy_path`
-and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
+were stopped in detailed routing by the memory limit on both attempts, and
+the other units are not laid out. The reduced capacity (`CFY_REDUCED`:
+NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc`, `cfy_path` and `cfy_lpn`
+under 40,000 cells at their last synthesis, and `cfy_mpu` to 44,273.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -139,7 +140,7 @@ and `cfy_lpn` under 40,000 cells, and `cfy_mpu` to 44,273.
 | Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 313.7 ps on the shipped RTL (commit 613ade9), no TNS; every unit group at or above the aim but `cfy_mpu` (313.7 ps, look-ahead select); `cfy_node` 336.1 ps, `cfy_lmem` 438.1 ps, `cfy_lpn` 453.3 ps, `cfy_path` 493.5 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,214,377 cells. The same worst figure on commit e3f6f72, before the abort status change. Earlier: 212.9 ps on commit e1fff04, 117.1 ps on 4ecf250, release 1.1 -444.8 ps | `make synth` |
 | Worst setup slack of each unit alone | ≥ 333 ps aim | On commit 613ade9: `cfy_seq` 366.7 ps, `cfy_lpn` 382.5 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL. Reduced `cfy_node` 297.0 and 978.1 ps setup, 42.4 and 21.9 ps hold, 0 DRC, on commit 095166b, before the node sums moved to the capture cycle | `make pnr`, `make pnr REDUCED=1` |
-| Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` 63.3 ps setup and 14.5 ps hold, stopped by the memory limit in detailed routing; `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
+| Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` on its second attempt (commit e3f6f72, its shipped RTL) 258.6 ps setup and 37.8 ps hold after the clock tree, 214.9 ps and 39.6 ps after global routing, detailed routing stopped by the memory limit at 9.4 GB with 1,113 violations left; its first attempt 63.3 ps and 14.5 ps. `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in five builds (commit 613ade9 for `cfy_seq`, `cfy_jobq` and `cfy_llrin`, e3f6f72 for the ten others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5807981) | `make formal` |
@@ -183,10 +184,11 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   for K above about 400 (139 cycles at K = 512).
 - Only `cfy_regs` is laid out on release 1.1 RTL. The reduced `cfy_node`
   is routed and clean on the RTL before its last change. The reduced
-  `cfy_mpu` stopped in detailed routing on both attempts, the second by the
-  memory limit. The second attempt of the reduced `cfy_lpn` has not been
-  made, and `cfy_mask`, `cfy_path`, `cfy_enc`, `cfy_lmem`, `cfy_llrin` and
-  `cfy_jobq` were not started.
+  `cfy_lpn` and `cfy_mpu` stopped in detailed routing on both attempts, by
+  the memory limit, and stay listed with their figures after global
+  routing. `cfy_mask`, `cfy_path`, `cfy_lmem`, `cfy_llrin` and `cfy_jobq`
+  were not started, and the detailed routing of the reduced `cfy_enc` was
+  stopped.
 - Two mutants are waived as equivalent by reasoning only (m38, m45), and
   m59 is proved equivalent by a bounded miter with an induction lemma. No
   mutants were drawn from the lines of the abort status change.
