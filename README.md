@@ -108,8 +108,9 @@ whole design (about 1,000,000 cells) is past what can be laid out here.
 fast-node RTL before its last change, the reduced `cfy_lpn` and `cfy_mpu`
 were stopped in detailed routing by the memory limit on both attempts, and
 the other units are not laid out. The reduced capacity (`CFY_REDUCED`:
-NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc`, `cfy_path` and `cfy_lpn`
-under 40,000 cells at their last synthesis, and `cfy_mpu` to 44,273.
+NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
+(30,144) under 40,000 cells, `cfy_path` to 45,160 and `cfy_mpu` to 45,879
+(`make synth REDUCED=1`, commit e3f6f72).
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
