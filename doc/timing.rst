@@ -878,8 +878,8 @@ The same test was then run with every unit taken from a netlist of the
 final RTL, synthesized at the reduced size before placement. The netlists
 of ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` are of commit 613ade9, the
 shipped RTL, by ``make synth-unit REDUCED=1``. The other ten are of
-``make synth REDUCED=1`` on commit e3f6f72 (``cfy_node`` by ``make
-synth-unit REDUCED=1`` on that commit), and the RTL of each of those ten
+``make synth REDUCED=1`` on commit a648ed6, except ``cfy_node``, by ``make
+synth-unit REDUCED=1`` on commit e3f6f72, and the RTL of each of those ten
 units is the same in commit 613ade9. Each build ran ``gate_top`` and
 ``tb_reduced_smoke`` at seeds 1 to 10, by ``make gate-top REDUCED=1
 NETLIST_UNITS="..." GATE_TOP_TESTS="gate_top reduced_smoke" GATE_JOBS=2
@@ -898,14 +898,15 @@ Build  Netlists                         Cells (flops)     Commit   Build time  M
 1      ``cfy_crc``, ``cfy_mask``,       70,628 (5,804)    613ade9  7.0 min     1.3 GB  pass
        ``cfy_regs``, ``cfy_seq``,
        ``cfy_pcms``, ``cfy_node``
-2      ``cfy_mpu``, ``cfy_enc``,        98,107 (6,533)    e3f6f72  11.3 min    1.6 GB  pass
+2      ``cfy_mpu``, ``cfy_enc``,        98,107 (6,533)    a648ed6  11.3 min    1.6 GB  pass
        ``cfy_lpn``
-3      ``cfy_path``, ``cfy_lmem``       107,224 (9,192)   e3f6f72  9.6 min     1.6 GB  pass
+3      ``cfy_path``, ``cfy_lmem``       107,224 (9,192)   a648ed6  9.6 min     1.6 GB  pass
 4      ``cfy_jobq``                     92,201 (16,217)   613ade9  5.8 min     1.2 GB  pass
 5      ``cfy_llrin``                    89,338 (10,323)   613ade9  6.2 min     1.3 GB  pass
 =====  ===============================  ================  =======  ==========  ======  ======
 
-Build 1 also passed on commit e3f6f72, with ``cfy_seq`` of that commit.
+Build 1 also passed on commit e3f6f72, with the ``cfy_seq`` netlist of
+commit a648ed6, before the status change.
 The test drives no soft combining, abort or bus error, so the status
 change of commit 613ade9 in ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` is
 not exercised by it at gate level.

@@ -110,7 +110,7 @@ were stopped in detailed routing by the memory limit on both attempts, and
 the other units are not laid out. The reduced capacity (`CFY_REDUCED`:
 NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
 (30,144) under 40,000 cells, `cfy_path` to 45,160 and `cfy_mpu` to 45,879
-(`make synth REDUCED=1`, commit e3f6f72).
+(`make synth REDUCED=1`, commit a648ed6, whose RTL of these four units ships).
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
@@ -142,7 +142,7 @@ NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
 | Worst setup slack of each unit alone | ≥ 333 ps aim | On commit 613ade9: `cfy_seq` 366.7 ps, `cfy_lpn` 382.5 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL. Reduced `cfy_node` 297.0 and 978.1 ps setup, 42.4 and 21.9 ps hold, 0 DRC, on commit 095166b, before the node sums moved to the capture cycle | `make pnr`, `make pnr REDUCED=1` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` on its second attempt (commit e3f6f72, its shipped RTL) 258.6 ps setup and 37.8 ps hold after the clock tree, 214.9 ps and 39.6 ps after global routing, detailed routing stopped by the memory limit at 9.4 GB with 1,113 violations left; its first attempt 63.3 ps and 14.5 ps. `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
-| Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in five builds (commit 613ade9 for `cfy_seq`, `cfy_jobq` and `cfy_llrin`, e3f6f72 for the ten others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
+| Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in five builds (commit 613ade9 for `cfy_seq`, `cfy_jobq` and `cfy_llrin`, e3f6f72 for `cfy_node` and a648ed6 for the nine others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 5807981) | `make formal` |
 | Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit c2b39d8) | `make mutants` |
