@@ -890,10 +890,11 @@ Every run passed, bit-exact, in the same cycles as the reference build:
 terminations in each, and ``tb_reduced_smoke`` in 9,053 cycles. Cells and
 flops are those of the unit syntheses, the build time and memory are of
 the first seed's build on a machine shared with a layout and other
-builds, and the memory is the peak of the largest process.
+builds, and the memory is the peak of the largest process. The newest
+column gives the latest commit among the netlists of a build.
 
 =====  ===============================  ================  =======  ==========  ======  ======
-Build  Netlists                         Cells (flops)     Commit   Build time  Memory  Result
+Build  Netlists                         Cells (flops)     Newest   Build time  Memory  Result
 =====  ===============================  ================  =======  ==========  ======  ======
 1      ``cfy_crc``, ``cfy_mask``,       70,628 (5,804)    613ade9  7.0 min     1.3 GB  pass
        ``cfy_regs``, ``cfy_seq``,
