@@ -287,12 +287,13 @@ killed, m59 proved equivalent, and m38 and m45 waived.
 - The lpn unit bench and the decode core rely on the scheduler never sending
   an M = 1 symbol in the cycle in which the previous all-frozen update is
   released, because ``cfy_lpn_rank`` then takes the two-cycle path.
-- ``.ci/run`` took 29 min 19 s on commit 35015ff, close to the 30-minute
-  aim, 33 min 36 s on commit 6ed59ae with the end of a whole-design
-  synthesis beside it, and 40 min 25 s on commit 5807981 with two
-  syntheses, netlist builds and a sweep beside it, all on eight cores. It
-  was not timed on
-  a machine of two cores, where its four chains share a quarter of them.
+- ``.ci/run`` took 32 min 52 s on commit 6af6777, the shipped RTL, above
+  the 30-minute aim, with gate-level builds and a layout beside it at its
+  start. The mutation step (56 rows, 33 min) is now its longest chain.
+  Earlier it took 29 min 19 s on commit 35015ff, 33 min 36 s on commit
+  6ed59ae and 40 min 25 s on commit 5807981, each with other runs beside
+  it but the first, all on eight cores. It was not timed on a machine of
+  two cores, where its four chains share a quarter of them.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.
