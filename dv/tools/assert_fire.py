@@ -279,28 +279,27 @@ ASSIGN = re.compile(r"^assign\s+(.*?)\s*=\s*(.*);$")
 PORT = re.compile(r"^\.(\w+)\s*\((.*)\)(,?)$")
 
 
+def chain(pattern, name, expr, news, action):
+    """The old expression behind the new one of each fault, by plusarg."""
+    choice = f"({expr})"
+    for ident, new in reversed(news):
+        new_match = pattern.match(new)
+        if not new_match or new_match.group(1) != name:
+            sys.exit(f"assert_fire: {ident} must {action} {name} as the old line does")
+        choice = f"{plusarg(ident)} ? ({new_match.group(2)}) : {choice}"
+    return choice
+
+
 def gated(old, news):
     """One line holding the old text and each (id, new) behind its plusarg."""
     match = PORT.match(old)
     if match:
         port, expr, comma = match.groups()
-        choice = f"({expr})"
-        for ident, new in reversed(news):
-            new_match = PORT.match(new)
-            if not new_match or new_match.group(1) != port:
-                sys.exit(f"assert_fire: {ident} must connect {port} as the old line does")
-            choice = f"{plusarg(ident)} ? ({new_match.group(2)}) : {choice}"
-        return f".{port}({choice}){comma}"
+        return f".{port}({chain(PORT, port, expr, news, 'connect')}){comma}"
     match = ASSIGN.match(old)
     if match:
         lhs, expr = match.groups()
-        choice = f"({expr})"
-        for ident, new in reversed(news):
-            new_match = ASSIGN.match(new)
-            if not new_match or new_match.group(1) != lhs:
-                sys.exit(f"assert_fire: {ident} must assign {lhs} as the old line does")
-            choice = f"{plusarg(ident)} ? ({new_match.group(2)}) : {choice}"
-        return f"assign {lhs} = {choice};"
+        return f"assign {lhs} = {chain(ASSIGN, lhs, expr, news, 'assign')};"
     text = ""
     for ident, new in news:
         text += f"if ({plusarg(ident)}) begin {new} end else "
