@@ -1101,20 +1101,7 @@ class NodeProbe {
     uint64_t c = last_cycle_;
     if (phase == kSplits) return last_.splits_open && !last_.split_end;
     for (size_t i = first_; i < nodes.size(); ++i) {
-      const NodeRecord& node = nodes[i];
-      if (node.start > c || node.end <= c) continue;
-      switch (phase) {
-        case kCapture:
-          if (node.wide && node.start == c) return true;
-          break;
-        case kShortOpen:
-          if (node.short_path) return true;
-          break;
-        case kUpdateInFlight:
-          if (node.short_path && node.step <= c) return true;
-          break;
-        default: return true;
-      }
+      if (node_in(nodes[i], phase, c)) return true;
     }
     return false;
   }
