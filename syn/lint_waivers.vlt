@@ -9,8 +9,6 @@
 // unit bench, a single-cell lint) uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 
-// The assertion macros (cfy_assert.svh) sample rst_ni in `disable iff`, which
-// the tool counts as a synchronous use of the asynchronous reset. House style
-// is asynchronous active-low reset on every flop, so a real mixed use is left
-// to review.
-lint_off -rule SYNCASYNCNET
+// The reset synchronizer's stages shift on the clock, and the last one is the
+// asynchronous reset of the design, so the tool sees both uses on sync_q.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/cfy_rst_sync.sv"
