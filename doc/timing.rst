@@ -36,12 +36,16 @@ Report reader           ``syn/report.py``
 
 Every port has a maximum and a minimum delay, as listed in the table below.
 The maximum leaves 70% of the cycle to the block on each side of a port.
+The minimum input delay is one register clock-to-q, the fastest launch of a
+neighbour. The minimum output delay is minus the hold time of the
+capturing register (``DFFHQNx1`` at BC, rounded up), so an output path
+fails hold if it arrives before that register's hold window ends.
 
 ===========================  =================  =============================
 Ports                        Maximum            Minimum
 ===========================  =================  =============================
 Inputs except ``clk_i``      666.6 ps           40 ps
-Outputs                      666.6 ps           40 ps
+Outputs                      666.6 ps           -25 ps
 ===========================  =================  =============================
 
 The delays count from the clock at one register of the block (the first
@@ -55,8 +59,13 @@ and stopped when the hold buffers reached the resizer's limit. The layouts
 of Section 6 before this change (``cfy_seq``, ``cfy_regs``, ``cfy_pcms``
 and ``cfy_crc``) were timed from the clock port.
 
-``rst_ni`` is asynchronous and only reaches the reset synchronizer, so it
-carries a false path. There is no other timing exception.
+At the top, ``rst_ni`` is asynchronous and reaches only the reset
+synchronizer, so it carries a false path there. That is the only timing
+exception. A unit synthesized or laid out alone receives the synchronized
+reset on ``rst_ni``, which is then timed as an input with the delays
+above, so the routed timing of a unit includes recovery, removal and the
+paths from ``rst_ni`` to data pins and outputs (``pready_o`` of
+``cfy_regs``, for example).
 
 3. Runs
 =======

@@ -20,7 +20,7 @@ PNR_FLOW = $(call cfy_flow,$(PNR_DIR),$(PNR_CORES))
 # Targets
 # ----------------------------------------------------------------------------
 
-.PHONY: pnr pnr-snapshot pnr-report pnr-gate pnr-gate-top
+.PHONY: pnr pnr-snapshot pnr-report pnr-time pnr-gate pnr-gate-top
 
 pnr-snapshot:
 	@$(call flow_snapshot,$(PNR_DIR),pnr)
@@ -56,6 +56,16 @@ pnr-report:
 	  $(call pnr_report,$$unit) || fail+=" $$unit"; \
 	done; \
 	[[ -z "$$fail" ]] || { echo "pnr-report: FAIL$$fail" >&2; exit 2; }
+
+# Routed timing and summary of units already laid out, after a change of the
+# SDC or of the timing script
+pnr-time:
+	@fail=; \
+	for unit in $(PNR_UNITS); do \
+	  { $(call flow_sta,$(PNR_FLOW),$$unit,pnr,$(PNR_PATHS)) && \
+	    $(call pnr_report,$$unit); } || fail+=" $$unit"; \
+	done; \
+	[[ -z "$$fail" ]] || { echo "pnr-time: FAIL$$fail" >&2; exit 2; }
 
 # Gate-level reset check of units already laid out
 pnr-gate: $(PNR_MODELS)

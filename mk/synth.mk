@@ -59,7 +59,9 @@ flow_sta = \
 # Before placement, reset pins and paths from the reset synchronizer are not
 # timed because the reset net is still unbuffered. The layout is timed with
 # extracted parasitics and propagated clocks, recovery and removal included,
-# so that its hold slack is meaningful. Every top-level instance gets its own
+# so that its hold slack is meaningful. A unit's rst_ni carries the
+# synchronized reset, and the paths from it (recovery, removal and reset to
+# data) are also listed by themselves. Every top-level instance gets its own
 # path group (by end point), so that each unit reports its worst paths even
 # when another unit fails by more.
 define CFY_STA_TCL
@@ -125,6 +127,19 @@ foreach corner $$::env(CORNERS) {
       -endpoint_path_count 1 -no_line_splits -digits 1 >> $$rpt
   }
   set fh [open $$rpt a]
+}
+
+# Paths from the synchronized reset of a unit
+if {$$cfy_stage ne "synth" && [current_design] ne "cfy_top"} {
+  foreach corner $$::env(CORNERS) {
+    foreach delay {max min} {
+      puts $$fh "reset $$corner $$delay"
+      close $$fh
+      report_checks -path_delay $$delay -scenes $$corner -from [get_ports rst_ni] \
+        -group_path_count $$cfy_paths -endpoint_path_count 1 -no_line_splits -digits 1 >> $$rpt
+      set fh [open $$rpt a]
+    }
+  }
 }
 puts $$fh "end"
 close $$fh

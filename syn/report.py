@@ -72,13 +72,16 @@ def instance_of(pin):
 
 
 def parse_path(block, where):
-    path = {"start": None, "end": None, "group": None, "type": None, "slack": None, "stages": [], "times": []}
+    path = {"start": None, "end": None, "check": None, "group": None, "type": None, "slack": None,
+            "stages": [], "times": []}
     arrival = True
     for line in block:
         if line.startswith("Startpoint:"):
             path["start"] = line.split()[1]
         elif line.startswith("Endpoint:"):
             path["end"] = line.split()[1]
+            match = re.search(r"\((recovery|removal) check", line)
+            path["check"] = match.group(1) if match else "data"
         elif line.startswith("Path Group:"):
             path["group"] = line.split(":", 1)[1].strip()
         elif line.startswith("Path Type:"):
@@ -130,7 +133,7 @@ def parse_timing(path):
     if lines[-1].strip() != "end":
         raise ReportError(f"{path}: report is truncated")
     design = lines[0].split()[1]
-    header = {"instances": {}}
+    header = {"instances": {}, "reset": {}}
     corners = {}
     cross = {}
     corner = None
@@ -153,6 +156,12 @@ def parse_timing(path):
         if match:
             close_block(number)
             target = cross.setdefault(match.groups(), [])
+            corner = None
+            continue
+        match = re.match(r"^reset (\w+) (max|min)\s*$", line)
+        if match:
+            close_block(number)
+            target = header["reset"].setdefault(match.groups(), [])
             corner = None
             continue
         match = re.match(rf"^(period|unrouted) ({NUMBER})\s*$", line)
@@ -560,6 +569,21 @@ def parse_logs(folder):
     return seconds, peak_kb
 
 
+def print_reset(sections):
+    """Prints the worst path from rst_ni of each check kind; returns True on a failure."""
+    if sections:
+        print("\npaths from rst_ni (worst slack ps, logic depth, end)")
+    failed = False
+    for (corner, delay), paths in sections.items():
+        for check in ("recovery", "removal", "data"):
+            kind = [p for p in paths if p["check"] == check]
+            if kind:
+                path = min(kind, key=lambda p: p["slack"])
+                print(f"  {corner} {delay} {check:9} {path['slack']:8.1f} {path['depth']:4}  {path['end']}")
+                failed |= path["slack"] < 0
+    return failed
+
+
 def pnr_main(reports, logs):
     try:
         cells, _, _ = parse_stat(reports / "synth_stat.txt")
@@ -573,6 +597,9 @@ def pnr_main(reports, logs):
         for corner in CORNERS:
             if corner not in corners:
                 raise ReportError(f"{reports / 'cfy_pnr.rpt'}: corner {corner} missing")
+            for delay in ("max", "min"):
+                if design != "cfy_top" and not header["reset"].get((corner, delay)):
+                    raise ReportError(f"{reports / 'cfy_pnr.rpt'}: no {delay} paths from rst_ni at {corner}")
     except ReportError as error:
         print(f"report.py: FAIL {error}", file=sys.stderr)
         return 1
@@ -591,6 +618,7 @@ def pnr_main(reports, logs):
     print_corners(corners)
 
     failed = print_paths(design, corners, [("max", "setup"), ("min", "hold")])
+    failed |= print_reset(header["reset"])
     problems = []
     if header["period"] != CLOCK_PERIOD:
         problems.append(f"clock period {header['period']} ps, not {CLOCK_PERIOD} ps")
