@@ -69,12 +69,14 @@ edge of ``clk_i`` after ``rst_ni`` rises.
 
 While the block is in reset every ready output (``pready_o`` aside, which is
 high), every valid output and ``irq_o`` are low, and no transfer is accepted.
-An access in the first cycle after the internal reset ends is handled
-normally. The APB port answers from the first cycle in which ``rst_ni`` is
-high, and an access that arrives before the synchronizer has released the
-core is held with ``pready_o`` low until it has. Every register returns to
-its reset value, both rings are disabled with head, tail, fetch and sequence
-indices at zero, and the LLR stream discards beats until a marked beat.
+An APB access in the first cycle after the internal reset ends is handled
+normally, but ``s_llr_tready_o`` rises in the second cycle after the internal
+reset ends, so a beat offered in the first cycle is taken one cycle later. The
+APB port answers from the first cycle in which ``rst_ni`` is high, and an
+access that arrives before the synchronizer has released the core is held with
+``pready_o`` low until it has. Every register returns to its reset value, both
+rings are disabled with head, tail, fetch and sequence indices at zero, and
+the first decode job's packets start at a marked beat (Section 7.2).
 
 3. APB4 port
 ============
@@ -101,14 +103,20 @@ Offset      Name                 Access  Reset         Fields
 0x000       ID                   RO      0x43465912    [31:8] identifier 0x434659, [7:4] major and
                                                        [3:0] minor version (1.2)
 0x004       CTRL                 RW      0x0           [0] decode ring enable, [1] encode ring enable
-0x008       STATUS               RO      0x0           [0] decode busy, [1] encode busy
+0x008       STATUS               RO      0x0           [0] decode busy, set while DEC_HEAD differs
+                                                       from DEC_FETCH or the descriptor, table or
+                                                       result stage of the job queue is busy,
+                                                       [1] encode busy, set while the encode fetch
+                                                       sequence runs or ENC_HEAD differs from
+                                                       ENC_FETCH
 0x00C       ABORT                WO      n/a           [5:0] decode ring index to abort
 0x010       IRQ_ENABLE           RW      0x0           One bit per cause, as IRQ_STATUS
 0x014       IRQ_STATUS           W1C     0x0           [0] decode job done, [1] encode job done,
                                                        [2] job error, [3] result write error,
                                                        [4] status word write error, [5] abort missed
 0x018       ERR_CAPTURE          W1C     0x0           [0] valid (W1C), [1] ring (1 = encode),
-                                                       [13:8] ring index
+                                                       [13:8] ring index of the first status word
+                                                       write failure, held until [0] is cleared
 0x020       DEC_BASE_LO          RW      0x0           Decode ring base [31:6], bits [5:0] read zero
 0x024       DEC_BASE_HI          RW      0x0           Decode ring base [39:32] in [7:0]
 0x028       DEC_SIZE             RW      0x1           [2:0] log2 of slot count, 1 to 6
@@ -138,7 +146,9 @@ Offset      Name                 Access  Reset         Fields
 0x090       CNT_ABORTED          WC      0x0           Candidates with the aborted status
 0x094       CNT_ERRORS           WC      0x0           Candidates with any error status, decode jobs
                                                        with a descriptor or list error, and encode
-                                                       jobs with any error status
+                                                       jobs with any error status. The candidate of a
+                                                       failing list entry gets no record and does
+                                                       not count, but its job's list error does
 ==========  ===================  ======  ============  ==============================================
 
 Counters saturate at 0xFFFFFFFF. A write of a counter in the same cycle as an
@@ -161,8 +171,9 @@ holds at most 2^size - 1 jobs, so it is empty when HEAD equals TAIL. BASE and
 SIZE may be changed only while the ring is disabled and empty. Disabling a
 ring stops fetching, and jobs already fetched complete.
 
-A decode job is fetched when its descriptor read is issued, and FETCH moves
-past it in that cycle. The block fetches queued jobs while the jobs ahead of
+A decode job is fetched when its descriptor read is issued inside the block,
+which can be many cycles before its AR transfer, and FETCH moves past it in
+that cycle. The block fetches queued jobs while the jobs ahead of
 them are still being fetched, loaded or decoded, so that a job's descriptor,
 first list entries and tables are read before the job ahead issues its last
 token. At most eight decode jobs are fetched and not yet done with their
@@ -213,10 +224,10 @@ are compared as signed 8-bit differences (Section 7.2).
 The DEF registers hold job defaults. A descriptor defers to them by its flags
 (Section 5.1). All defaults are captured together when the descriptor is
 fetched, so a write to a DEF register affects every job whose descriptor is
-fetched after the write and no earlier one. A write in the cycle in which
-a descriptor read is issued does not apply to that job. Firmware that
-changes the defaults while jobs are queued waits until DEC_FETCH equals
-DEC_TAIL.
+fetched after the write and no earlier one. A write in the cycle in which a
+job's descriptor read is issued inside the block (Section 4.2) does not apply
+to that job. Firmware that changes the defaults while jobs are queued waits
+until DEC_FETCH equals DEC_TAIL.
 
 4.4 Abort
 ---------
@@ -225,9 +236,10 @@ A write to ABORT names a decode ring index. If the job in that slot has been
 queued and has not completed, it is aborted whether it is waiting, loading or
 decoding: its current and remaining candidates get the aborted status, its
 LLR packets are drained, and its job status is ABORTED. If the slot holds no
-outstanding job, the abort is ignored and the abort-missed cause is set. When
-an abort and the completion of the named job meet in one cycle, the
-completion wins and the abort is reported as missed.
+outstanding job, the abort is ignored and the abort-missed cause is set. For
+an abort, a job has completed from the cycle in which its status word write
+is sent, so an abort that arrives in that cycle or between it and the write's
+response is reported as missed.
 
 A job that is fetched ahead is aborted the same way. If none of its tokens
 has been issued, it issues none, takes no bank and no combining read, and
@@ -293,15 +305,16 @@ BUS_ERROR status                     Undefined, as the write-back may have
 ===================================  =========================================
 
 The status word of an aborted job has the ABORTED status, and its
-candidates-completed field counts the records written, which is the
-candidate count of the descriptor whether or not the job had issued a
-token. The field is not defined when the abort met the failure of the
-job's list read and gave the ABORTED status, because a candidate without
-an entry gets no record. The first-failing-candidate field of an ABORTED
-status word is not defined. Each aborted record adds one to CNT_ABORTED and
-to no other counter, also when the candidate's decode had started or its
-buffer was written back, and each candidate that completed ahead of the
-first aborted one adds to the counters of its own status.
+candidates-completed field counts the records written, which is the candidate
+count of the descriptor, less any candidate whose result address fails its
+check (Section 9), whether or not the job had issued a token. The field is not
+defined when the abort met the failure of the job's list read and gave the
+ABORTED status, because a candidate without an entry gets no record. The
+first-failing-candidate field of an ABORTED status word is not defined. Each
+aborted record adds one to CNT_ABORTED and to no other counter, also when the
+candidate's decode had started or its buffer was written back, and each
+candidate that completed ahead of the first aborted one adds to the counters
+of its own status.
 
 4.5 Interrupt
 -------------
@@ -433,7 +446,9 @@ Word  Bits     Field
 Payload bit i is bit i mod 8 of byte i/8. The payload is written in whole
 16-byte beats, and bits past K - c in the last beat are zero. A candidate
 without a payload (every status but CRC pass and CRC fail) writes only the
-record.
+record. A record with the MALFORMED, BUS_ERROR, LENGTH or FRAMING status
+holds zero in the selected list position, path metric and normalization
+offset.
 
 5.6 Job status word
 -------------------
@@ -451,6 +466,8 @@ Word  Bits     Field
 1     [6:0]    Candidates completed, the records written (Section 4.4)
 2, 3           Reserved
 ====  =======  ============================================================
+
+The status word of an encode job has zero in both candidate fields.
 
 5.7 Encode descriptor
 ---------------------
@@ -529,9 +546,12 @@ the job tag (TUSER[8:1]). Every other beat has TUSER[0] low.
 7.2 Binding packets to jobs
 ---------------------------
 
-At the start of every job, and after reset, beats are discarded until a
-marked beat. A marked beat is compared with the expected job's tag as the
-signed 8-bit difference d = tag - expected.
+At the start of every job, beats are discarded until a marked beat. Beats are
+discarded only while a candidate waits for its packet in the receive stage
+(Section 7.3), so beats that arrive after reset or between jobs wait in the
+buffer until the next job's first candidate reaches that stage. A marked beat
+is compared with the expected job's tag as the signed 8-bit difference
+d = tag - expected.
 
 - With d = 0 the beat starts the job's first packet.
 - With d < 0 the beat belongs to an earlier, failed or aborted job, and it
@@ -553,11 +573,15 @@ are discarded at the next job's start.
 --------------------
 
 The LLR stream enters through a two-beat buffer, and ``s_llr_tready_o`` is
-low exactly while that buffer is full. The buffer fills when the front end
-takes no beat from it. Inside a packet the front end takes one beat per cycle
-for N of 512 and above, and at least N/32 LLRs per cycle below that, because
-a beat that places two LLRs in one bank lane takes one cycle per LLR of that
-lane. Discarded beats are taken at one per cycle.
+low in reset, in the first cycle after the internal reset ends (Section 2)
+and while that buffer is full. The buffer fills when the front end takes no
+beat from it. Inside a packet the front end takes one beat per cycle for N of 512
+and above, and at least N/32 LLRs per cycle below that, because a beat that
+places two LLRs in one bank lane takes one cycle per LLR of that lane. The
+last beat of a packet below N = 512 can take its cycles after that packet,
+so the first beats of the next packet can wait up to 512/N cycles.
+Discarded beats are taken at one per cycle while a candidate is in the
+receive stage (Section 7.2).
 
 Candidates pass the front end in list order through three stages. The
 prepare stage holds up to two candidates. It takes a token from the job
@@ -762,8 +786,22 @@ job start. The job status word counts the records written.
 A candidate entry fails its checks when log2 N is outside 5 to 10, K is not
 in CRC length + 1 to N, E is 0 or above 8,192, the mode is 3, E < N in
 repetition mode, E > N in puncture or shorten mode, an address has bits set
-above bit 39 or below bit 4, the frozen set's non-frozen count is not K, or
-the map is not a permutation. A descriptor fails its checks when the
+above bit 39 or below bit 4 (the combining buffer address only when a
+combining flag is set), the frozen set's non-frozen count is not K, or the
+map is not a permutation. A candidate whose result address fails the check
+gets no record, is left out of the status word's candidates-completed count,
+and is counted in CNT_ERRORS. A descriptor fails its checks when the
 candidate count is 0 or above 64, log2 M is 3, q is 0 or above 2^M, the CRC
 length is above 32, or the list address is misaligned. These checks use the
 values after the defaults are applied.
+
+An encode descriptor gets the DESC_FORMAT status when log2 N is outside 5 to
+10, the CRC length is above 32, K is not in CRC length + 1 to N, E is 0 or
+above 8,192, the mode is 3, E is out of range against N by mode as for an
+entry, or a table address is not 16-byte aligned. It gets the ENC_TABLE
+status when a table read fails or a table fails its check, as for an entry.
+
+The reduced capacity (``CFY_REDUCED``, N up to 256 and L up to 4) refuses
+the larger sizes. A decode descriptor with log2 L = 3 gets DESC_FORMAT, a
+decode entry with log2 N above 8 gets MALFORMED, and an encode descriptor
+with log2 N above 8 gets DESC_FORMAT.
