@@ -73,9 +73,9 @@ Shorten     E ≤ N               e
 ==========  ==================  ====================================
 
 Each codeword position holds a 10-bit accumulator in [-511, 511]. It starts
-at zero, or at the stored combining value (Section 3.4). Every received LLR is
-added to its position in order of increasing e, and each addition saturates
-to [-511, 511].
+at zero, or at the stored combining value (Section 3.4). Every received LLR,
+clamped as in Section 3.1, is added to its position in order of increasing
+e, and each addition saturates to [-511, 511].
 
 3.3 Shift to the channel width
 ------------------------------
@@ -98,15 +98,15 @@ accumulators after the whole reception are written back, sign-extended to 16
 bits. A position that no LLR reaches is written back with its accumulator
 (the stored value, or zero), not with the fill value of Section 3.3.
 
-The write-back takes place only after a packet of exactly E LLRs with no
-error, and an abort of the job stops it only before it starts. Once started
-it always completes, also when the job is aborted meanwhile, so an abort
-never leaves a buffer partly written. The combining flag of the result
-record is set exactly when the write-back was made and each of its bursts
-had an OKAY response, whatever the candidate's status. A candidate aborted
-after its write-back started therefore carries the flag with the aborted
-status. What firmware can rely on after an abort is given in Interface,
-Section 4.4.
+The write-back takes place only after a packet of exactly E LLRs, with no
+error of the packet or the candidate, and an abort of the job stops it only
+before it starts. Once started it always completes, also when the job is
+aborted meanwhile, so an abort never leaves a buffer partly written. The
+combining flag of the result record is set exactly when the write-back was
+made and each of its bursts had an OKAY response, whatever the candidate's
+status. A candidate aborted after its write-back started therefore carries
+the flag with the aborted status. What firmware can rely on after an abort
+is given in Interface, Section 4.4.
 
 3.5 Level-1 pre-computation
 ---------------------------
