@@ -23,9 +23,9 @@ is held stable while valid is asserted and ready is low.
 
 The RAMs sit behind three wrappers in ``rtl/common``. ``cfy_ram_1p`` is
 written when ``req_i`` and ``we_i`` are high at an edge, and gives the read
-data on ``rdata_o`` in the cycle after the edge that takes a read request,
-and in that cycle only, as only its flop build holds the data longer. It is
-in the shipped file list and linted alone, but no unit instantiates it.
+data on ``rdata_o`` in the cycle after the edge that takes a read request.
+The data is defined in that cycle only. It is in the shipped file list and
+linted alone, but no unit instantiates it.
 ``cfy_ram_1r1w`` is written when ``we_i`` is high at an edge, and gives the
 read data in the cycle after the edge at which ``re_i`` is high, the old
 data when that edge also writes the address. ``cfy_lane_ram`` is built from
