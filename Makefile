@@ -20,6 +20,8 @@ TOP := cfy_top
 TOP_F := rtl/cfy_top.f
 COMMON_F := rtl/common.f
 WAIVERS := syn/lint_waivers.vlt
+# Extra waivers for a module linted as the top
+WAIVERS_ALONE := syn/lint_waivers_alone.vlt
 
 # Extra defines for lint and elaboration (CFY_DEFINES=CFY_REDUCED checks the
 # reduced configuration).
@@ -97,11 +99,11 @@ lint-top:
 lint-common: $(MACRO_STUBS)
 	@fail=0; \
 	for v in $(COMMON_VARIANTS); do $(SPLIT_VARIANT); \
-	  $(VLT_LINT) -f $(COMMON_F) --top-module $$top $$vg || { echo "lint-common: FAIL verilator $$v"; fail=1; }; \
+	  $(VLT_LINT) $(WAIVERS_ALONE) -f $(COMMON_F) --top-module $$top $$vg || { echo "lint-common: FAIL verilator $$v"; fail=1; }; \
 	  $(SLANG_LINT) -f $(COMMON_F) --top $$top $$sg || { echo "lint-common: FAIL slang $$v"; fail=1; }; \
 	done; \
 	for v in $(MACRO_VARIANTS); do $(SPLIT_VARIANT); \
-	  $(VLT_LINT) +define+CFY_ASAP7_MACROS -f $(COMMON_F) $(MACRO_STUBS) --top-module $$top $$vg \
+	  $(VLT_LINT) $(WAIVERS_ALONE) +define+CFY_ASAP7_MACROS -f $(COMMON_F) $(MACRO_STUBS) --top-module $$top $$vg \
 	    || { echo "lint-common: FAIL verilator CFY_ASAP7_MACROS $$v"; fail=1; }; \
 	  $(SLANG_LINT) -DCFY_ASAP7_MACROS -f $(COMMON_F) $(MACRO_STUBS) --top $$top $$sg \
 	    || { echo "lint-common: FAIL slang CFY_ASAP7_MACROS $$v"; fail=1; }; \

@@ -45,7 +45,7 @@ mkdir -p "$obj"
     +define+CFY_ASSERT_ON \
     --top-module "$top" --prefix Vdut -Mdir "$obj" -o "V$name" \
     "${cflags[@]}" \
-    syn/lint_waivers.vlt -f "$filelist" "${vargs[@]}"
+    syn/lint_waivers.vlt syn/lint_waivers_alone.vlt -f "$filelist" "${vargs[@]}"
 ) 9>"$obj.lock"
 
 [[ ${CFY_BUILD_ONLY:-0} == 1 ]] && exit 0
