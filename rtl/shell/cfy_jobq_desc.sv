@@ -135,6 +135,7 @@ module cfy_jobq_desc
   logic                        fetch_want;
   logic                        fetch_take;
   logic                        desc_sel;
+  logic                        desc_hold_q;
   logic                        list_hold_q;
   logic                        info_take;
   logic                        free_take;
@@ -150,7 +151,7 @@ module cfy_jobq_desc
 
   assign size_mask  = RING_IDX_W'((1 << ring_i.size_log2) - 1);
   assign fetch_want = ring_i.enable && fetch_q != ring_i.tail && !valid_q[alloc_q];
-  assign desc_sel   = fetch_want && !list_hold_q;
+  assign desc_sel   = desc_hold_q || (fetch_want && !list_hold_q);
   assign fetch_take = desc_sel && kind_ready && rd_req_ready_i;
 
   // A job with a descriptor error is done with its tokens when the list
@@ -354,11 +355,17 @@ module cfy_jobq_desc
                       (!list_active_q || (list_take && req_left_q == CAND_CNT_W'(1)));
   assign list_take = list_active_q && !desc_sel && kind_ready && rd_req_ready_i;
 
-  // A descriptor read goes ahead of the list, except past a list request
-  // that is already presented.
+  // A request that the read port has not taken is presented again in the
+  // next cycle, whatever the ring enable or TAIL do. A descriptor read
+  // otherwise goes ahead of the list.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) list_hold_q <= 1'b0;
-    else list_hold_q <= list_active_q && !desc_sel && kind_ready && !rd_req_ready_i;
+    if (!rst_ni) begin
+      desc_hold_q <= 1'b0;
+      list_hold_q <= 1'b0;
+    end else begin
+      desc_hold_q <= desc_sel && kind_ready && !rd_req_ready_i;
+      list_hold_q <= list_active_q && !desc_sel && kind_ready && !rd_req_ready_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -560,7 +567,7 @@ module cfy_jobq_desc
   assign ent_ahead_o      = ahead_hold_q;
   assign ent_place_o      = place_hold_q;
 
-  assign busy_o           = |valid_q || list_active_q || kind_valid || ent_full_q;
+  assign busy_o           = |valid_q || desc_hold_q || list_active_q || kind_valid || ent_full_q;
 
   // ==========================================================================
   // Checks
@@ -579,7 +586,10 @@ module cfy_jobq_desc
       tok_done_i && (!valid_q[tok_place_i] || done_q[tok_place_i] || !handed_q[tok_place_i]))
   `CFY_ASSERT_NEVER(a_tok_done_error, tok_done_i && place_q[tok_place_i].status != JST_OK)
   `CFY_ASSERT_NEVER(a_kind_lost, (fetch_take || list_take) && !kind_ready)
+  `CFY_ASSERT_STABLE_HS(a_req_hs, rd_req_valid_o, rd_req_ready_i, {desc_sel, rd_req_addr_o,
+                                                                   rd_req_beats_o})
   `CFY_COVER(c_desc_beside_list, desc_beat && list_active_q)
+  `CFY_COVER(c_desc_held_off, fetch_take && desc_hold_q && !ring_i.enable)
   `CFY_COVER(c_fetch_ahead, fetch_take && pending != '0)
   `CFY_COVER(c_desc_overlap, fetch_take && (valid_q & ~checked_q) != '0)
   `CFY_COVER(c_places_full, fetch_take && (pending | alloc_onehot) == '1)

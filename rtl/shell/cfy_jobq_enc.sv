@@ -83,6 +83,8 @@ module cfy_jobq_enc
   logic        [    RING_IDX_W-1:0] slot_q;
   logic        [         TAG_W-1:0] tag_q;
   logic        [    RING_IDX_W-1:0] size_mask;
+  logic                             desc_want;
+  logic                             desc_hold_q;
   logic                             desc_beat_q;
   logic                             error_q;
   job_status_e                      status_q;
@@ -144,8 +146,10 @@ module cfy_jobq_enc
   logic                           push_take;
   logic                           info_push;
 
-  assign fetch_take = state_q == F_IDLE && ring_i.enable && fetch_q != ring_i.tail &&
-                      rd_req_ready_i;
+  // A descriptor request that the read port has not taken is presented
+  // again in the next cycle, whatever the ring enable or TAIL do.
+  assign desc_want = desc_hold_q || (ring_i.enable && fetch_q != ring_i.tail);
+  assign fetch_take = state_q == F_IDLE && desc_want && rd_req_ready_i;
   assign map_beat = state_q == F_MAP && rd_valid_i;
   assign frozen_beat = state_q == F_FROZEN && rd_valid_i;
   assign rd_ready_o = state_q inside {F_DESC, F_MAP, F_FROZEN};
@@ -191,6 +195,7 @@ module cfy_jobq_enc
       state_q       <= F_IDLE;
       fetch_q       <= '0;
       seq_q         <= '0;
+      desc_hold_q   <= 1'b0;
       slot_q        <= '0;
       tag_q         <= '0;
       desc_beat_q   <= 1'b0;
@@ -205,6 +210,7 @@ module cfy_jobq_enc
       job_valid_q   <= 1'b0;
     end else begin
       chunk_valid_q <= frozen_beat;
+      desc_hold_q   <= state_q == F_IDLE && desc_want && !rd_req_ready_i;
       if (frozen_beat) chunk_q <= chunk_ones;
       if (chunk_valid_q) begin
         ones_q <= ones_q + chunk_sum;
@@ -317,7 +323,7 @@ module cfy_jobq_enc
     rd_req_beats_o = '0;
     case (state_q)
       F_IDLE: begin
-        rd_req_valid_o = ring_i.enable && fetch_q != ring_i.tail;
+        rd_req_valid_o = desc_want;
         rd_req_addr_o  = ring_i.base + AXI_ADDR_W'({fetch_q, {SLOT_LSB{1'b0}}});
         rd_req_beats_o = 9'(DESC_BEATS);
       end
@@ -437,7 +443,7 @@ module cfy_jobq_enc
   assign state_o.head  = head_q;
   assign state_o.fetch = fetch_q;
   assign state_o.seq   = seq_q;
-  assign busy_o        = state_q != F_IDLE || head_q != fetch_q;
+  assign busy_o        = state_q != F_IDLE || desc_hold_q || head_q != fetch_q;
 
   // ==========================================================================
   // Checks
@@ -454,6 +460,8 @@ module cfy_jobq_enc
   `CFY_ASSERT_NEVER(a_done_tag, done_take && done_i.tag != info_head[STATUS_W+:TAG_W])
   `CFY_ASSERT_NEVER(a_ftab_busy, ftab_wr_valid_o && pending_q != '0)
   `CFY_ASSERT_NEVER(a_push_untracked, push_take && pending_q == '0)
+  `CFY_ASSERT_STABLE_HS(a_req_hs, rd_req_valid_o, rd_req_ready_i, {state_q, rd_req_addr_o,
+                                                                   rd_req_beats_o})
   `CFY_ASSERT_KNOWN(a_ctrl_known, {state_q, comp_q, rd_req_valid_o, job_valid_o, stat_valid_o})
 
 endmodule
