@@ -179,7 +179,8 @@ module cfy_jobq_desc
       fetch_q   <= '0;
       seq_q     <= '0;
     end else begin
-      done_q <= done_q | done_set;
+      done_q  <= done_q | done_set;
+      fetch_q <= fetch_q & size_mask;
       if (chk_valid_q) checked_q[chk_place_q] <= 1'b1;
       if (info_take) begin
         handed_q[info_q] <= 1'b1;
@@ -203,7 +204,7 @@ module cfy_jobq_desc
     end
   end
 
-  assign fetch_o = fetch_q;
+  assign fetch_o = fetch_q & size_mask;
   assign seq_o   = seq_q;
 
   // ==========================================================================
@@ -588,6 +589,8 @@ module cfy_jobq_desc
   `CFY_ASSERT_NEVER(a_kind_lost, (fetch_take || list_take) && !kind_ready)
   `CFY_ASSERT_STABLE_HS(a_req_hs, rd_req_valid_o, rd_req_ready_i, {desc_sel, rd_req_addr_o,
                                                                    rd_req_beats_o})
+  `CFY_ASSERT(a_fetch_range, $stable(ring_i.size_log2) |-> (fetch_q & ~size_mask) == '0)
+  `CFY_ASSERT_NEVER(a_desc_outside, fetch_take && (fetch_q & ~size_mask) != '0)
   `CFY_COVER(c_desc_beside_list, desc_beat && list_active_q)
   `CFY_COVER(c_desc_held_off, fetch_take && desc_hold_q && !ring_i.enable)
   `CFY_COVER(c_fetch_ahead, fetch_take && pending != '0)

@@ -256,15 +256,18 @@ module cfy_jobq_done
   assign dec_mask     = RING_IDX_W'((1 << dec_ring_i.size_log2) - 1);
   assign dec_complete = wr_done_valid_i && !fl_ring;
 
+  // held below the slot count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
     end else if (dec_complete) begin
       head_q <= (head_q + 1'b1) & dec_mask;
+    end else begin
+      head_q <= head_q & dec_mask;
     end
   end
 
-  assign dec_head_o = head_q;
+  assign dec_head_o = head_q & dec_mask;
   assign enc_done_o = wr_done_valid_i && fl_ring;
 
   // ==========================================================================
@@ -375,7 +378,9 @@ module cfy_jobq_done
   `CFY_ASSERT_NEVER(a_done_unexpected, wr_done_valid_i && !flight_valid)
   `CFY_ASSERT_NEVER(a_complete_order, dec_complete && fl_slot != head_q)
   `CFY_ASSERT_NEVER(a_final_aborted, abort_take && final_q[abort_req_index_i])
-  `CFY_ASSERT_STABLE_HS(a_req_hs, wr_req_valid_o, wr_req_ready_i, wr_req_addr_o)
+  `CFY_ASSERT_STABLE_HS(a_req_hs, wr_req_valid_o, wr_req_ready_i, {wr_req_addr_o, wr_req_beats_o})
+  `CFY_ASSERT(a_head_range, $stable(dec_ring_i.size_log2) |-> (head_q & ~dec_mask) == '0)
+  `CFY_ASSERT_NEVER(a_stat_outside, dec_send && (head_slot & ~dec_mask) != '0)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {job_ready_o, wr_req_valid_o, wr_valid_o, abort_valid_o,
                                    ev_dec_done_o, ev_enc_done_o})
 

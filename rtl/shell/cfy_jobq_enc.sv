@@ -211,6 +211,7 @@ module cfy_jobq_enc
     end else begin
       chunk_valid_q <= frozen_beat;
       desc_hold_q   <= state_q == F_IDLE && desc_want && !rd_req_ready_i;
+      fetch_q       <= fetch_q & size_mask;
       if (frozen_beat) chunk_q <= chunk_ones;
       if (chunk_valid_q) begin
         ones_q <= ones_q + chunk_sum;
@@ -412,6 +413,7 @@ module cfy_jobq_enc
       comp_status_q <= JST_OK;
       head_q        <= '0;
     end else begin
+      head_q <= head_q & size_mask;
       case (comp_q)
         C_IDLE: begin
           if (done_take) begin
@@ -440,8 +442,8 @@ module cfy_jobq_enc
   assign stat_tag_o    = comp_tag_q;
   assign stat_status_o = comp_status_q;
 
-  assign state_o.head  = head_q;
-  assign state_o.fetch = fetch_q;
+  assign state_o.head  = head_q & size_mask;
+  assign state_o.fetch = fetch_q & size_mask;
   assign state_o.seq   = seq_q;
   assign busy_o        = state_q != F_IDLE || desc_hold_q || head_q != fetch_q;
 
@@ -462,6 +464,10 @@ module cfy_jobq_enc
   `CFY_ASSERT_NEVER(a_push_untracked, push_take && pending_q == '0)
   `CFY_ASSERT_STABLE_HS(a_req_hs, rd_req_valid_o, rd_req_ready_i, {state_q, rd_req_addr_o,
                                                                    rd_req_beats_o})
+  `CFY_ASSERT(a_fetch_range, $stable(ring_i.size_log2) |-> (fetch_q & ~size_mask) == '0)
+  `CFY_ASSERT(a_head_range, $stable(ring_i.size_log2) |-> (head_q & ~size_mask) == '0)
+  `CFY_ASSERT_NEVER(a_desc_outside, fetch_take && (fetch_q & ~size_mask) != '0)
+  `CFY_ASSERT_NEVER(a_stat_outside, stat_valid_o && (stat_slot_o & ~size_mask) != '0)
   `CFY_ASSERT_KNOWN(a_ctrl_known, {state_q, comp_q, rd_req_valid_o, job_valid_o, stat_valid_o})
 
 endmodule

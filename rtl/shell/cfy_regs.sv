@@ -103,6 +103,8 @@ module cfy_regs
   logic [           BASE_HI_W-1:0] enc_base_hi_q;
   logic [         RING_SIZE_W-1:0] enc_size_q;
   logic [          RING_IDX_W-1:0] enc_tail_q;
+  logic [          RING_IDX_W-1:0] dec_mask;
+  logic [          RING_IDX_W-1:0] enc_mask;
   logic                            size_ok;
 
   // A SIZE value outside 1 to 6 is refused with PSLVERR.
@@ -116,24 +118,37 @@ module cfy_regs
       dec_base_lo_q <= '0;
       dec_base_hi_q <= '0;
       dec_size_q    <= RING_SIZE_W'(1);
-      dec_tail_q    <= '0;
       enc_base_lo_q <= '0;
       enc_base_hi_q <= '0;
       enc_size_q    <= RING_SIZE_W'(1);
-      enc_tail_q    <= '0;
     end else if (wr) begin
       case (paddr_i)
         REG_CTRL:        ctrl_q <= write_merged[CTRL_W-1:0];
         REG_DEC_BASE_LO: dec_base_lo_q <= write_merged[APB_DATA_W-1:BASE_LO_LSB];
         REG_DEC_BASE_HI: dec_base_hi_q <= write_merged[BASE_HI_W-1:0];
         REG_DEC_SIZE:    if (size_ok) dec_size_q <= write_merged[RING_SIZE_W-1:0];
-        REG_DEC_TAIL:    dec_tail_q <= write_merged[RING_IDX_W-1:0];
         REG_ENC_BASE_LO: enc_base_lo_q <= write_merged[APB_DATA_W-1:BASE_LO_LSB];
         REG_ENC_BASE_HI: enc_base_hi_q <= write_merged[BASE_HI_W-1:0];
         REG_ENC_SIZE:    if (size_ok) enc_size_q <= write_merged[RING_SIZE_W-1:0];
-        REG_ENC_TAIL:    enc_tail_q <= write_merged[RING_IDX_W-1:0];
         default:         ;
       endcase
+    end
+  end
+
+  // Each tail is held below its ring's slot count. A TAIL write keeps its
+  // value modulo the count, and a SIZE write reduces TAIL in the next cycle.
+  assign dec_mask = RING_IDX_W'((1 << dec_size_q) - 1);
+  assign enc_mask = RING_IDX_W'((1 << enc_size_q) - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_tail_q <= '0;
+      enc_tail_q <= '0;
+    end else begin
+      if (wr && paddr_i == REG_DEC_TAIL) dec_tail_q <= write_merged[RING_IDX_W-1:0] & dec_mask;
+      else dec_tail_q <= dec_tail_q & dec_mask;
+      if (wr && paddr_i == REG_ENC_TAIL) enc_tail_q <= write_merged[RING_IDX_W-1:0] & enc_mask;
+      else enc_tail_q <= enc_tail_q & enc_mask;
     end
   end
 
@@ -385,6 +400,8 @@ module cfy_regs
   `CFY_ASSERT(a_pready_up, pready_o)
   `CFY_ASSERT(a_irq_level, irq_o == |(irq_status_q & irq_enable_q))
   `CFY_ASSERT(a_abort_pulse, abort_valid_o |=> !abort_valid_o || $past(wr))
+  `CFY_ASSERT(a_dec_tail_range, $stable(dec_size_q) |-> (dec_tail_q & ~dec_mask) == '0)
+  `CFY_ASSERT(a_enc_tail_range, $stable(enc_size_q) |-> (enc_tail_q & ~enc_mask) == '0)
   `CFY_ASSERT_NEVER(a_job_error_alone,
                     events_i.job_error && !(events_i.dec_job_done || events_i.enc_job_done))
   `CFY_ASSERT_NEVER(a_done_both, events_i.dec_job_done && events_i.enc_job_done)
