@@ -185,6 +185,11 @@ int main(int argc, char** argv) {
   // RW fields with byte strobes
   // ==========================================================================
 
+  // TAIL keeps its value modulo the slot count, so both rings are set to 64
+  // slots for the full six bits.
+  wr(0x028, 6);
+  wr(0x048, 6);
+
   std::map<uint32_t, uint32_t> shadow;
   for (auto& g : regs)
     if (g.rw_mask) shadow[g.addr] = g.reset;
@@ -245,6 +250,8 @@ int main(int argc, char** argv) {
   // Ring SIZE range
   // ==========================================================================
 
+  wr(0x028, 1);
+  wr(0x048, 1);
   // ring_cfg_t, LSB first: tail[5:0] size[8:6] base[48:9] enable[49]
   auto size_out = [&](uint32_t a) {
     return (unsigned)(((a == 0x028 ? top->dec_ring_o : top->enc_ring_o) >> 6) & 7);
@@ -280,6 +287,63 @@ int main(int argc, char** argv) {
     TB_CHECK(!err_read.err && err_read.data == 4, "%03x read after a refused write", a);
   }
   TB_CHECK(rd(0x028) == 4 && rd(0x048) == 4, "one SIZE write changed the other ring");
+
+  // ==========================================================================
+  // TAIL after SIZE and TAIL writes
+  // ==========================================================================
+
+  // A SIZE write leaves TAIL at its value modulo the new slot count, and a
+  // TAIL write keeps the written field modulo the slot count.
+  auto tail_out = [&](uint32_t a) {
+    return (unsigned)((a == 0x030 ? top->dec_ring_o : top->enc_ring_o) & 0x3F);
+  };
+  for (uint32_t a : {0x028u, 0x048u}) {
+    const uint32_t tail_addr = a + 8;
+    const uint32_t other_tail = a == 0x028 ? 0x050 : 0x030;
+    const unsigned other = rd(other_tail);
+    wr(a, 6);
+    wr(tail_addr, 41);
+    TB_CHECK(rd(tail_addr) == 41, "%03x reads %u after a write of 41", tail_addr, rd(tail_addr));
+    wr(a, 3);
+    TB_CHECK(rd(tail_addr) == 1 && tail_out(tail_addr) == 1,
+             "%03x reads %u, output %u, after SIZE 6 to 3 at 41", tail_addr, rd(tail_addr),
+             tail_out(tail_addr));
+    wr(tail_addr, 2);
+    TB_CHECK(rd(tail_addr) == 2, "%03x after a write of 2 at SIZE 3", tail_addr);
+    wr(tail_addr, 0xFFFFFFFF);
+    TB_CHECK(rd(tail_addr) == 7, "%03x reads %u after a write of ones at SIZE 3", tail_addr,
+             rd(tail_addr));
+    wr(a, 6);
+    TB_CHECK(rd(tail_addr) == 7, "%03x changed by SIZE 3 to 6", tail_addr);
+
+    unsigned size = 6, tail = 7;
+    for (int n = 0; n < 400; n++) {
+      uint32_t v = (uint32_t)r.bits(32);
+      unsigned strb = (unsigned)r.bits(4);
+      if (r.chance(50)) {
+        if (r.chance(70)) v = (v & ~7u) | (1 + (unsigned)r.below(6));
+        Resp w = apb(true, a, v, strb);
+        unsigned field = v & 7;
+        bool bad = (strb & 1) && (field == 0 || field == 7);
+        TB_CHECK(w.err == bad, "%03x write of %u with strobes %x: PSLVERR %d", a, field, strb,
+                 w.err);
+        if ((strb & 1) && !bad) size = field;
+        tail &= (1u << size) - 1;
+      } else {
+        Resp w = apb(true, tail_addr, v, strb);
+        TB_CHECK(!w.err, "slave error on a TAIL write");
+        if (strb & 1) tail = v & 0x3F & ((1u << size) - 1);
+      }
+      TB_CHECK(rd(a) == size, "%03x reads %u, expected %u", a, rd(a), size);
+      TB_CHECK(rd(tail_addr) == tail, "%03x reads %u, expected %u at SIZE %u", tail_addr,
+               rd(tail_addr), tail, size);
+      TB_CHECK(tail_out(tail_addr) == tail, "%03x output %u, expected %u", tail_addr,
+               tail_out(tail_addr), tail);
+    }
+    TB_CHECK(rd(other_tail) == other, "%03x changed by the other ring", other_tail);
+  }
+  wr(0x028, 4);
+  wr(0x048, 4);
 
   // read-only registers ignore writes and follow their inputs
   top->dec_state_i = (5u << 14) | (9u << 8) | 0xA7;
