@@ -32,6 +32,9 @@ constexpr u64 RESULT_BASE = 0x0004000000ULL;
 constexpr u64 COMB_BASE = 0x0005000000ULL;
 unsigned RING_LOG2 = 3;  // +ring_log2
 unsigned RING_SLOTS = 1u << RING_LOG2;
+// Ring bases, within the regions from DEC_BASE and ENC_BASE
+u64 dec_base = DEC_BASE;
+u64 enc_base = ENC_BASE;
 
 // Decode jobs the job queue holds fetched and not done with their tokens
 // (+flight, for a build with another count)
@@ -99,6 +102,7 @@ struct Cand {
 
 struct Job {
   unsigned number, slot;
+  u64 base = DEC_BASE;
   bool desc_error = false;
   bool format_bad = false;
   unsigned count;
@@ -262,7 +266,7 @@ void build_job(Job& j, bool allow_errors) {
   }
 
   // descriptor
-  u64 slot_addr = DEC_BASE + (u64)j.slot * 64;
+  u64 slot_addr = j.base + (u64)j.slot * 64;
   u32 w0 = (count_field & 0x7F) | (j.l_log2 & 3) << 8 | (j.m_log2 & 3) << 10 | (j.q & 31) << 12 |
            (j.crc_len & 63) << 17 | (j.flags & 7) << 24 | (j.fast & 15) << 27 |
            (u32)j.fast_default << 31;
@@ -469,6 +473,14 @@ int main(int argc, char** argv) {
   bool ahead_error = tb::plusarg_u64(*ctx, "ahead_error", 0) != 0;
   bool directed = rewrite || ahead_abort || ahead_error;
   if (directed) errors = false, aborts = false;
+  // Resize: once the given numbers of decode and encode jobs are queued,
+  // both rings drain, are disabled, take SIZE resize_log2 and a new base,
+  // and are enabled again. Toggle: each ring is disabled now and then for
+  // up to 20 cycles while jobs are queued.
+  unsigned resize_jobs = (unsigned)tb::plusarg_u64(*ctx, "resize", 0);
+  unsigned resize_enc = (unsigned)tb::plusarg_u64(*ctx, "resize_enc", resize_jobs);
+  unsigned resize_log2 = (unsigned)tb::plusarg_u64(*ctx, "resize_log2", 1);
+  bool toggle = tb::plusarg_u64(*ctx, "toggle", 0) != 0;
   // Job sizes in turn (+sizes=1,2,32), each candidate with its own tables,
   // and every job queued as soon as a slot is free
   if (const char* arg = ctx->commandArgsPlusMatch("sizes=")) {
@@ -489,9 +501,10 @@ int main(int argc, char** argv) {
   bad_perm_map = make_map(1);
   err_map = make_map(2);
 
-  // encode jobs are generated up front, their slots are not reused
+  // encode jobs are generated up front and take their slots when queued
   struct EncJob {
-    unsigned slot, n_log2, k, e, mode, crc_len;
+    unsigned slot = 0, n_log2, k, e, mode, crc_len;
+    u64 base = ENC_BASE;
     bool format_bad = false, table_bad = false;
     int table = -1, map = -1;
     int done_status = J_OK;
@@ -500,7 +513,6 @@ int main(int argc, char** argv) {
   std::vector<EncJob> enc_jobs;
   for (unsigned i = 0; i < nenc; i++) {
     EncJob ej;
-    ej.slot = i % RING_SLOTS;
     ej.n_log2 = 5 + r.below(6);
     unsigned n = 1u << ej.n_log2;
     ej.crc_len = r.below(std::min<unsigned>(n, 33));
@@ -706,7 +718,7 @@ int main(int argc, char** argv) {
 
   // The status word of a job, read when HEAD passes its slot
   auto check_word = [&](const Job& j) {
-    u64 sa = DEC_BASE + 64ULL * j.slot + 48;
+    u64 sa = j.base + 64ULL * j.slot + 48;
     if (mem.wr_error.count(sa)) return;
     u32 w0 = mem.rd32(sa), w1 = mem.rd32(sa + 4);
     unsigned status = j.aborted ? J_ABORTED : j.status;
@@ -720,6 +732,16 @@ int main(int argc, char** argv) {
   unsigned frozen_reads = 0, map_reads = 0, ahead_aborts = 0, late_aborts = 0;
   std::deque<int> abort_targets;
   unsigned status_next = 0;  // ring slot of the next decode status word
+  unsigned desc_next = 0, enc_desc_next = 0, enc_status_next = 0, enc_fetch_seen = 0;
+  // Resize phases: 0 queuing, 1 draining, 2 disabled, 3 done or not asked for
+  int resize_phase = resize_jobs != 0 ? 0 : 3;
+  u64 resize_cycle = 0;
+  unsigned resize_from = RING_LOG2, resize_dec_at = 0, resize_enc_at = 0;
+  resize_enc = std::min(resize_enc, nenc);
+  // Cycles left disabled, and fetches seen while disabled
+  unsigned dec_off = 0, enc_off = 0;
+  unsigned dec_off_fetches = 0, enc_off_fetches = 0, dec_late = 0, enc_late = 0;
+  bool dec_on = true, enc_on = true;
   u64 limit = 400000 + 20000ULL * njobs;
   u64 finish_at = 0;
   auto stall_ok = [&]() { return !r.chance(stall); };
@@ -755,11 +777,64 @@ int main(int argc, char** argv) {
     // Ring doorbells
     // ------------------------------------------------------------------------
     unsigned head = top->dec_head_o;
+
+    // A SIZE write leaves HEAD, TAIL and FETCH at their values modulo the
+    // new slot count, and the job tags count on.
+    bool dec_gate = resize_phase < 3 && next_job >= resize_jobs;
+    bool enc_gate = resize_phase < 3 && enc_next >= resize_enc;
+    if (resize_phase == 0 && dec_gate && enc_gate) resize_phase = 1;
+    if (resize_phase == 1 && jobs_done == next_job && enc_done_jobs == enc_next &&
+        top->enc_head_o == enc_tail && !top->dec_busy_o && !top->enc_busy_o) {
+      resize_phase = 2;
+      resize_cycle = cycle;
+    }
+    if (resize_phase == 2 && cycle == resize_cycle + 4) {
+      resize_dec_at = tail;
+      resize_enc_at = enc_tail;
+      RING_LOG2 = resize_log2;
+      RING_SLOTS = 1u << RING_LOG2;
+      unsigned m = RING_SLOTS - 1;
+      tail &= m, head_seen &= m, fetch_seen &= m, status_next &= m, desc_next &= m;
+      enc_tail &= m, enc_fetch_seen &= m, enc_status_next &= m, enc_desc_next &= m;
+      slot_job.assign(RING_SLOTS, -1);
+      dec_base = DEC_BASE + 0x10000;
+      enc_base = ENC_BASE + 0x10000;
+      top->dec_size_i = RING_LOG2;
+      top->enc_size_i = RING_LOG2;
+      top->dec_base_i = dec_base;
+      top->enc_base_i = enc_base;
+      head = tail;
+    }
+    if (resize_phase == 2 && cycle == resize_cycle + 8) {
+      TB_CHECK(top->dec_head_o == head_seen && top->dec_fetch_o == fetch_seen &&
+                   top->dec_seq_o == (next_job & 0xFF),
+               "decode HEAD %u FETCH %u SEQ %u after SIZE %u to %u at %u, expected %u, %u, %u",
+               top->dec_head_o, top->dec_fetch_o, top->dec_seq_o, resize_from, RING_LOG2,
+               resize_dec_at, head_seen, fetch_seen, next_job & 0xFF);
+      TB_CHECK(top->enc_head_o == enc_tail && top->enc_fetch_o == enc_tail &&
+                   top->enc_seq_o == (enc_next & 0xFF),
+               "encode HEAD %u FETCH %u SEQ %u after SIZE %u to %u at %u, expected %u, %u, %u",
+               top->enc_head_o, top->enc_fetch_o, top->enc_seq_o, resize_from, RING_LOG2,
+               resize_enc_at, enc_tail, enc_tail, enc_next & 0xFF);
+      resize_phase = 3;
+    }
+
+    if (toggle) {
+      if (dec_off != 0) dec_off--;
+      else if (r.chance(2)) dec_off = 1 + (unsigned)r.below(20);
+      if (enc_off != 0) enc_off--;
+      else if (r.chance(2)) enc_off = 1 + (unsigned)r.below(20);
+    }
+    dec_on = resize_phase != 2 && dec_off == 0;
+    enc_on = resize_phase != 2 && enc_off == 0;
+    if (dec_on) dec_off_fetches = 0;
+    if (enc_on) enc_off_fetches = 0;
+
     unsigned outstanding = (tail - head) & (RING_SLOTS - 1);
     // A rewrite waits until the job ahead has read the table and the map,
     // and the short job of a pair is queued with the long one.
     bool queue_now = false;
-    if (next_job < njobs && outstanding < RING_SLOTS - 1) {
+    if (next_job < njobs && !dec_gate && outstanding < RING_SLOTS - 1) {
       if (rewrite) queue_now = frozen_reads >= next_job && map_reads >= next_job;
       else if (ahead_abort || ahead_error) queue_now = next_job % 2 == 1 || r.chance(10);
       else queue_now = !plus_sizes.empty() || r.chance(10);
@@ -772,6 +847,7 @@ int main(int argc, char** argv) {
         Job j;
         j.number = next_job;
         j.slot = slot;
+        j.base = dec_base;
         jobs.push_back(j);
         force_error = FE_NONE;
         shared_table_pick = shared_map_pick = -1;
@@ -797,27 +873,27 @@ int main(int argc, char** argv) {
       }
     }
     top->dec_tail_i = tail;
-    top->dec_enable_i = 1;
+    top->dec_enable_i = dec_on;
 
     unsigned enc_head = top->enc_head_o;
-    if (enc_next < nenc && ((enc_tail - enc_head) & (RING_SLOTS - 1)) < RING_SLOTS - 1 &&
-        r.chance(5)) {
+    if (enc_next < nenc && !enc_gate &&
+        ((enc_tail - enc_head) & (RING_SLOTS - 1)) < RING_SLOTS - 1 && r.chance(5)) {
       EncJob& ej = enc_jobs[enc_next];
-      if (ej.slot == enc_tail) {
-        u64 sa = ENC_BASE + 64ULL * ej.slot;
-        mem.fill(sa, 64, 0);
-        mem.wr32(sa + 0, ej.n_log2 | ej.k << 8 | ej.mode << 20 | ej.crc_len << 24);
-        mem.wr32(sa + 4, ej.e | 0x1234u << 16);
-        mem.wr32(sa + 8, 0xDEADBEEF);
-        mem.wr32(sa + 12, 0x0);
-        mem.wr64(sa + 16, tables[ej.table].addr);
-        mem.wr64(sa + 24, map_addr_of[ej.map]);
-        enc_next++;
-        enc_tail = (enc_tail + 1) & (RING_SLOTS - 1);
-      }
+      ej.slot = enc_tail;
+      ej.base = enc_base;
+      u64 sa = ej.base + 64ULL * ej.slot;
+      mem.fill(sa, 64, 0);
+      mem.wr32(sa + 0, ej.n_log2 | ej.k << 8 | ej.mode << 20 | ej.crc_len << 24);
+      mem.wr32(sa + 4, ej.e | 0x1234u << 16);
+      mem.wr32(sa + 8, 0xDEADBEEF);
+      mem.wr32(sa + 12, 0x0);
+      mem.wr64(sa + 16, tables[ej.table].addr);
+      mem.wr64(sa + 24, map_addr_of[ej.map]);
+      enc_next++;
+      enc_tail = (enc_tail + 1) & (RING_SLOTS - 1);
     }
     top->enc_tail_i = enc_tail;
-    top->enc_enable_i = 1;
+    top->enc_enable_i = enc_on;
 
     // ------------------------------------------------------------------------
     // Abort requests
@@ -863,7 +939,8 @@ int main(int argc, char** argv) {
         break;
       }
     }
-    if (aborts && !pend_abort && r.below(1000) < 3 && cycle > 200) {
+    if (aborts && !pend_abort && (resize_phase == 0 || resize_phase == 3) &&
+        r.below(1000) < 3 && cycle > 200) {
       unsigned slot = r.below(RING_SLOTS);
       top->abort_req_valid_i = 1;
       top->abort_req_index_i = slot;
@@ -1200,6 +1277,21 @@ int main(int argc, char** argv) {
       TB_CHECK(b.id <= 3, "AR id %u", b.id);
       TB_CHECK(!(b.id == 2 && cr_held),
                "combining read issued before the response of an overlapping write-back");
+      // Descriptor reads of both rings, each in its ring's fetch order
+      if (b.id == 0 && b.addr >= DEC_BASE && b.addr < ENC_BASE) {
+        TB_CHECK(b.addr == dec_base + 64ULL * desc_next && b.len == 1,
+                 "decode descriptor read at %llx of %u beats, expected slot %u of the ring at "
+                 "%llx", (unsigned long long)b.addr, b.len + 1, desc_next,
+                 (unsigned long long)dec_base);
+        desc_next = (desc_next + 1) & (RING_SLOTS - 1);
+      }
+      if (b.id == 3 && b.addr >= ENC_BASE && b.addr < LIST_BASE) {
+        TB_CHECK(b.addr == enc_base + 64ULL * enc_desc_next && b.len == 1,
+                 "encode descriptor read at %llx of %u beats, expected slot %u of the ring at "
+                 "%llx", (unsigned long long)b.addr, b.len + 1, enc_desc_next,
+                 (unsigned long long)enc_base);
+        enc_desc_next = (enc_desc_next + 1) & (RING_SLOTS - 1);
+      }
       if (b.id == 0 && b.addr >= LIST_BASE && b.addr < TABLE_BASE)
         TB_CHECK((b.addr & 63) + 16 * (b.len + 1) <= 48, "list read of %u beats at %llx reaches "
                  "the reserved bytes of an entry", b.len + 1, (unsigned long long)b.addr);
@@ -1236,11 +1328,17 @@ int main(int argc, char** argv) {
       TB_CHECK(b.len < 16, "AW len %u", b.len);
       TB_CHECK((b.addr & 0xFFF) + 16 * (b.len + 1) <= 0x1000, "AW crosses 4 KB");
       TB_CHECK(b.id == 2 || b.id == 4 || b.id == 5, "AW id %u", b.id);
-      if (b.id == 5 && b.addr >= DEC_BASE && b.addr < DEC_BASE + 64ULL * RING_SLOTS) {
-        TB_CHECK(b.addr == DEC_BASE + 64ULL * status_next + 48,
+      if (b.id == 5 && b.addr >= DEC_BASE && b.addr < ENC_BASE) {
+        TB_CHECK(b.addr == dec_base + 64ULL * status_next + 48,
                  "status word written at %llx, expected slot %u", (unsigned long long)b.addr,
                  status_next);
         status_next = (status_next + 1) & (RING_SLOTS - 1);
+      }
+      if (b.id == 5 && b.addr >= ENC_BASE && b.addr < LIST_BASE) {
+        TB_CHECK(b.addr == enc_base + 64ULL * enc_status_next + 48,
+                 "encode status word written at %llx, expected slot %u",
+                 (unsigned long long)b.addr, enc_status_next);
+        enc_status_next = (enc_status_next + 1) & (RING_SLOTS - 1);
       }
       awq.push_back(b);
     }
@@ -1498,6 +1596,11 @@ int main(int argc, char** argv) {
     while (fetch_seen != top->dec_fetch_o) {
       int jn = slot_job[fetch_seen];
       TB_CHECK(jn >= 0, "fetch passed an empty slot");
+      // Only a descriptor read presented before the disable is issued after it.
+      if (!dec_on) {
+        dec_late++;
+        TB_CHECK(++dec_off_fetches <= 1, "decode job %d fetched while the ring is disabled", jn);
+      }
       Job& f = jobs[jn];
       f.fetched = true;
       f.fetch_cycle = cycle;
@@ -1519,6 +1622,15 @@ int main(int argc, char** argv) {
       fetch_seen = (fetch_seen + 1) & (RING_SLOTS - 1);
     }
 
+    while (enc_fetch_seen != top->enc_fetch_o) {
+      if (!enc_on) {
+        enc_late++;
+        TB_CHECK(++enc_off_fetches <= 1, "encode slot %u fetched while the ring is disabled",
+                 enc_fetch_seen);
+      }
+      enc_fetch_seen = (enc_fetch_seen + 1) & (RING_SLOTS - 1);
+    }
+
     // head advance completes a job
     unsigned new_head = top->dec_head_o;
     while (head_seen != new_head) {
@@ -1538,6 +1650,12 @@ int main(int argc, char** argv) {
   }
 
   TB_CHECK(jobs_done == njobs, "only %u of %u decode jobs completed", jobs_done, njobs);
+  TB_CHECK(resize_phase == 3, "rings not resized, phase %d", resize_phase);
+  if (resize_jobs != 0)
+    std::printf("resize: SIZE %u to %u at decode TAIL %u and encode TAIL %u\n", resize_from,
+                resize_log2, resize_dec_at, resize_enc_at);
+  if (toggle)
+    std::printf("fetches after a disable: decode %u, encode %u\n", dec_late, enc_late);
   TB_CHECK(enc_done_jobs == nenc && top->enc_head_o == enc_tail, "encode jobs incomplete");
 
   // ==========================================================================
@@ -1603,8 +1721,11 @@ int main(int argc, char** argv) {
 
   for (unsigned i = 0; i < nenc; i++) {
     EncJob& ej = enc_jobs[i];
-    if ((int)i + (int)RING_SLOTS < (int)nenc) continue;  // overwritten later
-    u64 sa = ENC_BASE + 64ULL * ej.slot + 48;
+    bool overwritten = false;
+    for (unsigned k = i + 1; k < nenc; k++)
+      overwritten |= enc_jobs[k].base == ej.base && enc_jobs[k].slot == ej.slot;
+    if (overwritten) continue;
+    u64 sa = ej.base + 64ULL * ej.slot + 48;
     u32 e0 = ej.status | 1u << 4 | (i & 0xFF) << 16;
     TB_CHECK(mem.rd32(sa) == e0, "encode job %u status %08x expected %08x", i, mem.rd32(sa), e0);
   }
