@@ -158,8 +158,13 @@ and then writes TAIL (the doorbell). The block fetches slots from FETCH to
 TAIL in order, completes them in the same order, writes each job's status
 word into its slot, and advances HEAD after that write's response. A ring
 holds at most 2^size - 1 jobs, so it is empty when HEAD equals TAIL. BASE and
-SIZE may be changed only while the ring is disabled and empty. Disabling a
-ring stops fetching, and jobs already fetched complete.
+SIZE may be changed only while the ring is disabled and empty. A SIZE write
+leaves HEAD, TAIL and FETCH of that ring at their values modulo the new slot
+count, and the job tags, DEC_SEQ and ENC_SEQ count on from their values.
+Disabling a ring stops fetching, and jobs already fetched complete. A
+descriptor read that is presented inside the block but not yet issued when
+the CTRL write takes effect is still issued, and its job is fetched and
+completes. FETCH can therefore move once after the CTRL write.
 
 A decode job is fetched when its descriptor read is issued, and FETCH moves
 past it in that cycle. The block fetches queued jobs while the jobs ahead of
@@ -198,9 +203,10 @@ check applies to the field after byte merging, so a write with ``pstrb_i[0]``
 low leaves the field unchanged and completes without an error. The same rule
 holds for DEC_SIZE and ENC_SIZE.
 
-A TAIL write and a HEAD advance in the same cycle both take effect. A TAIL
-write that moves TAIL past HEAD (more than 2^size - 1 jobs) is not detected,
-and the jobs it overwrites are lost.
+A TAIL write and a HEAD advance in the same cycle both take effect. TAIL
+takes the written value modulo the slot count. A TAIL write that moves TAIL
+past HEAD (more than 2^size - 1 jobs) is not detected, and the jobs it
+overwrites are lost.
 
 The job tag carried on the LLR stream is the low 8 bits of a free-running
 decode job number, counted from zero at reset in fetch order. DEC_SEQ reads

@@ -202,9 +202,18 @@ current job's last entry and the tokens run across the boundary at the
 interval of a list. A job with a descriptor error is passed over by the list
 stage. Descriptor and list reads share ID 0, and a small queue records the
 kind, list index and place of every read in request order, so that each
-entry takes its job's fields from its place. Descriptor reads go ahead of
-list reads, except past a list request that the read port has not yet
-taken.
+entry takes its job's fields from its place. A descriptor or list request
+that the read port has not taken is presented again in the next cycle with
+the same address and length, whatever the ring enable and TAIL do, and
+descriptor reads otherwise go ahead of list reads. The encode ring's
+descriptor request (``cfy_jobq_enc``) is held in the same way.
+
+FETCH in both ring units, HEAD in the completion unit and the encode unit,
+and TAIL in the register block each take their value ANDed with the ring's
+slot mask in every cycle, and HEAD and FETCH are read out through the same
+mask. A SIZE write therefore reduces every index modulo the new slot count
+by the next cycle, and the descriptor address adds the registered FETCH to
+the base without a mask in its path.
 
 A job is done with its tokens when the table stage takes its last candidate,
 which reports the place, or, after a descriptor error, when the list stage
