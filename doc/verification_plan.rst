@@ -64,6 +64,7 @@ The rules checked are listed below.
 - Every ID is in the ID table of the interface specification.
 - WLAST is set on the last beat of each burst and on no other beat.
 - AR, AW and W payloads are held stable, and valid stays high, until ready.
+- No AR or AW burst touches an address range that the test has fenced.
 - No valid and no ready output is high while ``rst_ni`` is low, and
   ``pready_o`` is high.
 
@@ -275,6 +276,31 @@ jobs_ring_ahead       Nine jobs queued behind job A, which holds back its last  
                       queuing two jobs while B is fetched ahead: both fetched
                       ahead while A holds its tokens, B's descriptor not read
                       again, every job exact in ring order
+rings_size_dec        Decode ring of 64 slots, 41 one-candidate jobs, then the    None
+                      ring disabled and moved to a new base with SIZE 3. HEAD,
+                      TAIL and FETCH read 1 and SEQ the next tag. One job in
+                      slot 1 exact, its descriptor read and its status word
+                      written in that slot only, and HEAD then reads 2. The area
+                      around the new ring and the old ring hold poisoned
+                      descriptors and are fenced. Two rounds drawn from the seed
+                      follow, one to a smaller SIZE with the indices above the
+                      new slot count and one to a larger SIZE
+rings_size_enc        The same on the encode ring with encode jobs                None
+rings_disable_dec     Eight one-candidate jobs of N = 32 or 64 queued with one    None
+                      TAIL write on a decode ring of 64 slots, ARREADY high one
+                      cycle in ten. The ring disabled 0 to 20 cycles after the
+                      TAIL write, and then every second cycle up to 200, and
+                      enabled 300 cycles later. Each delay is run at a read
+                      latency of 1 to 3 cycles, with encode jobs on the other
+                      ring, at a latency of 20 to 40 cycles and with the
+                      code-bit sink stalled 90% of cycles. No assertion fires,
+                      FETCH moves at most once after the CTRL write and matches
+                      the descriptors read, every job is exact with its status
+                      word in ring order, and HEAD, TAIL and FETCH are equal at
+                      the end. Fails unless some descriptor burst is issued on
+                      AR after the CTRL write
+rings_disable_enc     The same on the encode ring with encode jobs, and decode    None
+                      jobs on the other ring
 jobs_short_chain      60 jobs of one or two candidates queued with one TAIL       None
                       write before the first packet, at read latencies of 1,
                       12 and 30 cycles, N = 32 to 128, L = 1 with every M and

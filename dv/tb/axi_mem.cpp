@@ -112,6 +112,16 @@ void AxiMem::check_burst(const char* channel, uint64_t address, int len, int siz
   TB_CHECK(id <= 5, "AXI %s id %d not in the ID table", channel, id);
 }
 
+void AxiMem::check_fences(const char* channel, uint64_t address, int len, int id) const {
+  uint64_t end = address + 16ULL * (len + 1);
+  for (const Fence& fence : fences_) {
+    TB_CHECK(end <= fence.low || address >= fence.high,
+             "AXI %s id %d at 0x%010" PRIx64 " len %d touches the fenced range 0x%010" PRIx64
+             " to 0x%010" PRIx64,
+             channel, id, address, len, fence.low, fence.high);
+  }
+}
+
 // ============================================================================
 // Write checks
 // ============================================================================
@@ -249,6 +259,7 @@ void AxiMem::sample() {
     int      len     = d->m_axi_arlen_o;
     int      id      = d->m_axi_arid_o;
     check_burst("AR", address, len, d->m_axi_arsize_o, d->m_axi_arburst_o, id);
+    check_fences("AR", address, len, id);
     ReadBurst burst;
     burst.id    = id;
     burst.ready = g_cycle + rng_.range(config.read_latency_min, config.read_latency_max);
@@ -279,6 +290,7 @@ void AxiMem::sample() {
     burst.accept  = g_cycle;
     check_burst("AW", burst.address, burst.beats - 1, d->m_axi_awsize_o, d->m_axi_awburst_o,
                 burst.id);
+    check_fences("AW", burst.address, burst.beats - 1, burst.id);
     aw_queue_.push_back(burst);
     note("AW id %d addr 0x%010" PRIx64 " len %d", burst.id, burst.address, burst.beats - 1);
   }

@@ -114,6 +114,11 @@ class AxiMem {
   std::string check_region(int id, uint64_t address, const std::vector<uint8_t>& expected,
                            const std::vector<uint8_t>& mask, uint64_t since) const;
 
+  // Every AR or AW burst that touches a fenced range fails the test at its
+  // address handshake
+  void fence(uint64_t low, uint64_t high) { fences_.push_back({low, high}); }
+  void clear_fences() { fences_.clear(); }
+
   // Observation
   std::vector<AxiWriteEvent> write_log;
   std::vector<AxiReadEvent>  read_log;
@@ -160,6 +165,7 @@ class AxiMem {
   uint8_t* page(uint64_t address);
   uint8_t  error_for(uint64_t low, uint64_t high, bool is_read);
   void     check_burst(const char* channel, uint64_t address, int len, int size, int burst, int id);
+  void     check_fences(const char* channel, uint64_t address, int len, int id) const;
   void     commit(const WriteResponse& response);
   void     pick_read();
   void     pick_write_response();
@@ -176,6 +182,12 @@ class AxiMem {
     uint64_t high = 0;
   };
   std::vector<WriteRegion> allowed_;
+
+  struct Fence {
+    uint64_t low  = 0;
+    uint64_t high = 0;
+  };
+  std::vector<Fence> fences_;
 
   std::deque<ReadBurst>     read_queue_[kIdCount];
   std::deque<WriteBurst>    aw_queue_;

@@ -28,6 +28,7 @@ TB_TOP_SRC += $(TB_DIR)/tests_stream.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_jobs.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_regs.cpp
 TB_TOP_SRC += $(TB_DIR)/tests_fast.cpp
+TB_TOP_SRC += $(TB_DIR)/tests_rings.cpp
 TB_SELF_SRC := $(addprefix $(TB_DIR)/,selftest/selftest_main.cpp $(TB_COMMON))
 TB_MODEL   := dv/model/cfy_model.cpp dv/model/cfy_frames.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/cfy_model.h dv/model/cfy_fit.h include/cfy_regs.h
@@ -75,6 +76,7 @@ TB_TESTS   += abort_comb_reads
 TB_TESTS   += regs_rules
 TB_TESTS   += fast_sweep fast_cases fast_jobs fast_reset
 TB_TESTS   += blind_rate_fast blind_rate_full_fast long_codeword_fast param_sweep_fast
+TB_TESTS   += rings_size_dec rings_size_enc rings_disable_dec rings_disable_enc
 
 .PHONY: tb-build tb-selftest tb-ci tb-large tb-long-2000 $(addprefix tb-,$(TB_TESTS)) \
         $(addprefix tb-large-,$(TB_TESTS))
