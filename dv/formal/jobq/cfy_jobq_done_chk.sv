@@ -88,7 +88,7 @@ module cfy_jobq_done_chk
   count_t                  req_count_q;
   count_t                  beat_count_q;
   count_t                  resp_count_q;
-  count_t                  dec_done_q;
+  logic   [RING_IDX_W-1:0] head_ref_q;
   count_t                  ok_words_q;
   count_t                  sums_q;
   count_t                  ok_jobs_q;
@@ -138,7 +138,7 @@ module cfy_jobq_done_chk
       req_count_q       <= '0;
       beat_count_q      <= '0;
       resp_count_q      <= '0;
-      dec_done_q        <= '0;
+      head_ref_q        <= '0;
       ok_words_q        <= '0;
       sums_q            <= '0;
       ok_jobs_q         <= '0;
@@ -168,9 +168,11 @@ module cfy_jobq_done_chk
         beat_early_q <= 1'b0;
       end
 
+      // completions modulo the slot count, reduced again by a SIZE write
+      head_ref_q <= head_ref_q & dec_mask;
       if (wr_done_valid_i) begin
         resp_count_q <= resp_count_q + 1'b1;
-        if (!resp_word.enc) dec_done_q <= dec_done_q + 1'b1;
+        if (!resp_word.enc) head_ref_q <= (head_ref_q + 1'b1) & dec_mask;
       end
     end
   end
@@ -215,7 +217,7 @@ module cfy_jobq_done_chk
   `CFY_ASSERT(a_sum_after_job, sum_valid_i && sum_ready_o |-> ok_jobs_q > sums_q)
 
   // HEAD moves exactly once per decode status word response
-  `CFY_ASSERT(a_head_resp, dec_head_o == (RING_IDX_W'(dec_done_q) & dec_mask))
+  `CFY_ASSERT(a_head_resp, dec_head_o == (head_ref_q & dec_mask))
   `CFY_ASSERT(a_resp_after_req, wr_done_valid_i |-> resp_count_q != req_count_q)
   `CFY_ASSERT(a_enc_done_resp, enc_done_o == (wr_done_valid_i && resp_word.enc))
 
