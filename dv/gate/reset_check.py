@@ -36,7 +36,7 @@ DESIGNS = {
         "check": ["done_o", "bank_rd_valid_o", "bank_release_o", "l1_wr_valid_o"],
     },
     "cfy_crc": {
-        "idle": ["cand_start_i", "surv_valid_i"],
+        "idle": ["cand_start_i", "surv_valid_i", "stage_valid_i"],
         "check": ["early_term_o", "sel_valid_o"],
     },
     "cfy_enc": {
