@@ -36,9 +36,11 @@ table below with the best figure measured.
    * - Clock at the slow corner, whole design assembled from the unit
        netlists
      - 450 MHz (2,222 ps), no negative slack, 333 ps aim in every group
-     - 313.7 ps worst WC setup slack on the shipped RTL (commit 613ade9,
-       ``make synth``), no TNS, BC hold -2.0 ps. ``cfy_lmem`` 438.1 ps,
-       ``cfy_path`` 493.5 ps, ``cfy_node`` 336.1 ps
+     - 313.7 ps worst WC setup slack on commit 613ade9 (``make synth``),
+       no TNS, BC hold -2.0 ps. ``cfy_lmem`` 438.1 ps, ``cfy_path``
+       493.5 ps, ``cfy_node`` 336.1 ps. Its RTL ships but for ``cfy_jobq``
+       and ``cfy_regs``, which are 462.8 ps and 418.9 ps alone on the
+       shipped RTL (``make synth-unit``, commit 9451996)
      - Setup is positive in every group, and every group but ``cfy_mpu`` is
        at or above the aim. ``cfy_mpu`` misses it by 19.3 ps on the
        look-ahead select from the slot registers of ``cfy_path``, after two
@@ -95,23 +97,28 @@ table below with the best figure measured.
        when every fast-node kind is off.
    * - Layout of every unit
      - Every unit routed, no DRC, no negative slack at WC and BC
-     - ``cfy_regs`` routed and clean on release 1.1, ``cfy_seq``,
-       ``cfy_pcms`` and ``cfy_crc`` on earlier RTL (``make pnr``). Reduced
-       ``cfy_node`` routed, 297.0 ps setup and 42.4 ps hold at WC, 0 DRC, on
-       commit 095166b. Reduced ``cfy_lpn`` 214.9 ps setup and 39.6 ps hold
-       after global routing on commit e3f6f72 (its shipped RTL). Reduced
-       ``cfy_mpu`` 99.1 ps setup and 16.9 ps hold after global routing on
-       commit d1c6900 (``make pnr REDUCED=1``, Timing, Section 6.1)
-     - The reduced ``cfy_node`` layout is of the RTL before the sums moved to
-       the capture cycle. The reduced ``cfy_lpn`` and ``cfy_mpu`` were
-       stopped by the memory limit in detailed routing on both attempts,
-       ``cfy_lpn`` at 9.4 GB at 70% of its third pass with 1,113 violations
-       left and ``cfy_mpu`` at 12.9 GB in its first pass, each with other
-       builds beside it. After two attempts both stay listed with their
-       figures after global routing. ``cfy_mask``, ``cfy_path`` and the
-       sub-units of ``cfy_lmem``, ``cfy_llrin`` and ``cfy_jobq`` were not
-       started, and the detailed routing of the reduced ``cfy_enc`` was
-       stopped.
+     - ``cfy_seq``, ``cfy_regs``, ``cfy_pcms`` and ``cfy_crc`` routed whole
+       on the shipped RTL with no DRC and positive setup and hold slack at
+       both corners, recovery, removal and reset-to-data included. Reduced
+       ``cfy_node`` routed on the shipped RTL, 0 DRC, -179.5 ps WC setup
+       (``make pnr``, ``make pnr REDUCED=1``, Timing, Section 6.1).
+       Reduced ``cfy_lpn`` 214.9 ps setup and 39.6 ps hold after global
+       routing on commit e3f6f72 (its shipped RTL). Reduced ``cfy_mpu``
+       99.1 ps setup and 16.9 ps hold after global routing on commit
+       d1c6900
+     - The reduced ``cfy_node`` misses setup at WC on its port paths from
+       ``cap_width_log2_i`` into the group registers of the least-reliable
+       search and the node sums, with the 30% input budget of the timing
+       notes. The same paths miss in the unit's synthesis alone and have
+       336.1 ps in the assembled design. The reduced ``cfy_lpn`` and
+       ``cfy_mpu`` were stopped by the memory limit in detailed routing on
+       both attempts, ``cfy_lpn`` at 9.4 GB at 70% of its third pass with
+       1,113 violations left and ``cfy_mpu`` at 12.9 GB in its first pass,
+       each with other builds beside it. After two attempts both stay
+       listed with their figures after global routing. ``cfy_mask``,
+       ``cfy_path`` and the sub-units of ``cfy_lmem``, ``cfy_llrin`` and
+       ``cfy_jobq`` were not started, and the detailed routing of the
+       reduced ``cfy_enc`` was stopped.
    * - Area of ``cfy_llrin``
      - No logic the function does not need
      - 89,338 cells at the reduced size on commit 613ade9 (``make
@@ -252,12 +259,15 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   cost and partial-sum registers hold unknown values, because they are data
   without reset. No control decision reads them before they are written.
 - The reset synchronizer output drives every reset pin through one cell.
-  Synthesis timing leaves out reset recovery and removal until placement
-  buffers that net.
+  Synthesis timing leaves out reset recovery and removal, and the whole
+  design is not placed, so that net is timed by no run. Each unit's layout
+  times recovery, removal and the reset-to-data paths from its ``rst_ni``,
+  with the 30% input budget standing for that net.
 - Hold slack before clock tree synthesis is slightly negative at BC in the
-  assembled design of the shipped RTL, -2.0 ps in ``cfy_path`` and -0.7 ps
+  assembled design of commit 613ade9, -2.0 ps in ``cfy_path`` and -0.7 ps
   in ``cfy_jobq`` (Timing, Section 4.1), as it was in the full design of
-  release 1.0 (-2.0 ps) and in ``cfy_jobq`` alone (-0.8 ps). It is not
+  release 1.0 (-2.0 ps) and in ``cfy_jobq`` alone (-0.8 ps, also on the
+  shipped RTL). It is not
   meaningful before the clock tree, and no layout has checked those paths.
 - The frozen-set tables in ``cfy_mask`` are not reset, so a look-up of a
   half that was never written returns unknown data in simulation.
@@ -281,7 +291,20 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   struct member (``res_i.!record``). Such a row leaves the table as
   no-build, as the rules require.
 - A BASE or SIZE write while a ring is enabled or not empty is not allowed by
-  the interface, and the block does not check it.
+  the interface, and the block does not check it. Such a write while a
+  descriptor request is held for the read engine changes the request's
+  address and fires the engine's port assertion.
+- The encode descriptor request is held for the read engine like the
+  decode one, but the encode unit presents it only while its read port is
+  idle, so no test has held it. ``tb_rings_disable_enc`` passes on the RTL
+  before the hold as well.
+- HEAD, TAIL and FETCH are reduced to the slot count in the cycle after a
+  SIZE write. The proof of the completion unit keeps SIZE constant, so the
+  reduction is checked in simulation only (``unit_jobq_resize``,
+  ``unit_regs``, ``tb_rings_size_dec`` and ``tb_rings_size_enc``), and the
+  gate-level top-level test makes no SIZE write or ring disable.
+- No mutants were drawn from the lines of the ring index rule and the held
+  descriptor requests.
 - CNT_ERRORS counts a decode job error when its status word is sent, and an
   encode job error when its status word has its write response.
 - The lpn unit bench and the decode core rely on the scheduler never sending

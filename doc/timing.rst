@@ -55,9 +55,7 @@ its insertion delay. Before the clock tree is built the two references are
 the same. After it, a reference at the clock port made every input path of
 a unit laid out alone fail hold by the whole insertion delay: the first
 layout of the reduced ``cfy_mpu`` found 2,469 end points up to -276.2 ps
-and stopped when the hold buffers reached the resizer's limit. The layouts
-of Section 6 before this change (``cfy_seq``, ``cfy_regs``, ``cfy_pcms``
-and ``cfy_crc``) were timed from the clock port.
+and stopped when the hold buffers reached the resizer's limit.
 
 At the top, ``rst_ni`` is asynchronous and reaches only the reset
 synchronizer, so it carries a false path there. That is the only timing
@@ -277,11 +275,19 @@ in the runs of commits e3f6f72 and 613ade9.
 ---------------
 
 The figures alone of the shipped RTL are those of the last column of the
-table in Section 4.1, from the same netlists. The units synthesized alone
-by ``make synth-unit`` in earlier runs are listed in the table below. A
-unit alone assumes 30% of the cycle on each side of its ports,
-which is not what its neighbour uses, so port-to-port and port-to-register
-paths are pessimistic here.
+table in Section 4.1, from the same netlists, but for ``cfy_jobq`` and
+``cfy_regs``. Those two changed after that run, for the ring index rule and
+the held descriptor requests, and were synthesized alone on commit 9451996
+by ``make synth-unit``. ``cfy_jobq`` has 80,535 cells, 14,071 flops and
+five macros (three fakeregfile_128x64, two fakeregfile_64x64), 462.8 ps WC
+setup on a path from its abort index port (24 cells), 781.8 ps BC setup
+and -0.8 ps BC hold on a register to macro path before the clock tree.
+``cfy_regs`` has 2,714 cells and 410 flops, 418.9 ps WC setup from
+``paddr_i`` to ``pslverr_o`` (11 cells) and 664.6 ps BC setup. The units
+synthesized alone by ``make synth-unit`` in earlier runs are listed in the
+table below. A unit alone assumes 30% of the cycle on each side of its
+ports, which is not what its neighbour uses, so port-to-port and
+port-to-register paths are pessimistic here.
 
 =============  ========  ======  =====================  ==========  =====  ==========
 Unit           Cells     Flops   Macros                 WC setup    Depth  BC setup
@@ -665,37 +671,61 @@ capacity, into the ``reduced`` flow variant. Each layout is then timed at WC
 and BC with extracted parasitics and propagated clocks, and
 ``syn/report.py --pnr`` fails on a missing report or metric, an unparsed
 line, a clock period other than 2,222 ps, an unrouted net, a router DRC
-violation, or negative setup or hold slack at either corner. For the units
-of ``GATE_UNITS``, ``dv/gate/reset_check.py`` then simulates the routed
-netlist in Icarus from X with the ASAP7 cell models and checks that every
-control output is known after reset.
+violation, negative setup or hold slack at either corner, or, for a unit, a
+corner without paths from ``rst_ni``. For the units of ``GATE_UNITS``,
+``dv/gate/reset_check.py`` then simulates the routed netlist in Icarus from
+X with the ASAP7 cell models and checks that every control output is known
+after reset. ``make pnr-time`` times and summarizes units already laid out
+again, without the flow.
 
 6.1 Units laid out
 ------------------
 
 The full design cannot be laid out here (Section 7), so units are laid out
-alone. The units laid out, all whole, are listed in the table below, with
-slacks as WC and BC.
+alone. The units laid out on the shipped RTL are listed in the table below,
+with slacks as WC and BC. ``cfy_seq``, ``cfy_pcms`` and ``cfy_crc`` are
+whole and ``cfy_node`` is reduced, all laid out on commit 630ef84, whose
+RTL of these units ships. ``cfy_regs`` is whole, on commit ff0a6b8. Each
+run had up to two other layouts beside it, with ``PNR_CORES`` of 2 or 3.
 
 =============  =========================  ==========  ===========  ================  ============  ===  ==========
 Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC  Run time
 =============  =========================  ==========  ===========  ================  ============  ===  ==========
-``cfy_seq``    2,492 and 4,101            448.4       52.3%        238.1, 589.7      8.3, 18.2     0    59 min
-``cfy_regs``   2,643 and 3,554            412.2       45.7%        215.0, 580.1      57.5, 40.7    0    13 min
-``cfy_pcms``   3,145 and 4,005            482.8       45.8%        1,103.5, 1,354.8  11.2, 20.3    0    27 min
-``cfy_crc``    12,240 and 12,994          1,421.8     41.6%        608.0, 1,220.1    25.6, 22.0    0    2 h 07 min
+``cfy_seq``    3,282 and 4,472            546.2       46.2%        215.5, 576.6      15.0, 15.0    0    10 min
+``cfy_regs``   2,714 and 3,648            422.6       46.0%        168.6, 550.5      35.8, 30.8    0    8 min
+``cfy_pcms``   3,145 and 3,849            470.7       44.6%        986.7, 1,292.0    43.3, 31.4    0    6 min
+``cfy_crc``    32,658 and 33,254          3,788.2     40.7%        484.6, 694.5      28.4, 29.9    0    56 min
+``cfy_node``   26,771 and 30,967          3,594.8     44.1%        -179.5, 731.2     41.1, 23.4    0    45 min
 =============  =========================  ==========  ===========  ================  ============  ===  ==========
 
-Each has every net routed and passes the reset check. The routed counts
-include tap, tie and port buffer cells. ``cfy_seq`` is of earlier RTL
-(commit 7526387, with the look-ahead), and its reset check finds all 12
-control outputs known. The ``cfy_regs`` layout is of release 1.1 (commit 098661d), with the port
-delays counted from a register's clock (Section 2), and its reset check
-finds all 4 control outputs known. An earlier layout of an RTL before the
-register rules had 198.9 and 577.9 ps setup and 5.1 and 15.2 ps hold.
-``cfy_crc`` is of an RTL before release 1.0, and its RTL has changed
-since, for the fast nodes among others. The ``cfy_crc`` layout took 1 h 47 min in
-detailed routing, at 4.1 GB peak, with the machine under other load.
+Every net is routed in each. The routed counts include tap, tie and port
+buffer cells. The timing of each layout includes the paths from the unit's
+``rst_ni`` (Section 2), whose worst slacks are listed in the table below as
+WC and BC. Only ``cfy_regs`` has paths from ``rst_ni`` to data pins and
+outputs, through ``pready_o``, the write enables and the read data.
+
+=============  ================  ==============  ====================  ==================
+Unit           Recovery (ps)     Removal (ps)    Reset to data, max    Reset to data, min
+=============  ================  ==============  ====================  ==================
+``cfy_seq``    1,089.5, 1,317.4  47.2, 46.5      none                  none
+``cfy_regs``   1,227.2, 1,378.5  35.8, 40.0      461.3, 687.8          142.2, 82.2
+``cfy_pcms``   1,388.0, 1,485.8  43.3, 37.6      none                  none
+``cfy_crc``    1,409.9, 1,489.7  28.4, 29.9      none                  none
+``cfy_node``   1,176.9, 1,358.1  41.1, 39.6      none                  none
+=============  ================  ==============  ====================  ==================
+
+The reset check of ``dv/gate/reset_check.py`` finds every control output
+known in the routed netlists of ``cfy_seq`` (12), ``cfy_regs`` (4),
+``cfy_pcms`` (4) and ``cfy_crc`` (2). ``cfy_node`` is not among the units of
+that check.
+
+The reduced ``cfy_node`` fails setup at WC by 179.5 ps (TNS -7,789.7 ps), on
+paths from the port ``cap_width_log2_i`` through 36 cells into the group
+registers of ``cfy_node_search`` and ``cfy_node_sum``, with the 30% input
+budget of Section 2 in front of them. The same port paths fail in the unit's
+synthesis alone (Section 4.1) and have 336.1 ps in the assembled design, in
+which the capture width comes from a register of ``cfy_seq``. Every path
+inside the unit has positive slack.
 
 ``cfy_enc`` at the reduced size (22,084 cells, 2,717.1 um2 at synthesis) was
 synthesized, placed, given its clock tree and globally routed, in 29 minutes
@@ -747,26 +777,6 @@ clock tree and after global routing, but detailed routing grew to 12.9 GB
 in its first pass and was stopped by the machine's memory limit after
 66 minutes, with the whole-design synthesis and test builds running beside
 it. It has no routed figure and no reset check.
-
-The reduced ``cfy_node`` was laid out on commit 095166b by ``make pnr
-PNR_UNITS=cfy_node REDUCED=1 PNR_CORES=4``, with unit syntheses and test
-builds beside it, and routed on its first attempt.
-Its figures are listed in the table below. Its RTL changed after that
-commit (the sums and the first search start in the capture cycle, and an
-unused register was removed), so the layout is of the RTL before those
-changes. It has no reset check, because ``cfy_node`` is not in the units
-of the gate-level reset check.
-
-=============  =========================  ==========  ===========  ================  ============  ===  ==========
-Unit           Cells (synthesis, routed)  Area (um2)  Utilization  Setup (ps)        Hold (ps)     DRC  Run time
-=============  =========================  ==========  ===========  ================  ============  ===  ==========
-``cfy_node``   23,309 and 24,209          2,949.1     41.0%        297.0, 978.1      42.4, 21.9    0    1 h 55 min
-=============  =========================  ==========  ===========  ================  ============  ===  ==========
-
-Detailed routing took 66 minutes at 7.9 GB peak. The worst WC setup path
-runs from the port ``cap_lane_lo_i`` to the aligned hard decisions, a port
-path with the 30% port budget, and the worst inside a sub-unit is 309.4 ps
-(``cfy_node_search``).
 
 The second attempt of the reduced ``cfy_lpn`` was made on commit e3f6f72,
 whose ``cfy_lpn`` RTL is that of the shipped design, by ``make pnr

@@ -17,9 +17,10 @@ with every kind on at seeds 1 and 2. Their budget rows are missed in 26 of
 72 configurations after two attempts, so the release figures of the fast
 nodes are those measured, not the budget. The whole design, assembled from
 its unit netlists, has positive setup slack at 450 MHz before placement, and
-every unit decodes at the top level as a netlist of the final RTL. That, the
-other targets missed and the checks that did not run are in the known issues
-at the end.
+every unit decodes at the top level as a netlist of the final RTL. The units
+laid out are timed with their reset recovery, removal and reset-to-data
+paths, and with output hold checks that can fail. That, the other targets
+missed and the checks that did not run are in the known issues at the end.
 
 ## Block diagram
 
@@ -103,11 +104,10 @@ placement come from `make synth`, which synthesizes every unit alone,
 assembles the whole design from the unit netlists and times it, and from
 `make synth-unit` on each unit. Layout runs alone per unit, because the
 whole design (about 1,000,000 cells) is past what can be laid out here.
-`cfy_regs` is laid out whole on the release 1.1 RTL, `cfy_seq`,
-`cfy_pcms` and `cfy_crc` whole on earlier RTL, the reduced `cfy_node` on the
-fast-node RTL before its last change, the reduced `cfy_lpn` and `cfy_mpu`
-were stopped in detailed routing by the memory limit on both attempts, and
-the other units are not laid out. The reduced capacity (`CFY_REDUCED`:
+`cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are laid out whole and
+`cfy_node` reduced, all on the shipped RTL, the reduced `cfy_lpn` and
+`cfy_mpu` were stopped in detailed routing by the memory limit on both
+attempts, and the other units are not laid out. The reduced capacity (`CFY_REDUCED`:
 NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
 (30,144) under 40,000 cells, `cfy_path` to 45,160 and `cfy_mpu` to 45,879
 (`make synth REDUCED=1`, commit a648ed6, whose RTL of these four units ships).
@@ -138,9 +138,9 @@ NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
 | Parameter sweep, 1,000 jobs, each decoded with every fast-node kind off and then on | bit-exact both ways, per-unit budget with fast nodes, no configuration slower with fast nodes | 1,000 first candidates measured both ways in 72 of 72 configurations, exact both ways; no configuration slower with every kind, but 26 configurations miss the budget, so the run fails; worst by 436 cycles at N = 1,024, L = 1, M = 1 (seed 1, commit 256cc04, the RTL before the abort status change; the same figures as commit 921425c, which measured 961 first candidates). Seed 2 on commit 921425c: 955 measured, none slower, 24 over the budget, worst by 468 cycles. Commit fa9c0ae missed in 41 (worst 589) and was slower in (32, 8, 4) at seed 2 | `make accept-sweep-fast` |
 | Combining reads of aborted candidates on the AXI read port, 48 rounds of three jobs, N 256 to 1,024 | as Interface, Section 7.3 allows | 131 to 146 aborted candidates judged per seed, 34 to 38 with the body read and no tail, seeds 1 to 10 pass (commit fa9c0ae) | `make test` (`tb_abort_comb_reads`) |
 | LLR ingest, N=512 and 1,024, 8x repetition and unaligned puncture | 16 LLRs per cycle | 16.00 and 15.88 LLRs per cycle | `make test` (`unit_llrin_rate`) |
-| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 313.7 ps on the shipped RTL (commit 613ade9), no TNS; every unit group at or above the aim but `cfy_mpu` (313.7 ps, look-ahead select); `cfy_node` 336.1 ps, `cfy_lmem` 438.1 ps, `cfy_lpn` 453.3 ps, `cfy_path` 493.5 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,214,377 cells. The same worst figure on commit e3f6f72, before the abort status change. Earlier: 212.9 ps on commit e1fff04, 117.1 ps on 4ecf250, release 1.1 -444.8 ps | `make synth` |
-| Worst setup slack of each unit alone | ≥ 333 ps aim | On commit 613ade9: `cfy_seq` 366.7 ps, `cfy_lpn` 382.5 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
-| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | `cfy_regs` of release 1.1 215.0 and 580.1 ps setup, 57.5 and 40.7 ps hold, 0 DRC, reset check 4 of 4 known; `cfy_seq` 238.1 and 589.7 ps setup, 8.3 and 18.2 ps hold, 0 DRC; `cfy_pcms` and `cfy_crc` clean; the last three of earlier RTL. Reduced `cfy_node` 297.0 and 978.1 ps setup, 42.4 and 21.9 ps hold, 0 DRC, on commit 095166b, before the node sums moved to the capture cycle | `make pnr`, `make pnr REDUCED=1` |
+| Worst setup slack, slow corner, 450 MHz, whole design assembled from unit netlists, before placement | ≥ 0 ps, 333 ps aim in every unit | 313.7 ps on commit 613ade9, whose RTL ships but for the ring index and request hold changes of `cfy_jobq` and `cfy_regs`, no TNS; every unit group at or above the aim but `cfy_mpu` (313.7 ps, look-ahead select); `cfy_node` 336.1 ps, `cfy_lmem` 438.1 ps, `cfy_lpn` 453.3 ps, `cfy_path` 493.5 ps; BC hold -2.0 ps (`cfy_path`, register to RAM macro, ideal clocks); 1,214,377 cells. The same worst figure on commit e3f6f72, before the abort status change. Earlier: 212.9 ps on commit e1fff04, 117.1 ps on 4ecf250, release 1.1 -444.8 ps | `make synth` |
+| Worst setup slack of each unit alone | ≥ 333 ps aim | `cfy_jobq` 462.8 ps and `cfy_regs` 418.9 ps on commit 9451996, the shipped RTL (`make synth-unit`). On commit 613ade9: `cfy_seq` 366.7 ps, `cfy_lpn` 382.5 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
+| Routed units, WC and BC, 450 MHz | no negative slack, no DRC | Shipped RTL, every net routed, 0 DRC, recovery, removal and reset-to-data paths included: `cfy_seq` 215.5 and 576.6 ps setup, 15.0 and 15.0 ps hold; `cfy_regs` 168.6 and 550.5 ps setup, 35.8 and 30.8 ps hold; `cfy_pcms` 986.7 and 1,292.0 ps setup, 43.3 and 31.4 ps hold; `cfy_crc` 484.6 and 694.5 ps setup, 28.4 and 29.9 ps hold; reset check of the four 12, 4, 4 and 2 of as many control outputs known. Reduced `cfy_node` -179.5 ps setup at WC on its port paths from `cap_width_log2_i` (336.1 ps in the assembled design), 731.2 ps at BC, 41.1 and 23.4 ps hold | `make pnr`, `make pnr REDUCED=1` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` on its second attempt (commit e3f6f72, its shipped RTL) 258.6 ps setup and 37.8 ps hold after the clock tree, 214.9 ps and 39.6 ps after global routing, detailed routing stopped by the memory limit at 9.4 GB with 1,113 violations left; its first attempt 63.3 ps and 14.5 ps. `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in five builds (commit 613ade9 for `cfy_seq`, `cfy_jobq` and `cfy_llrin`, e3f6f72 for `cfy_node` and a648ed6 for the nine others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
@@ -171,7 +171,9 @@ seed 2.
 The full list, with reasons, is in `doc/known_issues.rst`.
 
 - The whole design, assembled from its unit netlists (`make synth`), has
-  positive setup slack, 313.7 ps worst on the shipped RTL. Every unit group
+  positive setup slack, 313.7 ps worst on commit 613ade9, before the ring
+  index and request hold changes of `cfy_jobq` and `cfy_regs`, which were
+  synthesized alone afterwards (462.8 and 418.9 ps). Every unit group
   is at or above the 333 ps aim except `cfy_mpu` (313.7 ps, the look-ahead
   select, after two attempts). BC hold is -2.0 ps on a register to RAM
   macro path before clock tree synthesis. Alone, `cfy_path` (-113.9 ps)
@@ -183,16 +185,18 @@ The full list, with reasons, is in `doc/known_issues.rst`.
   in 26 of 72 configurations, by up to 436 cycles, after two attempts.
 - At M = 1 the traceback takes more than the 100 cycles of its budget row
   for K above about 400 (139 cycles at K = 512).
-- Only `cfy_regs` is laid out on release 1.1 RTL. The reduced `cfy_node`
-  is routed and clean on the RTL before its last change. The reduced
-  `cfy_lpn` and `cfy_mpu` stopped in detailed routing on both attempts, by
+- `cfy_seq`, `cfy_regs`, `cfy_pcms` and `cfy_crc` are routed and clean on
+  the shipped RTL. The reduced `cfy_node` is routed on the shipped RTL and
+  fails setup at WC by 179.5 ps on the port paths that also miss in its
+  synthesis alone. The reduced `cfy_lpn` and `cfy_mpu` stopped in detailed routing on both attempts, by
   the memory limit, and stay listed with their figures after global
   routing. `cfy_mask`, `cfy_path`, `cfy_lmem`, `cfy_llrin` and `cfy_jobq`
   were not started, and the detailed routing of the reduced `cfy_enc` was
   stopped.
 - Two mutants are waived as equivalent by reasoning only (m38, m45), and
   m59 is proved equivalent by a bounded miter with an induction lemma. No
-  mutants were drawn from the lines of the abort status change.
+  mutants were drawn from the lines of the abort status change or of the
+  ring index rule and the held descriptor requests.
 - `c_token_across_jobs` is reached at the top level only behind a first
   candidate that fails its entry check.
 - After a failed combining write-back the buffer is undefined, and a later
