@@ -83,6 +83,36 @@ inline void note(const char* format, ...) {
 }
 
 // ============================================================================
+// Rule checks
+// ============================================================================
+
+// Checks that go on past a broken rule, so that one run lists every rule
+// broken. finish() fails the test if any was.
+class RuleChecks {
+ public:
+  void expect(bool condition, const char* format, ...) {
+    if (condition) return;
+    va_list args;
+    va_start(args, format);
+    char text[512];
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    if (count_++ == 0) first_ = text;
+    std::printf("%s: MISMATCH at cycle %" PRIu64 ": %s\n", g_test.c_str(), g_cycle, text);
+  }
+
+  int count() const { return count_; }
+
+  void finish(const char* rules) const {
+    if (count_ != 0) fail("%d checks against %s failed, the first: %s", count_, rules, first_.c_str());
+  }
+
+ private:
+  int         count_ = 0;
+  std::string first_;
+};
+
+// ============================================================================
 // Bit fields
 // ============================================================================
 

@@ -5,7 +5,6 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
-#include <cstdarg>
 
 #include "tests.h"
 
@@ -13,20 +12,11 @@ namespace tb {
 
 namespace {
 
-// Rule checks are collected so that one run lists every rule broken, and
-// the test fails at its end
-int         g_mismatches = 0;
-std::string g_first_mismatch;
+RuleChecks g_rules;
 
-void expect(bool condition, const char* format, ...) {
-  if (condition) return;
-  va_list args;
-  va_start(args, format);
-  char text[512];
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  if (g_mismatches++ == 0) g_first_mismatch = text;
-  std::printf("regs_rules: MISMATCH at cycle %" PRIu64 ": %s\n", g_cycle, text);
+template <class... Args>
+void expect(bool condition, const char* format, Args... args) {
+  g_rules.expect(condition, format, args...);
 }
 
 ApbAccess access(Env& env, bool write, uint16_t addr, uint32_t data, uint8_t strobe = 0xF) {
@@ -220,7 +210,7 @@ TB_TEST(regs_rules) {
     size_write_at_reset(env, reg, 7);
     size_write_at_reset(env, reg, static_cast<uint32_t>(env.rng.range(2, 6)));
   }
-  std::printf("regs_rules: DEC_SIZE and ENC_SIZE writes checked, %d mismatches so far\n", g_mismatches);
+  std::printf("regs_rules: DEC_SIZE and ENC_SIZE writes checked, %d mismatches so far\n", g_rules.count());
 
   // Two-slot rings after refused writes: the jobs wrap the ring as size 1
   env.reset(env.rng.range(2, 6));
@@ -349,8 +339,7 @@ TB_TEST(regs_rules) {
   check_counters(env);
   env.sb.require_cover({"job status 0", "job status 1", "job status 2", "job status 6",
                         "job status 7"});
-  TB_CHECK(g_mismatches == 0, "regs_rules: %d checks against the register rules failed, the first: %s",
-           g_mismatches, g_first_mismatch.c_str());
+  g_rules.finish("the register rules");
 }
 
 }  // namespace tb

@@ -5,7 +5,6 @@
 #include <cfy_regs.h>
 
 #include <algorithm>
-#include <cstdarg>
 #include <set>
 
 #include "tests.h"
@@ -24,25 +23,11 @@ constexpr int      kDisableHold = 300;
 constexpr int      kDelayFine   = 20;
 constexpr int      kDelayMax    = 200;
 
-// Rule checks are collected so that one run lists every rule broken, and
-// the test fails at its end
-int         g_mismatches = 0;
-std::string g_first_mismatch;
+RuleChecks g_rules;
 
-void expect(bool condition, const char* format, ...) {
-  if (condition) return;
-  va_list args;
-  va_start(args, format);
-  char text[512];
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  if (g_mismatches++ == 0) g_first_mismatch = text;
-  std::printf("%s: MISMATCH at cycle %" PRIu64 ": %s\n", g_test.c_str(), g_cycle, text);
-}
-
-void check_expectations() {
-  TB_CHECK(g_mismatches == 0, "%d checks against the ring rules failed, the first: %s", g_mismatches,
-           g_first_mismatch.c_str());
+template <class... Args>
+void expect(bool condition, const char* format, Args... args) {
+  g_rules.expect(condition, format, args...);
 }
 
 // ============================================================================
@@ -302,7 +287,7 @@ void size_test(Env& env, const Side& side, const Options& options) {
   }
   env.mem.clear_fences();
   check_counters(env);
-  check_expectations();
+  g_rules.finish("the ring rules");
 }
 
 // ============================================================================
@@ -468,7 +453,7 @@ void disable_test(Env& env, const Side& side, const Side& other_side, const Opti
               "after it, %d with FETCH moving after it\n",
               g_test.c_str(), tally.rounds, tally.pending, tally.issued, tally.late);
   check_counters(env);
-  check_expectations();
+  g_rules.finish("the ring rules");
   TB_CHECK(tally.issued > 0, "no round had a descriptor burst issued on AR after the CTRL write");
 }
 
