@@ -895,11 +895,14 @@ Seed  Cycles  CRC passes  CRC failures  Early terminations
 
 The same test was then run with every unit taken from a netlist of the
 final RTL, synthesized at the reduced size before placement. The netlists
-of ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` are of commit 613ade9, the
-shipped RTL, by ``make synth-unit REDUCED=1``. The other ten are of
-``make synth REDUCED=1`` on commit a648ed6, except ``cfy_node``, by ``make
-synth-unit REDUCED=1`` on commit e3f6f72, and the RTL of each of those ten
-units is the same in commit 613ade9. Each build ran ``gate_top`` and
+of ``cfy_jobq`` and ``cfy_regs`` are of commit 9451996, and those of
+``cfy_seq`` and ``cfy_llrin`` of commit 613ade9, by ``make synth-unit
+REDUCED=1``. The other nine are of ``make synth REDUCED=1`` on commit
+a648ed6, except ``cfy_node``, by ``make synth-unit REDUCED=1`` on commit
+e3f6f72, and the RTL of each of those units is the same in the shipped
+design. Builds 1 and 4 ran ``cfy_regs`` and ``cfy_jobq`` of commit 613ade9,
+before the ring index rule and the held descriptor requests, and build 6
+runs the two of the shipped RTL. Each build ran ``gate_top`` and
 ``tb_reduced_smoke`` at seeds 1 to 10, by ``make gate-top REDUCED=1
 NETLIST_UNITS="..." GATE_TOP_TESTS="gate_top reduced_smoke" GATE_JOBS=2
 GATE_SEED=n`` with its own ``GATE_DIR``, beside a reference build of the
@@ -923,13 +926,16 @@ Build  Netlists                         Cells (flops)     Newest   Build time  M
 3      ``cfy_path``, ``cfy_lmem``       107,224 (9,192)   a648ed6  9.6 min     1.6 GB  pass
 4      ``cfy_jobq``                     92,201 (16,217)   613ade9  5.8 min     1.2 GB  pass
 5      ``cfy_llrin``                    89,338 (10,323)   613ade9  6.2 min     1.3 GB  pass
+6      ``cfy_jobq``, ``cfy_regs``       94,946 (16,629)   9451996  3.0 min     1.2 GB  pass
 =====  ===============================  ================  =======  ==========  ======  ======
 
 Build 1 also passed on commit e3f6f72, with the ``cfy_seq`` netlist of
 commit a648ed6, before the status change.
 The test drives no soft combining, abort or bus error, so the status
 change of commit 613ade9 in ``cfy_seq``, ``cfy_jobq`` and ``cfy_llrin`` is
-not exercised by it at gate level.
+not exercised by it at gate level. It makes no SIZE write and no ring
+disable either, so neither are the ring index rule and the held descriptor
+requests.
 
 The earlier netlist builds are listed in the table below. They ran the earlier
 form of the test, the nine jobs and three encode jobs alone, and have not

@@ -142,7 +142,7 @@ NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
 | Worst setup slack of each unit alone | ≥ 333 ps aim | `cfy_jobq` 462.8 ps and `cfy_regs` 418.9 ps on commit 9451996, the shipped RTL (`make synth-unit`). On commit 613ade9: `cfy_seq` 366.7 ps, `cfy_lpn` 382.5 ps, `cfy_mpu` 352.0 ps, `cfy_mask` 587.3 ps, the others 386.6 ps (`cfy_regs`) to 1,040.2 ps (`cfy_pcms`); below the aim `cfy_node` -202.2 ps (capture width port into the search) and `cfy_path` -113.9 ps (node-end bypass, port to port), 336.1 ps and 835.2 ps in the assembled design | `make synth` (alone column) |
 | Routed units, WC and BC, 450 MHz | no negative slack, no DRC | Shipped RTL, every net routed, 0 DRC, recovery, removal and reset-to-data paths included: `cfy_seq` 215.5 and 576.6 ps setup, 15.0 and 15.0 ps hold; `cfy_regs` 168.6 and 550.5 ps setup, 35.8 and 30.8 ps hold; `cfy_pcms` 986.7 and 1,292.0 ps setup, 43.3 and 31.4 ps hold; `cfy_crc` 484.6 and 694.5 ps setup, 28.4 and 29.9 ps hold; reset check of the four 12, 4, 4 and 2 of as many control outputs known. Reduced `cfy_node` -179.5 ps setup at WC on its port paths from `cap_width_log2_i` (336.1 ps in the assembled design), 731.2 ps at BC, 41.1 and 23.4 ps hold | `make pnr`, `make pnr REDUCED=1` |
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` on its second attempt (commit e3f6f72, its shipped RTL) 258.6 ps setup and 37.8 ps hold after the clock tree, 214.9 ps and 39.6 ps after global routing, detailed routing stopped by the memory limit at 9.4 GB with 1,113 violations left; its first attempt 63.3 ps and 14.5 ps. `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
-| Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in five builds (commit 613ade9 for `cfy_seq`, `cfy_jobq` and `cfy_llrin`, e3f6f72 for `cfy_node` and a648ed6 for the nine others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
+| Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in six builds (commit 9451996 for `cfy_jobq` and `cfy_regs`, 613ade9 for `cfy_seq` and `cfy_llrin`, e3f6f72 for `cfy_node` and a648ed6 for the eight others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
 | Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 6af6777, the shipped RTL) | `make formal` |
 | Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit c2b39d8) | `make mutants` |
