@@ -178,9 +178,9 @@ completes. FETCH can therefore move once after the CTRL write.
 
 A decode job is fetched when its descriptor read is issued inside the block,
 which can be many cycles before its AR transfer, and FETCH moves past it in
-that cycle. The block fetches queued jobs while the jobs ahead of
-them are still being fetched, loaded or decoded, so that a job's descriptor,
-first list entries and tables are read before the job ahead issues its last
+that cycle. The block fetches queued jobs while the jobs ahead of them are
+still being fetched, loaded or decoded, so that a job's descriptor, first
+list entries and tables are read before the job ahead issues its last
 token. At most eight decode jobs are fetched and not yet done with their
 candidate tokens, and a job that is done before a job ahead of it still counts
 until that job is done. A job is fetched as soon as it is queued unless the
