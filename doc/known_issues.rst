@@ -310,13 +310,11 @@ killed, m59 proved equivalent, and m38 and m45 waived.
 - The lpn unit bench and the decode core rely on the scheduler never sending
   an M = 1 symbol in the cycle in which the previous all-frozen update is
   released, because ``cfy_lpn_rank`` then takes the two-cycle path.
-- ``.ci/run`` took 32 min 52 s on commit 6af6777, the shipped RTL, above
-  the 30-minute aim, with gate-level builds and a layout beside it at its
-  start. The mutation step (56 rows, 33 min) is now its longest chain.
-  Earlier it took 29 min 19 s on commit 35015ff, 33 min 36 s on commit
-  6ed59ae and 40 min 25 s on commit 5807981, each with other runs beside
-  it but the first, all on eight cores. It was not timed on a machine of
-  two cores, where its four chains share a quarter of them.
+- ``.ci/run`` took 15 min 21 s on commit 98270af, the shipped RTL, with
+  nothing else running on eight cores, and 32 min 52 s on commit 6af6777
+  with gate-level builds and a layout beside it at its start. The test and
+  mutation chains are the longest. It was not timed on a machine of two
+  cores, where its four chains share a quarter of them.
 - Coverage exclusions name the source text of their first line, and the
   report fails if that text moves, so an RTL edit near an excluded line
   needs the exclusion file updated.

@@ -144,10 +144,10 @@ NMAX 256, LMAX 4, 64 lanes) brings `cfy_enc` (22,084 cells) and `cfy_lpn`
 | Reduced `cfy_lpn` and `cfy_mpu`, after the clock tree and global route | no negative slack | `cfy_lpn` on its second attempt (commit e3f6f72, its shipped RTL) 258.6 ps setup and 37.8 ps hold after the clock tree, 214.9 ps and 39.6 ps after global routing, detailed routing stopped by the memory limit at 9.4 GB with 1,113 violations left; its first attempt 63.3 ps and 14.5 ps. `cfy_mpu` -6.0 ps setup (3 end points) and 20.8 ps hold on its first attempt, 99.1 ps setup and 16.9 ps hold on its second (commit d1c6900), whose detailed routing was stopped by the memory limit at 12.9 GB | `make pnr REDUCED=1` |
 | Top-level decode with unit netlists, reduced top, 46 candidates at N ≤ 256, L ≤ 4, M = 1, 2, 4, fast nodes of every kind, two early terminations, and 3 encode jobs | bit-exact | every unit as a netlist of the final RTL, in six builds (commit 9451996 for `cfy_jobq` and `cfy_regs`, 613ade9 for `cfy_seq` and `cfy_llrin`, e3f6f72 for `cfy_node` and a648ed6 for the eight others, whose RTL is unchanged since), seeds 1 to 10 of `gate_top` and `tb_reduced_smoke` pass with results and cycles equal to the RTL run | `make gate-top` |
 | Reset from X of the reduced top netlist | every control output known | 11 of 11 known (earlier RTL) | `make gate-reset` |
-| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 6af6777, the shipped RTL) | `make formal` |
-| Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit c2b39d8) | `make mutants` |
-| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.8% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 6af6777, the shipped RTL) | `make test` then `make coverage-report` |
-| CI wall time, all steps | ≤ 30 min aim | 32 min 52 s on commit 6af6777 (the shipped RTL), every step passing, 100 tests, 56 mutants, with gate-level builds and a layout beside it at its start on eight cores; 40 min 25 s on commit 5807981; 29 min 19 s without other load on commit 35015ff | `.ci/run` |
+| Formal proofs | pass | 9 tasks pass: pointer manager by k-induction, job completion and result requests unbounded, pruning network with the fast-node inputs bounded at depth 10, result order and summary at depth 12 (commit 98270af, the shipped RTL) | `make formal` |
+| Mutants killed | 30, at most two waived | 56 rows: 53 killed, 1 proved equivalent by a miter (m59), 2 waived by reasoning (m38, m45); m65 to m78 drawn from the lines changed since commit 095166b and committed as drawn, all killed (commit c2b39d8, and the same 56 rows again on commit 98270af) | `make mutants` |
+| Line and branch coverage | ≥ 90% | whole suite: 99.5% lines, 98.8% branches, 112 of 112 cover points and 94 of 94 required RTL cover properties (commit 98270af, the shipped RTL) | `make test` then `make coverage-report` |
+| CI wall time, all steps | ≤ 30 min aim | 15 min 21 s on commit 98270af (the shipped RTL) without other load on eight cores, every step passing, 106 tests, 56 mutants; 32 min 52 s on commit 6af6777 with gate-level builds and a layout beside it at its start | `.ci/run` |
 
 The parameter sweep with fast nodes decodes every job with every kind off
 and then with every kind on. Its first candidates, measured from the later
