@@ -69,6 +69,8 @@ void     finish_decode(Env& env, DecJob& job);
 // Submit an encode job, wait for its status word, check its output packet
 // against the model and return the code bits
 std::vector<uint8_t> encode_and_check(Env& env, EncJob& job);
+// The same for an encode job already submitted
+std::vector<uint8_t> finish_encode_job(Env& env, EncJob& job);
 
 // Every decode job checked, first LLR beat to status word
 RunStats& decode_totals();

@@ -73,8 +73,7 @@ void finish_decode(Env& env, DecJob& job) {
   env.sb.check_decode(job, dec_slot_addr(env, job));
 }
 
-std::vector<uint8_t> encode_and_check(Env& env, EncJob& job) {
-  env.fw.submit(job);
+std::vector<uint8_t> finish_encode_job(Env& env, EncJob& job) {
   env.fw.wait_encode(job, kJobLimit);
   env.wait_until([&] { return !env.enc_out.packets.empty(); }, 200000, "encoder output packet");
   job.done_cycle = write_response_cycle(env, enc_slot_addr(env, job) + CFY_JOB_STATUS_OFS, job.submit_cycle);
@@ -84,6 +83,11 @@ std::vector<uint8_t> encode_and_check(Env& env, EncJob& job) {
   for (int e = 0; e < job.cp.e; ++e) bits.push_back((packet[e / 64].data >> (e % 64)) & 1);
   env.enc_out.packets.pop_front();
   return bits;
+}
+
+std::vector<uint8_t> encode_and_check(Env& env, EncJob& job) {
+  env.fw.submit(job);
+  return finish_encode_job(env, job);
 }
 
 RunStats run_decode(Env& env, std::vector<DecJob>& jobs, int depth) {

@@ -175,13 +175,6 @@ EncJob encode_job(Rng& rng, int n_log2) {
   return job;
 }
 
-void finish_encode(Env& env, EncJob& job) {
-  env.fw.wait_encode(job, kJobLimit);
-  env.wait_until([&] { return !env.enc_out.packets.empty(); }, 200000, "encoder output packet");
-  env.sb.check_encode(job, enc_slot_addr(env, job), &env.enc_out.packets.front());
-  env.enc_out.packets.pop_front();
-}
-
 // Jobs queued and completed on the enabled ring
 void run_jobs(Env& env, const Side& side, int count) {
   int depth = std::min(4, side.ring(env).size() - 1);
@@ -213,7 +206,7 @@ void single_job(Env& env, const Side& side) {
     env.fw.submit(job, false);
     env.fw.doorbell_encode();
     env.fw.write(CFY_REG_CTRL, side.enable);
-    finish_encode(env, job);
+    finish_encode_job(env, job);
   } else {
     DecJob job = decode_job(env.rng, 5);
     env.fw.submit(job, false);
@@ -349,7 +342,7 @@ struct Batch {
 
   void finish(Env& env) {
     for (auto& job : dec) finish_decode(env, job);
-    for (auto& job : enc) finish_encode(env, job);
+    for (auto& job : enc) finish_encode_job(env, job);
   }
 };
 
