@@ -1278,20 +1278,16 @@ int main(int argc, char** argv) {
       TB_CHECK(!(b.id == 2 && cr_held),
                "combining read issued before the response of an overlapping write-back");
       // Descriptor reads of both rings, each in its ring's fetch order
-      if (b.id == 0 && b.addr >= DEC_BASE && b.addr < ENC_BASE) {
-        TB_CHECK(b.addr == dec_base + 64ULL * desc_next && b.len == 1,
-                 "decode descriptor read at %llx of %u beats, expected slot %u of the ring at "
-                 "%llx", (unsigned long long)b.addr, b.len + 1, desc_next,
-                 (unsigned long long)dec_base);
-        desc_next = (desc_next + 1) & (RING_SLOTS - 1);
-      }
-      if (b.id == 3 && b.addr >= ENC_BASE && b.addr < LIST_BASE) {
-        TB_CHECK(b.addr == enc_base + 64ULL * enc_desc_next && b.len == 1,
-                 "encode descriptor read at %llx of %u beats, expected slot %u of the ring at "
-                 "%llx", (unsigned long long)b.addr, b.len + 1, enc_desc_next,
-                 (unsigned long long)enc_base);
-        enc_desc_next = (enc_desc_next + 1) & (RING_SLOTS - 1);
-      }
+      auto check_descriptor = [&](const char* ring, u64 base, unsigned& next) {
+        TB_CHECK(b.addr == base + 64ULL * next && b.len == 1,
+                 "%s descriptor read at %llx of %u beats, expected slot %u of the ring at %llx",
+                 ring, (unsigned long long)b.addr, b.len + 1, next, (unsigned long long)base);
+        next = (next + 1) & (RING_SLOTS - 1);
+      };
+      if (b.id == 0 && b.addr >= DEC_BASE && b.addr < ENC_BASE)
+        check_descriptor("decode", dec_base, desc_next);
+      if (b.id == 3 && b.addr >= ENC_BASE && b.addr < LIST_BASE)
+        check_descriptor("encode", enc_base, enc_desc_next);
       if (b.id == 0 && b.addr >= LIST_BASE && b.addr < TABLE_BASE)
         TB_CHECK((b.addr & 63) + 16 * (b.len + 1) <= 48, "list read of %u beats at %llx reaches "
                  "the reserved bytes of an entry", b.len + 1, (unsigned long long)b.addr);
