@@ -25,8 +25,9 @@ PNR_FLOW = $(call cfy_flow,$(PNR_DIR),$(PNR_CORES))
 pnr-snapshot:
 	@$(call flow_snapshot,$(PNR_DIR),pnr)
 
-# $(call pnr_report,UNIT) and $(call pnr_gate,UNIT)
+# $(call pnr_report,UNIT), $(call pnr_time,UNIT) and $(call pnr_gate,UNIT)
 pnr_report = $(PYTHON) syn/report.py --pnr $(PNR_DIR)/reports/asap7/$(1)/$(FLOW_VARIANT) $(PNR_DIR)/logs/asap7/$(1)/$(FLOW_VARIANT)
+pnr_time = $(call flow_sta,$(PNR_FLOW),$(1),pnr,$(PNR_PATHS)) && $(call pnr_report,$(1))
 pnr_gate = $(PYTHON) dv/gate/reset_check.py $(PNR_DIR)/results/asap7/$(1)/$(FLOW_VARIANT)/6_final.v \
   --top $(1) --work $(PNR_DIR)/gate/$(1)$(if $(filter-out base,$(FLOW_VARIANT)),-$(FLOW_VARIANT)) --models $(PNR_MODELS)
 
@@ -43,8 +44,7 @@ pnr: pnr-snapshot $(PNR_MODELS)
 	  echo "pnr: $$unit"; \
 	  rm -f $(PNR_DIR)/reports/asap7/$$unit/$(FLOW_VARIANT)/cfy_pnr.rpt; \
 	  { $(PNR_FLOW) CFY_UNIT=$$unit finish && \
-	    $(call flow_sta,$(PNR_FLOW),$$unit,pnr,$(PNR_PATHS)) && \
-	    $(call pnr_report,$$unit) && \
+	    $(call pnr_time,$$unit) && \
 	    if [[ " $(GATE_UNITS) " == *" $$unit "* ]]; then $(call pnr_gate,$$unit); fi; } || fail+=" $$unit"; \
 	done; \
 	[[ -z "$$fail" ]] || { echo "pnr: FAIL$$fail" >&2; exit 2; }
@@ -62,8 +62,7 @@ pnr-report:
 pnr-time:
 	@fail=; \
 	for unit in $(PNR_UNITS); do \
-	  { $(call flow_sta,$(PNR_FLOW),$$unit,pnr,$(PNR_PATHS)) && \
-	    $(call pnr_report,$$unit); } || fail+=" $$unit"; \
+	  { $(call pnr_time,$$unit); } || fail+=" $$unit"; \
 	done; \
 	[[ -z "$$fail" ]] || { echo "pnr-time: FAIL$$fail" >&2; exit 2; }
 
