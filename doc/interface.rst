@@ -244,8 +244,9 @@ decoding: its current and remaining candidates get the aborted status, its
 LLR packets are drained, and its job status is ABORTED. If the slot holds no
 outstanding job, the abort is ignored and the abort-missed cause is set. For
 an abort, a job has completed from the cycle in which its status word write
-is sent, so an abort that arrives in that cycle or between it and the write's
-response is reported as missed.
+is sent inside the block, which can be some cycles before its AW transfer, so
+an abort that arrives in that cycle or between it and the write's response is
+reported as missed.
 
 A job that is fetched ahead is aborted the same way. If none of its tokens
 has been issued, it issues none, takes no bank and no combining read, and
