@@ -48,6 +48,11 @@ void bring_up(Env& env, int log2size = 4);
 // c + 1 to k_max, rate recovery left to the caller
 CodeChoice code_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init, int k_max);
 
+// Encode job by repetition: a CRC of crc_len bits with a random generator
+// and initial value, K from c + 9 to N, E from N to (copies + 1) N - 1 and a
+// random payload
+EncJob repeat_enc_job(Rng& rng, int n_log2, int crc_len, int copies);
+
 uint64_t dec_slot_addr(const Env& env, const DecJob& job);
 uint64_t enc_slot_addr(const Env& env, const EncJob& job);
 

@@ -37,6 +37,25 @@ CodeChoice code_choice(Rng& rng, int n_log2, int crc_len, uint32_t crc_init, int
   return choice;
 }
 
+EncJob repeat_enc_job(Rng& rng, int n_log2, int crc_len, int copies) {
+  int        n = 1 << n_log2;
+  CodeChoice choice;
+  choice.n_log2     = n_log2;
+  choice.crc_len    = crc_len;
+  choice.crc_poly   = crc_poly_for(crc_len, rng);
+  choice.crc_init   = static_cast<uint32_t>(rng.bits(crc_len));
+  choice.id         = static_cast<uint16_t>(rng.bits(16));
+  choice.k          = rng.range(crc_len + 9, n);
+  choice.random_map = rng.chance(50);
+  choice.mode       = cfy::RrMode::Repeat;
+  choice.e          = n * rng.range(1, copies) + static_cast<int>(rng.below(n));
+  EncJob job;
+  job.cp        = make_code(choice, rng);
+  job.payload   = random_bits(rng, job.cp.k - job.cp.crc_len);
+  job.sent_bits = job.payload;
+  return job;
+}
+
 uint64_t dec_slot_addr(const Env& env, const DecJob& job) {
   return env.fw.dec.base + 64ULL * job.slot;
 }

@@ -115,22 +115,7 @@ void size_write_at_reset(Env& env, const SizeReg& reg, uint32_t value) {
 // ============================================================================
 
 EncJob enc_job(Rng& rng, int n_log2) {
-  int        n = 1 << n_log2;
-  CodeChoice choice;
-  choice.n_log2     = n_log2;
-  choice.crc_len    = 11;
-  choice.crc_poly   = crc_poly_for(11, rng);
-  choice.crc_init   = static_cast<uint32_t>(rng.bits(11));
-  choice.id         = static_cast<uint16_t>(rng.bits(16));
-  choice.k          = rng.range(choice.crc_len + 9, n);
-  choice.random_map = rng.chance(50);
-  choice.mode       = cfy::RrMode::Repeat;
-  choice.e          = n * rng.range(1, 3) + static_cast<int>(rng.below(n));
-  EncJob job;
-  job.cp        = make_code(choice, rng);
-  job.payload   = random_bits(rng, job.cp.k - job.cp.crc_len);
-  job.sent_bits = job.payload;
-  return job;
+  return repeat_enc_job(rng, n_log2, 11, 3);
 }
 
 DecJob small_dec_job(Rng& rng) {

@@ -158,21 +158,7 @@ DecJob decode_job(Rng& rng, int n_log2) {
 }
 
 EncJob encode_job(Rng& rng, int n_log2) {
-  int        n = 1 << n_log2;
-  CodeChoice choice;
-  choice.n_log2     = n_log2;
-  choice.crc_len    = 6;
-  choice.crc_poly   = crc_poly_for(6, rng);
-  choice.crc_init   = static_cast<uint32_t>(rng.bits(6));
-  choice.id         = static_cast<uint16_t>(rng.bits(16));
-  choice.k          = rng.range(choice.crc_len + 9, n);
-  choice.random_map = rng.chance(50);
-  choice.e          = n * rng.range(1, 2) + static_cast<int>(rng.below(n));
-  EncJob job;
-  job.cp        = make_code(choice, rng);
-  job.payload   = random_bits(rng, job.cp.k - job.cp.crc_len);
-  job.sent_bits = job.payload;
-  return job;
+  return repeat_enc_job(rng, n_log2, 6, 2);
 }
 
 // Jobs queued and completed on the enabled ring
