@@ -223,6 +223,18 @@ regs_rules            DEC_SIZE and ENC_SIZE writes of 0, 7 and 1 to 6 with      
                       the rings, and encode jobs with every error status, alone
                       and beside a decode job error, with CNT_ERRORS and the
                       causes checked
+enc_desc_checks       Encode descriptors that each fail one check, each followed  None
+                      by the same descriptor unchanged and encoded exactly. The
+                      checks are E = 0 in puncture and shorten mode, E = 8,193
+                      and 16,383, log2 N = 0, 4, 11 and 15, CRC lengths 33 and
+                      63, K = c, K = 0 and K = N + 1, E = N - 1 in repetition
+                      and N + 1 in puncture and shorten mode, a frozen-set
+                      address with bit 3 set and a map address with bit 0 set.
+                      The accepted limits are encoded against the model: E = 1
+                      in puncture and shorten mode, E = N in every mode,
+                      E = 8,192 at N = 1,024, K = c + 1, K = N, CRC length 32,
+                      N = 32 and N = 1,024. CNT_ERRORS and the causes are
+                      checked after every job
 jobs_back_to_back     Fourteen jobs of 1, 2 and 32 candidates queued with one     R1
                       TAIL write at read latencies of 1, 12 and 30 cycles, no
                       bus stalls or source gaps, N = 32 to 1,024, repetition up

@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_regs.cpp : ring size writes and encode error counting
+// tests_regs.cpp : ring size writes and encode job errors
 // ============================================================================
 
 #include <cfy_regs.h>
@@ -159,8 +159,8 @@ void finish_encode(Env& env, EncJob& job, const char* what) {
          causes & ~kOtherCauses, want);
   TB_CHECK((causes & kOtherCauses) == 0, "%s: unexpected causes 0x%02x", what, causes & kOtherCauses);
   Counters got = read_counters(env);
-  std::printf("regs_rules: %s, job status %d, causes 0x%02x, CNT_ERRORS %u (expected %u)\n", what,
-              job.expect_job_status, causes, got.errors, env.sb.expected.errors);
+  std::printf("%s: %s, job status %d, causes 0x%02x, CNT_ERRORS %u (expected %u)\n", g_test.c_str(),
+              what, job.expect_job_status, causes, got.errors, env.sb.expected.errors);
   expect(got.errors == env.sb.expected.errors, "%s: CNT_ERRORS %u, expected %u", what, got.errors,
          env.sb.expected.errors);
   env.sb.expected.errors = got.errors;
@@ -171,6 +171,21 @@ void finish_encode(Env& env, EncJob& job, const char* what) {
 void run_encode(Env& env, EncJob& job, const char* what) {
   env.fw.causes_seen = 0;
   env.fw.submit(job);
+  finish_encode(env, job, what);
+}
+
+// Submit a job, replace the bits under mask in one word of its descriptor,
+// ring and expect DESC_FORMAT
+void run_patched(Env& env, EncJob& job, uint32_t word, uint32_t mask, uint32_t bits, const char* what) {
+  job.expect_job_status = kJobDescFormat;
+  env.fw.causes_seen    = 0;
+  env.fw.submit(job, false);
+  uint64_t address = enc_slot_addr(env, job) + 4 * word;
+  uint32_t before  = env.mem.read32(address);
+  TB_CHECK((before & mask) != (bits & mask), "%s: descriptor word %u already holds 0x%08x under 0x%08x", what,
+           word, bits & mask, mask);
+  env.mem.write32(address, (before & ~mask) | (bits & mask));
+  env.fw.doorbell_encode();
   finish_encode(env, job, what);
 }
 
@@ -224,14 +239,8 @@ TB_TEST(regs_rules) {
   env.fw.causes_seen = 0;
 
   {
-    EncJob job            = enc_job(env.rng, 7);
-    job.expect_job_status = kJobDescFormat;
-    env.fw.causes_seen    = 0;
-    env.fw.submit(job, false);
-    uint64_t word0 = enc_slot_addr(env, job) + 4 * CFY_EDESC_MODE_WORD;
-    env.mem.write32(word0, env.mem.read32(word0) | CFY_EDESC_MODE_MASK);
-    env.fw.doorbell_encode();
-    finish_encode(env, job, "encode mode 3");
+    EncJob job = enc_job(env.rng, 7);
+    run_patched(env, job, CFY_EDESC_MODE_WORD, CFY_EDESC_MODE_MASK, CFY_EDESC_MODE_MASK, "encode mode 3");
     EncJob next = enc_job(env.rng, 7);
     run_encode(env, next, "exact after DESC_FORMAT");
   }
@@ -325,6 +334,269 @@ TB_TEST(regs_rules) {
   env.sb.require_cover({"job status 0", "job status 1", "job status 2", "job status 6",
                         "job status 7"});
   g_rules.finish("the register rules");
+}
+
+// ============================================================================
+// Encode descriptor checks
+// ============================================================================
+
+namespace {
+
+const std::vector<int> kCrcLengths  = {0, 6, 11, 16, 24, 32};
+const int              kEMax        = CFY_E_MAX;
+const char* const      kModeNames[] = {"repetition", "puncture", "shorten"};
+
+int crc_up_to(Rng& rng, int limit) {
+  std::vector<int> lengths;
+  for (int length : kCrcLengths) {
+    if (length <= limit) lengths.push_back(length);
+  }
+  return rng.pick(lengths);
+}
+
+// Encode job of exactly the N, mode, E, CRC length and K given
+EncJob code_job(Rng& rng, int n_log2, cfy::RrMode mode, int e, int crc_len, int k) {
+  CodeChoice choice;
+  choice.n_log2     = n_log2;
+  choice.mode       = mode;
+  choice.e          = e;
+  choice.crc_len    = crc_len;
+  choice.crc_poly   = crc_poly_for(crc_len, rng);
+  choice.crc_init   = static_cast<uint32_t>(rng.bits(crc_len));
+  choice.id         = static_cast<uint16_t>(rng.bits(16));
+  choice.k          = k;
+  choice.random_map = rng.chance(50);
+  EncJob job;
+  job.cp = make_code(choice, rng);
+
+  // make_code lowers K rather than drop a random map that shortens too many
+  // u indices, so the bit-reversal map is tried before giving up
+  if (job.cp.k != k && choice.random_map) {
+    choice.random_map = false;
+    job.cp            = make_code(choice, rng);
+  }
+  TB_CHECK(job.cp.k == k, "%s: no frozen set for N %d K %d E %d mode %d", g_test.c_str(), 1 << n_log2, k,
+           e, static_cast<int>(mode));
+  job.payload   = random_bits(rng, k - crc_len);
+  job.sent_bits = job.payload;
+  return job;
+}
+
+// Valid job at N in the mode given, E and K drawn within the rules
+EncJob mode_job(Rng& rng, int n_log2, cfy::RrMode mode) {
+  int n     = 1 << n_log2;
+  int e     = 0;
+  int k_max = n;
+  switch (mode) {
+    case cfy::RrMode::Repeat:
+      e = rng.range(n, std::min(4 * n, kEMax));
+      break;
+    case cfy::RrMode::Puncture:
+      e     = rng.range(n / 2, n);
+      k_max = e;
+      break;
+    default:
+      e     = rng.range(3 * n / 4, n);
+      k_max = e / 2;
+      break;
+  }
+  int crc_len = crc_up_to(rng, 3 * n / 8 - 1);
+  int k       = rng.range(crc_len + 1, k_max);
+  return code_job(rng, n_log2, mode, e, crc_len, k);
+}
+
+cfy::RrMode any_mode(Rng& rng) { return static_cast<cfy::RrMode>(rng.range(0, 2)); }
+
+struct DescField {
+  uint32_t word;
+  uint32_t mask;
+  uint32_t lsb;
+};
+
+const DescField kFieldLog2N    = {CFY_EDESC_N_LOG2_WORD, CFY_EDESC_N_LOG2_MASK, CFY_EDESC_N_LOG2_LSB};
+const DescField kFieldK        = {CFY_EDESC_K_WORD, CFY_EDESC_K_MASK, CFY_EDESC_K_LSB};
+const DescField kFieldCrcLen   = {CFY_EDESC_CRC_LEN_WORD, CFY_EDESC_CRC_LEN_MASK, CFY_EDESC_CRC_LEN_LSB};
+const DescField kFieldE        = {CFY_EDESC_E_WORD, CFY_EDESC_E_MASK, CFY_EDESC_E_LSB};
+const DescField kFieldFrozenB3 = {CFY_EDESC_FROZEN_LO_WORD, 1u << 3, 3};
+const DescField kFieldMapB0    = {CFY_EDESC_MAP_LO_WORD, 1u << 0, 0};
+
+void print_case(const char* what, const EncJob& job) {
+  std::printf("%s: %s, N %d K %d E %d mode %d CRC length %d\n", g_test.c_str(), what, 1 << job.cp.n_log2,
+              job.cp.k, job.cp.e, static_cast<int>(job.cp.mode), job.cp.crc_len);
+}
+
+}  // namespace
+
+TB_TEST(enc_desc_checks) {
+  bring_up(env);
+  env.set_backpressure(10);
+  using cfy::RrMode;
+  Rng& rng = env.rng;
+
+  // Each refused descriptor is a valid one with a single field replaced.
+  // The valid one then runs unchanged, which shows that the other fields
+  // pass every check.
+  auto refuse = [&](const std::string& what, EncJob job, const DescField& field, uint32_t value) {
+    uint32_t bits = put(value, field.mask, field.lsb);
+    TB_CHECK(get(bits, field.mask, field.lsb) == value, "%s: %u does not fit the field", what.c_str(), value);
+    std::string label = "refused, " + what;
+    print_case(label.c_str(), job);
+    EncJob unchanged = job;
+    run_patched(env, job, field.word, field.mask, bits, label.c_str());
+    run_encode(env, unchanged, "the same descriptor unchanged");
+    ++env.sb.cover[label];
+  };
+  auto accept = [&](const std::string& what, EncJob job) {
+    std::string label = "accepted, " + what;
+    print_case(label.c_str(), job);
+    run_encode(env, job, label.c_str());
+    ++env.sb.cover[label];
+  };
+
+  // E of 0, and above 8,192
+  refuse("E 0 in puncture mode", mode_job(rng, rng.range(5, 10), RrMode::Puncture), kFieldE, 0);
+  refuse("E 0 in shorten mode", mode_job(rng, rng.range(5, 10), RrMode::Shorten), kFieldE, 0);
+  refuse("E 8193", mode_job(rng, rng.range(5, 10), RrMode::Repeat), kFieldE, kEMax + 1);
+  refuse("E 16383", mode_job(rng, rng.range(5, 10), RrMode::Repeat), kFieldE, CFY_EDESC_E_MASK);
+
+  // log2 N outside 5 to 10. K stays within the smaller N, and E stays in
+  // range against the larger one, so only log2 N fails.
+  {
+    int crc_len = crc_up_to(rng, 11);
+    int k       = rng.range(crc_len + 1, 16);
+    int e       = rng.range(32, 128);
+    refuse("log2 N 4", code_job(rng, 5, RrMode::Repeat, e, crc_len, k), kFieldLog2N, 4);
+  }
+  refuse("log2 N 0", code_job(rng, 5, RrMode::Repeat, rng.range(32, 128), 0, 1), kFieldLog2N, 0);
+  {
+    int crc_len = crc_up_to(rng, 32);
+    int k       = rng.range(crc_len + 1, 1024);
+    int e       = rng.range(2048, kEMax);
+    refuse("log2 N 11", code_job(rng, 10, RrMode::Repeat, e, crc_len, k), kFieldLog2N, 11);
+  }
+  refuse("log2 N 15", mode_job(rng, 10, RrMode::Puncture), kFieldLog2N, 15);
+
+  // CRC length above 32, with K above the refused length
+  {
+    int n_log2 = rng.range(6, 10);
+    int k      = rng.range(34, 1 << n_log2);
+    int e      = rng.range(1 << n_log2, kEMax);
+    refuse("CRC length 33", code_job(rng, n_log2, RrMode::Repeat, e, 32, k), kFieldCrcLen, 33);
+  }
+  {
+    int n_log2 = rng.range(7, 10);
+    int k      = rng.range(64, 1 << n_log2);
+    int e      = rng.range(1 << n_log2, kEMax);
+    refuse("CRC length 63", code_job(rng, n_log2, RrMode::Repeat, e, 32, k), kFieldCrcLen, 63);
+  }
+
+  // K outside CRC length + 1 to N
+  {
+    int    n_log2  = rng.range(6, 10);
+    int    crc_len = rng.pick(std::vector<int>{6, 11, 16, 24, 32});
+    int    k       = rng.range(crc_len + 1, 1 << n_log2);
+    RrMode mode    = any_mode(rng);
+    refuse("K equal to the CRC length", code_job(rng, n_log2, mode, 1 << n_log2, crc_len, k), kFieldK,
+           crc_len);
+  }
+  {
+    int n_log2 = rng.range(5, 10);
+    int k      = rng.range(1, 1 << n_log2);
+    refuse("K 0 with CRC length 0", code_job(rng, n_log2, RrMode::Repeat, 1 << n_log2, 0, k), kFieldK, 0);
+  }
+  {
+    int    n_log2 = rng.range(5, 10);
+    RrMode mode   = any_mode(rng);
+    refuse("K N + 1", mode_job(rng, n_log2, mode), kFieldK, (1 << n_log2) + 1);
+  }
+
+  // E out of range against N by mode, from E = N
+  for (RrMode mode : {RrMode::Repeat, RrMode::Puncture, RrMode::Shorten}) {
+    int    n_log2  = rng.range(5, 10);
+    int    n       = 1 << n_log2;
+    int    crc_len = crc_up_to(rng, n / 2 - 1);
+    int    k       = rng.range(crc_len + 1, n);
+    EncJob job     = code_job(rng, n_log2, mode, n, crc_len, k);
+    if (mode == RrMode::Repeat) {
+      refuse("E N - 1 in repetition mode", job, kFieldE, n - 1);
+    } else {
+      refuse(mode == RrMode::Puncture ? "E N + 1 in puncture mode" : "E N + 1 in shorten mode", job, kFieldE,
+             n + 1);
+    }
+  }
+
+  // Table addresses 8-byte and 1-byte aligned
+  {
+    int    n_log2 = rng.range(5, 10);
+    RrMode mode   = any_mode(rng);
+    refuse("frozen-set address bit 3", mode_job(rng, n_log2, mode), kFieldFrozenB3, 1);
+  }
+  {
+    int    n_log2 = rng.range(5, 10);
+    RrMode mode   = any_mode(rng);
+    refuse("map address bit 0", mode_job(rng, n_log2, mode), kFieldMapB0, 1);
+  }
+
+  // Boundaries of every rule, encoded exactly
+  {
+    int n_log2  = rng.range(5, 10);
+    int crc_len = crc_up_to(rng, 11);
+    int k       = rng.range(crc_len + 1, std::min(64, 1 << n_log2));
+    accept("E 1 in puncture mode", code_job(rng, n_log2, RrMode::Puncture, 1, crc_len, k));
+  }
+  accept("E 1 in shorten mode", code_job(rng, rng.range(5, 10), RrMode::Shorten, 1, 0, 1));
+  for (RrMode mode : {RrMode::Repeat, RrMode::Puncture, RrMode::Shorten}) {
+    int n_log2  = rng.range(5, 10);
+    int n       = 1 << n_log2;
+    int crc_len = crc_up_to(rng, n / 2 - 1);
+    int k       = rng.range(crc_len + 1, n);
+    accept(std::string("E N in ") + kModeNames[static_cast<int>(mode)] + " mode",
+           code_job(rng, n_log2, mode, n, crc_len, k));
+  }
+  {
+    int crc_len = crc_up_to(rng, 32);
+    int k       = rng.range(crc_len + 1, 1024);
+    accept("E 8192 at N 1024", code_job(rng, 10, RrMode::Repeat, kEMax, crc_len, k));
+  }
+  {
+    int n_log2  = rng.range(6, 10);
+    int crc_len = rng.pick(std::vector<int>{6, 11, 16, 24, 32});
+    int e       = rng.range(1 << n_log2, kEMax);
+    accept("K CRC length + 1", code_job(rng, n_log2, RrMode::Repeat, e, crc_len, crc_len + 1));
+  }
+  {
+    int n_log2  = rng.range(5, 10);
+    int n       = 1 << n_log2;
+    int crc_len = crc_up_to(rng, n / 2 - 1);
+    int e       = rng.range(n, kEMax);
+    accept("K N", code_job(rng, n_log2, RrMode::Repeat, e, crc_len, n));
+  }
+  {
+    int n_log2 = rng.range(6, 10);
+    int k      = rng.range(33, 1 << n_log2);
+    int e      = rng.range(1 << n_log2, kEMax);
+    accept("CRC length 32", code_job(rng, n_log2, RrMode::Repeat, e, 32, k));
+  }
+  for (int n_log2 : {5, 10}) {
+    RrMode mode = any_mode(rng);
+    accept("log2 N " + std::to_string(n_log2), mode_job(rng, n_log2, mode));
+  }
+
+  check_counters(env);
+  env.sb.require_cover({"refused, E 0 in puncture mode", "refused, E 0 in shorten mode", "refused, E 8193",
+                        "refused, E 16383", "refused, log2 N 4", "refused, log2 N 0", "refused, log2 N 11",
+                        "refused, log2 N 15", "refused, CRC length 33", "refused, CRC length 63",
+                        "refused, K equal to the CRC length", "refused, K 0 with CRC length 0",
+                        "refused, K N + 1", "refused, E N - 1 in repetition mode",
+                        "refused, E N + 1 in puncture mode", "refused, E N + 1 in shorten mode",
+                        "refused, frozen-set address bit 3", "refused, map address bit 0"});
+  env.sb.require_cover({"accepted, E 1 in puncture mode", "accepted, E 1 in shorten mode",
+                        "accepted, E N in repetition mode", "accepted, E N in puncture mode",
+                        "accepted, E N in shorten mode",
+                        "accepted, E 8192 at N 1024", "accepted, K CRC length + 1", "accepted, K N",
+                        "accepted, CRC length 32", "accepted, log2 N 5", "accepted, log2 N 10"});
+  env.sb.require_cover({"job status 0", "job status 1", "encode mode 0", "encode mode 1", "encode mode 2"});
+  g_rules.finish("the encode descriptor checks");
 }
 
 }  // namespace tb
