@@ -305,6 +305,14 @@ killed, m59 proved equivalent, and m38 and m45 waived.
   gate-level top-level test makes no SIZE write or ring disable.
 - No mutants were drawn from the lines of the ring index rule and the held
   descriptor requests.
+- ``unit_jobq`` refuses an encode descriptor by mode 3 only, so a fault in
+  the other encode descriptor checks of ``cfy_jobq_enc`` is found at the top
+  level (``tb_enc_desc_checks``) and not by the unit bench, which is the one
+  that runs the mutants of that file.
+- Interface, Section 5.7 gives the encode descriptor as words 0 to 11 but
+  lists fields for words 0 to 7 only, and does not say whether bits above
+  39 of its table addresses are checked or ignored. No test writes words 8
+  to 11 or those bits.
 - CNT_ERRORS counts a decode job error when its status word is sent, and an
   encode job error when its status word has its write response.
 - The lpn unit bench and the decode core rely on the scheduler never sending

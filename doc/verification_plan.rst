@@ -405,8 +405,9 @@ fast_jobs             DEF_FAST at reset and read back, kinds taken through      
                       nodes at L = 8, each written 0 to 23 cycles after a
                       node's first split has left, from a cycle of a run
                       without the abort on, and each broadcast inside that
-                      node's splits, the job behind exact. Aborts at every cycle of a span
-                      longer than one block of a code made of rate-0 and REP
+                      node's splits, the job behind exact. Aborts at every
+                      cycle of a span longer than one block of a code made of
+                      rate-0 and REP
                       nodes of two chunks or more, short-path rate-0 nodes
                       and walked symbols (L = 8, M = 1, N = 512 and L = 4,
                       M = 2, N = 1,024). Each case needs a broadcast in the
