@@ -346,10 +346,10 @@ const std::vector<int> kCrcLengths  = {0, 6, 11, 16, 24, 32};
 const int              kEMax        = CFY_E_MAX;
 const char* const      kModeNames[] = {"repetition", "puncture", "shorten"};
 
-int crc_up_to(Rng& rng, int limit) {
+int crc_up_to(Rng& rng, int limit, int least = 0) {
   std::vector<int> lengths;
   for (int length : kCrcLengths) {
-    if (length <= limit) lengths.push_back(length);
+    if (length >= least && length <= limit) lengths.push_back(length);
   }
   return rng.pick(lengths);
 }
@@ -493,7 +493,7 @@ TB_TEST(enc_desc_checks) {
   // K outside CRC length + 1 to N
   {
     int    n_log2  = rng.range(6, 10);
-    int    crc_len = rng.pick(std::vector<int>{6, 11, 16, 24, 32});
+    int    crc_len = crc_up_to(rng, 32, 6);
     int    k       = rng.range(crc_len + 1, 1 << n_log2);
     RrMode mode    = any_mode(rng);
     refuse("K equal to the CRC length", code_job(rng, n_log2, mode, 1 << n_log2, crc_len, k), kFieldK,
@@ -560,7 +560,7 @@ TB_TEST(enc_desc_checks) {
   }
   {
     int n_log2  = rng.range(6, 10);
-    int crc_len = rng.pick(std::vector<int>{6, 11, 16, 24, 32});
+    int crc_len = crc_up_to(rng, 32, 6);
     int e       = rng.range(1 << n_log2, kEMax);
     accept("K CRC length + 1", code_job(rng, n_log2, RrMode::Repeat, e, crc_len, crc_len + 1));
   }
